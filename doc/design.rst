@@ -1,0 +1,324 @@
+Jundiai-GNSS design description
+===============================
+
+Jundiai-GNSS tracks up to 64 GNSS channels on four front-end inputs with one
+450 MHz clock. Each input delivers a 4-bit complex sample every eight cycles.
+We condition the four inputs, hand every sample to eight correlator engines that
+each serve eight channels in turn, close the carrier and code loops in a shared
+loop processor, and write measurements and symbols to memory through one AXI4
+write master. Software talks to the block through an AXI4-Lite slave. What is
+visible at the ports is specified in ``doc/interface.rst``; this document
+explains how we built it.
+
+.. code-block:: text
+
+     fe_* ──> cond x4 ──> engines x8 (8 slots each) ──> dump mailboxes ──> loop
+                 │            │    ▲  code_gen, code RAM      │               │
+                 │            │    └──── updates (dump + 84 samples) ─────────┘
+     time_mark ─ timebase ── epoch ──> captures ──> meas ──> DMA ──> m_axi
+     pps <──────┘                                  loop symbols ──┘
+     s_axil ──> host (registers, contexts, commands, code RAM, profiles, irq)
+
+Clock, reset and the sample grid
+--------------------------------
+
+The time base divides the clock by eight, and every unit works on that sample
+grid. Engine ``e`` processes slot ``s`` (channel ``8e+s``) once per sample, one
+slot per cycle, so a slot's read-modify-write loop has eight cycles to close.
+Conditioned samples change on the tick and hold for the eight cycles of their
+sample, which keeps all 64 channels on the same sample index.
+
+Reset enters through ``jnd_reset_sync``. Control state is reset
+asynchronously, RAM contents are not, and nothing relies on initial values.
+
+Unit interfaces
+---------------
+
+Units connect by name in ``jnd_top``. Vectors over engines or inputs are flat,
+with element ``k`` at ``[W*k +: W]``. All handshakes are valid and ready unless
+noted, and every response has the fixed latency given.
+
+Time base (``jnd_timebase``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``tb_tick``
+     - out
+     - one-cycle pulse, divider at 0
+   * - ``tb_phase[2:0]``
+     - out
+     - divider value
+   * - ``tb_sample_count[63:0]``
+     - out
+     - receiver sample count, increments on the tick
+   * - ``tb_cycle_count[63:0]``
+     - out
+     - cycles since reset
+   * - ``tb_epoch``
+     - out
+     - high for the eight cycles of a measurement epoch sample
+   * - ``tb_epoch_tick``
+     - out
+     - pulse on the tick of an epoch sample
+   * - ``tb_tmark_cycle[63:0]``, ``tb_tmark_count[31:0]``, ``tb_tmark_event``
+     - out
+     - last time mark (latency removed), count, pulse
+   * - ``tb_pps_next[63:0]``
+     - out
+     - current ``PPS_NEXT`` for read-back
+   * - ``time_mark``, ``pps``
+     - in, out
+     - top-level pins
+   * - ``host_epoch_start[63:0]``, ``host_epoch_period[31:0]``, ``host_epoch_enable``, ``host_epoch_arm``
+     - in
+     - epoch registers; ``arm`` pulses when ``EPOCH_CTRL`` is written
+   * - ``host_pps_next_wr[1:0]``, ``host_pps_wdata[31:0]``, ``host_pps_period[31:0]``, ``host_pps_width[31:0]``, ``host_pps_enable``
+     - in
+     - PPS registers; ``next_wr`` bit 0 writes the low half, bit 1 the high half
+
+Conditioning (``jnd_cond``, one per input)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``tb_tick``, ``tb_phase[2:0]``
+     - in
+     - sample grid
+   * - ``fe_strobe``, ``fe_i[3:0]``, ``fe_q[3:0]``
+     - in
+     - this input's pins
+   * - ``host_cond_ctrl[31:0]``, ``host_cond_ctrl_wr``, ``host_nco_rate[31:0]``, ``host_hist_addr[4:0]``
+     - in
+     - registers
+   * - ``cond_i[5:0]``, ``cond_q[5:0]``, ``cond_blank``
+     - out
+     - conditioned sample, changes on the tick, ``FE_DELAY`` samples after capture
+   * - ``cond_strobe_phase[2:0]``, ``cond_strobe_seen``, ``cond_miss_count[15:0]``, ``cond_double_count[15:0]``
+     - out
+     - strobe status
+   * - ``cond_dc_i[23:0]``, ``cond_dc_q[23:0]``, ``cond_agc_sum_i[31:0]``, ``cond_agc_sum_q[31:0]``, ``cond_agc_seq[31:0]``, ``cond_hist_data[31:0]``
+     - out
+     - statistics
+   * - ``cond_ev_phase``, ``cond_ev_miss``, ``cond_ev_double``
+     - out
+     - event pulses
+
+Code generator (``jnd_code_gen``, one per engine)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The code generator owns the code state of its engine's eight slots: both LFSR
+registers, the register-A short-cycle count, the chip count, a five-chip window
+(prompt minus two to prompt plus two) with valid bits, the current and next
+memory-code words, and a 128-chip copy of each secondary code. The code
+definition is loaded at ``START``, and the memory words and secondary codes are
+fetched during the start lead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``cg_load_valid``, ``cg_load_slot[2:0]``, ``cg_load_code[...]``
+     - in
+     - load the code definition of a slot (both codes: ``CFG`` bits, ``CODE_LEN``, taps, inits, stages, ``A_SHORT``, ``SEC``); starts the fetches
+   * - ``cg_ready[7:0]``
+     - out
+     - per slot, all fetches after the last load are done
+   * - ``cg_op_valid``, ``cg_op_slot[2:0]``, ``cg_op_first``, ``cg_op_advance[1:0]``, ``cg_op_pilot_pos[6:0]``, ``cg_op_data_pos[6:0]``
+     - in
+     - one slot operation per cycle: produce the window for this sample (``first`` resets the slot to chip 0), then advance
+   * - ``cg_win_pilot[4:0]``, ``cg_win_pilot_valid[4:0]``, ``cg_win_data[4:0]``, ``cg_win_data_valid[4:0]``, ``cg_sec_pilot``, ``cg_sec_data``, ``cg_chip[24:0]``, ``cg_epoch``
+     - out
+     - ``CG_LATENCY`` cycles after the operation: windows (index 2 is the prompt), secondary chips at the given positions, prompt chip, and whether the advance ends the epoch
+   * - ``mc_req_valid``, ``mc_req_addr[9:0]``, ``mc_req_tag[4:0]``, ``mc_req_ready``
+     - out, in
+     - memory-code word fetch
+   * - ``mc_rsp_valid``, ``mc_rsp_tag[4:0]``, ``mc_rsp_data[63:0]``
+     - in
+     - response
+   * - ``sc_req_*``, ``sc_rsp_*``
+     - 
+     - the same for the secondary-code RAM (address 7 bits)
+
+Code RAMs (``jnd_code_ram``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two one-port RAMs behind ``jnd_ram_sp``: 1,024 x 64 memory-code words and
+128 x 64 secondary-code words. Each has a round-robin arbiter over the engines'
+request ports, the host and (secondary RAM only) the loop's sync engine. A
+grant is given the cycle the request is seen, one per cycle, and the response
+comes ``CODE_RAM_LATENCY`` (2) cycles after the grant with the requester's tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``mc_req_valid[E]``, ``mc_req_addr[10E]``, ``mc_req_tag[5E]``, ``mc_req_ready[E]``
+     - in, out
+     - engine requests
+   * - ``mc_rsp_valid[E]``, ``mc_rsp_tag[4:0]``, ``mc_rsp_data[63:0]``
+     - out
+     - responses, data and tag shared, valid per engine
+   * - ``sc_req_*[E]``, ``sc_rsp_*``
+     - 
+     - the same for the secondary RAM
+   * - ``sync_sc_req_valid``, ``sync_sc_req_addr[6:0]``, ``sync_sc_req_ready``, ``sync_sc_rsp_valid``, ``sync_sc_rsp_data[63:0]``
+     - 
+     - loop sync engine read port
+   * - ``host_mc_valid``, ``host_mc_write``, ``host_mc_addr[9:0]``, ``host_mc_wdata[63:0]``, ``host_mc_ready``, ``host_mc_rsp_valid``, ``host_mc_rdata[63:0]``
+     - 
+     - host window (``host_sc_*`` the same for the secondary RAM)
+   * - ``mc_host_write_event``
+     - out
+     - pulse on every host write to the memory-code RAM
+
+Correlator engine (``jnd_corr_engine``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Parameter ``ENGINE`` (0 to 7) sets the channel numbers ``8*ENGINE + slot``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``tb_tick``, ``tb_sample_count[63:0]``, ``tb_epoch``
+     - in
+     - sample grid
+   * - ``cond_i[23:0]``, ``cond_q[23:0]``, ``cond_blank[3:0]``
+     - in
+     - the four conditioned samples of the current sample
+   * - ``ctx_wr_valid``, ``ctx_wr_ch[5:0]``, ``ctx_wr_word[4:0]``, ``ctx_wr_data[31:0]``
+     - in
+     - shadow write (every engine sees it, the addressed one answers)
+   * - ``eng_ctx_wr_done``, ``eng_ctx_wr_refused``
+     - out
+     - one cycle after the write; refused while a commit is pending
+   * - ``ctx_rd_valid``, ``ctx_rd_ch[5:0]``, ``ctx_rd_word[4:0]``, ``eng_ctx_rd_done``, ``eng_ctx_rd_data[31:0]``
+     - in, out
+     - shadow and status read, answered one cycle later (data 0 from engines not addressed)
+   * - ``cmd_valid``, ``cmd_ch[5:0]``, ``cmd_op[2:0]``, ``eng_cmd_done``, ``eng_cmd_refused``
+     - in, out
+     - channel command, answered within 64 cycles. The host raises ``bvalid`` in the cycle after ``eng_cmd_done``, and the engine makes the command take effect from the first tick after that cycle.
+   * - ``eng_mbox_full[7:0]``
+     - out
+     - per slot, a dump waits in the mailbox
+   * - ``mbox_rd_valid``, ``mbox_rd_slot[2:0]``, ``eng_mbox_rd_data[DR_W-1:0]``
+     - in, out
+     - read and clear a mailbox; data one cycle later
+   * - ``upd_valid``, ``upd_data[UP_W-1:0]``
+     - in
+     - loop update (the engine takes those for its channels)
+   * - ``cap_rd_valid``, ``cap_rd_slot[2:0]``, ``eng_cap_rd_data[MC_W-1:0]``
+     - in, out
+     - measurement capture read, data one cycle later
+   * - ``eng_late``, ``eng_stale``, ``eng_sat``
+     - out
+     - event pulses
+   * - ``mc_*``, ``sc_*``
+     - 
+     - code RAM ports of its code generator
+
+Loop processor (``jnd_loop``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``mbox_full[63:0]``
+     - in
+     - all mailboxes
+   * - ``mbox_rd_valid``, ``mbox_rd_ch[5:0]``, ``mbox_rd_data[DR_W-1:0]``
+     - out, in
+     - mailbox read; data two cycles after the request (one register in the top)
+   * - ``upd_valid``, ``upd_data[UP_W-1:0]``
+     - out
+     - update to the engines
+   * - ``sym_valid``, ``sym_data[127:0]``
+     - out
+     - symbol record (word 0 in [63:0]); the DMA takes it or drops it
+   * - ``loop_lock_loss``, ``loop_lock_loss_ch[5:0]``
+     - out
+     - loss-of-lock event
+   * - ``prof_wr_valid``, ``prof_addr[6:0]``, ``prof_wdata[31:0]``, ``prof_rdata[31:0]``
+     - in, out
+     - profile registers (profile in [6:4], word in [3:0]); read data is combinational on ``prof_addr``
+   * - ``dbg_rd_valid``, ``dbg_rd_ch[5:0]``, ``dbg_rd_word[7:0]``, ``dbg_rd_done``, ``dbg_rd_data[31:0]``
+     - in, out
+     - loop-state debug read
+   * - ``sync_sc_*``
+     - 
+     - secondary RAM read port
+
+Measurement (``jnd_meas``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``tb_epoch_tick``, ``tb_sample_count``, ``tb_cycle_count``, ``tb_tmark_cycle``, ``tb_tmark_count``
+     - in
+     - epoch and header inputs
+   * - ``cond_strobe_phase[11:0]``
+     - in
+     - the four strobe phases
+   * - ``cap_rd_valid``, ``cap_rd_ch[5:0]``, ``cap_rd_data[MC_W-1:0]``
+     - out, in
+     - capture read, data two cycles after the request
+   * - ``meas_valid``, ``meas_data[63:0]``, ``meas_last``, ``meas_ready``
+     - out, in
+     - record-set stream to the DMA
+   * - ``meas_drop``
+     - out
+     - epoch dropped pulse
+
+Host interface (``jnd_host``) and DMA (``jnd_dma``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host holds the global, time-base, conditioning and queue registers and
+drives the other units' request ports listed above. The DMA takes the
+measurement stream and the symbol pushes, keeps the rings, and drives the AXI4
+master. Between them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``host_q_base[96]``, ``host_q_size[96]``, ``host_q_read_idx[96]``, ``host_q_enable[3]``, ``host_q_clear[3]``
+     - host to DMA
+     - ring registers of the three queues
+   * - ``dma_q_write_idx[96]``, ``dma_q_halted[3]``, ``dma_q_bresp[6]``, ``dma_q_drop_count[96]``
+     - DMA to host
+     - ring status
+   * - ``dma_q_done[3]``, ``dma_q_full_event``, ``dma_axi_error``
+     - DMA to host
+     - interrupt pulses

@@ -1,0 +1,1020 @@
+Jundiai-GNSS interface specification
+====================================
+
+This document defines everything that can be seen at the ports and registers of
+``jnd_top``: the ports, the register map, the records written to memory, the
+sample timing, reset, errors and the outcome of every collision. It is written
+to be verified from. Widths and field positions are repeated in
+``rtl/include/jnd_defs.vh`` and ``rtl/include/jnd_regs.vh``, and the C view is
+``sw/jnd_regs.h``.
+
+The block runs on one clock, ``clk`` (450 MHz), and one asynchronous active-low
+reset, ``rst_n``. Numbers are decimal unless written with ``0x``. Signed
+quantities are two's complement. "Sample ``n``" means the sample whose receiver
+sample count is ``n``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 450 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset. Released internally through a reset synchronizer.
+   * - ``fe_strobe``
+     - in
+     - 4
+     - Sample strobe of each front-end input (bit ``k`` for input ``k``). Synchronous to ``clk``, one cycle wide, once per eight cycles.
+   * - ``fe_i``, ``fe_q``
+     - in
+     - 16
+     - 4-bit two's-complement I and Q of each input, input ``k`` in bits ``4k+3:4k``. Valid in the cycle of the strobe.
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite slave. Address 16 bits (``awaddr``, ``araddr``), data 32 bits, ``wstrb`` 4 bits, ``awprot``/``arprot`` 3 bits (ignored), ``bresp``/``rresp`` 2 bits.
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write-only master. ``awid`` 4 bits (always 0), ``awaddr`` 32 bits, ``awlen`` 8, ``awsize`` 3 (always 3), ``awburst`` 2 (always INCR), ``awcache`` 4 (``0011``), ``awprot`` 3 (``000``), ``wdata`` 64, ``wstrb`` 8 (always all ones), ``wlast``, ``bid`` 4, ``bresp`` 2. There is no read channel.
+   * - ``time_mark``
+     - in
+     - 1
+     - Asynchronous time-mark input, rising edge active.
+   * - ``pps``
+     - out
+     - 1
+     - Pulse-per-second output, registered.
+   * - ``irq``
+     - out
+     - 4
+     - Level interrupts: 0 measurement, 1 symbol, 2 acquisition, 3 event or error. Registered.
+
+Top-level parameters are ``NOTCH_EN`` and ``CODELESS_EN`` (default 1, remove the
+notch and the codeless monitor), ``NUM_ENGINES`` (default 8, channels
+``8*NUM_ENGINES`` and up exist in the register map but are refused by every
+command) and ``ACQ_LOG2N_MAX`` (default 15). The capability register reports
+them.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+Write address and write data are accepted independently. A write completes when
+both have arrived, and its response follows at least one cycle later. Reads and
+writes are served one at a time, and a read that arrives together with a write
+is served after it. Partial writes (``wstrb`` not all ones) update only the
+enabled bytes of plain read-write registers, and are refused with SLVERR on
+command registers, data windows and channel contexts. The response to any
+access is OKAY unless this document names SLVERR for it. Reads of unmapped
+addresses return 0 with SLVERR. Writes to unmapped or read-only addresses
+answer SLVERR and change nothing. Some accesses (code RAM windows, loop debug
+window, channel commands) take a few cycles before the response, which is
+bounded by 300 cycles.
+
+AXI4 master
+~~~~~~~~~~~
+
+The master writes INCR bursts of 1 to 16 beats of 64 bits. No burst crosses a
+4 KB boundary or the end of a ring. At least four write bursts can be
+outstanding. Write data of a burst follows its address in order and may be
+sent before the address is accepted. ``bid`` is ignored. Priority between the
+queues is measurement, then symbol, then acquisition, chosen again at the
+start of every burst.
+
+Sample timing
+-------------
+
+Let edge 0 be the first rising edge of ``clk`` at which ``rst_n`` is sampled
+high. Cycle ``c`` is the clock period that begins at edge ``c + 1``. In cycle
+``c`` the cycle count reads ``c``, the divider reads ``c mod 8`` and the sample
+count reads ``floor(c/8)``. The cycle in which the divider is 0 is the sample
+tick, so the sample count holds the value ``n`` for the eight cycles from tick
+``n``, and the cycle count of sample ``n`` is ``8n``.
+
+Each input delivers one sample per eight cycles at a fixed strobe phase
+``p`` (0 to 7), the value of the divider in the cycle of its strobe. A sample
+whose strobe comes while the sample count reads ``m`` is processed by the
+correlators as sample ``m + FE_DELAY``, whatever its phase and whatever the
+register settings (``FE_DELAY`` = 4, readable in ``FE_DELAY``). Every channel
+sees every sample index exactly once, and all channels see sample ``n`` on the
+same tick.
+
+If no strobe comes during a sample period, the sample is 0 and marked blanked.
+If two come, the second replaces the first. Both are counted per input and raise
+an event, but only once the input has delivered its first strobe since reset.
+The phase of each strobe is compared with the phase register. The first strobe
+after reset sets the register without an event, and later changes update it and
+raise the phase-change event.
+
+Writes to the conditioning and time-base registers take effect within two
+samples of their write response. Tests that compare records bit for bit set
+them before the channels start.
+
+Everything that software or the model sees happens on a sample: dumps, context
+applies, rate updates, starts, stops and measurement epochs. The only figures
+that depend on cycles are latencies, given in this document as bounds.
+
+Conditioning
+------------
+
+For each input, with raw sample ``x = (xi, xq)`` (4-bit), the conditioning
+computes, in this order:
+
+1. DC removal, per rail, with a leaky integrator ``acc`` (24-bit signed, reset
+   0) and shift ``n = DC_SHIFT``: ``y = 2*x - (acc >>> n)`` and then
+   ``acc = acc + y``. With ``DC_EN`` clear, ``y = 2*x`` and ``acc`` holds at 0.
+   ``y`` is in half-LSB units and lies in -30 to 30.
+2. AGC statistics and the histogram on the raw values ``x`` (next section).
+3. Frequency translation by a 32-bit NCO with phase ``theta`` (reset 0) and
+   signed rate ``NCO_RATE``. With ``k = theta[31:27]`` and the table below,
+   ``mi = yi*C[k] + yq*S[k]`` and ``mq = yq*C[k] - yi*S[k]``, then
+   ``out = (m + 16) >>> 5`` per rail, and ``theta = theta + NCO_RATE``. With
+   ``MIX_EN`` clear, ``out = y`` and ``theta`` holds.
+
+The conditioned sample ``out`` is 6-bit signed per rail, with a blanked flag.
+A blanked sample is passed as 0 and leaves ``acc`` unchanged.
+
+The local-oscillator table is shared with the correlators: for ``k`` in 0 to
+31, ``C[k] = round(15*cos(2*pi*(k+0.5)/32))`` and
+``S[k] = round(15*sin(2*pi*(k+0.5)/32))`` (no value falls on a tie).
+
+AGC statistics are kept over windows of ``2^AGC_WINDOW`` samples (``AGC_WINDOW``
+from 8 to 24, other values read as 24). In each window the block sums ``|xi|``
+and ``|xq|`` and counts each raw value in a 16-bin histogram per rail (bin
+``x + 8``). Blanked samples from missing strobes are not counted. At the end of
+a window the sums and bins are copied to the readable bank and ``AGC_SEQ``
+increments. A write to ``COND_CTRL`` restarts the window.
+
+Code generation
+---------------
+
+Each channel has a pilot code and a data code, and each is either an LFSR code
+or a memory code. Chip values are bits. Bit 0 correlates as +1 and bit 1 as -1.
+
+LFSR codes
+~~~~~~~~~~
+
+An LFSR code is the exclusive-or of two registers A and B of ``N_A`` and
+``N_B`` stages (1 to 25). Register state ``s[0..N-1]`` holds the next ``N``
+output bits, with ``s[0]`` the current output. Each step computes
+``f = XOR over k of (TAPS[k] AND s[k])`` for ``k < N``, shifts
+``s[k] = s[k+1]`` for ``k < N-1`` and sets ``s[N-1] = f``. ``TAPS`` bit ``k``
+is the coefficient of ``x^k`` in the characteristic polynomial
+``x^N + ... + 1``, so the output satisfies
+``u[i+N] = XOR over k of TAPS[k]*u[i+k]``. For example the polynomial
+``x^14 + x^13 + x^11 + x^4 + 1`` has ``N = 14`` and
+``TAPS = 0x2811`` (bits 0, 4, 11, 13). ``INIT`` bit ``k`` is the output bit
+``u[k]`` at chip 0, so the first ``N`` chips of a register are its ``INIT``
+bits.
+
+Chip ``c`` of an epoch is produced as follows. At chip 0 both registers hold
+``INIT``. After each chip both step, except that register A reloads ``INIT``
+instead when ``A_SHORT`` is not 0 and ``A_SHORT`` chips have passed since it
+last loaded, and both reload at the end of chip ``CODE_LEN - 1``, where the
+epoch ends and chip 0 follows. The code is truncated at ``CODE_LEN`` chips
+(2 to 2^25 - 1).
+
+Memory codes
+~~~~~~~~~~~~
+
+Chip ``c`` of a memory code is bit ``c mod 64`` of word ``BASE + c/64`` of the
+memory-code RAM (1,024 words of 64 bits), where ``BASE`` is the ``A_TAPS``
+field of the code. Words wrap at the end of the RAM.
+
+Secondary codes
+~~~~~~~~~~~~~~~
+
+The secondary-code table has 64 entries of 128 chips. Chip ``j`` of entry
+``e`` is bit ``j`` of the 128-bit value ``{word 2e+1, word 2e}``. A code
+selects an entry and a length ``SEC_LEN`` (1 to 128; 0 reads as 128).
+Each code has a free-running position, 0 at the start and incremented at every
+epoch modulo ``SEC_LEN``, and an offset written by the loop (or a warm start).
+Its effective position is ``(free + offset) mod SEC_LEN``, and it is the chip
+that the secondary wipe uses for every tap, so at an epoch edge a tap that
+already reads the next primary epoch still uses the current secondary chip.
+That costs at most the tap's offset over the code length in correlation, for
+example 0.02% for a one-chip offset on a 10,230-chip code, and is accepted.
+
+Correlation
+-----------
+
+For an active channel and each sample ``n`` the engine takes the conditioned
+sample ``(si, sq)`` of the selected input and its blanked flag, and the state at
+the start of the sample: carrier phase ``phi`` (48 bits), carrier cycles,
+prompt chip ``c`` and fraction ``f`` (32 bits), positions and counters.
+
+1. Wipe-off with ``k = phi[47:43]``: ``wi = si*C[k] + sq*S[k]`` and
+   ``wq = sq*C[k] - si*S[k]``. A blanked sample gives ``wi = wq = 0``.
+2. Tap chips. With ``x = 64*c + f[31:26] + TAP_OFFSET[t]`` (offset in 1/64
+   chip, -127 to 127), tap ``t`` reads the pilot code at chip
+   ``floor(x/64)`` relative to the current epoch (one or two chips before 0 or
+   at or past ``CODE_LEN`` read the previous or next epoch's chips, which are
+   the same code) and the half-chip bit ``h = (x mod 64) >= 32``. A chip that
+   lies before the channel's first chip 0 after its start gives 0. The data
+   prompt and the pilot prompt read their codes at chip ``c`` with
+   ``h = f[31]``.
+3. Chip value ``v = (1 - 2*bit)``, times ``(1 - 2*h)`` when the code has
+   ``BOC`` set, times ``(1 - 2*(sec XOR polarity))`` when the channel's wipe is
+   on, where ``sec`` is the code's secondary chip at its effective position and
+   ``polarity`` is the channel's polarity bit.
+4. Each accumulator adds ``(wi*v, wq*v)``, saturating at the 32-bit signed
+   limits and setting its sticky saturation flag for the integration.
+5. Advance. ``phi = phi + CARR_RATE`` modulo ``2^48``, and the cycle count
+   increments when a non-negative rate wraps and decrements when a negative
+   rate wraps (modulo ``2^32``). The code fraction adds ``4*CODE_RATE`` (code
+   rate is U2.30, values of 2.0 and more act as ``0x7FFFFFFF``), and the carry
+   (0, 1 or 2) advances ``c``. When ``c`` reaches ``CODE_LEN`` it wraps, and
+   sample ``n+1`` begins a new epoch.
+
+Accumulator indices are 0 to 4 for the pilot taps, 5 for the data prompt and 6
+for the pilot prompt. The taps, the pilot prompt and the data prompt of a
+channel without ``DATA_EN`` use the codes as above. Blanked samples are counted
+per pilot integration.
+
+Integration and dumps
+~~~~~~~~~~~~~~~~~~~~~
+
+Integration is counted in epochs and aligned to the prompt epoch. A channel is
+in the short stage (pilot and data integrate one epoch) or the long stage (pilot
+integrates ``PILOT_LEN`` epochs and data ``DATA_LEN``, each 1 to 20, with 0
+read as 1 and values over 20 as 20). At each new epoch the engine counts one
+more epoch into each running integration. The pilot integration ends when its
+count reaches its length or the pilot code's effective secondary position
+becomes 0. The data integration ends the same way against the data code. So
+after a start at an arbitrary secondary position, the first integrations are
+shortened and the later ones line up with the secondary period.
+
+A dump is posted on the first sample of the new integration. Its kind is given
+by two flags: ``PILOT_DONE`` (the taps and the pilot prompt completed) and
+``DATA_DONE`` (the data prompt completed). Only the completed accumulators
+restart. ``DATA_FULL`` is set when the data integration that completed counted
+exactly its length. A dump without ``PILOT_DONE`` is data-only. A channel posts
+at most one dump per sample.
+
+Contexts
+~~~~~~~~
+
+A channel context has a host-owned part (words 0 to 14), restart fields (words
+16 to 23) and loop-owned tracking fields (carrier and code rates, secondary
+offsets, polarity, wipe, stage and status word). The host writes a shadow copy
+of the first two parts through the channel window. Four commands act on it.
+
+A command takes effect from sample ``m + 1``, where ``m`` is the sample count
+in the cycle in which its write response (``bvalid``) is first asserted. The
+same ``m`` is the "sample count at the command" below.
+
+``START`` (idle channel only) copies the host part and the restart fields,
+increments the generation and arms the channel for ``START_SAMPLE``. On that
+sample the channel becomes active at chip 0 with fraction ``START_FRAC``,
+carrier phase ``START_PHASE * 2^16``, cycles 0, free positions 0, the given
+rates and, with ``WARM_EN``, the warm ladder state, offsets, polarity, wipe and
+stage (without ``WARM_EN`` they are 0). The first sample processed is
+``START_SAMPLE``. A start with ``START_SAMPLE`` less than ``START_LEAD`` (64)
+samples after the sample count at the command is refused. The lead is 64
+samples rather than 16 so that 64 channels started together can all fetch
+their first memory-code words and secondary codes, four words per channel,
+through one port.
+
+``STOP`` (armed or active) makes the channel idle from sample ``m + 1``,
+without waiting for a dump, increments the generation and
+cancels a pending commit and a held update.
+
+The code definition (words 1 to 12 and 15, and ``CFG`` bits 5, 8 and 9) is
+loaded only by ``START``, because a new code needs its memory words and
+secondary chips fetched during the start lead. The committable part is the rest
+of the host part: ``CFG`` without those bits, and the tap offsets.
+
+``COMMIT`` (active channel) marks the shadow for a plain apply, which copies
+the committable part at the channel's next dump that has ``PILOT_DONE`` and
+leaves the tracking fields alone. That dump restarts all seven accumulators, so a data
+integration in progress is discarded (the next data dump has ``DATA_FULL``
+clear unless it counts a full length).
+
+``RESTART`` (active channel) marks the shadow for a restart apply at the same
+point. It copies the committable part and the rates, and with ``WARM_EN`` the warm
+fields, increments the generation and restarts all accumulators. The code and
+carrier phases continue.
+
+The dump that follows a start or a restart apply, the first one with
+``PILOT_DONE``, carries the first-dump flag. A commit and a restart apply
+between two dumps act on the dump sample itself, which begins the new
+integration under the new context.
+
+Loop updates
+~~~~~~~~~~~~
+
+Every dump with ``PILOT_DONE`` produces one update from the loop, computed from
+that dump. The rates and the status word of the update computed from the dump
+on sample ``n`` take effect on sample ``n + UPDATE_DELAY`` (84), that is, the
+advance after that sample uses the new rates, and a capture on that sample
+shows them. The secondary offsets, polarity, wipe and stage carried by the
+update take effect together at the first dump with ``PILOT_DONE`` on or after
+that sample. So the change of stage and the wipe-on or wipe-off always begin an
+integration, whatever the secondary position, and a channel that falls back to
+pull-in returns to one-epoch integration at its next pilot dump.
+
+An update whose generation differs from the channel's is dropped and counted
+as stale. An update that arrives after its apply sample is applied at once and
+counted as late, with an error event. The design never produces a late update
+with 64 channels dumping on one sample.
+
+Measurement epochs
+~~~~~~~~~~~~~~~~~~
+
+On an epoch sample every channel captures, before that sample is processed:
+prompt chip and fraction, pilot effective secondary position, carrier phase,
+cycles, both rates, status word, generation and state. An idle channel
+captures zeros except its generation and state.
+
+Loop processor
+--------------
+
+The loop's arithmetic (discriminators, filters, lock detectors, C/N0, sync and
+the ladder) is specified in ``doc/loop.rst``, which is part of this
+specification and gives the bit-exact definitions the model follows, and the
+profile registers.
+
+Register map
+------------
+
+Addresses are byte offsets. All registers are 32 bits. "RW" registers read back
+what was written, "RO" writes answer SLVERR, "W1C" bits clear when written with
+1, and "WO" registers read as 0.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - ``0x4A4E4447``
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+   * - 0x0008
+     - ``CAPS``
+     - RO
+     - [3:0] engines, [4] notch, [5] codeless, [6] acquisition, [7] blanker, [8] loop, [9] DMA, [15:12] ``ACQ_LOG2N_MAX - 10``
+   * - 0x000C
+     - ``SCRATCH``
+     - RW
+     - free
+   * - 0x0010
+     - ``FE_DELAY``
+     - RO
+     - [7:0] ``FE_DELAY``, [15:8] ``UPDATE_DELAY``, [23:16] ``START_LEAD``
+   * - 0x0020
+     - ``INT_STATUS``
+     - W1C
+     - see below
+   * - 0x0024
+     - ``INT_ENABLE``
+     - RW
+     - same bits as ``INT_STATUS``
+   * - 0x0030
+     - ``LATE_COUNT``
+     - RO
+     - late loop updates
+   * - 0x0034
+     - ``STALE_COUNT``
+     - RO
+     - stale loop updates dropped
+   * - 0x0038
+     - ``REFUSED_COUNT``
+     - RO
+     - refused channel commands
+   * - 0x003C
+     - ``EPOCH_DROP_COUNT``
+     - RO
+     - measurement epochs dropped
+   * - 0x0040
+     - ``LOCK_LOSS_COUNT``
+     - RO
+     - loss-of-lock events
+   * - 0x0044
+     - ``LOCK_LOSS_CHANNEL``
+     - RO
+     - [5:0] channel of the last loss of lock
+   * - 0x0080
+     - ``CH_CMD``
+     - WO
+     - [5:0] channel, [10:8] command (1 START, 2 STOP, 3 COMMIT, 4 RESTART)
+
+Counters are 32 bits, saturate, and clear only at reset.
+
+Interrupt bits (``INT_STATUS``, ``INT_ENABLE``). Line ``irq[k]`` is the OR of
+the enabled status bits of its group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 8 62
+
+   * - Bit
+     - Name
+     - Line
+     - Set when
+   * - 0
+     - ``MEAS``
+     - 0
+     - the measurement write index advances
+   * - 1
+     - ``SYMBOL``
+     - 1
+     - the symbol write index advances
+   * - 2
+     - ``ACQ``
+     - 2
+     - the acquisition write index advances
+   * - 8
+     - ``STROBE_PHASE``
+     - 3
+     - an input's strobe phase changes
+   * - 9
+     - ``STROBE_MISS``
+     - 3
+     - a strobe is missing
+   * - 10
+     - ``STROBE_DOUBLE``
+     - 3
+     - a second strobe comes in one period
+   * - 11
+     - ``CMD_REFUSED``
+     - 3
+     - a channel command is refused
+   * - 12
+     - ``LATE_UPDATE``
+     - 3
+     - a loop update is late
+   * - 13
+     - ``EPOCH_DROP``
+     - 3
+     - a measurement epoch is dropped
+   * - 14
+     - ``QUEUE_FULL``
+     - 3
+     - a symbol or acquisition record is refused by a full FIFO
+   * - 15
+     - ``AXI_ERROR``
+     - 3
+     - a write response is not OKAY and its queue halts
+   * - 16
+     - ``LOCK_LOSS``
+     - 3
+     - a channel drops back to pull-in from phase lock or above
+   * - 17
+     - ``TIME_MARK``
+     - 3
+     - a time mark is captured
+   * - 18
+     - ``SATURATION``
+     - 3
+     - a dump carries a saturation flag
+
+Time base (0x0100)
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0100
+     - ``SAMPLE_LO``
+     - RO
+     - sample count [31:0]; the read latches [63:32] for ``SAMPLE_HI``
+   * - 0x0104
+     - ``SAMPLE_HI``
+     - RO
+     - latched sample count [63:32]
+   * - 0x0108
+     - ``CYCLE_LO``
+     - RO
+     - cycle count [31:0]; the read latches [63:32]
+   * - 0x010C
+     - ``CYCLE_HI``
+     - RO
+     - latched cycle count [63:32]
+   * - 0x0110
+     - ``EPOCH_START_LO``
+     - RW
+     - first epoch sample [31:0]
+   * - 0x0114
+     - ``EPOCH_START_HI``
+     - RW
+     - first epoch sample [63:32]
+   * - 0x0118
+     - ``EPOCH_PERIOD``
+     - RW
+     - samples between epochs, at least 4,096 (smaller values act as 4,096)
+   * - 0x011C
+     - ``EPOCH_CTRL``
+     - RW
+     - [0] enable. Setting it arms the first epoch at ``EPOCH_START``. A start already past is skipped to the next period after the current sample.
+   * - 0x0120
+     - ``PPS_NEXT_LO``
+     - RW
+     - cycle count of the next PPS rising edge [31:0]
+   * - 0x0124
+     - ``PPS_NEXT_HI``
+     - RW
+     - [63:32]; after each edge the block adds ``PPS_PERIOD``
+   * - 0x0128
+     - ``PPS_PERIOD``
+     - RW
+     - cycles between edges
+   * - 0x012C
+     - ``PPS_WIDTH``
+     - RW
+     - cycles high (at least 1, less than ``PPS_PERIOD``)
+   * - 0x0130
+     - ``PPS_CTRL``
+     - RW
+     - [0] enable
+   * - 0x0138
+     - ``TMARK_LO``
+     - RO
+     - cycle count of the last time-mark edge [31:0]; the read latches [63:32]
+   * - 0x013C
+     - ``TMARK_HI``
+     - RO
+     - latched [63:32]
+   * - 0x0140
+     - ``TMARK_COUNT``
+     - RO
+     - time marks since reset
+
+The measurement epoch falls on sample ``EPOCH_START + j*EPOCH_PERIOD``. PPS
+rises on the cycle after the cycle count equals ``PPS_NEXT`` and stays high
+for ``PPS_WIDTH`` cycles. Software writes ``PPS_NEXT`` in the future. The time
+mark is synchronized by two flops and its rising edge is detected one cycle
+later. ``TMARK`` is the cycle count of that detection minus 3, which is the
+first clock edge at which the first synchronizer flop could have seen the
+input high.
+
+Conditioning (0x0200 + 0x40·k)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``COND_CTRL``
+     - RW
+     - [0] ``DC_EN``, [1] ``MIX_EN``, [7:4] ``DC_SHIFT`` (0 to 15), [12:8] ``AGC_WINDOW``
+   * - 0x04
+     - ``NCO_RATE``
+     - RW
+     - signed frequency-translation rate, cycles per sample times 2^32
+   * - 0x08
+     - ``STROBE``
+     - RO
+     - [2:0] strobe phase, [8] a strobe has been seen since reset
+   * - 0x0C
+     - ``MISS_COUNT``
+     - RO
+     - missing strobes (saturating)
+   * - 0x10
+     - ``DOUBLE_COUNT``
+     - RO
+     - double strobes (saturating)
+   * - 0x14
+     - ``DC_I``
+     - RO
+     - ``acc >>> DC_SHIFT`` of the I rail, signed, half-LSB units
+   * - 0x18
+     - ``DC_Q``
+     - RO
+     - same for Q
+   * - 0x1C
+     - ``AGC_SUM_I``
+     - RO
+     - sum of ``|xi|`` in the last window
+   * - 0x20
+     - ``AGC_SUM_Q``
+     - RO
+     - sum of ``|xq|`` in the last window
+   * - 0x24
+     - ``AGC_SEQ``
+     - RO
+     - completed windows
+   * - 0x28
+     - ``HIST_ADDR``
+     - RW
+     - [4:0] bin (0 to 15 I, 16 to 31 Q)
+   * - 0x2C
+     - ``HIST_DATA``
+     - RO
+     - count of that bin in the last window
+
+Channel commands and states
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ``CH_CMD`` answers after the engine has decided (within 64 cycles).
+A refused command answers SLVERR, sets ``CMD_REFUSED`` and increments
+``REFUSED_COUNT``. A command is refused when the channel does not exist in the
+build, when its state does not allow it (``START`` needs idle, ``STOP`` armed or
+active, ``COMMIT`` and ``RESTART`` active), when a start is inside the lead, and
+when a handoff is loading the channel. ``COMMIT`` over a pending ``COMMIT``
+leaves one pending commit. ``RESTART`` over a pending ``COMMIT`` makes it a
+restart. ``COMMIT`` over a pending ``RESTART`` leaves the restart.
+
+Channel windows (0x2000 + 0x80·ch)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word ``w`` of channel ``ch`` is at ``0x2000 + 0x80*ch + 4*w``. Words 0 to 23
+are the shadow and read back as written. Words 28 to 30 are read-only status.
+Other words are unmapped. A write to the shadow of a channel with a commit or
+restart pending, or that a handoff is loading, answers SLVERR and changes
+nothing. A write to the shadow of an active channel is otherwise accepted and
+takes effect only through a command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 74
+
+   * - Word
+     - Name
+     - Fields
+   * - 0
+     - ``CFG``
+     - [1:0] input, [4:2] loop profile, [5] ``DATA_EN``, [6] pilot ``BOC``, [7] data ``BOC``, [8] pilot is a memory code, [9] data is a memory code, [14:10] ``PILOT_LEN``, [19:15] ``DATA_LEN``, [20] ``BIT_SYNC`` (histogram bit sync on the data code)
+   * - 1
+     - ``CODE_LEN``
+     - [24:0] primary code length in chips
+   * - 2
+     - ``PILOT_A_TAPS``
+     - [24:0] register A taps (memory code: [9:0] ``BASE`` word)
+   * - 3
+     - ``PILOT_B_TAPS``
+     - [24:0]
+   * - 4
+     - ``PILOT_A_INIT``
+     - [24:0]
+   * - 5
+     - ``PILOT_B_INIT``
+     - [24:0]
+   * - 6
+     - ``PILOT_GEN``
+     - [4:0] ``N_A``, [12:8] ``N_B``, [16] reserved, [31:17] unused; ``A_SHORT`` is in word 15
+   * - 7 to 11
+     - ``DATA_A_TAPS`` ... ``DATA_GEN``
+     - same as words 2 to 6 for the data code
+   * - 12
+     - ``SEC``
+     - [5:0] pilot entry, [15:8] pilot ``SEC_LEN``, [21:16] data entry, [31:24] data ``SEC_LEN``
+   * - 13
+     - ``TAPS_LO``
+     - tap offsets 0 to 3, 8 bits each, tap ``t`` in [8t+7:8t]
+   * - 14
+     - ``TAPS_HI``
+     - [7:0] tap offset 4
+   * - 15
+     - ``A_SHORT``
+     - [12:0] pilot ``A_SHORT``, [28:16] data ``A_SHORT`` (0 = none)
+   * - 16
+     - ``CARR_RATE_LO``
+     - carrier rate [31:0] (signed 48-bit, cycles per sample times 2^48)
+   * - 17
+     - ``CARR_RATE_HI``
+     - [15:0] carrier rate [47:32]
+   * - 18
+     - ``CODE_RATE``
+     - code rate, U2.30 chips per sample
+   * - 19
+     - ``START_FRAC``
+     - code fraction at the start
+   * - 20
+     - ``START_PHASE``
+     - carrier phase [47:16] at the start
+   * - 21
+     - ``START_SAMPLE_LO``
+     - start sample [31:0]
+   * - 22
+     - ``START_SAMPLE_HI``
+     - start sample [63:32]
+   * - 23
+     - ``WARM``
+     - [1:0] ladder state, [2] ``WARM_EN``, [9:3] pilot offset, [16:10] data offset, [17] polarity, [18] wipe, [19] long stage
+   * - 28
+     - ``STATE``
+     - RO. [1:0] state (0 idle, 1 armed, 2 active), [2] commit pending, [3] restart pending, [4] handoff loading, [15:8] generation
+   * - 29
+     - ``LAST_DUMP``
+     - RO. [6:0] saturation flags of the last pilot dump, [8] first-dump flag seen
+   * - 30
+     - ``STATUS``
+     - RO. [15:0] status word in force
+
+Word 15 belongs to the host part. ``A_SHORT`` is limited to 13 bits, which
+covers the short cycles in use (8,190 chips).
+
+Code RAM windows (0x0400)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0400
+     - ``MCODE_ADDR``
+     - RW
+     - [9:0] memory-code word address
+   * - 0x0404
+     - ``MCODE_DATA_LO``
+     - RW
+     - a write stores ``{MCODE_DATA_HI, value}`` at ``MCODE_ADDR`` and increments it; a read fetches the word at ``MCODE_ADDR``, returns [31:0] and latches [63:32]
+   * - 0x0408
+     - ``MCODE_DATA_HI``
+     - RW
+     - a write holds [63:32] for the next low write; a read returns the latched half and increments ``MCODE_ADDR``
+   * - 0x0410
+     - ``SCODE_ADDR``
+     - RW
+     - [6:0] secondary-code word address (entry ``e`` is words ``2e`` and ``2e+1``)
+   * - 0x0414
+     - ``SCODE_DATA_LO``
+     - RW
+     - as ``MCODE_DATA_LO``
+   * - 0x0418
+     - ``SCODE_DATA_HI``
+     - RW
+     - as ``MCODE_DATA_HI``
+   * - 0x0420
+     - ``LOOP_DBG_ADDR``
+     - RW
+     - [5:0] channel, [15:8] 32-bit word of the loop state
+   * - 0x0424
+     - ``LOOP_DBG_DATA``
+     - RO
+     - that word, read in a spare loop cycle
+
+Host access to the code RAMs shares the RAM port with the engines. A host write
+and an engine fetch of the same word are served in arbiter order. A fetch
+served before the write returns the old word. Software changes a code only
+while no active channel uses it, and the outcome of doing otherwise is a chip
+stream that mixes old and new words at word boundaries.
+
+Queues (0x0500 + 0x20·q)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Queue 0 carries measurements, 1 symbols (and monitor records), 2 acquisition
+results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``RING_BASE``
+     - RW
+     - byte address, 8-byte aligned ([2:0] read 0); SLVERR while enabled
+   * - 0x04
+     - ``RING_SIZE``
+     - RW
+     - bytes, multiple of 8, at most 2^24; SLVERR while enabled
+   * - 0x08
+     - ``READ_IDX``
+     - RW
+     - byte offset of the next record software will read
+   * - 0x0C
+     - ``WRITE_IDX``
+     - RO
+     - byte offset after the last record whose last B response has arrived
+   * - 0x10
+     - ``Q_CTRL``
+     - RW
+     - [0] enable; [1] write 1 to clear a halt (reads 0)
+   * - 0x14
+     - ``Q_STATUS``
+     - RO
+     - [0] halted, [2:1] the failing ``bresp``
+   * - 0x18
+     - ``DROP_COUNT``
+     - RO
+     - records refused because the FIFO was full
+
+The ring holds records whole or split across its end. A record is written only
+when it fits, that is when ``(WRITE_IDX - READ_IDX) mod RING_SIZE`` plus the
+record size is less than ``RING_SIZE``. Otherwise the queue waits, which is the
+stall of a full ring. Enabling a queue sets ``WRITE_IDX`` to ``READ_IDX``.
+Clearing a halt resumes the queue with the record that failed, written again
+from its start.
+
+Other units (0x0600 to 0x0BFF)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition request window (0x0600), the blankers (0x0700 + 0x20·k), the
+notches (0x0800 + 0x20·k) and the codeless monitor (0x0900) are specified with
+their units. In a build without a unit its registers are unmapped, and
+``CAPS`` says which units the build has.
+
+Loop profiles (0x0C00 + 0x40·p)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Eight profiles of 16 words, defined in ``doc/loop.rst``. A profile write takes
+effect at the next issue of a channel that uses it.
+
+Records
+-------
+
+All records are sequences of little-endian 64-bit words.
+
+Measurement record set
+~~~~~~~~~~~~~~~~~~~~~~
+
+One set per epoch: a header of 4 words and one record of 4 words for every
+channel 0 to 63 in order (260 words, 2,080 bytes).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Word
+     - Header fields
+   * - 0
+     - [7:0] type ``0x4D``, [27:16] strobe phases (input ``k`` in [18+3k:16+3k]), [28] at least one time mark captured, [63:32] epoch sequence number (from 0 after reset)
+   * - 1
+     - epoch sample count
+   * - 2
+     - cycle count of the epoch sample
+   * - 3
+     - ``TMARK`` as it was on the epoch sample
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Word
+     - Channel record fields
+   * - 0
+     - [31:0] code fraction, [56:32] prompt chip, [63:57] pilot effective secondary position
+   * - 1
+     - [47:0] carrier phase, [55:48] generation, [61:56] channel, [63:62] state
+   * - 2
+     - [31:0] carrier cycles, [63:32] code rate
+   * - 3
+     - [47:0] carrier rate, [63:48] status word
+
+Symbol record
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Word
+     - Fields
+   * - 0
+     - [47:0] dump sample count, [53:48] channel, [54] saturation, [55] polarity, [63:56] type ``0x53``
+   * - 1
+     - [31:0] data prompt I, [63:32] data prompt Q
+
+A symbol is sent for each dump with ``DATA_DONE`` and ``DATA_FULL`` from a
+channel whose ladder state, as the loop holds it, is locked.
+
+Status word
+~~~~~~~~~~~
+
+[1:0] ladder state (0 pull-in, 1 phase lock, 2 sync, 3 locked), [2] PLL lock,
+[3] FLL lock, [4] polarity (the reported carrier phase is half a cycle from
+the signal's), [5] wipe on, [6] long stage, [7] secondary or bit sync found,
+[15:8] C/N0 in 0.25 dB-Hz.
+
+Acquisition and monitor records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition result (4 words, type ``0x41``) and the codeless monitor record
+(type ``0x43``) are specified with their units.
+
+Dump record
+~~~~~~~~~~~
+
+The dump record passes from an engine's mailbox to the loop and is internal.
+It is listed here because the model and the loop bench use it. Its fields, in
+the order of ``DR_*`` in ``jnd_defs.vh``: seven complex accumulators (I then Q,
+32 bits each, index order above), dump sample count, generation, flags
+``PILOT_DONE``, ``DATA_DONE``, ``DATA_FULL`` and first dump, blanked count,
+saturation flags, pilot and data effective positions, pilot and data
+integration lengths in force, wipe, long stage, polarity, profile, carrier and
+code rates in force, pilot and data offsets, warm ladder state and warm flag
+(meaningful with the first-dump flag), channel, and the ``CFG`` and ``SEC``
+words in force.
+
+Reset
+-----
+
+``rst_n`` resets all control state: every channel idle with generation 0, no
+pending commit or update, the loop's valid flags, queues disabled with indices
+0, counters, interrupt status and enables 0, sample and cycle counts 0, all
+registers to 0 except ``ID``, ``VERSION``, ``CAPS`` and ``FE_DELAY``. It leaves
+the contents of the code RAMs, the loop-state RAM and the channel shadows
+undefined (they are RAM or unreset storage). While ``rst_n`` is low, and until
+the synchronized reset is released two cycles after ``rst_n`` rises, the slave
+holds ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` low and
+the master holds ``awvalid`` and ``wvalid`` low. A transfer in progress is
+lost, and software must reprogram the block. The block accepts an access in the
+first cycle after reset ends.
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - write to unmapped or read-only address
+     - SLVERR, nothing changes
+   * - partial write to a command, window or context
+     - SLVERR, nothing changes
+   * - refused channel command
+     - SLVERR, ``CMD_REFUSED``, ``REFUSED_COUNT`` + 1
+   * - shadow write with a commit pending or during a handoff load
+     - SLVERR, nothing changes
+   * - ring base or size write while the queue is enabled
+     - SLVERR, nothing changes
+   * - missing or double strobe
+     - counted, ``STROBE_MISS`` or ``STROBE_DOUBLE``; a missing sample is 0 and blanked
+   * - strobe phase change
+     - ``STROBE_PHASE``, register updated
+   * - late loop update
+     - applied at once, ``LATE_UPDATE``, ``LATE_COUNT`` + 1
+   * - stale loop update (generation changed)
+     - dropped, ``STALE_COUNT`` + 1, no event
+   * - measurement epoch while the previous one is still being written
+     - the new epoch is dropped whole, ``EPOCH_DROP``, ``EPOCH_DROP_COUNT`` + 1
+   * - symbol record with its FIFO full
+     - dropped, ``DROP_COUNT`` + 1, ``QUEUE_FULL``
+   * - ring full
+     - the queue waits; nothing is lost
+   * - ``bresp`` not OKAY
+     - the queue halts before advancing ``WRITE_IDX``, ``AXI_ERROR``, ``Q_STATUS`` holds the response
+   * - accumulator saturation
+     - sticky flag in the dump, ``SATURATION``
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests that meet
+     - Outcome
+   * - host shadow write and shadow apply
+     - cannot meet: shadow writes are refused while an apply is pending
+   * - handoff load and host shadow write or command
+     - the host access answers SLVERR
+   * - host code RAM write and engine fetch of the same word
+     - arbiter order; a fetch served first returns the old word
+   * - commit while a commit is pending
+     - merged as stated under channel commands
+   * - stop with an update held or a commit pending
+     - both are discarded; a later update for the old generation is stale
+   * - stop with a dump in the mailbox
+     - the dump is still issued to the loop, and its update is stale
+   * - loop update and host restart apply on one dump
+     - the restart applies on the dump sample; the update for the older generation is stale
+   * - epoch sample and a dump or an update apply on the same sample
+     - the capture shows the state after the update apply and before the sample is processed
+   * - loop profile write and an issue using it
+     - order free: the issue uses the old or the new value
+   * - ``READ_IDX`` write and a record written
+     - order free; the fit check uses the value in force at the record's first burst

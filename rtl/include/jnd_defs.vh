@@ -1,0 +1,266 @@
+// Jundiai-GNSS shared widths, fields, record layouts and states.
+// Included inside module bodies, so everything here is a localparam.
+
+// Clock and sample grid
+localparam integer CLK_PER_SAMPLE = 8;
+localparam integer SAMPLE_PHASE_W = 3;
+localparam integer SAMPLE_COUNT_W = 64;
+localparam integer CYCLE_COUNT_W = 64;
+localparam integer NUM_INPUTS = 4;
+localparam integer INPUT_SEL_W = 2;
+
+// Front end
+localparam integer FE_W = 4;
+localparam integer CS_W = 6;
+localparam integer FE_DELAY = 4;
+localparam integer DC_ACC_W = 24;
+localparam integer COND_NCO_W = 32;
+localparam integer HIST_BINS = 16;
+localparam integer HIST_COUNT_W = 32;
+localparam integer AGC_SUM_W = 32;
+localparam integer STROBE_COUNT_W = 16;
+localparam integer TMARK_LATENCY = 3;
+
+// Local oscillator tables, 32 phases, amplitude 15
+localparam integer LO_INDEX_W = 5;
+localparam integer LO_AMP_W = 5;
+localparam integer WIPE_W = 11;
+
+// Channels and engines
+localparam integer NUM_CHANNELS = 64;
+localparam integer CHANNEL_W = 6;
+localparam integer SLOTS_PER_ENGINE = 8;
+localparam integer SLOT_W = 3;
+localparam integer MAX_ENGINES = 8;
+localparam integer ENGINE_W = 3;
+
+// Carrier NCO
+localparam integer CARR_PHASE_W = 48;
+localparam integer CARR_RATE_W = 48;
+localparam integer CARR_CYCLES_W = 32;
+localparam integer CARR_START_W = 32;
+
+// Code NCO: rate is unsigned U2.30, phase fraction is 32 bits
+localparam integer CODE_FRAC_W = 32;
+localparam integer CODE_RATE_W = 32;
+localparam [CODE_RATE_W-1:0] CODE_RATE_MAX = 32'h7FFF_FFFF;
+localparam integer CHIP_W = 25;
+localparam integer LFSR_W = 25;
+localparam integer LFSR_STAGES_W = 5;
+localparam integer SEC_POS_W = 7;
+localparam integer SEC_LEN_W = 8;
+localparam integer SEC_IDX_W = 6;
+localparam integer SEC_ENTRIES = 64;
+localparam integer SEC_CHIPS_MAX = 128;
+localparam integer INT_LEN_W = 5;
+localparam integer INT_LEN_MAX = 20;
+
+// Taps: offsets are signed, in 1/64 chip
+localparam integer NUM_TAPS = 5;
+localparam integer TAP_OFF_W = 8;
+localparam integer TAP_FRAC_W = 6;
+localparam integer CHIP_WINDOW = 5;
+
+// Memory-code RAM
+localparam integer MCODE_WORD_W = 64;
+localparam integer MCODE_DEPTH = 1024;
+localparam integer MCODE_ADDR_W = 10;
+localparam integer SCODE_WORD_W = 64;
+localparam integer SCODE_DEPTH = 128;
+localparam integer SCODE_ADDR_W = 7;
+
+// Accumulators
+localparam integer NUM_ACC = 7;
+localparam integer ACC_W = 32;
+localparam integer ACC_TAP0 = 0;
+localparam integer ACC_DATA_PROMPT = 5;
+localparam integer ACC_PILOT_PROMPT = 6;
+localparam integer BLANK_COUNT_W = 21;
+
+// Contexts and generations
+localparam integer GEN_W = 8;
+localparam integer NUM_PROFILES = 8;
+localparam integer PROFILE_W = 3;
+localparam integer UPDATE_DELAY = 84;
+localparam integer START_LEAD = 64;
+
+// Channel state
+localparam integer CH_STATE_W = 2;
+localparam [CH_STATE_W-1:0] CH_IDLE = 2'd0;
+localparam [CH_STATE_W-1:0] CH_ARMED = 2'd1;
+localparam [CH_STATE_W-1:0] CH_ACTIVE = 2'd2;
+
+// Channel commands
+localparam integer CMD_W = 3;
+localparam [CMD_W-1:0] CMD_NONE = 3'd0;
+localparam [CMD_W-1:0] CMD_START = 3'd1;
+localparam [CMD_W-1:0] CMD_STOP = 3'd2;
+localparam [CMD_W-1:0] CMD_COMMIT = 3'd3;
+localparam [CMD_W-1:0] CMD_RESTART = 3'd4;
+
+// Tracking ladder
+localparam integer LADDER_W = 2;
+localparam [LADDER_W-1:0] LADDER_PULL_IN = 2'd0;
+localparam [LADDER_W-1:0] LADDER_PHASE_LOCK = 2'd1;
+localparam [LADDER_W-1:0] LADDER_SYNC = 2'd2;
+localparam [LADDER_W-1:0] LADDER_LOCKED = 2'd3;
+
+// Status word
+localparam integer STATUS_W = 16;
+localparam integer ST_LADDER_LSB = 0;
+localparam integer ST_PLL_LOCK = 2;
+localparam integer ST_FLL_LOCK = 3;
+localparam integer ST_POLARITY = 4;
+localparam integer ST_WIPE = 5;
+localparam integer ST_LONG = 6;
+localparam integer ST_SYNCED = 7;
+localparam integer ST_CN0_LSB = 8;
+localparam integer CN0_W = 8;
+
+// Channel context words (32-bit word index inside a channel window)
+localparam integer CTX_WORDS = 32;
+localparam integer CTX_WORD_W = 5;
+localparam integer CTX_CFG = 0;
+localparam integer CTX_CODE_LEN = 1;
+localparam integer CTX_PILOT_A_TAPS = 2;
+localparam integer CTX_PILOT_B_TAPS = 3;
+localparam integer CTX_PILOT_A_INIT = 4;
+localparam integer CTX_PILOT_B_INIT = 5;
+localparam integer CTX_PILOT_GEN = 6;
+localparam integer CTX_DATA_A_TAPS = 7;
+localparam integer CTX_DATA_B_TAPS = 8;
+localparam integer CTX_DATA_A_INIT = 9;
+localparam integer CTX_DATA_B_INIT = 10;
+localparam integer CTX_DATA_GEN = 11;
+localparam integer CTX_SEC = 12;
+localparam integer CTX_TAPS_LO = 13;
+localparam integer CTX_TAPS_HI = 14;
+localparam integer CTX_A_SHORT = 15;
+localparam integer CTX_HOST_LAST = 15;
+localparam integer A_SHORT_W = 13;
+localparam integer CTX_CARR_RATE_LO = 16;
+localparam integer CTX_CARR_RATE_HI = 17;
+localparam integer CTX_CODE_RATE = 18;
+localparam integer CTX_START_FRAC = 19;
+localparam integer CTX_START_PHASE = 20;
+localparam integer CTX_START_SAMPLE_LO = 21;
+localparam integer CTX_START_SAMPLE_HI = 22;
+localparam integer CTX_WARM = 23;
+localparam integer CTX_RESTART_LAST = 23;
+localparam integer CTX_STATE = 28;
+localparam integer CTX_LAST_DUMP = 29;
+localparam integer CTX_STATUS = 30;
+
+// CFG word fields
+localparam integer CFG_INPUT_LSB = 0;
+localparam integer CFG_PROFILE_LSB = 2;
+localparam integer CFG_DATA_EN = 5;
+localparam integer CFG_PILOT_BOC = 6;
+localparam integer CFG_DATA_BOC = 7;
+localparam integer CFG_PILOT_MEM = 8;
+localparam integer CFG_DATA_MEM = 9;
+localparam integer CFG_PILOT_LEN_LSB = 10;
+localparam integer CFG_DATA_LEN_LSB = 15;
+localparam integer CFG_BIT_SYNC = 20;
+
+// GEN word fields (per code)
+localparam integer GEN_A_STAGES_LSB = 0;
+localparam integer GEN_B_STAGES_LSB = 8;
+
+// SEC word fields
+localparam integer SEC_PILOT_IDX_LSB = 0;
+localparam integer SEC_PILOT_LEN_LSB = 8;
+localparam integer SEC_DATA_IDX_LSB = 16;
+localparam integer SEC_DATA_LEN_LSB = 24;
+
+// WARM word fields
+localparam integer WARM_LADDER_LSB = 0;
+localparam integer WARM_EN = 2;
+localparam integer WARM_PILOT_OFF_LSB = 3;
+localparam integer WARM_DATA_OFF_LSB = 10;
+localparam integer WARM_POLARITY = 17;
+localparam integer WARM_WIPE = 18;
+localparam integer WARM_LONG = 19;
+
+// Dump record (engine mailbox to loop), bit offsets in a flat vector
+localparam integer DR_ACC_LSB = 0;
+localparam integer DR_ACC_W = NUM_ACC * 2 * ACC_W;
+localparam integer DR_SAMPLE_LSB = DR_ACC_LSB + DR_ACC_W;
+localparam integer DR_GEN_LSB = DR_SAMPLE_LSB + SAMPLE_COUNT_W;
+localparam integer DR_PILOT_DONE = DR_GEN_LSB + GEN_W;
+localparam integer DR_DATA_DONE = DR_PILOT_DONE + 1;
+localparam integer DR_DATA_FULL = DR_DATA_DONE + 1;
+localparam integer DR_FIRST = DR_DATA_FULL + 1;
+localparam integer DR_BLANK_LSB = DR_FIRST + 1;
+localparam integer DR_SAT_LSB = DR_BLANK_LSB + BLANK_COUNT_W;
+localparam integer DR_PILOT_POS_LSB = DR_SAT_LSB + NUM_ACC;
+localparam integer DR_DATA_POS_LSB = DR_PILOT_POS_LSB + SEC_POS_W;
+localparam integer DR_PILOT_LEN_LSB = DR_DATA_POS_LSB + SEC_POS_W;
+localparam integer DR_DATA_LEN_LSB = DR_PILOT_LEN_LSB + INT_LEN_W;
+localparam integer DR_WIPE = DR_DATA_LEN_LSB + INT_LEN_W;
+localparam integer DR_LONG = DR_WIPE + 1;
+localparam integer DR_POLARITY = DR_LONG + 1;
+localparam integer DR_PROFILE_LSB = DR_POLARITY + 1;
+localparam integer DR_CARR_RATE_LSB = DR_PROFILE_LSB + PROFILE_W;
+localparam integer DR_CODE_RATE_LSB = DR_CARR_RATE_LSB + CARR_RATE_W;
+localparam integer DR_PILOT_OFF_LSB = DR_CODE_RATE_LSB + CODE_RATE_W;
+localparam integer DR_DATA_OFF_LSB = DR_PILOT_OFF_LSB + SEC_POS_W;
+localparam integer DR_WARM_LADDER_LSB = DR_DATA_OFF_LSB + SEC_POS_W;
+localparam integer DR_WARM = DR_WARM_LADDER_LSB + LADDER_W;
+localparam integer DR_CHANNEL_LSB = DR_WARM + 1;
+localparam integer DR_CFG_LSB = DR_CHANNEL_LSB + CHANNEL_W;
+localparam integer DR_SEC_LSB = DR_CFG_LSB + 32;
+localparam integer DR_W = DR_SEC_LSB + 32;
+
+// Loop update (loop to engine), bit offsets in a flat vector
+localparam integer UP_CHANNEL_LSB = 0;
+localparam integer UP_GEN_LSB = UP_CHANNEL_LSB + CHANNEL_W;
+localparam integer UP_CARR_RATE_LSB = UP_GEN_LSB + GEN_W;
+localparam integer UP_CODE_RATE_LSB = UP_CARR_RATE_LSB + CARR_RATE_W;
+localparam integer UP_STATUS_LSB = UP_CODE_RATE_LSB + CODE_RATE_W;
+localparam integer UP_STAGE_VALID = UP_STATUS_LSB + STATUS_W;
+localparam integer UP_PILOT_OFF_LSB = UP_STAGE_VALID + 1;
+localparam integer UP_DATA_OFF_LSB = UP_PILOT_OFF_LSB + SEC_POS_W;
+localparam integer UP_POLARITY = UP_DATA_OFF_LSB + SEC_POS_W;
+localparam integer UP_WIPE = UP_POLARITY + 1;
+localparam integer UP_LONG = UP_WIPE + 1;
+localparam integer UP_W = UP_LONG + 1;
+
+// Measurement capture (engine to measurement unit)
+localparam integer MC_FRAC_LSB = 0;
+localparam integer MC_CHIP_LSB = MC_FRAC_LSB + CODE_FRAC_W;
+localparam integer MC_POS_LSB = MC_CHIP_LSB + CHIP_W;
+localparam integer MC_PHASE_LSB = MC_POS_LSB + SEC_POS_W;
+localparam integer MC_GEN_LSB = MC_PHASE_LSB + CARR_PHASE_W;
+localparam integer MC_STATE_LSB = MC_GEN_LSB + GEN_W;
+localparam integer MC_CYCLES_LSB = MC_STATE_LSB + CH_STATE_W;
+localparam integer MC_CODE_RATE_LSB = MC_CYCLES_LSB + CARR_CYCLES_W;
+localparam integer MC_CARR_RATE_LSB = MC_CODE_RATE_LSB + CODE_RATE_W;
+localparam integer MC_STATUS_LSB = MC_CARR_RATE_LSB + CARR_RATE_W;
+localparam integer MC_W = MC_STATUS_LSB + STATUS_W;
+
+// Records in memory (64-bit words)
+localparam integer REC_WORD_W = 64;
+localparam [7:0] REC_TYPE_MEAS = 8'h4D;
+localparam [7:0] REC_TYPE_SYMBOL = 8'h53;
+localparam [7:0] REC_TYPE_ACQ = 8'h41;
+localparam [7:0] REC_TYPE_MONITOR = 8'h43;
+localparam integer MEAS_HDR_WORDS = 4;
+localparam integer MEAS_CH_WORDS = 4;
+localparam integer MEAS_SET_WORDS = MEAS_HDR_WORDS + NUM_CHANNELS * MEAS_CH_WORDS;
+localparam integer SYM_WORDS = 2;
+localparam integer ACQ_WORDS = 4;
+
+// DMA queues
+localparam integer NUM_QUEUES = 3;
+localparam integer Q_MEAS = 0;
+localparam integer Q_SYM = 1;
+localparam integer Q_ACQ = 2;
+localparam integer AXI_ADDR_W = 32;
+localparam integer AXI_DATA_W = 64;
+localparam integer AXI_ID_W = 4;
+localparam integer AXI_MAX_BEATS = 16;
+localparam integer AXIL_ADDR_W = 16;
+localparam integer AXIL_DATA_W = 32;
+localparam [1:0] RESP_OKAY = 2'b00;
+localparam [1:0] RESP_SLVERR = 2'b10;
