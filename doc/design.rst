@@ -322,3 +322,17 @@ master. Between them:
    * - ``dma_q_done[3]``, ``dma_q_full_event``, ``dma_axi_error``
      - DMA to host
      - interrupt pulses
+
+Units not built yet
+-------------------
+
+The acquisition engine, the pulse blankers, the adaptive notches and the
+codeless monitor are not in this build, and ``CAPS`` reports them absent. Their
+registers are unmapped until they land. Two rules are already fixed for the
+acquisition engine. Each N-point segment spans two primary code periods, with
+the code replica zero-padded over the second period, only one period of lags is
+searched, and segments step by one period. Because of this a secondary-code
+reversal inside a snapshot cannot cancel the true peak, which it can do when a
+segment is exactly one period long and the reversal falls in its middle. The
+winning cell is rerun to find its second peak, and any host write to the
+memory-code RAM invalidates the code-FFT cache.
