@@ -1,0 +1,99 @@
+# Commands of the simulator, synthesis and layout tools
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+
+# Macros that the RAM wrappers may instantiate, by their model files
+MACRO_NAMES := $(basename $(notdir $(wildcard $(RTL_DIR)/lib/sim/*.v)))
+MACRO_MODELS := $(addprefix $(RTL_DIR)/lib/sim/,$(addsuffix .v,$(MACRO_NAMES)))
+
+# Slow-corner RVT cells first, since the first file sets the time unit, and the
+# macros' files, which count in nanoseconds, last
+SYNTH_CELL_LIBS := \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)))
+
+# Tools used by the targets, checked before each run
+SYNTH_TOOL := gatesyn
+PNR_TOOL := laypnr
+
+need_tool = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH"; exit 1; }
+
+# Tools that CI runs: lint, the simulator and the elaboration check
+CI_TOOLS = verilator slang $(if $(filter verilator,$(SIM)),,$(SIM)) $(SYNTH_TOOL)
+
+check_tools:
+	@status=0; for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "error: $$tool is not installed on this machine"; status=1; }; \
+	done; exit $$status
+
+# Simulation
+#   $(call sim_build,WORK_DIR,TOP,SOURCES)       compile only
+#   $(call sim_run,WORK_DIR,TOP,SOURCES,SEED,PLUSARGS)
+SIM ?= poppy
+SIM_TIMESCALE := 1ns/1ps
+
+ifeq ($(SIM),poppy)
+sim_build = ($(call need_tool,poppy) && poppy elab --timescale $(SIM_TIMESCALE) --top $(2) $(3))
+sim_run = poppy sim --timescale $(SIM_TIMESCALE) --top $(2) --seed $(4) $(3) $(5)
+else ifeq ($(SIM),verilator)
+sim_build = ($(call need_tool,verilator) && mkdir -p $(1) && verilator --binary --timing --assert \
+	-Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR --timescale $(SIM_TIMESCALE) \
+	--x-assign unique --x-initial unique -Mdir $(1)/verilator --top-module $(2) -o sim $(3))
+sim_run = $(1)/verilator/sim +verilator+seed+$(4) +verilator+rand+reset+2 $(5)
+else
+$(error SIM=$(SIM) is not supported, use poppy or verilator)
+endif
+
+# Elaboration check: the whole default build through synthesis' lint mode,
+# with the macros as black boxes. Any warning counts as a finding.
+define elab_recipe
+	@$(call need_tool,$(SYNTH_TOOL))
+	@test -f $(RTL_DIR)/jnd_default.f || { echo "elab: $(RTL_DIR)/jnd_default.f is missing"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP) from $(RTL_DIR)/jnd_default.f"
+	@status=0; \
+	gatesyn --no-guess lint --top $(TOP) --rules chip --no-latches \
+	  $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
+	  -F $(RTL_DIR)/jnd_default.f > $(BUILD)/elab/elab.log 2>&1 || status=$$?; \
+	cat $(BUILD)/elab/elab.log; \
+	if [ $$status -ne 0 ]; then echo "elab: FAIL (exit $$status)"; exit 1; fi; \
+	if grep -E -q '^(Warning|ERROR):' $(BUILD)/elab/elab.log; then \
+	  echo "elab: FAIL (findings above)"; exit 1; fi; \
+	echo "elab: PASS"
+endef
+
+# Full-size synthesis of the top with a timing report
+#   $(call synth_recipe,TOP,FILE_LIST,OUT_DIR)
+define synth_recipe
+	@$(call need_tool,$(SYNTH_TOOL))
+	@test -f $(2) || { echo "synth: $(2) is missing"; exit 1; }
+	@mkdir -p $(3)
+	@echo "synth: $(1) from $(2) into $(3)"
+	@status=0; \
+	gatesyn --no-guess tools/synth.tcl -top $(1) -list $(2) -sdc syn/constraints.sdc \
+	  -out $(3) -threads $(JOBS) -libs "$(SYNTH_CELL_LIBS)" -macro-libs "$(SYNTH_MACRO_LIBS)" \
+	  > $(3)/synth.log 2>&1 || status=$$?; \
+	grep -E '^(Warning|ERROR)|FLOW-04[0-2]|worst setup slack' $(3)/synth.log || true; \
+	if [ -f $(3)/timing_endpoints.rpt ]; then head -n 25 $(3)/timing_endpoints.rpt; fi; \
+	if [ $$status -ne 0 ]; then echo "synth: FAIL (exit $$status, see $(3)/synth.log)"; exit 1; fi; \
+	echo "synth: PASS"
+endef
+
+# Layout of one unit under OpenROAD-flow-scripts, with our synthesis netlist
+# and the layout tool in place of openroad
+PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_TOP)
+define pnr_recipe
+	@$(call need_tool,$(PNR_TOOL))
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(call synth_recipe,$(PNR_TOP),$(RTL_DIR)/jnd_default.f,$(PNR_WORK)/synth)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(PNR_WORK) PNR_TOP=$(PNR_TOP) NUM_CORES=$(JOBS) \
+	  OPENROAD_EXE=$$(command -v laypnr) \
+	  SYNTH_NETLIST_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v \
+	  VERILOG_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v
+endef
