@@ -1,0 +1,150 @@
+# Jundiai-GNSS build, checks and benches
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+RTL_DIR ?= rtl
+SEED ?= 1
+JOBS ?= $(shell nproc)
+TOP := jnd_top
+BUILDS := default no_notch no_codeless minimal
+PNR_TOP ?= jnd_cond
+FILTER ?=
+
+# Units whose mutants run in CI
+MUTANT_UNITS :=
+
+include tools/tools.mk
+
+LINT_EXTRA_LISTS = -F $(RTL_DIR)/jnd_macros.f -F $(RTL_DIR)/jnd_checkers.f
+
+.PHONY: help lint test elab formal synth pnr mutants check_tools print-%
+
+help:
+	@echo "Targets:"
+	@echo "  lint       Verilator -Wall and slang on each shipped build ($(BUILDS))"
+	@echo "  test       every test of dv/tests.list (FILTER=REGEX to pick some, JOBS=N)"
+	@echo "  elab       synthesis' lint mode on the default build: no latch, loop, undriven or multiply driven net"
+	@echo "  formal     every SymbiYosys job in dv/formal"
+	@echo "  synth      full-size synthesis of $(TOP) with timing reports in $(BUILD)/synth"
+	@echo "  pnr        layout of one unit, PNR_TOP=$(PNR_TOP) (outside CI)"
+	@echo "  mutants    mutant runs for MUTANT_UNITS (now: '$(MUTANT_UNITS)')"
+	@echo "  check_tools  fails unless every tool that CI runs is installed"
+	@echo "  bench_lib_ram_sp bench_lib_ram_1r1w bench_lib_sync bench_lib_shape_errors"
+	@echo "             library wrapper benches (SEED=N, SIM as in tools/README.rst)"
+	@echo "Settings: BUILD=$(BUILD) RTL_DIR=$(RTL_DIR) SIM=$(SIM) SEED=$(SEED) JOBS=$(JOBS)"
+
+print-%:
+	@echo '$($*)'
+
+# Lint
+lint:
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	for build in $(BUILDS); do \
+	  list=$(RTL_DIR)/jnd_$$build.f; \
+	  if [ ! -f $$list ]; then echo "lint $$build: $$list is missing"; status=1; continue; fi; \
+	  if verilator --lint-only -Wall --top-module $(TOP) -F $$list $(LINT_EXTRA_LISTS) \
+	      > $(BUILD)/lint/$$build.verilator.log 2>&1; then \
+	    echo "lint $$build: verilator PASS"; \
+	  else \
+	    grep -v '^- ' $(BUILD)/lint/$$build.verilator.log || true; \
+	    echo "lint $$build: verilator FAIL"; status=1; \
+	  fi; \
+	  if slang --top $(TOP) -Wextra -Werror --error-limit 0 -F $$list $(LINT_EXTRA_LISTS) \
+	      > $(BUILD)/lint/$$build.slang.log 2>&1; then \
+	    echo "lint $$build: slang PASS"; \
+	  else \
+	    cat $(BUILD)/lint/$$build.slang.log; \
+	    echo "lint $$build: slang FAIL"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Tests
+test:
+	@python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \
+	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)')
+
+# Elaboration check
+elab:
+	$(elab_recipe)
+
+# Proofs
+formal:
+	@mkdir -p $(BUILD)/formal
+	@jobs="$$(ls dv/formal/*.sby 2>/dev/null || true)"; \
+	if [ -z "$$jobs" ]; then echo "formal: no SymbiYosys jobs in dv/formal"; echo "0 passed, 1 failed"; exit 1; fi; \
+	passed=0; failed=0; \
+	for job in $$jobs; do \
+	  name=$$(basename $$job .sby); \
+	  if (cd $$(dirname $$job) && sby -f -d $(abspath $(BUILD))/formal/$$name $$(basename $$job)) \
+	      > $(BUILD)/formal/$$name.log 2>&1 \
+	      && grep -q '^PASS' $(BUILD)/formal/$$name/status; then \
+	    echo "PASS $$name"; passed=$$((passed + 1)); \
+	  else \
+	    tail -n 20 $(BUILD)/formal/$$name.log; echo "FAIL $$name"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Synthesis and layout
+synth:
+	$(call synth_recipe,$(TOP),$(RTL_DIR)/jnd_default.f,$(BUILD)/synth)
+
+pnr:
+	$(pnr_recipe)
+
+# Mutants
+mutants:
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
+	  echo "mutants: MUTANT_UNITS is empty, so there is nothing to run"; exit 1; fi
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Library wrapper benches
+LIB_BENCH_SOURCES = -F $(RTL_DIR)/jnd_lib.f -F $(RTL_DIR)/jnd_macros.f \
+	$(RTL_DIR)/checkers/jnd_ram_sp_chk.sv $(RTL_DIR)/checkers/jnd_ram_1r1w_chk.sv \
+	$(RTL_DIR)/checkers/jnd_lib_binds.sv
+
+# $(call run_bench,NAME,TOP,SOURCES)
+define run_bench
+	@mkdir -p $(BUILD)/sim/$(1)
+	@echo "bench $(1): seed $(SEED), $(SIM), RTL from $(RTL_DIR)"
+	@if ! $(call sim_build,$(BUILD)/sim/$(1),$(2),$(3)) > $(BUILD)/sim/$(1)/build.log 2>&1; then \
+	  cat $(BUILD)/sim/$(1)/build.log; echo "SIM BUILD FAILED: $(1)"; exit 3; fi
+	@$(call sim_run,$(BUILD)/sim/$(1),$(2),$(3),$(SEED),+seed=$(SEED)) 2>&1 | tee $(BUILD)/sim/$(1)/run.log
+	@grep -q '^TEST PASSED' $(BUILD)/sim/$(1)/run.log || { echo "bench $(1): no pass line"; exit 1; }
+endef
+
+.PHONY: bench_lib_ram_sp bench_lib_ram_1r1w bench_lib_sync bench_lib_shape_errors
+
+bench_lib_ram_sp:
+	$(call run_bench,lib_ram_sp_s$(SEED),tb_ram_sp,$(LIB_BENCH_SOURCES) dv/bench/lib/ram_sp_exerciser.sv dv/bench/lib/tb_ram_sp.sv)
+
+bench_lib_ram_1r1w:
+	$(call run_bench,lib_ram_1r1w_s$(SEED),tb_ram_1r1w,$(LIB_BENCH_SOURCES) dv/bench/lib/ram_1r1w_exerciser.sv dv/bench/lib/tb_ram_1r1w.sv)
+
+bench_lib_sync:
+	$(call run_bench,lib_sync_s$(SEED),tb_sync,-F $(RTL_DIR)/jnd_lib.f dv/bench/lib/tb_sync.sv)
+
+# Each unsupported shape must stop elaboration with the wrapper's own message
+SHAPE_ERROR_CASES := 0 1 2 3
+
+bench_lib_shape_errors:
+	@mkdir -p $(BUILD)/sim/lib_shape_errors
+	@status=0; \
+	for shape in $(SHAPE_ERROR_CASES); do \
+	  log=$(BUILD)/sim/lib_shape_errors/case$$shape.log; \
+	  if $(call sim_build,$(BUILD)/sim/lib_shape_errors/case$$shape,tb_ram_shape_error,$(LIB_BENCH_SOURCES) -GSHAPE=$$shape dv/bench/lib/tb_ram_shape_error.sv) > $$log 2>&1; then \
+	    echo "shape case $$shape: elaborated, but must be refused"; status=1; \
+	  elif grep -q 'is not supported' $$log; then \
+	    echo "shape case $$shape: refused as expected"; \
+	  else \
+	    cat $$log; echo "shape case $$shape: failed without the wrapper's message"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "TEST PASSED"; else echo "TEST FAILED"; fi; \
+	exit $$status

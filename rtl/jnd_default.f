@@ -1,0 +1,2 @@
+// Default build: every unit present
+-F jnd_rtl.f

@@ -1,0 +1,3 @@
+// Build without the codeless monitor
+-F jnd_rtl.f
+-GCODELESS_EN=0

@@ -1,0 +1,3 @@
+// Build without the adaptive notch
+-F jnd_rtl.f
+-GNOTCH_EN=0

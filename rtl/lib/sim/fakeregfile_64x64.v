@@ -1,0 +1,31 @@
+// Behavioral model of the ASAP7 fakeregfile_64x64 macro, for simulation and lint only
+module fakeregfile_64x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    output reg  [63:0] rdata_out,
+    input  wire        wen_in,
+    input  wire        ren_in,
+    input  wire [ 5:0] raddr_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in
+);
+
+  reg [63:0] mem[0:63];
+
+  // A set mask bit lets its data bit through.
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // With one clock on both pins, a read of the word being written returns the
+  // old contents.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+# Core clock and port timing for the block or any unit laid out alone.
+# ASAP7 libraries count time in picoseconds and capacitance in femtofarads.
+
+set clk_period 2220
+set clk_port [get_ports clk]
+create_clock -name clk -period $clk_period $clk_port
+
+# Port budgets
+# The neighbours are taken to register every port, so each side of a port gets
+# 30 % of the period. Inputs change no sooner than 20 ps after the edge and
+# outputs must hold for 20 ps, which keeps hold checked at the fast corner.
+set io_max [expr {$clk_period * 0.3}]
+set io_min 20
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
