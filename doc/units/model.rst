@@ -1,0 +1,192 @@
+Reference model
+===============
+
+The reference model is the Python package ``jndmodel`` in ``dv/model``. It is
+written from ``doc/interface.rst`` and ``doc/loop.rst`` alone, and every
+expected value in the unit benches and the top-level tests comes from it. It
+works on the sample grid and is bit-exact at dumps, updates, captures, symbols
+and measurement records. Widths and record offsets are read from
+``rtl/include/jnd_defs.vh`` and ``rtl/include/jnd_regs.vh`` at import, so the
+model and the RTL share one definition of every field.
+
+Only integer arithmetic is used on the bit-exact path. Between two events
+(a command taking effect, an update applying, a capture, an epoch edge) the
+rates and the context of a channel are constant, so we compute the carrier
+phase, chip and fraction of every sample of that stretch in closed form with
+NumPy and correlate the whole stretch at once. Accumulator saturation falls
+back to a sample-by-sample loop only when a stretch could reach the limits.
+Channels are independent apart from the loop, so each channel is run on its
+own over the conditioned samples.
+
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Module
+     - Contents
+   * - ``defs``, ``regs``
+     - localparams of the two include files
+   * - ``lo``
+     - the 32-phase local-oscillator table
+   * - ``cond``
+     - sample files, strobe faults, DC removal, mixer, ``FE_DELAY``
+   * - ``codes``
+     - LFSR codes with ``A_SHORT`` and truncation, memory codes, secondary codes, E5b, E5a and L5-style codes
+   * - ``context``
+     - channel window words and their fields, ``make_words`` for benches
+   * - ``engine``
+     - ``ChannelSim``: correlation, integration, dumps, commands, updates, captures
+   * - ``records``
+     - dump records, updates and captures as dicts and as packed vectors
+   * - ``loop``
+     - CORDIC, discriminators, filters, lock detectors, C/N0, sync jobs, ladder, updates and symbols
+   * - ``meas``
+     - measurement record sets, symbol records, ring streams
+   * - ``top``
+     - ``replay(case_dir)``: a whole test case on the sample grid, per reset segment
+   * - ``check``
+     - ``python3 -m jndmodel.check DIR``: compares the records in memory with the replay
+   * - ``siggen``
+     - codes with Doppler, C/N0, noise, 4-bit quantization and strobe faults
+   * - ``blanker``
+     - DME X-mode pulse pairs and the floating-point blanker that is the SNR reference
+   * - ``hostreads``
+     - expected values of register reads that follow from the host's own writes
+   * - ``cases``
+     - ``python3 -m jndmodel.cases NAME DIR``: case builder
+   * - ``engine_run``
+     - ``python3 -m jndmodel.engine_run DIR``: file front end of the engine model
+
+Using it
+--------
+
+A unit bench builds the conditioned samples (``CondSamples``), the shadow
+words (``context.make_words``) and a list of ``Command`` and ``UpdateEvent``
+objects, and runs ``ChannelSim(channel, samples, memory).run(end, commands,
+updates, captures)``. A command carries ``m``, the sample count when its write
+response was given. An update carries the dump sample it was computed from
+and, for the late case, its arrival sample. The result holds the dumps (with
+``pack()`` giving the ``DR_*`` vector), the captures (``pack()`` gives the
+``MC_*`` vector) and the refused commands. The loop bench calls
+``loop.step(dump, state, profile_words, scode_ram)`` for each dump.
+
+For the top level the testbench writes ``host_log.txt`` and
+``axi_writes.txt`` (and ``axi_times.txt``, which marks the resets). The replay
+splits the host log at every reset, maps each input's sample lines onto the
+new sample grid from the release cycle and the input's strobe phase, rebuilds
+the registers from the accepted writes, and runs every channel with the loop
+closed. The check rebuilds each queue's records from the bursts in the order
+of their responses, restarts a record when a burst failed and the record is
+written again, and compares every record with the model field by field. It
+also checks every channel command's answer against the model's own decision,
+every shadow write answered SLVERR against a pending commit, and the reads of
+read-write registers, shadows, ``STATE`` and ``STATUS`` words,
+``REFUSED_COUNT``, ``LATE_COUNT`` (always 0), ``STALE_COUNT``,
+``LOCK_LOSS_COUNT``, the strobe status and counters, ``SAMPLE_LO``,
+``CYCLE_LO``, ``TMARK_COUNT`` and the ``INT_STATUS`` bits of events on the
+sample grid (missing and double strobes, refused commands, late updates,
+saturation, loss of lock and time marks). A read that lands near a change is accepted
+with any value the timing allows, which for an update means up to 88 samples
+(700 cycles) after its dump.
+
+An epoch more than 1,133 samples (9,000 cycles) before the end of the run, and
+after the queue was enabled, must be in memory, unless the last
+``EPOCH_DROP_COUNT`` read of the reset segment accounts for it or the epochs
+are the trailing ones that a full ring (at the last ``READ_IDX`` written) keeps
+out. Missing
+epochs, extra records, unknown bits, writes outside the enabled rings and
+bursts that cross a ring end or a 4 KB line are all reported as mismatches.
+
+Decisions the model makes
+-------------------------
+
+The specification leaves these points open, and the model takes the reading
+below until the specification says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Model
+   * - Dump record of a dump that completes only some accumulators
+     - carries the running values of the others
+   * - Integration lengths in the dump record in the short stage
+     - 1 and 1
+   * - ``N_A`` or ``N_B`` of 0
+     - act as 25, as do values over 25
+   * - ``CODE_LEN`` of 0 or 1
+     - read as 2
+   * - Conditioning register writes
+     - apply from sample period ``m + 2``
+   * - Mixer phase on a missing strobe
+     - advances
+   * - ``EPOCH_CTRL`` arm
+     - first epoch at or after sample ``m + 2``
+   * - Stop that takes effect on an epoch edge
+     - no dump on that edge
+   * - Late update arriving in sample ``a``
+     - late when ``a`` is the apply sample or later (the capture on the apply sample must show the new rates), and applies from sample ``a + 1``
+   * - Restart without ``WARM_EN``
+     - offsets, polarity, wipe and stage 0, as for a start
+   * - Status word after a start or restart
+     - 0 until the first update applies
+   * - Capture of an armed channel
+     - zeros except generation and state
+   * - Code rate in a capture
+     - the value written, before saturation to ``0x7FFFFFFF``
+   * - Data-only dump and the stage fields of an update
+     - the stage fields wait for a pilot dump, and the data integration in progress continues
+   * - Epoch sequence number
+     - counts every epoch sample, dropped ones included
+   * - Header bit 28
+     - set once a time mark has been captured since reset
+   * - ``TMARK``
+     - the cycle in which the input rose (detection three cycles later), in the header once detected before the epoch tick
+   * - Code RAM contents used by a start
+     - those written before the start command's response
+   * - Loop profile used by an issue
+     - the words written before the dump sample
+   * - Unknown command code in ``CH_CMD``
+     - refused
+   * - Sync job readiness
+     - the result of a job is always ready at the next pilot dump
+   * - ``SEC_LEN`` of 1 (no secondary code)
+     - every epoch starts a secondary period, so every integration is one epoch long
+   * - Blanked count of a long integration
+     - saturates at ``2^21 - 1``
+   * - Epochs before the measurement queue is enabled
+     - need not be in memory
+
+What is not modelled
+--------------------
+
+The fixed-point pulse blankers, the notches, acquisition and handoff, the
+codeless monitor, AGC statistics and the histogram, PPS, the ``irq`` lines, the
+queue-driven interrupt bits, the queue registers written by hardware,
+``LAST_DUMP`` and the loop debug window are not modelled. Records of a queue
+enabled more than once in one reset segment are compared only for the last
+configuration. Monitor records in the symbol queue are not recognized. An
+LFSR code is generated chip by chip at about two million chips a second, so a
+code near the 2^25-chip limit takes about 40 s to prepare.
+
+Self-tests
+----------
+
+``python3 -m pytest dv/model/tests`` checks the model against independent
+references: the E5b polynomials are primitive and Berlekamp-Massey (galois)
+recovers their product from the generated chips, truncation and ``A_SHORT``
+follow the register sequences, dumps and accumulators match a scalar
+sample-by-sample reading of the correlation rules (BOC, wipe, long stage,
+two-chip advances, blanked samples), dump samples follow the code NCO in
+closed form, carrier cycles follow the Doppler, the conditioning matches a
+scalar reading, the CORDIC and the dB table follow ``atan2`` and
+``10*log10``, secondary and bit sync find a known offset, the prompt SNR of the
+signal generator is ``2*C/N0*T``, the floating-point blanker restores the
+prompt SNR under 3% DME duty, a reset moves every strobe phase by the release
+cycle, and the check fails on a flipped bit, a
+missing record and an empty memory while it accepts a record written again
+after an error response.

@@ -1,0 +1,183 @@
+"""Compare the records that a testbench run left in memory with the model's replay.
+
+Usage: python3 -m jndmodel.check CASE_DIR [--margin SAMPLES] [--max-report N]
+
+Every record found in a ring (in write order, rebuilt from axi_writes.txt) is compared field
+by field with the model. Each mismatch is printed as a short case. The exit status is 1 on any
+mismatch or when no record was compared, 2 when an input file is missing or unreadable.
+"""
+
+import argparse
+import os
+import sys
+
+from . import defs, regs
+from .meas import SET_BYTES, SYMBOL_BYTES, RingStream, read_bursts
+from .top import replay
+
+# An epoch must be in memory within 9,000 cycles, so epochs this far before the end must be there.
+END_MARGIN = 9000 // defs.CLK_PER_SAMPLE + 8
+
+CHANNEL_FIELDS = [
+    (0, 0, 32, "code fraction"), (0, 32, 25, "prompt chip"), (0, 57, 7, "pilot position"),
+    (1, 0, 48, "carrier phase"), (1, 48, 8, "generation"), (1, 56, 6, "channel"), (1, 62, 2, "state"),
+    (2, 0, 32, "carrier cycles"), (2, 32, 32, "code rate"), (3, 0, 48, "carrier rate"), (3, 48, 16, "status"),
+]
+HEADER_FIELDS = [
+    (0, 0, 8, "type"), (0, 16, 12, "strobe phases"), (0, 28, 1, "time mark flag"), (0, 32, 32, "sequence"),
+    (1, 0, 64, "epoch sample"), (2, 0, 64, "epoch cycle"), (3, 0, 64, "TMARK"),
+]
+
+
+def field_diffs(expected, seen, fields):
+    out = []
+    for word, lsb, width, name in fields:
+        mask = (1 << width) - 1
+        e = (expected[word] >> lsb) & mask
+        s = (seen[word] >> lsb) & mask
+        if e != s:
+            out.append(f"{name} expected {e:#x} seen {s:#x}")
+    return out
+
+
+def compare_set(expected_set, words, report):
+    expected = expected_set.words()
+    sample = expected_set.sample
+    problems = 0
+    diffs = field_diffs(expected[:4], words[:4], HEADER_FIELDS)
+    if diffs:
+        report(f"epoch {sample} header: " + "; ".join(diffs))
+        problems += 1
+    for ch in range(defs.NUM_CHANNELS):
+        lo = 4 + 4 * ch
+        diffs = field_diffs(expected[lo:lo + 4], words[lo:lo + 4], CHANNEL_FIELDS)
+        if diffs:
+            capture = expected_set.captures[ch]
+            report(f"epoch {sample} channel {ch} (model state {capture.state}, gen {capture.gen}): " + "; ".join(diffs))
+            problems += 1
+    return problems
+
+
+def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
+    required = ["params.txt", "host_log.txt", "axi_writes.txt"] + [f"fe{k}.txt" for k in range(4)]
+    for name in required:
+        if not os.path.exists(os.path.join(case_dir, name)):
+            out(f"check: {name} missing in {case_dir}")
+            return 2
+    expected = replay(case_dir)
+    times = os.path.join(case_dir, "axi_times.txt")
+    bursts = read_bursts(os.path.join(case_dir, "axi_writes.txt"), times if os.path.exists(times) else None)
+    reported = [0]
+
+    def report(text):
+        reported[0] += 1
+        if reported[0] <= max_report:
+            out("MISMATCH " + text)
+
+    compared = 0
+    for number, segment in enumerate(expected.segments):
+        for note in segment.notes:
+            out(f"note: segment {number}: {note}")
+        for problem in segment.problems:
+            report(f"segment {number}: {problem}")
+        streams = {}
+        sizes = {0: SET_BYTES, 1: SYMBOL_BYTES}
+        for q, queue in enumerate(segment.queues):
+            if q in sizes and queue.start is not None and queue.size:
+                streams[q] = RingStream(queue.base, queue.size, queue.start, sizes[q])
+        for burst in bursts:
+            if burst.segment != number:
+                continue
+            if burst.unknown:
+                report(f"segment {number}: burst at {burst.addr:08x} (axi_writes line {burst.line}) has unknown bits "
+                       f"in beats {burst.unknown}; they are compared as 0")
+            owner = [q for q, stream in streams.items() if stream.contains(burst.addr)]
+            if not owner:
+                report(f"segment {number}: burst at {burst.addr:08x} (axi_writes line {burst.line}) lies in no enabled ring")
+                continue
+            streams[owner[0]].push(burst)
+        for q, stream in streams.items():
+            for problem in stream.problems:
+                report(f"segment {number} queue {q}: {problem}")
+
+        # measurement record sets
+        by_sample = {s.sample: s for s in segment.record_sets}
+        found = set()
+        if 0 in streams:
+            for offset, words in streams[0].records:
+                sample = words[1]
+                if sample not in by_sample:
+                    report(f"segment {number}: record set at ring offset {offset:#x} has epoch sample {sample}, "
+                           f"which the model does not have (model epochs {segment.epoch_samples[:6]}...)")
+                    continue
+                if sample in found:
+                    report(f"segment {number}: epoch {sample} written twice")
+                compared += 1
+                found.add(sample)
+                compare_set(by_sample[sample], words, report)
+            drops = [a.data for a in expected.host_segments[number].accesses
+                     if a.cmd in ("R", "RV") and a.resp == "OKAY" and a.addr == regs.REG_EPOCH_DROP_COUNT]
+            allowed = drops[-1] if drops else 0
+            enabled_at = segment.queues[0].enabled_at
+            missing = [s for s in segment.record_sets if s.sample not in found and s.sample <= segment.end_sample - margin
+                       and s.sample > enabled_at + 2]
+            last_found = max(found) if found else -1
+            queue = segment.queues[0]
+            used = (streams[0].committed - queue.read_idx) % queue.size
+            full = used + SET_BYTES >= queue.size
+            if missing and full and all(s.sample > last_found for s in missing):
+                out(f"note: segment {number}: the ring holds {used} unread bytes at the last READ_IDX, so epochs "
+                    f"{[s.sample for s in missing]} cannot be written")
+            elif len(missing) > allowed:
+                for record_set in missing:
+                    report(f"segment {number}: epoch {record_set.sample} (sequence {record_set.seq}) not in memory")
+            elif missing:
+                out(f"note: segment {number}: epochs {[s.sample for s in missing]} not in memory, "
+                    f"within EPOCH_DROP_COUNT {allowed}")
+
+        # symbols
+        expected_symbols = {(s["sample"], s["channel"]): s["words"] for s in segment.symbols}
+        seen_symbols = set()
+        if 1 in streams:
+            for offset, words in streams[1].records:
+                key = (words[0] & ((1 << 48) - 1), (words[0] >> 48) & 0x3F)
+                if (words[0] >> 56) != defs.REC_TYPE_SYMBOL:
+                    report(f"segment {number}: record at symbol ring offset {offset:#x} has type {words[0] >> 56:#x}")
+                    continue
+                if key not in expected_symbols:
+                    report(f"segment {number}: symbol of channel {key[1]} at sample {key[0]} not expected by the model")
+                    continue
+                compared += 1
+                seen_symbols.add(key)
+                if expected_symbols[key] != words:
+                    report(f"segment {number}: symbol channel {key[1]} sample {key[0]}: expected "
+                           + " ".join(f"{w:016x}" for w in expected_symbols[key]) + " seen "
+                           + " ".join(f"{w:016x}" for w in words))
+            for key in expected_symbols:
+                if key not in seen_symbols and key[0] <= segment.end_sample - margin:
+                    report(f"segment {number}: symbol of channel {key[1]} at sample {key[0]} not in memory")
+
+    out(f"check: {compared} records compared, {reported[0]} mismatches")
+    if reported[0]:
+        return 1
+    if compared == 0:
+        out("check: no record was compared")
+        return 1
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("case_dir")
+    parser.add_argument("--margin", type=int, default=END_MARGIN)
+    parser.add_argument("--max-report", type=int, default=200)
+    args = parser.parse_args(argv)
+    try:
+        return check(args.case_dir, args.margin, max_report=args.max_report)
+    except (OSError, ValueError) as error:
+        print(f"check: {error}")
+        return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,36 @@
+"""Shared widths and record offsets, read from rtl/include/jnd_defs.vh."""
+
+import os
+import re
+
+_HERE = os.path.dirname(os.path.abspath(__file__))
+DEFS_PATH = os.path.normpath(os.path.join(_HERE, "..", "..", "..", "rtl", "include", "jnd_defs.vh"))
+
+_LINE = re.compile(r"^\s*localparam\s+(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
+_SIZED = re.compile(r"(\d+)'([dhb])([0-9a-fA-F_]+)")
+
+
+def _to_python(expression):
+    def sized(match):
+        base = {"d": 10, "h": 16, "b": 2}[match.group(2)]
+        return str(int(match.group(3).replace("_", ""), base))
+
+    return _SIZED.sub(sized, expression)
+
+
+def load(path=DEFS_PATH):
+    """Evaluate every localparam of the include file into a dict."""
+    values = {}
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//")[0]
+            match = _LINE.match(line)
+            if not match:
+                continue
+            name, expression = match.groups()
+            values[name] = int(eval(_to_python(expression), {"__builtins__": {}}, dict(values)))
+    return values
+
+
+D = load()
+globals().update(D)

@@ -1,0 +1,154 @@
+"""Measurement record sets, symbol records and ring streams."""
+
+from dataclasses import dataclass, field
+
+from . import defs
+
+HEADER_TYPE_LSB = 0
+HEADER_PHASES_LSB = 16
+HEADER_TMARK_FLAG = 28
+HEADER_SEQ_LSB = 32
+SET_BYTES = defs.MEAS_SET_WORDS * 8
+SYMBOL_BYTES = defs.SYM_WORDS * 8
+
+
+def header_words(seq, sample, phases, tmark_seen, tmark):
+    word0 = defs.REC_TYPE_MEAS | (int(tmark_seen) << HEADER_TMARK_FLAG) | ((seq & 0xFFFFFFFF) << HEADER_SEQ_LSB)
+    for k, phase in enumerate(phases):
+        word0 |= (phase & 7) << (HEADER_PHASES_LSB + 3 * k)
+    cycle = sample * defs.CLK_PER_SAMPLE
+    mask = (1 << 64) - 1
+    return [word0, sample & mask, cycle & mask, tmark & mask]
+
+
+@dataclass
+class RecordSet:
+    """One epoch: the header and the 64 captures (Capture objects in channel order)."""
+
+    seq: int
+    sample: int
+    phases: list
+    tmark_seen: bool
+    tmark: int
+    captures: list
+
+    def words(self):
+        words = header_words(self.seq, self.sample, self.phases, self.tmark_seen, self.tmark)
+        for capture in self.captures:
+            words.extend(capture.meas_words())
+        return words
+
+
+def symbol_words(dump, saturation, polarity):
+    """Symbol record of a data dump: the data prompt with the dump sample and channel."""
+    value_i, value_q = dump.acc[defs.ACC_DATA_PROMPT]
+    word0 = ((dump.sample & ((1 << 48) - 1)) | ((dump.channel & 0x3F) << 48) | (int(saturation) << 54)
+             | (int(polarity) << 55) | (defs.REC_TYPE_SYMBOL << 56))
+    word1 = (value_i & 0xFFFFFFFF) | ((value_q & 0xFFFFFFFF) << 32)
+    return [word0, word1]
+
+
+def words_to_bytes(words):
+    return b"".join(int(w).to_bytes(8, "little") for w in words)
+
+
+def bytes_to_words(data):
+    return [int.from_bytes(data[i:i + 8], "little") for i in range(0, len(data), 8)]
+
+
+@dataclass
+class Burst:
+    addr: int
+    resp: int
+    data: list
+    segment: int = 0
+    line: int = 0
+    unknown: list = field(default_factory=list)
+
+
+def read_bursts(path, times_path=None):
+    """Bursts of axi_writes.txt; with axi_times.txt each one gets the reset segment it belongs to."""
+    bursts = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            unknown = [index for index, p in enumerate(parts[2:]) if any(c in "xXzZ" for c in p)]
+            data = [int("".join("0" if c in "xXzZ" else c for c in p), 16) for p in parts[2:]]
+            burst = Burst(int(parts[0], 16), int(parts[1]), data, 0, number)
+            burst.unknown = unknown
+            bursts.append(burst)
+    if times_path:
+        segment = -1
+        index = 0
+        with open(times_path) as handle:
+            for line in handle:
+                if line.startswith("# reset") and "drops" not in line:
+                    segment += 1
+                elif line.strip() and not line.startswith("#"):
+                    if index < len(bursts):
+                        bursts[index].segment = max(segment, 0)
+                    index += 1
+    return bursts
+
+
+@dataclass
+class RingStream:
+    """Rebuilds the records of one queue from its bursts, in write order.
+
+    A burst answered with an error halts the queue; the record it belongs to is written again
+    from its start after the halt is cleared, so its earlier bytes are dropped when that happens.
+    """
+
+    base: int
+    size: int
+    start: int
+    record_bytes: int
+    problems: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+
+    def __post_init__(self):
+        self.committed = self.start % self.size if self.size else 0
+        self.buffer = bytearray()
+        self.errored = False
+        self.ring_image = {}
+
+    def contains(self, addr):
+        return self.base <= addr < self.base + self.size
+
+    def push(self, burst):
+        offset = burst.addr - self.base
+        data = words_to_bytes(burst.data)
+        if offset + len(data) > self.size:
+            self.problems.append(f"burst at {burst.addr:08x} ({len(burst.data)} beats) crosses the ring end")
+        if (burst.addr & 0xFFF) + len(data) > 0x1000:
+            self.problems.append(f"burst at {burst.addr:08x} ({len(burst.data)} beats) crosses a 4 KB boundary")
+        for index, byte in enumerate(data):
+            self.ring_image[(offset + index) % self.size] = byte
+        if self.errored and offset == self.committed:
+            self.buffer = bytearray()
+            self.errored = False
+        expected = (self.committed + len(self.buffer)) % self.size
+        if offset != expected:
+            self.problems.append(f"burst at ring offset {offset:#x}, expected {expected:#x} (line {burst.line})")
+            return
+        self.buffer.extend(data)
+        if burst.resp != 0:
+            self.errored = True
+        while not self.errored and len(self.buffer) >= self.record_bytes:
+            record = bytes(self.buffer[:self.record_bytes])
+            del self.buffer[:self.record_bytes]
+            self.records.append((self.committed, bytes_to_words(record)))
+            self.committed = (self.committed + self.record_bytes) % self.size
+
+
+def ring_image(base, size, start, records):
+    """Byte address -> value of consecutive records written from ring offset `start`, split at the ring end."""
+    image = {}
+    offset = start % size
+    for words in records:
+        for byte in words_to_bytes(words):
+            image[base + offset] = byte
+            offset = (offset + 1) % size
+    return image

@@ -1,0 +1,538 @@
+"""Whole-block replay of a test case: stimulus files and the testbench's host log in, records out.
+
+replay(case_dir) reads fe0..fe3.txt, params.txt and host_log.txt (and the time marks of
+params.txt), rebuilds what the host programmed, and runs conditioning, channels, the loop and
+the measurement epochs on the sample grid of every reset segment. The result holds the expected
+measurement record sets, symbols, queue settings and the model's view of every command.
+"""
+
+from dataclasses import dataclass, field
+import math
+import os
+
+import numpy as np
+
+from . import defs, regs
+from .codes import CodeCache, CodeMemory, TimedMemory
+from .cond import CondSamples, CondSetting, FeInput, condition, read_fe
+from .engine import ChannelSim, Command
+from .hostreads import ReadModel
+from .meas import RecordSet
+
+COND_APPLY_DELAY = 2
+EPOCH_ARM_DELAY = 2
+EPOCH_PERIOD_MIN = 4096
+
+
+def read_params(path):
+    params = {}
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0].startswith("#"):
+                continue
+            params[parts[0]] = parts[1:]
+    return params
+
+
+def param_int(params, key, default=0):
+    values = params.get(key)
+    return int(values[0], 0) if values else default
+
+
+@dataclass
+class Access:
+    cmd: str
+    addr: int
+    data: int
+    resp: str
+    cycle: int
+    sample: int
+    strb: int = 0xF
+    line: int = 0
+
+
+@dataclass
+class Segment:
+    """Host accesses between two resets. release: absolute cycle of cycle 0 of the segment."""
+
+    release: int
+    accesses: list = field(default_factory=list)
+    end_cycle: int = None
+
+
+def read_host_log(path):
+    segments = [Segment(0)]
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            cmd = parts[0]
+            if cmd == "RESET":
+                segments[-1].end_cycle = int(parts[4])
+                continue
+            if cmd == "RELEASE":
+                segments.append(Segment(int(parts[2], 16)))
+                continue
+            strb = int(parts[6], 16) if len(parts) > 6 else 0xF
+            segments[-1].accesses.append(Access(cmd, int(parts[1], 16), int(parts[2], 16), parts[3], int(parts[4]),
+                                                int(parts[5]), strb, number))
+    return segments
+
+
+@dataclass
+class QueueConfig:
+    base: int = 0
+    size: int = 0
+    read_idx: int = 0
+    enabled: bool = False
+    start: int = None
+    enabled_at: int = None
+
+
+@dataclass
+class SegmentResult:
+    release: int
+    end_sample: int
+    record_sets: list = field(default_factory=list)
+    symbols: list = field(default_factory=list)
+    queues: list = field(default_factory=list)
+    channels: dict = field(default_factory=dict)
+    problems: list = field(default_factory=list)
+    notes: list = field(default_factory=list)
+    epoch_samples: list = field(default_factory=list)
+
+
+@dataclass
+class Expected:
+    segments: list
+    params: dict
+    host_segments: list = field(default_factory=list)
+
+
+class HostState:
+    """What the host programmed, replayed access by access (only OKAY writes change state)."""
+
+    def __init__(self):
+        self.shadow = [[None] * (defs.CTX_RESTART_LAST + 1) for _ in range(defs.NUM_CHANNELS)]
+        self.memory = CodeMemory()
+        self.mcode_addr = 0
+        self.mcode_hi = 0
+        self.scode_addr = 0
+        self.scode_hi = 0
+        self.cond = [[CondSetting(0)] for _ in range(defs.NUM_INPUTS)]
+        self.cond_ctrl = [0] * defs.NUM_INPUTS
+        self.nco_rate = [0] * defs.NUM_INPUTS
+        self.epoch_start = 0
+        self.epoch_period = 0
+        self.epoch_arms = []
+        self.queues = [QueueConfig() for _ in range(defs.NUM_QUEUES)]
+        self.profiles = [[0] * regs.PROF_WORDS for _ in range(defs.NUM_PROFILES)]
+        self.profile_writes = []
+        self.commands = {}
+        self.shadow_refusals = []
+        self.shadow_writes = []
+        self.partial_accepted = []
+        self.memory_log = []
+
+    def apply(self, access):
+        addr, data, m = access.addr, access.data, access.sample
+        ok = access.resp == "OKAY"
+        write = access.cmd in ("W", "WE")
+        if not write:
+            return
+        if addr == regs.REG_CH_CMD:
+            if access.resp not in ("OKAY", "SLVERR") or access.strb != 0xF:
+                if access.strb != 0xF and access.resp == "OKAY":
+                    self.partial_accepted.append(access)
+                return
+            ch = (data >> regs.CMD_CH_LSB) & 0x3F
+            op = (data >> regs.CMD_OP_LSB) & 7
+            words = [0 if w is None else w for w in self.shadow[ch]]
+            self.commands.setdefault(ch, []).append((Command(m, op, words), access))
+            return
+        if regs.CH_BASE <= addr < regs.CH_WINDOW_END:
+            ch = (addr - regs.CH_BASE) // regs.CH_STRIDE
+            word = (addr - regs.CH_BASE) % regs.CH_STRIDE // 4
+            if word <= defs.CTX_RESTART_LAST:
+                if ok:
+                    self.shadow[ch][word] = data
+                    self.shadow_writes.append((ch, access))
+                elif access.strb == 0xF:
+                    self.shadow_refusals.append((ch, access))
+            return
+        if not ok:
+            return
+        full = access.strb == 0xF
+        for k in range(defs.NUM_INPUTS):
+            if addr == regs.cond(k, regs.COND_CTRL):
+                self.cond_ctrl[k] = _merge(self.cond_ctrl[k], data, access.strb) & regs.COND_CTRL_MASK
+                self.cond[k].append(CondSetting(m + COND_APPLY_DELAY, self.cond_ctrl[k], self.nco_rate[k]))
+            elif addr == regs.cond(k, regs.COND_NCO_RATE):
+                self.nco_rate[k] = _merge(self.nco_rate[k], data, access.strb)
+                self.cond[k].append(CondSetting(m + COND_APPLY_DELAY, self.cond_ctrl[k], self.nco_rate[k]))
+        if addr == regs.REG_MCODE_ADDR:
+            self.mcode_addr = data & (defs.MCODE_DEPTH - 1)
+        elif addr == regs.REG_MCODE_DATA_HI and full:
+            self.mcode_hi = data
+        elif addr == regs.REG_MCODE_DATA_LO and full:
+            self.memory.mcode[self.mcode_addr] = (self.mcode_hi << 32) | data
+            self.memory_log.append((m, "M", self.mcode_addr, self.memory.mcode[self.mcode_addr]))
+            self.mcode_addr = (self.mcode_addr + 1) % defs.MCODE_DEPTH
+        elif addr == regs.REG_SCODE_ADDR:
+            self.scode_addr = data & (defs.SCODE_DEPTH - 1)
+        elif addr == regs.REG_SCODE_DATA_HI and full:
+            self.scode_hi = data
+        elif addr == regs.REG_SCODE_DATA_LO and full:
+            self.memory.scode[self.scode_addr] = (self.scode_hi << 32) | data
+            self.memory_log.append((m, "S", self.scode_addr, self.memory.scode[self.scode_addr]))
+            self.scode_addr = (self.scode_addr + 1) % defs.SCODE_DEPTH
+        elif addr == regs.REG_EPOCH_START_LO:
+            self.epoch_start = (self.epoch_start & ~0xFFFFFFFF) | _merge(self.epoch_start & 0xFFFFFFFF, data, access.strb)
+        elif addr == regs.REG_EPOCH_START_HI:
+            self.epoch_start = (self.epoch_start & 0xFFFFFFFF) | (_merge(self.epoch_start >> 32, data, access.strb) << 32)
+        elif addr == regs.REG_EPOCH_PERIOD:
+            self.epoch_period = _merge(self.epoch_period, data, access.strb)
+        elif addr == regs.REG_EPOCH_CTRL:
+            self.epoch_arms.append((m, _merge(0, data, access.strb) & 1, self.epoch_start, self.epoch_period))
+        elif regs.PROF_BASE <= addr < regs.PROF_BASE + regs.PROF_STRIDE * defs.NUM_PROFILES:
+            profile = (addr - regs.PROF_BASE) // regs.PROF_STRIDE
+            word = (addr - regs.PROF_BASE) % regs.PROF_STRIDE // 4
+            if word < regs.PROF_WORDS:
+                self.profiles[profile][word] = _merge(self.profiles[profile][word], data, access.strb)
+                self.profile_writes.append((m, profile, word, self.profiles[profile][word]))
+        for q in range(defs.NUM_QUEUES):
+            queue = self.queues[q]
+            if addr == regs.queue(q, regs.Q_RING_BASE):
+                queue.base = _merge(queue.base, data, access.strb) & ~7
+            elif addr == regs.queue(q, regs.Q_RING_SIZE):
+                queue.size = _merge(queue.size, data, access.strb)
+            elif addr == regs.queue(q, regs.Q_READ_IDX):
+                queue.read_idx = _merge(queue.read_idx, data, access.strb)
+            elif addr == regs.queue(q, regs.Q_CTRL):
+                enable = bool(data & 1)
+                if enable and not queue.enabled:
+                    queue.start = queue.read_idx
+                    queue.enabled_at = m
+                queue.enabled = enable
+
+
+def _merge(old, data, strb):
+    mask = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return (old & ~mask & 0xFFFFFFFF) | (data & mask)
+
+
+def epoch_schedule(arms, end, notes):
+    """Epoch samples from the EPOCH_CTRL writes (arm at m + 2, period at least 4,096)."""
+    samples = []
+    for index, (m, enable, start, period) in enumerate(arms):
+        if not enable:
+            continue
+        limit = arms[index + 1][0] + EPOCH_ARM_DELAY if index + 1 < len(arms) else end
+        period = max(period, EPOCH_PERIOD_MIN)
+        first = m + EPOCH_ARM_DELAY
+        sample = start
+        if sample < first:
+            sample += -(-(first - sample) // period) * period
+        if m < sample <= m + EPOCH_ARM_DELAY:
+            notes.append(f"epoch at {sample} lies within two samples of its arm at {m}; the model assumes it is taken")
+        samples.extend(range(sample, min(limit, end), period))
+    return sorted(set(samples))
+
+
+def segment_samples(fes, phases, release, end_sample, settings):
+    """Conditioned samples of one reset segment, with each input's lines mapped to its sample periods."""
+    per_input = []
+    seg_phases = []
+    for k, fe in enumerate(fes):
+        shift = (phases[k] - release) // defs.CLK_PER_SAMPLE
+        seg_phases.append((phases[k] - release) % defs.CLK_PER_SAMPLE)
+        first_line = -shift
+        lo = max(first_line, 0)
+        sub = FeInput(fe.kind[lo:], fe.i[lo:], fe.q[lo:])
+        pad = lo - first_line
+        if pad:
+            sub = FeInput(np.concatenate([np.full(pad, ord("M"), dtype=np.uint8), sub.kind]),
+                          np.concatenate([np.zeros(pad, dtype=np.int64), sub.i]),
+                          np.concatenate([np.zeros(pad, dtype=np.int64), sub.q]))
+        per_input.append((sub, condition(sub, settings[k], end_sample)))
+    samples = CondSamples.from_conditioned([c for _, c in per_input], end_sample)
+    return samples, [s for s, _ in per_input], seg_phases
+
+
+def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
+    """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None."""
+    params = read_params(os.path.join(case_dir, "params.txt"))
+    total_samples = param_int(params, "samples", 0)
+    phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
+    engines = num_engines or param_int(params, "num_engines", defs.MAX_ENGINES)
+    fes = [read_fe(os.path.join(case_dir, f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
+    marks = [float(v) for v in params.get("time_mark", [])]
+    segments = read_host_log(host_log or os.path.join(case_dir, "host_log.txt"))
+    if loop_factory is None:
+        from . import loop as loop_module
+        loop_factory = getattr(loop_module, "factory", None)
+    results = []
+    for number, segment in enumerate(segments):
+        if segment.end_cycle is not None:
+            end_sample = max(segment.end_cycle, 0) // defs.CLK_PER_SAMPLE
+        else:
+            end_sample = max(total_samples - segment.release // defs.CLK_PER_SAMPLE, 0)
+        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory))
+    return Expected(results, params, segments)
+
+
+def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory):
+    result = SegmentResult(segment.release, end_sample)
+    host = HostState()
+    reads = ReadModel()
+    for access in segment.accesses:
+        if access.cmd in ("R", "RV") and access.resp == "OKAY":
+            expected = reads.expect(access, host.shadow)
+            if expected is not None and (access.data ^ expected[0]) & expected[1]:
+                result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
+                                       f"model expects {expected[0]:08x} under mask {expected[1]:08x}")
+        if access.cmd in ("W", "WE"):
+            reads.write(access)
+        host.apply(access)
+    result.queues = host.queues
+    for access in host.partial_accepted:
+        result.problems.append(f"host_log line {access.line}: partial write to CH_CMD answered OKAY")
+    samples, seg_fes, seg_phases = segment_samples(fes, phases, segment.release, end_sample, host.cond)
+    epochs = epoch_schedule(host.epoch_arms, end_sample, result.notes)
+    result.epoch_samples = epochs
+    cache = CodeCache()
+    memory = TimedMemory(host.memory_log)
+    captures = {}
+    sims = {}
+    loops = {}
+    for ch in range(defs.NUM_CHANNELS):
+        plan = host.commands.get(ch, [])
+        sim = ChannelSim(ch, samples, memory, cache, engines)
+        sims[ch] = sim
+        loop = loop_factory(ch, host) if (loop_factory and plan) else None
+        loops[ch] = loop
+        channel_result = sim.run(end_sample, [c for c, _ in plan], (), epochs, loop)
+        result.channels[ch] = channel_result
+        captures[ch] = {c.sample: c for c in channel_result.captures}
+        refused = set(id(c) for c in channel_result.refused)
+        for command, access in plan:
+            expect = "SLVERR" if id(command) in refused else "OKAY"
+            if access.resp not in (expect, "LOST"):
+                result.problems.append(
+                    f"host_log line {access.line}: CH_CMD ch {ch} op {command.op} at sample {command.sample}: "
+                    f"model expects {expect}, seen {access.resp}")
+        for symbol in channel_result.symbols:
+            result.symbols.append(symbol)
+        for refused_channel, access in host.shadow_refusals:
+            if refused_channel == ch and sim.exists and sim.pending_at(access.sample) is False:
+                result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered SLVERR, "
+                                       f"but the model has no commit or restart pending at sample {access.sample}")
+        for accepted_channel, access in host.shadow_writes:
+            if accepted_channel == ch and sim.pending_at(access.sample) is True:
+                result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered OKAY "
+                                       f"while the model has a commit or restart pending at sample {access.sample}")
+
+    # time marks of this segment, in segment cycles
+    seg_marks = []
+    for mark in marks:
+        cycle = math.floor(mark) - segment.release
+        if cycle >= 0 and (segment.end_cycle is None or math.floor(mark) < segment.end_cycle + segment.release):
+            seg_marks.append(cycle)
+    _check_channel_reads(segment, sims, result)
+    _check_counter_reads(segment, sims, loops, result)
+    _check_interrupt_reads(segment, sims, loops, seg_fes, marks, result)
+    _check_input_reads(segment, seg_fes, seg_phases, marks, result)
+    for seq, epoch in enumerate(epochs):
+        taken = [c for c in seg_marks if c + 4 <= epoch * defs.CLK_PER_SAMPLE]
+        close = [c for c in seg_marks if abs(c + 4 - epoch * defs.CLK_PER_SAMPLE) <= 2]
+        if close:
+            result.notes.append(f"time mark at cycle {close[0]} is within two cycles of epoch {epoch}")
+        record_phases = []
+        for k in range(defs.NUM_INPUTS):
+            seen = bool((seg_fes[k].kind[:min(epoch, len(seg_fes[k]))] != ord("M")).any())
+            record_phases.append(seg_phases[k] if seen else 0)
+        caps = [captures[ch][epoch] for ch in range(defs.NUM_CHANNELS)]
+        result.record_sets.append(RecordSet(seq, epoch, record_phases, bool(taken), taken[-1] if taken else 0, caps))
+    return result
+
+
+def _check_channel_reads(segment, sims, result):
+    """STATE and STATUS words and REFUSED_COUNT against the channels' own timelines."""
+    refused_before = 0
+    refused_ids = set()
+    for sim in sims.values():
+        refused_ids.update(id(c) for c in sim.result.refused)
+    command_index = {}
+    for ch, sim in sims.items():
+        for command in sim.result.accepted + sim.result.refused:
+            command_index[(ch, command.sample)] = command
+    for access in segment.accesses:
+        if access.cmd in ("W", "WE") and access.addr == regs.REG_CH_CMD:
+            ch = access.data & 0x3F
+            command = command_index.get((ch, access.sample))
+            if command is not None and id(command) in refused_ids:
+                refused_before += 1
+            continue
+        if access.cmd not in ("R", "RV") or access.resp != "OKAY":
+            continue
+        if access.addr == regs.REG_REFUSED_COUNT:
+            if access.data != refused_before:
+                result.problems.append(f"host_log line {access.line}: REFUSED_COUNT {access.data}, "
+                                       f"model expects {refused_before}")
+            continue
+        if not regs.CH_BASE <= access.addr < regs.CH_WINDOW_END:
+            continue
+        ch = (access.addr - regs.CH_BASE) // regs.CH_STRIDE
+        word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4
+        if word not in (defs.CTX_STATE, defs.CTX_STATUS):
+            continue
+        view = sims[ch].state_at(access.sample)
+        if view is None:
+            continue
+        state, gen, commit, restart, status = view
+        if word == defs.CTX_STATE:
+            expected, mask = state | (commit << 2) | (restart << 3) | (gen << 8), 0xFF0F
+        else:
+            expected, mask = status, 0xFFFF
+        if (access.data ^ expected) & mask:
+            result.problems.append(f"host_log line {access.line}: channel {ch} word {word} read {access.data:08x} at "
+                                   f"sample {access.sample}, model expects {expected:08x} under mask {mask:04x}")
+
+
+def _count_window(flags, lo, hi):
+    """Counts of flags over periods before lo and up to hi (the read may land on either side)."""
+    return int(flags[:max(lo, 0)].sum()), int(flags[:max(hi + 1, 0)].sum())
+
+
+def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
+    """Strobe status and counters, sample and cycle counts, time-mark count."""
+    seg_marks = sorted(math.floor(m) - segment.release for m in marks if math.floor(m) >= segment.release)
+    for access in segment.accesses:
+        if access.cmd not in ("R", "RV") or access.resp != "OKAY":
+            continue
+        s = access.sample
+        expected = None
+        if access.addr == regs.REG_SAMPLE_LO:
+            expected = ((s - 3) & 0xFFFFFFFF, s & 0xFFFFFFFF)
+        elif access.addr == regs.REG_CYCLE_LO:
+            expected = ((access.cycle - 24) & 0xFFFFFFFF, access.cycle & 0xFFFFFFFF)
+        elif access.addr == regs.REG_TMARK_COUNT:
+            expected = (sum(1 for w in seg_marks if w + 3 < access.cycle - 24), sum(1 for w in seg_marks if w + 3 <= access.cycle))
+        for k in range(defs.NUM_INPUTS):
+            fe = seg_fes[k]
+            strobed = fe.kind != ord("M")
+            first = int(strobed.argmax()) if strobed.any() else len(fe.kind)
+            after = (fe.kind[:len(fe.kind)] == ord("M")) & (_indices(len(fe.kind)) > first)
+            doubles = (fe.kind == ord("D")) & (_indices(len(fe.kind)) >= first)
+            # the strobe status may be kept anywhere along the FE_DELAY pipeline, so allow that much lag
+            lag = defs.FE_DELAY + 2
+            if access.addr == regs.cond(k, regs.COND_STROBE):
+                if first < s - lag:
+                    expected = ((1 << regs.STROBE_SEEN) | seg_phases[k],) * 2
+                elif first > s + 1:
+                    expected = (0, 0)
+            elif access.addr == regs.cond(k, regs.COND_MISS_COUNT):
+                expected = tuple(min(v, 0xFFFF) for v in _count_window(after, s - lag, s))
+            elif access.addr == regs.cond(k, regs.COND_DOUBLE_COUNT):
+                expected = tuple(min(v, 0xFFFF) for v in _count_window(doubles, s - lag, s))
+        if expected is None:
+            continue
+        lo, hi = expected
+        value = access.data
+        ok = lo <= value <= hi if lo <= hi else (value >= lo or value <= hi)
+        if not ok:
+            result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {value} at sample {s}, "
+                                   f"model expects {lo}" + (f" to {hi}" if hi != lo else ""))
+
+
+def _indices(count):
+    return np.arange(count)
+
+
+# An issue and its update follow the dump within 700 cycles, so within 88 samples.
+ISSUE_SAMPLES = 88
+
+
+def _check_counter_reads(segment, sims, loops, result):
+    """LATE_COUNT is always 0; STALE_COUNT and LOCK_LOSS_COUNT lie in the range the timing allows."""
+    stale = sorted(s for sim in sims.values() for s in sim.result.stale_samples)
+    cancelled = sorted(s for sim in sims.values() for s in sim.result.cancelled_samples)
+    losses = sorted(event[2] for loop in loops.values() if loop is not None
+                    for event in getattr(loop, "events", []) if event[0] == "lock_loss")
+    for access in segment.accesses:
+        if access.cmd not in ("R", "RV") or access.resp != "OKAY":
+            continue
+        s = access.sample
+        if access.addr == regs.REG_LATE_COUNT:
+            lo = hi = 0
+        elif access.addr == regs.REG_STALE_COUNT:
+            lo = sum(1 for x in stale if x < s - 1)
+            hi = sum(1 for x in stale if x <= s + 1) + sum(1 for x in cancelled if x <= s + ISSUE_SAMPLES)
+        elif access.addr == regs.REG_LOCK_LOSS_COUNT:
+            lo = sum(1 for x in losses if x + ISSUE_SAMPLES < s)
+            hi = sum(1 for x in losses if x <= s)
+        else:
+            continue
+        if not lo <= access.data <= hi:
+            result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data} at sample "
+                                   f"{s}, model expects {lo}" + (f" to {hi}" if hi != lo else ""))
+
+
+def _interrupt_events(segment, sims, loops, seg_fes, marks):
+    """Per INT_STATUS bit that the model follows: (event samples, samples the event may lag)."""
+    events = {}
+    lag = defs.FE_DELAY + 2
+    miss, double = [], []
+    for fe in seg_fes:
+        strobed = fe.kind != ord("M")
+        if not strobed.any():
+            continue
+        first = int(strobed.argmax())
+        periods = np.arange(len(fe.kind))
+        miss += (periods[(fe.kind == ord("M")) & (periods > first)] + 1).tolist()
+        double += periods[(fe.kind == ord("D")) & (periods >= first)].tolist()
+    events[regs.INT_STROBE_MISS] = (miss, lag)
+    events[regs.INT_STROBE_DOUBLE] = (double, lag)
+    events[regs.INT_CMD_REFUSED] = ([c.sample for sim in sims.values() for c in sim.result.refused], 1)
+    events[regs.INT_LATE_UPDATE] = ([], 0)
+    events[regs.INT_SATURATION] = ([d.sample for sim in sims.values() for d in sim.result.dumps if d.sat],
+                                   ISSUE_SAMPLES)
+    events[regs.INT_LOCK_LOSS] = ([e[2] for loop in loops.values() if loop is not None
+                                   for e in getattr(loop, "events", []) if e[0] == "lock_loss"], ISSUE_SAMPLES)
+    tmarks = [(math.floor(m) - segment.release + 3) // defs.CLK_PER_SAMPLE for m in marks
+              if math.floor(m) >= segment.release]
+    events[regs.INT_TIME_MARK] = (tmarks, 1)
+    return events
+
+
+def _check_interrupt_reads(segment, sims, loops, seg_fes, marks, result):
+    """INT_STATUS bits of events on the sample grid, where no event or clear lies close to the read."""
+    events = _interrupt_events(segment, sims, loops, seg_fes, marks)
+    cleared = {bit: -10 for bit in events}
+    for access in segment.accesses:
+        if access.resp != "OKAY" or access.addr != regs.REG_INT_STATUS:
+            continue
+        s = access.sample
+        if access.cmd in ("W", "WE"):
+            for bit in events:
+                if access.data >> bit & 1:
+                    cleared[bit] = s
+            continue
+        if access.cmd not in ("R", "RV"):
+            continue
+        for bit, (samples, lag) in events.items():
+            since = cleared[bit]
+            sure = any(e > since + 1 and e + lag < s - 1 for e in samples)
+            maybe = any(e + lag >= since - 1 and e <= s + 1 for e in samples)
+            seen = access.data >> bit & 1
+            if sure and not seen:
+                result.problems.append(f"host_log line {access.line}: INT_STATUS bit {bit} clear at sample {s}, "
+                                       f"but the model has an event since the last clear")
+            elif not maybe and seen:
+                result.problems.append(f"host_log line {access.line}: INT_STATUS bit {bit} set at sample {s}, "
+                                       f"but the model has no event since the last clear")
