@@ -1,0 +1,227 @@
+Loop processor
+==============
+
+The loop processor (``jnd_loop``) closes the carrier and code loops of all 64
+channels. Its arithmetic is specified bit for bit in ``doc/loop.rst``, and this
+section explains how we built it.
+
+Structure
+---------
+
+.. code-block:: text
+
+   mbox_full ──> jnd_loop_sched ──issue──> jnd_loop_dp ──> upd_*, sym_*, loss
+                      │                     │  │  ├─ jnd_cordic   (shared, 1 vector/cycle)
+                      │ frame phase         │  │  ├─ jnd_divider  (E-L normalization)
+                      ▼                     │  │  ├─ jnd_loop_lock (lock filters, C/N0)
+                 loop-state RAM <───────────┘  │  └─ jnd_loop_filter (PLL/FLL, DLL, aiding)
+                 (jnd_ram_sp 64 x 768) <──────┴── jnd_sync_engine ── sync_sc_* (secondary RAM)
+
+Time is cut into frames of eight cycles. The scheduler samples the 64
+mailbox flags two cycles before a frame starts, picks the first full mailbox at
+or after its rotation pointer, and issues it on frame phase 0. The channel
+issued last is held out of the next pick, because its flag may still read full
+for a few cycles after the read. With 64 dumps on one sample the last issue
+comes 511 cycles after the dumps, against the bound of 528.
+
+The loop-state RAM has one port, and a frame uses it like this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Frame phase
+     - Use
+   * - 0
+     - read of the issued channel's state
+   * - 4
+     - write-back of the issue from 60 cycles before (60 is a multiple of 8 plus 4)
+   * - 1 to 3, 5 to 7
+     - host debug reads first, then sync engine reads
+
+So issue reads and writes never meet, and the debug window answers within a
+few cycles.
+
+Datapath
+--------
+
+Issues are at least eight cycles apart, so a plain register loaded at stage
+``k`` still holds the value of its issue for the eight cycles after it. Most
+values live no longer than that and sit in plain registers. A value read more
+than eight cycles later (the dump fields for the ladder and the write-back, the
+state snapshot for the filters, the profile gains) is also written into an
+eight-entry array indexed by a three-bit issue tag, and it is fetched from that
+array into a plain register one cycle before it is used, so no arithmetic
+starts from an array read. The schedule is fixed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - 0
+     - issue, mailbox and state reads
+   * - 1, 2
+     - state word and dump record arrive
+   * - 3
+     - pull-in defaults, profile snapshot, CORDIC feed of the pilot prompt
+   * - 4, 5, 8
+     - CORDIC feeds of the early tap, the late tap and the cross-dot vector
+   * - 5 to 22
+     - 16-bit prompt, lock filters, PLL lock test, C/N0 logarithms
+   * - 20 to 25
+     - PLL and FLL discriminators, early-minus-late numerator and denominator
+   * - 21 to 42
+     - carrier filter and aiding
+   * - 24 to 42
+     - divider
+   * - 26
+     - ladder, histories, sync result, requested stage
+   * - 42 to 52
+     - code filter
+   * - 59
+     - update, symbol, state write, sync launch and loss event registered
+
+Every 16 by 16 product takes two cycles, two 16 by 8 partial products and
+then their sum, and every 64-bit add is split over two cycles, so no stage
+holds more than one multiply or one 32-bit add.
+
+The update leaves 60 cycles after its issue, well inside the 110-cycle bound,
+so the last of 64 simultaneous updates is out about 572 cycles after the dump.
+A data-only dump goes through the same pipeline but writes no state and sends
+no update.
+
+The CORDIC has 17 register stages (half-plane rotation and 16 micro-rotations)
+and takes one vector per cycle. The divider resolves one quotient bit per
+stage with a 33-bit compare-subtract. The datapath counts both latencies
+itself.
+
+Sync engine
+-----------
+
+A channel in phase lock with a full history raises a job bit. The engine takes
+jobs in rotating order, one at a time. It reads the channel's state word in a
+spare RAM cycle, reads the two secondary-code words, fills a 128-chip replica
+and a one-hot bit mask two chips per cycle, and then evaluates one rotation
+per cycle: the pilot correlation as a popcount of the history XOR the replica,
+and the bit transitions as a popcount of transitions AND mask. The best
+rotation is turned into an offset by a nine-step restoring modulo. A job takes
+about 250 cycles, and the result waits in a per-channel table until the next
+pilot dump of that channel reads it. A clear at every pilot dump discards a
+result that was not used, and marks a job still running so that its result is
+dropped.
+
+Verification
+------------
+
+The loop bench (``dv/bench/loop``) drives ``jnd_loop`` through a command
+stream and checks every update, symbol, loss event and debug word bit for bit
+against the model's loop (``jndmodel.loop``), which was written from
+``doc/loop.rst`` without the RTL. The bound checker
+``jnd_loop_chk.sv`` watches the issue rules, the update latency and the RAM
+port in every run, and ``dv/formal/loop_scheduler.sby`` proves the scheduler at
+four channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``loop_sched``
+     - 64 dumps on one sample, three rounds, then a reset with a round in flight and dumps in the first cycle after it. Each channel issued exactly once, last issue within 528 cycles, every update within 110 cycles, debug window words, updates bit-exact.
+   * - ``loop_sched_rand``
+     - the same from a random two-state start of ``jnd_loop``
+   * - ``loop_sync``
+     - secondary sync on 4, 20, 100 and 128-chip codes (offset, polarity, wipe and long stage requested, then locked) and bit sync on 20-epoch bits with a 128-chip pilot code that wraps during the history
+   * - ``loop_cases``
+     - half-cycle lock before sync (polarity 1, no carrier step at wipe-on), loss of lock (pull-in, short stage and wipe off requested, one event), symbols only on full data dumps while locked, no update from a data-only dump
+   * - ``loop_jitter``
+     - PLL jitter at 45 dB-Hz, 10 Hz and 1 ms over 2,000 updates on eight seeds, in lockstep with the rates the RTL sends back
+
+The jitter bound is ``(σd/Gd)·sqrt(2·Beq·Tc)``. ``Gd`` is measured open loop
+on the bit-exact discriminator at the test C/N0, ``σd`` from the
+discriminator outputs of the run itself, and ``2·Beq·Tc`` is the summed squared
+response of the loop as built (its gains, the 84-sample apply delay inside the
+integration and the integrate-and-dump averaging), 0.0202 for the 10 Hz
+profile. Results of the last run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - Seed
+     - σφ (cycles)
+     - σd (cycles)
+     - bound (cycles)
+     - ratio
+   * - 11
+     - 0.002823
+     - 0.020472
+     - 0.002890
+     - 0.977
+   * - 23
+     - 0.002947
+     - 0.020553
+     - 0.002902
+     - 1.015
+   * - 37
+     - 0.003146
+     - 0.020321
+     - 0.002869
+     - 1.097
+   * - 41
+     - 0.002775
+     - 0.020778
+     - 0.002933
+     - 0.946
+   * - 53
+     - 0.003030
+     - 0.020390
+     - 0.002879
+     - 1.053
+   * - 67
+     - 0.003276
+     - 0.021197
+     - 0.002993
+     - 1.095
+   * - 79
+     - 0.003208
+     - 0.020186
+     - 0.002850
+     - 1.126
+   * - 97
+     - 0.003007
+     - 0.021091
+     - 0.002978
+     - 1.010
+
+The aggregate ratio is 1.041, inside the 15% of the target. The C/N0 readings at
+the end of the runs were 43.5 to 46.0 dB-Hz for 45 dB-Hz.
+
+Synthesis
+---------
+
+``jnd_loop`` was synthesized alone at the ASAP7 slow corner against the
+2.22 ns clock of ``syn/constraints.sdc``, with the loop-state RAM as three
+64 x 256 macros. With the synthesis goal set to speed, every path met, with
+341 ps of setup slack (the worst path is the combinational profile read-back
+``prof_addr`` to ``prof_rdata``), at 138,700 cells and 25,200 square microns.
+With the default balanced goal the tool builds ripple adders after an early
+estimate of ample slack and misses by 70 to 130 ps, depending on the run, on
+the divider stages, the CORDIC stages and some 16 by 8 partial products. The
+run used its own script with the same libraries as the project flow, and no
+layout has been run.
+
+Known limits
+------------
+
+* The sync result is ready at the next pilot dump only if pilot dumps of a
+  channel are at least 2,560 samples apart, which every code in use gives. The
+  bench spaces its back-to-back dumps by the job time for that reason.
+* About 33,000 of the cells are flops: the tag arrays of the issues in
+  flight, the two history copies, the profile registers and the sync result
+  table. Keeping the histories and the filter state in the RAM word alone
+  would remove most of the tag arrays.
+* Timing closes only with the speed goal (previous section).

@@ -1,0 +1,878 @@
+#!/usr/bin/env python3
+"""Loop bench runner: builds a command stream, runs tb_loop and checks what comes out.
+
+Usage: run_loop.py {sched,jitter,sync,cases} [--seed N]
+
+Expected updates and symbols come from the model's loop (jndmodel.loop), which
+is written from doc/loop.rst. Honours BUILD (build folder) and RTL_DIR (RTL root).
+"""
+
+import argparse
+import json
+import math
+import os
+import subprocess
+import sys
+import tempfile
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, HERE)
+
+from jndmodel import defs  # noqa: E402
+from jndmodel import loop as model_loop  # noqa: E402
+from jndmodel.records import DumpRecord, Update  # noqa: E402
+from jndmodel.loop import PULL_IN, SYNC, LOCKED  # noqa: E402
+
+SAMPLES_PER_MS = 56250
+
+
+class LoopRef:
+    """The model's loop for all 64 channels: dump() gives (update dict or None,
+    symbol words (w0, w1) or None, lock-loss flag)."""
+
+    def __init__(self):
+        self.profiles = [[0] * 16 for _ in range(8)]
+        self.states = [model_loop.LoopState() for _ in range(64)]
+        self.sec_words = [0] * 128
+
+    def write_profile(self, profile, word, value):
+        self.profiles[profile][word] = value & 0xFFFFFFFF
+
+    def reset(self):
+        self.states = [model_loop.LoopState() for _ in range(64)]
+
+    def dump(self, record):
+        events = []
+        update, symbol, state = model_loop.step(record, self.states[record.channel], self.profiles[record.profile],
+                                                self.sec_words, events)
+        self.states[record.channel] = state
+        loss = any(event[0] == "lock_loss" for event in events)
+        return (update.__dict__ if update else None), (tuple(symbol["words"]) if symbol else None), loss
+
+    def debug_words(self, channel):
+        """Words 13 and 24 of the debug window."""
+        st = self.states[channel]
+        word13 = (st.ladder | (int(st.prev is not None) << 2) | (st.sync_pol << 3) | (st.sync_poff << 4)
+                  | (st.sync_doff << 11) | (st.count << 18))
+        return [word13, int(st.valid)]
+
+
+def discriminator(i, q):
+    """Two-quadrant PLL discriminator of doc/loop.rst, in cycles."""
+    return model_loop.fold(model_loop.cordic(i >> 2, q >> 2)[0]) / 2 ** 32
+
+AMPLITUDE = 1 << 20
+PROFILE = 0
+FAILURES = []
+
+
+def check(condition, message):
+    if not condition:
+        FAILURES.append(message)
+        print("FAIL: " + message)
+
+
+# ---------------------------------------------------------------------------
+# Profile
+
+def word(k, shift):
+    return (k & 0xFFFF) | (shift << 16)
+
+
+def default_profile(sync_thr=100, bit_thr=4, lock_count=10, loss_count=20, lock_k=4):
+    """10 Hz third-order PLL at 1 ms, 5 Hz FLL assist, 1 Hz DLL, E5b aiding."""
+    return [
+        word(18685, 13), word(27950, 5), word(10365, 0),
+        word(16296, 12), word(27806, 4),
+        word(76, 0), word(0, 0),
+        word(8886, 30),
+        1 | (3 << 4) | (8 << 8),
+        52429 | (lock_k << 16),
+        1311,
+        lock_count | (loss_count << 8),
+        sync_thr | (bit_thr << 8),
+        7680 | (5 << 16),
+        0, 0,
+    ]
+
+
+# ---------------------------------------------------------------------------
+# Simulation
+
+def sim_files():
+    rtl = os.environ.get("RTL_DIR", "rtl")
+    if not os.path.isabs(rtl):
+        rtl = os.path.join(ROOT, rtl)
+    files = [os.path.join(rtl, "lib", "jnd_ram_sp.v")]
+    files += [os.path.join(rtl, "lib", "sim", name) for name in
+              ("fakeram7_64x256.v", "fakeram7_128x64.v", "fakeram_256x64.v", "fakeram7_2048x39.v")]
+    files += [os.path.join(rtl, "loop", name) for name in
+              ("jnd_cordic.v", "jnd_divider.v", "jnd_loop_sched.v", "jnd_sync_engine.v",
+               "jnd_loop_lock.v", "jnd_loop_filter.v", "jnd_loop_dp.v", "jnd_loop.v")]
+    files += [os.path.join(rtl, "checkers", "jnd_loop_chk.sv"),
+              os.path.join(HERE, "tb_loop_binds.sv"), os.path.join(HERE, "tb_loop.sv")]
+    return ["+incdir+" + os.path.join(rtl, "include")] + files
+
+
+def build_dir(test):
+    base = os.environ.get("BUILD", "build")
+    if not os.path.isabs(base):
+        base = os.path.join(ROOT, base)
+    path = os.path.join(base, "loop_bench", test)
+    os.makedirs(path, exist_ok=True)
+    return path
+
+
+TWO_STATE = None
+
+
+def sim_command(test, seed, cmd_path, out_path, max_cycles):
+    extra = ["--two-state", str(TWO_STATE)] if TWO_STATE is not None else []
+    return [os.path.join(ROOT, "tools", "sim.sh"), "--top", "tb_loop", "--seed", str(seed),
+            "--build", build_dir(test)] + extra + ["--"] + sim_files() + [
+        '+define+LOOP_CMD="%s"' % cmd_path, '+define+LOOP_OUT="%s"' % out_path,
+        "+define+LOOP_MAX_CYCLES=%d" % max_cycles]
+
+
+class Bench:
+    """Batch mode: collect commands, run once, parse the output."""
+
+    def __init__(self, test, seed=1):
+        self.test = test
+        self.seed = seed
+        self.lines = []
+
+    def profile(self, profile, words):
+        for index, value in enumerate(words):
+            self.lines.append("P %d %08x" % (profile * 16 + index, value))
+
+    def sec(self, address, value):
+        self.lines.append("S %d %016x" % (address, value))
+
+    def dump(self, record):
+        self.lines.append("D %d %s" % (record.channel, record.hex()))
+
+    def wait(self, cycles):
+        self.lines.append("W %d" % cycles)
+
+    def quiesce(self):
+        self.lines.append("Q")
+
+    def reset(self):
+        self.lines.append("X")
+
+    def debug(self, channel, index):
+        self.lines.append("G %d %d" % (channel, index))
+
+    def run(self, max_cycles=20000000):
+        folder = build_dir(self.test)
+        cmd_path = os.path.join(folder, "cmd.txt")
+        out_path = os.path.join(folder, "out.txt")
+        with open(cmd_path, "w") as handle:
+            handle.write("\n".join(self.lines + ["E"]) + "\n")
+        if os.path.exists(out_path):
+            os.remove(out_path)
+        result = subprocess.run(sim_command(self.test, self.seed, cmd_path, out_path, max_cycles),
+                                cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                timeout=600)
+        log = result.stdout
+        with open(os.path.join(folder, "sim.log"), "w") as handle:
+            handle.write(log)
+        check(result.returncode == 0, "simulation exit code %d (log in %s)" % (result.returncode, folder))
+        if result.returncode != 0:
+            print(log[-3000:])
+        events = parse(open(out_path).read().splitlines() if os.path.exists(out_path) else [])
+        check(any(kind == "END" for kind, _, _ in events), "simulation did not reach the end command")
+        return events
+
+
+def parse(lines):
+    events = []
+    for line in lines:
+        parts = line.split()
+        if not parts:
+            continue
+        kind = parts[0]
+        if kind in ("UPD", "SYM", "DBG"):
+            events.append((kind, int(parts[1]), int(parts[2], 16)))
+        elif kind in ("ISSUE", "FULL", "LOSS"):
+            events.append((kind, int(parts[1]), int(parts[2])))
+        elif kind in ("READY", "END", "RESET"):
+            events.append((kind, int(parts[1]), None))
+        else:
+            raise ValueError("unparsed bench line: " + line)
+    return events
+
+
+def make_dump(channel, sample, acc, gen=1, pilot=1, data_done=1, data_full=1, first=0, ppos=0, dpos=0,
+              plen=1, dlen=1, wipe=0, long=0, pol=0, carr=0, code=0, poff=0, doff=0, warm=0,
+              warm_ladder=0, cfg=0, sec=0, sat=0):
+    cfg |= PROFILE << defs.CFG_PROFILE_LSB
+    return DumpRecord(acc=[(int(i), int(q)) for i, q in acc], sample=sample, gen=gen, pilot_done=pilot,
+                      data_done=data_done, data_full=data_full, first=first, blank_count=0, sat=sat,
+                      pilot_pos=ppos, data_pos=dpos, pilot_len=plen, data_len=dlen, wipe=wipe, long=long,
+                      polarity=pol, profile=PROFILE, carr_rate=carr, code_rate=code, pilot_off=poff,
+                      data_off=doff, warm_ladder=warm_ladder, warm=warm, channel=channel, cfg=cfg, sec=sec)
+
+
+def clip32(value):
+    return int(max(-(1 << 31), min((1 << 31) - 1, round(value))))
+
+
+def prompt_acc(rng, amplitude, phase, noise, data_sign=1, tau=0.0):
+    """Seven accumulators for a prompt of the given amplitude and phase (cycles)."""
+    offsets = [-1.0, -0.5, 0.0, 0.5, 1.0]
+    acc = []
+    for offset in offsets:
+        gain = max(0.0, 1.0 - abs(tau - offset))
+        value = amplitude * gain * np.exp(2j * np.pi * phase)
+        acc.append((clip32(value.real + rng.normal(0, noise)), clip32(value.imag + rng.normal(0, noise))))
+    data = data_sign * amplitude * max(0.0, 1.0 - abs(tau)) * np.exp(2j * np.pi * phase)
+    acc.append((clip32(data.real + rng.normal(0, noise)), clip32(data.imag + rng.normal(0, noise))))
+    pilot = amplitude * max(0.0, 1.0 - abs(tau)) * np.exp(2j * np.pi * phase)
+    acc.append((clip32(pilot.real + rng.normal(0, noise)), clip32(pilot.imag + rng.normal(0, noise))))
+    return acc
+
+
+def compare_run(events, expected_updates, expected_symbols, expected_losses, label):
+    """Bit-exact comparison of updates, symbols and loss events, in order per channel."""
+    got_updates = [Update.unpack(value) for kind, _, value in events if kind == "UPD"]
+    got_symbols = [value for kind, _, value in events if kind == "SYM"]
+    got_losses = [value for kind, _, value in events if kind == "LOSS"]
+    check(len(got_updates) == len(expected_updates),
+          "%s: %d updates, expected %d" % (label, len(got_updates), len(expected_updates)))
+    by_channel = {}
+    for update in got_updates:
+        by_channel.setdefault(update.channel, []).append(update)
+    want_by_channel = {}
+    for update in expected_updates:
+        want_by_channel.setdefault(update["channel"], []).append(update)
+    mismatches = 0
+    for channel, wants in want_by_channel.items():
+        gots = by_channel.get(channel, [])
+        for index, want in enumerate(wants):
+            if index >= len(gots):
+                break
+            got = gots[index].__dict__
+            if any(got[key] != want[key] for key in want):
+                mismatches += 1
+                if mismatches <= 5:
+                    print("  %s ch %d update %d\n    got  %s\n    want %s" % (label, channel, index, got, want))
+    check(mismatches == 0, "%s: %d updates differ from the reference" % (label, mismatches))
+    want_symbols = [(w0 | (w1 << 64)) for w0, w1 in expected_symbols]
+    check(sorted(got_symbols) == sorted(want_symbols),
+          "%s: symbols differ (%d got, %d expected)" % (label, len(got_symbols), len(want_symbols)))
+    check(sorted(got_losses) == sorted(expected_losses),
+          "%s: loss events %s, expected %s" % (label, got_losses, expected_losses))
+    return got_updates
+
+
+# ---------------------------------------------------------------------------
+# (d) Scheduler: 64 dumps on one sample
+
+def test_sched(seed):
+    rng = np.random.default_rng(seed)
+    bench = Bench("sched", seed)
+    ref = LoopRef()
+    profile = default_profile()
+    bench.profile(PROFILE, profile)
+    for index, value in enumerate(profile):
+        ref.write_profile(PROFILE, index, value)
+    expected_updates, expected_symbols, expected_losses = [], [], []
+
+    rounds = 3
+    for round_index in range(rounds):
+        for channel in range(64):
+            acc = prompt_acc(rng, AMPLITUDE * rng.uniform(0.2, 1.0), rng.uniform(-0.5, 0.5),
+                             AMPLITUDE / 4, tau=rng.uniform(-0.4, 0.4))
+            # Divider corners: both taps empty, or one of them
+            if channel in (40, 41):
+                acc[1] = (0, 0)
+            if channel in (40, 42):
+                acc[3] = (0, 0)
+            warm = int(round_index == 0 and channel % 3 == 0)
+            record = make_dump(channel, sample=1000 + round_index * SAMPLES_PER_MS, acc=acc, gen=3,
+                               first=int(round_index == 0), carr=int(rng.integers(-(1 << 40), 1 << 40)),
+                               code=int(rng.integers(0, 1 << 31)), warm=warm,
+                               warm_ladder=int(rng.integers(0, 4)) if warm else 0,
+                               ppos=round_index, dpos=round_index, sec=(4 << 8) | (4 << 24),
+                               pilot=int(channel % 16 != 5 or round_index != 1))
+            bench.dump(record)
+            update, symbol, loss = ref.dump(record)
+            if update:
+                expected_updates.append(update)
+            if symbol:
+                expected_symbols.append(symbol)
+            if loss:
+                expected_losses.append(channel)
+        bench.quiesce()
+    want_debug = []
+    for channel in (0, 17, 63):
+        bench.debug(channel, 13)
+        bench.debug(channel, 24)
+        want_debug += ref.debug_words(channel)
+
+    # Reset with a round of dumps in flight, then profiles and dumps in the first cycle after it
+    partial = {}
+    for channel in range(64):
+        acc = prompt_acc(rng, AMPLITUDE, rng.uniform(-0.5, 0.5), AMPLITUDE / 4)
+        record = make_dump(channel, sample=1000 + rounds * SAMPLES_PER_MS, acc=acc, gen=3, ppos=rounds,
+                           dpos=rounds, carr=1 << 30, code=1 << 29, sec=(4 << 8) | (4 << 24))
+        bench.dump(record)
+        partial[channel] = ref.dump(record)[0]
+    bench.wait(150)
+    bench.reset()
+    ref.reset()
+    ref.profiles = [[0] * 16 for _ in range(8)]
+    bench.profile(PROFILE, profile)
+    for index, value in enumerate(profile):
+        ref.write_profile(PROFILE, index, value)
+    after_reset = []
+    for channel in range(64):
+        acc = prompt_acc(rng, AMPLITUDE, rng.uniform(-0.5, 0.5), AMPLITUDE / 4)
+        record = make_dump(channel, sample=5000 + rounds * SAMPLES_PER_MS, acc=acc, gen=3, ppos=1, dpos=1,
+                           carr=int(rng.integers(-(1 << 40), 1 << 40)), code=1 << 29, sec=(4 << 8) | (4 << 24))
+        bench.dump(record)
+        after_reset.append(ref.dump(record)[0])
+    bench.quiesce()
+    events = bench.run()
+    reset_at = [index for index, (kind, _, _) in enumerate(events) if kind == "RESET"]
+    check(len(reset_at) == 1, "sched: reset marker missing")
+    cut = reset_at[0] if reset_at else len(events)
+    before, after = events[:cut], events[cut:]
+    ready_at = [index for index, (kind, _, _) in enumerate(before) if kind == "READY"]
+    check(len(ready_at) == rounds, "sched: %d of %d rounds went idle before the reset" % (len(ready_at), rounds))
+    if len(ready_at) != rounds:
+        return
+    compare_run(before[:ready_at[-1] + 1] + [("END", 0, None)] if ready_at else before,
+                expected_updates, expected_symbols, expected_losses, "sched")
+    in_flight = [Update.unpack(value) for kind, _, value in before[ready_at[-1] + 1:] if kind == "UPD"]
+    check(all(update.__dict__ == partial[update.channel] for update in in_flight),
+          "sched: an update issued before the reset differs from the reference")
+    print("sched: %d updates left before the reset" % len(in_flight))
+    compare_run(after, after_reset, [], [], "sched after reset")
+    check(all((update["status"] & 3) == PULL_IN for update in after_reset),
+          "sched: reference did not start from pull-in after the reset")
+
+    # Issue order and latency per round
+    issue_bound = 8 * 64 + 16
+    # Whole rounds only: the three before the reset and the one after it
+    whole = before[:ready_at[-1] + 1] + after
+    full_cycles = [cycle for kind, cycle, _ in whole if kind == "FULL"]
+    round_starts = sorted(set(full_cycles))
+    issues = [(cycle, channel) for kind, cycle, channel in whole if kind == "ISSUE"]
+    updates = [(cycle, value & 63) for kind, cycle, value in whole if kind == "UPD"]
+    worst_issue = 0
+    worst_latency = 0
+    for round_index, start in enumerate(round_starts):
+        end = round_starts[round_index + 1] if round_index + 1 < len(round_starts) else 1 << 62
+        round_issues = [(cycle, channel) for cycle, channel in issues if start <= cycle < end]
+        channels = sorted(channel for _, channel in round_issues)
+        check(channels == list(range(64)), "sched round %d: issued channels are not each channel once" % round_index)
+        if round_issues:
+            worst_issue = max(worst_issue, max(cycle for cycle, _ in round_issues) - start)
+        for cycle, channel in round_issues:
+            later = [u for u, ch in updates if ch == channel and cycle < u <= cycle + 200]
+            if later:
+                worst_latency = max(worst_latency, later[0] - cycle)
+    print("sched: last issue %d cycles after the dumps (bound %d), worst issue-to-update %d cycles (bound 110)"
+          % (worst_issue, issue_bound, worst_latency))
+    check(worst_issue <= issue_bound, "sched: last issue %d cycles after the dumps" % worst_issue)
+    check(0 < worst_latency < 110, "sched: issue-to-update latency %d" % worst_latency)
+
+    debug = [value for kind, _, value in before if kind == "DBG"]
+    check(debug == want_debug, "sched: debug window words %s, expected %s" % (debug, want_debug))
+
+
+# ---------------------------------------------------------------------------
+# Engine emulation for the sync and issue cases
+
+class Channel:
+    """One channel as the engine would dump it: stage fields applied two dumps after their update."""
+
+    def __init__(self, channel, rng, lp, ld, true_poff, rho=1.0, bit_sync=0, true_dphase=0, bit_len=20,
+                 entry=0, data_entry=1, cn0_noise=8.0):
+        self.channel = channel
+        self.rng = rng
+        self.lp, self.ld = lp, ld
+        self.true_poff = true_poff
+        self.rho = rho
+        self.bit_sync = bit_sync
+        self.true_dphase = true_dphase
+        self.bit_len = bit_len
+        self.entry = entry
+        self.data_entry = data_entry
+        self.noise = AMPLITUDE / cn0_noise
+        self.epoch = 0
+        self.stage = dict(pilot_off=0, data_off=0, polarity=0, wipe=0, long=0)
+        self.pending = []
+        self.first = 1
+        self.sample = 0
+        self.bits = rng.integers(0, 2, 10000)
+        self.code = None
+        self.signal_on = True
+        self.plen = 4
+
+    def sec_word(self):
+        return self.entry | ((self.lp & 0xFF) << 8) | (self.data_entry << 16) | ((self.ld & 0xFF) << 24)
+
+    def next_dump(self, code_bits):
+        stage = self.stage
+        pos = (self.epoch + stage["pilot_off"]) % self.lp
+        if stage["long"]:
+            epochs = min(self.plen, self.lp - pos)
+        else:
+            epochs = 1
+        last = self.epoch + epochs - 1
+        true_chip = (code_bits >> ((last + self.true_poff) % self.lp)) & 1
+        sign = 1 - 2 * true_chip
+        if stage["wipe"]:
+            wiped = (code_bits >> ((last + stage["pilot_off"]) % self.lp)) & 1
+            sign *= 1 - 2 * (wiped ^ stage["polarity"])
+        amplitude = AMPLITUDE * epochs if self.signal_on else 0.0
+        bit_index = (last + self.true_dphase) // self.bit_len
+        data_sign = 1 - 2 * int(self.bits[bit_index]) if self.bit_sync else sign
+        acc = prompt_acc(self.rng, amplitude * self.rho * sign, 0.01, self.noise * math.sqrt(epochs),
+                         data_sign=data_sign / sign if sign else 1)
+        cfg = (defs.CFG_BIT_SYNC and (self.bit_sync << defs.CFG_BIT_SYNC)) | (1 << defs.CFG_DATA_EN)
+        cfg |= (self.plen << defs.CFG_PILOT_LEN_LSB) | (self.plen << defs.CFG_DATA_LEN_LSB)
+        record = make_dump(self.channel, sample=self.sample, acc=acc, gen=2, first=self.first,
+                           ppos=(last + stage["pilot_off"]) % self.lp,
+                           dpos=(last + stage["data_off"]) % self.ld,
+                           plen=self.plen, dlen=self.plen, wipe=stage["wipe"], long=stage["long"],
+                           pol=stage["polarity"], carr=1 << 36, code=0x0BA0_0000,
+                           poff=stage["pilot_off"], doff=stage["data_off"], cfg=cfg, sec=self.sec_word())
+        self.first = 0
+        self.epoch += epochs
+        self.sample += epochs * SAMPLES_PER_MS
+        # The update of the previous dump applies at this dump sample
+        if len(self.pending) >= 1:
+            update = self.pending.pop(0)
+            if update and update["stage_valid"]:
+                self.stage = dict(pilot_off=update["pilot_off"], data_off=update["data_off"],
+                                  polarity=update["polarity"], wipe=update["wipe"], long=update["long"])
+        return record
+
+    def took(self, update):
+        self.pending.append(update)
+
+
+def random_code(rng, length):
+    bits = rng.integers(0, 2, length)
+    return int(sum(int(b) << i for i, b in enumerate(bits)))
+
+
+def run_channels(test, seed, channels, codes, rounds, ref, bench, events_hook=None):
+    """Lockstep-free run: the reference gives each update, the emulated engine applies it."""
+    expected_updates, expected_symbols, expected_losses = [], [], []
+    history = {ch.channel: [] for ch in channels}
+    for round_index in range(rounds):
+        for ch in channels:
+            if events_hook:
+                events_hook(round_index, ch)
+            record = ch.next_dump(codes[ch.entry])
+            bench.dump(record)
+            update, symbol, loss = ref.dump(record)
+            if update:
+                expected_updates.append(update)
+            if symbol:
+                expected_symbols.append(symbol)
+            if loss:
+                expected_losses.append(ch.channel)
+            ch.took(update)
+            history[ch.channel].append((record, update, loss))
+        # Leave every sync job time to finish, as the real dump spacing does
+        bench.wait(300 * len(channels) + 200)
+    return expected_updates, expected_symbols, expected_losses, history
+
+
+def setup(bench, ref, profile, codes):
+    bench.profile(PROFILE, profile)
+    for index, value in enumerate(profile):
+        ref.write_profile(PROFILE, index, value)
+    for entry, code in codes.items():
+        for half in range(2):
+            value = (code >> (64 * half)) & ((1 << 64) - 1)
+            bench.sec(2 * entry + half, value)
+            ref.sec_words[2 * entry + half] = value
+
+
+# ---------------------------------------------------------------------------
+# (b) Secondary sync for 4, 20, 100 and 128 chips, bit sync, 128-chip wrap during bit sync
+
+def test_sync(seed):
+    rng = np.random.default_rng(seed)
+    bench = Bench("sync", seed)
+    ref = LoopRef()
+    profile = default_profile(sync_thr=100, bit_thr=3)
+    codes = {entry: random_code(rng, 128) for entry in range(4)}
+    codes[5] = 0
+    setup(bench, ref, profile, codes)
+    channels = []
+    for index, (length, offset, rho) in enumerate([(4, 3, 1.0), (20, 7, -1.0), (100, 55, 1.0), (128, 91, -1.0)]):
+        channels.append(Channel(index, np.random.default_rng(seed * 10 + index), length, 1, offset, rho=rho,
+                                entry=index, data_entry=5))
+    # Bit sync with a 128-chip pilot code wrapping during the history, 20-epoch bits
+    bit_channel = Channel(9, np.random.default_rng(seed * 10 + 9), 128, 20, 37, rho=1.0, bit_sync=1,
+                          true_dphase=13, bit_len=20, entry=3, data_entry=5)
+    bit_channel.epoch = 60
+    channels.append(bit_channel)
+    updates, symbols, losses, history = run_channels("sync", seed, channels, codes, 190, ref, bench)
+    events = bench.run()
+    compare_run(events, updates, symbols, losses, "sync")
+
+    for ch in channels:
+        synced = [(record, update) for record, update, _ in history[ch.channel]
+                  if update and update["stage_valid"] and update["wipe"]]
+        label = "sync ch %d (%d chips)" % (ch.channel, ch.lp)
+        check(len(synced) > 0, label + ": never synced")
+        if not synced:
+            continue
+        _, update = synced[0]
+        want_pol = 1 if ch.rho < 0 else 0
+        check(update["pilot_off"] == ch.true_poff % ch.lp,
+              label + ": pilot offset %d, expected %d" % (update["pilot_off"], ch.true_poff))
+        check(update["polarity"] == want_pol, label + ": polarity %d, expected %d" % (update["polarity"], want_pol))
+        check(update["long"] == 1, label + ": long stage not requested with wipe-on")
+        if ch.bit_sync:
+            want_doff = ch.true_dphase % ch.ld
+            check(update["data_off"] == want_doff,
+                  label + ": bit sync data offset %d, expected %d" % (update["data_off"], want_doff))
+        final = history[ch.channel][-1][1]
+        check(final["status"] & 3 == LOCKED, label + ": ladder %d at the end, expected locked" % (final["status"] & 3))
+    print("sync: %d channels checked" % len(channels))
+
+
+# ---------------------------------------------------------------------------
+# (c) Issue cases
+
+def test_cases(seed):
+    rng = np.random.default_rng(seed)
+    bench = Bench("cases", seed)
+    ref = LoopRef()
+    profile = default_profile(sync_thr=100, bit_thr=3, lock_count=10, loss_count=8, lock_k=2)
+    codes = {0: random_code(rng, 128), 5: 0}
+    setup(bench, ref, profile, codes)
+
+    # 180-degree lock before sync, then loss of lock
+    lost = Channel(0, np.random.default_rng(seed + 100), 20, 1, 11, rho=-1.0, entry=0, data_entry=5)
+    # Locked channel for symbols and data-only dumps
+    data = Channel(1, np.random.default_rng(seed + 101), 20, 1, 4, rho=1.0, entry=0, data_entry=5)
+    channels = [lost, data]
+    loss_round = 185
+
+    def hook(round_index, ch):
+        if ch is lost and round_index == loss_round:
+            ch.signal_on = False
+
+    updates, symbols, losses, history = run_channels("cases", seed, channels, codes, 240, ref, bench, hook)
+
+    # Data-only dumps and partial data dumps on the locked channel
+    extra = []
+    for kind in ("data_only_full", "data_only_partial", "pilot_partial"):
+        acc = prompt_acc(rng, AMPLITUDE, 0.01, AMPLITUDE / 8)
+        stage = data.stage
+        record = make_dump(1, sample=data.sample + 1000, acc=acc, gen=2, pilot=int(kind == "pilot_partial"),
+                           data_done=1, data_full=int(kind == "data_only_full"), ppos=0, dpos=0, plen=4, dlen=4,
+                           wipe=stage["wipe"], long=stage["long"], pol=stage["polarity"], carr=1 << 36,
+                           code=0x0BA0_0000, poff=stage["pilot_off"], doff=stage["data_off"],
+                           cfg=(1 << defs.CFG_DATA_EN) | (4 << defs.CFG_PILOT_LEN_LSB), sec=data.sec_word())
+        data.sample += 2000
+        bench.dump(record)
+        update, symbol, loss = ref.dump(record)
+        extra.append((kind, update, symbol))
+        if update:
+            updates.append(update)
+        if symbol:
+            symbols.append(symbol)
+        bench.wait(400)
+    events = bench.run()
+    compare_run(events, updates, symbols, losses, "cases")
+
+    # 180-degree lock gives polarity 1 and no phase step at wipe-on
+    rows = history[0]
+    sync_rows = [i for i, (_, u, _) in enumerate(rows) if u and u["stage_valid"] and u["wipe"]]
+    check(bool(sync_rows), "cases: the 180-degree channel never synced")
+    if sync_rows:
+        first = sync_rows[0]
+        check(rows[first][1]["polarity"] == 1, "cases: 180-degree lock gave polarity %d" % rows[first][1]["polarity"])
+        wiped = [i for i, (r, _, _) in enumerate(rows) if r.wipe]
+        check(bool(wiped), "cases: wipe never reached the 180-degree channel")
+        if wiped:
+            step = abs(rows[wiped[0]][1]["carr_rate"] - rows[wiped[0] - 1][1]["carr_rate"])
+            hz = step * SAMPLES_PER_MS * 1000 / 2 ** 48
+            print("cases: carrier-rate step at wipe-on %.3f Hz" % hz)
+            check(hz < 1.0, "cases: carrier-rate step of %.3f Hz at wipe-on" % hz)
+
+    # Loss of lock returns to pull-in with the short stage and wipe off requested
+    loss_rows = [i for i, (_, _, loss) in enumerate(rows) if loss]
+    check(len(loss_rows) == 1, "cases: %d loss-of-lock events, expected 1" % len(loss_rows))
+    if loss_rows:
+        update = rows[loss_rows[0]][1]
+        check(update["status"] & 3 == PULL_IN, "cases: ladder after loss %d" % (update["status"] & 3))
+        check(update["stage_valid"] == 1 and update["wipe"] == 0 and update["long"] == 0,
+              "cases: loss of lock did not request the short stage with wipe off")
+        later = [r for r, _, _ in rows[loss_rows[0] + 2:]]
+        check(all(r.wipe == 0 and r.long == 0 for r in later), "cases: engine still wiped after loss of lock")
+
+    # Symbols only on DATA_DONE with DATA_FULL while locked, none from a data-only dump update
+    got_updates = [value for kind, _, value in events if kind == "UPD"]
+    pilot_dumps = sum(1 for ch in channels for r, _, _ in history[ch.channel]) + 1
+    check(len(got_updates) == pilot_dumps, "cases: %d updates for %d pilot dumps" % (len(got_updates), pilot_dumps))
+    kinds = {kind: (update, symbol) for kind, update, symbol in extra}
+    check(kinds["data_only_full"][0] is None and kinds["data_only_full"][1] is not None,
+          "cases: data-only full dump must give a symbol and no update")
+    check(kinds["data_only_partial"][0] is None and kinds["data_only_partial"][1] is None,
+          "cases: data-only dump without DATA_FULL must give nothing")
+    check(kinds["pilot_partial"][1] is None, "cases: pilot dump without DATA_FULL gave a symbol")
+    locked_symbols = sum(1 for r, u, _ in history[1] if u and (u["status"] & 3) == LOCKED and r.data_done)
+    check(locked_symbols > 0, "cases: no symbols from the locked channel")
+    early = [r for r, u, _ in history[1] if u and (u["status"] & 3) != LOCKED]
+    early_samples = {r.sample for r in early}
+    got_symbols = [value for kind, _, value in events if kind == "SYM"]
+    check(not any((value & ((1 << 48) - 1)) in early_samples and ((value >> 48) & 63) == 1 for value in got_symbols),
+          "cases: symbol sent before the channel was locked")
+    print("cases: %d symbols, %d updates" % (len(got_symbols), len(got_updates)))
+
+
+# ---------------------------------------------------------------------------
+# (a) PLL jitter in lockstep
+
+class JitterChannel:
+    def __init__(self, channel, seed, config):
+        self.channel = channel
+        self.rng = np.random.default_rng(seed)
+        self.n = SAMPLES_PER_MS
+        cn0 = 10 ** (config["cn0_dbhz"] / 10)
+        snr = cn0 * config["integration_s"]
+        self.noise = AMPLITUDE / math.sqrt(2 * snr)
+        # Start on frequency: the third-order loop rings for seconds after a frequency step,
+        # and that transient would swamp the noise we want to measure.
+        self.freq = round((2.0 + self.rng.uniform(-1, 1)) / 56.25e6 * 2 ** 48) / 2 ** 48
+        self.phase_err = 0.0
+        self.code_err = 0.0
+        self.rate_old = self.freq
+        self.rate_new = self.freq
+        self.code_rate = 10.23e6 / 56.25e6
+        self.code_true = self.code_rate
+        self.sample = 0
+        self.first = 1
+        self.mean_errors = []
+        self.disc = []
+
+    def segment_sum(self, start_phase, slope, length):
+        if length <= 0:
+            return 0j, start_phase + slope * length, 0.0
+        b = 2 * np.pi * slope
+        if abs(b) < 1e-15:
+            total = length * np.exp(2j * np.pi * start_phase)
+        else:
+            total = np.exp(2j * np.pi * start_phase) * (1 - np.exp(1j * b * length)) / (1 - np.exp(1j * b))
+        mean = start_phase + slope * (length - 1) / 2.0
+        return total, start_phase + slope * length, mean * length
+
+    def next_dump(self):
+        delay = defs.UPDATE_DELAY
+        first_sum, phase, mean_a = self.segment_sum(self.phase_err, self.freq - self.rate_old, delay)
+        second_sum, phase, mean_b = self.segment_sum(phase, self.freq - self.rate_new, self.n - delay)
+        mean_error = (mean_a + mean_b) / self.n
+        self.phase_err = phase
+        prompt = AMPLITUDE * (first_sum + second_sum) / self.n
+        tau = self.code_err
+        self.code_err += (self.code_true - self.code_rate) * self.n
+        acc = []
+        for offset in (-1.0, -0.5, 0.0, 0.5, 1.0):
+            gain = max(0.0, 1.0 - abs(tau - offset))
+            value = prompt * gain
+            acc.append((clip32(value.real + self.rng.normal(0, self.noise)),
+                        clip32(value.imag + self.rng.normal(0, self.noise))))
+        value = prompt * max(0.0, 1.0 - abs(tau))
+        pilot = (clip32(value.real + self.rng.normal(0, self.noise)), clip32(value.imag + self.rng.normal(0, self.noise)))
+        acc.append(pilot)
+        acc.append(pilot)
+        self.rate_old = self.rate_new
+        self.sample += self.n
+        carr = int(round(self.rate_old * 2 ** 48))
+        record = make_dump(self.channel, sample=self.sample, acc=acc, gen=1, first=self.first, warm=self.first,
+                           warm_ladder=SYNC, carr=carr, code=int(round(self.code_rate * 2 ** 30)),
+                           sec=(1 << 8) | (1 << 24))
+        self.first = 0
+        ep = discriminator(pilot[0], pilot[1])
+        self.mean_errors.append(mean_error)
+        self.disc.append(ep)
+        return record
+
+    def took(self, update):
+        self.rate_new = update.carr_rate / 2 ** 48
+        self.code_rate = update.code_rate / 2 ** 30
+
+
+def discriminator_gain(config, seed=1, trials=20000):
+    """Open-loop slope and spread of the two-quadrant discriminator at the test C/N0."""
+    rng = np.random.default_rng(seed)
+    cn0 = 10 ** (config["cn0_dbhz"] / 10)
+    noise = AMPLITUDE / math.sqrt(2 * cn0 * config["integration_s"])
+    delta = 0.02
+    means = []
+    for phase in (-delta, delta):
+        values = []
+        for _ in range(trials):
+            value = AMPLITUDE * np.exp(2j * np.pi * phase)
+            i = clip32(value.real + rng.normal(0, noise))
+            q = clip32(value.imag + rng.normal(0, noise))
+            values.append(discriminator(i, q))
+        means.append(np.mean(values))
+    return (means[1] - means[0]) / (2 * delta)
+
+
+def noise_bandwidth(profile, gain_d, n=SAMPLES_PER_MS, delay=defs.UPDATE_DELAY, length=6000):
+    """2*Beq*T of the loop as built: the summed squared response of the mean phase error
+    to a unit phase-equivalent discriminator impulse, with the apply delay inside the integration."""
+    def coefficient(value):
+        k = (value & 0xFFFF) - ((value & 0x8000) << 1)
+        shift = (value >> 16) & 31
+        return k * 2 ** shift * 2 ** 16 / 2 ** 64
+    k1, k2, k3 = (coefficient(profile[i]) for i in range(3))
+    f1 = f2 = 0.0
+    phase = 0.0
+    rate_old = rate_new = 0.0
+    total = 0.0
+    sum_first = delay * (delay - 1) / 2.0
+    sum_second = (n - delay) * (n - delay - 1) / 2.0
+    for k in range(length):
+        mean = phase + (rate_old * sum_first + rate_old * delay * (n - delay) + rate_new * sum_second) / n
+        phase = phase + rate_old * delay + rate_new * (n - delay)
+        error = -mean
+        total += error ** 2
+        e = gain_d * error + (1.0 if k == 0 else 0.0)
+        f1 += k3 * e
+        f2 += f1 + k2 * e
+        rate_old = rate_new
+        rate_new = f2 + k1 * e
+    return total
+
+
+def test_jitter(seed):
+    config = json.load(open(os.path.join(ROOT, "dv", "tests", "cases", "loop_jitter.json")))
+    seeds = config["seeds"]
+    profile = default_profile(sync_thr=255)
+    gain_d = discriminator_gain(config)
+    bw_term = noise_bandwidth(profile, gain_d)
+    print("jitter: discriminator gain %.4f, 2*Beq*T %.5f (Beq %.2f Hz)"
+          % (gain_d, bw_term, bw_term / (2 * config["integration_s"])))
+
+    folder = build_dir("jitter")
+    cmd_path = os.path.join(folder, "cmd.fifo")
+    out_path = os.path.join(folder, "out.fifo")
+    for path in (cmd_path, out_path):
+        if os.path.exists(path):
+            os.remove(path)
+        os.mkfifo(path)
+    total = config["settle_updates"] + config["updates"]
+    process = subprocess.Popen(sim_command("jitter", 1, cmd_path, out_path, 400 * total + 100000), cwd=ROOT,
+                               stdout=open(os.path.join(folder, "sim.log"), "w"), stderr=subprocess.STDOUT)
+    out = open(out_path, "r")
+    cmd = open(cmd_path, "w")
+    channels = [JitterChannel(index, s, config) for index, s in enumerate(seeds)]
+    ref = LoopRef()
+    for index, value in enumerate(profile):
+        cmd.write("P %d %08x\n" % (PROFILE * 16 + index, value))
+        ref.write_profile(PROFILE, index, value)
+    mismatches = 0
+    cn0_readings = []
+    try:
+        for step in range(total):
+            for ch in channels:
+                record = ch.next_dump()
+                cmd.write("D %d %s\n" % (ch.channel, record.hex()))
+                ch.want = ref.dump(record)[0]
+            cmd.write("Q\n")
+            cmd.flush()
+            got = {}
+            while True:
+                line = out.readline()
+                if not line:
+                    raise RuntimeError("simulation ended early")
+                parts = line.split()
+                if parts[0] == "UPD":
+                    update = Update.unpack(int(parts[2], 16))
+                    got[update.channel] = update
+                elif parts[0] == "READY":
+                    break
+            for ch in channels:
+                update = got.get(ch.channel)
+                if update is None:
+                    raise RuntimeError("no update for channel %d" % ch.channel)
+                if update.__dict__ != ch.want:
+                    mismatches += 1
+                    if mismatches <= 3:
+                        print("  jitter ch %d step %d\n    got  %s\n    want %s" % (ch.channel, step, update.__dict__, ch.want))
+                if step == total - 1:
+                    cn0_readings.append((update.status >> 8) / 4.0)
+                ch.took(update)
+        cmd.write("E\n")
+        cmd.flush()
+        for line in out:
+            pass
+    except Exception as error:
+        check(False, "jitter: lockstep run failed: %s" % error)
+    finally:
+        try:
+            cmd.close()
+        except OSError:
+            pass
+        process.wait(timeout=120)
+    check(process.returncode == 0, "jitter: simulation exit code %s" % process.returncode)
+    check(mismatches == 0, "jitter: %d updates differ from the reference" % mismatches)
+
+    settle = config["settle_updates"]
+    ratios = []
+    measured_total = bound_total = 0.0
+    print("seed  sigma_phi(cyc)  sigma_d(cyc)  bound(cyc)  ratio")
+    for ch, s in zip(channels, seeds):
+        errors = np.array(ch.mean_errors[settle:settle + config["updates"]])
+        disc = np.array(ch.disc[settle:settle + config["updates"]])
+        if len(errors) < config["updates"]:
+            check(False, "jitter seed %d: only %d updates" % (s, len(errors)))
+            continue
+        sigma_phi = float(np.std(errors))
+        sigma_d = float(np.std(disc - gain_d * errors))
+        bound = sigma_d / gain_d * math.sqrt(bw_term)
+        ratios.append(sigma_phi / bound)
+        measured_total += sigma_phi ** 2
+        bound_total += bound ** 2
+        print("%4d  %.6f        %.6f      %.6f    %.3f" % (s, sigma_phi, sigma_d, bound, sigma_phi / bound))
+    if ratios:
+        aggregate = math.sqrt(measured_total / bound_total)
+        print("jitter: aggregate ratio %.3f over %d seeds (limit 1 +- %.2f)" % (aggregate, len(ratios), config["tolerance"]))
+        check(abs(aggregate - 1.0) <= config["tolerance"], "jitter: aggregate ratio %.3f" % aggregate)
+    if cn0_readings:
+        print("jitter: C/N0 readings %s dB-Hz" % cn0_readings)
+        check(all(abs(r - config["cn0_dbhz"]) <= 1.5 for r in cn0_readings),
+              "jitter: C/N0 reading off by more than 1.5 dB")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=["sched", "jitter", "sync", "cases"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--two-state", type=int, default=None,
+                        help="start jnd_loop from a random two-state value with this seed")
+    args = parser.parse_args()
+    global TWO_STATE
+    TWO_STATE = args.two_state
+    os.environ.setdefault("TWO_STATE_MODULE", "jnd_loop")
+    {"sched": test_sched, "jitter": test_jitter, "sync": test_sync, "cases": test_cases}[args.test](args.seed)
+    if FAILURES:
+        print("loop %s: FAIL (%d)" % (args.test, len(FAILURES)))
+        return 1
+    print("loop %s: PASS" % args.test)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,152 @@
+// Checker bound into jnd_loop
+module jnd_loop_chk #(
+    parameter int DR_WIDTH = 749
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [        63:0] mbox_full,
+    input logic                mbox_rd_valid,
+    input logic [         5:0] mbox_rd_ch,
+    input logic [DR_WIDTH-1:0] mbox_rd_data,
+    input logic                upd_valid,
+    input logic [         5:0] upd_ch,
+    input logic                sym_valid,
+    input logic                loop_lock_loss,
+    input logic                ram_en,
+    input logic                ram_we,
+    input logic                sched_issue,
+    input logic                dp_wr_valid,
+    input logic [         2:0] sched_phase,
+    input logic                dbg_rd_valid,
+    input logic                dbg_rd_done
+);
+
+  `include "jnd_defs.vh"
+
+  localparam int ISSUE_BOUND = 8 * 64 + 16;
+  localparam int UPDATE_BOUND = 110;
+
+  // Scheduler
+  a_issue_full :
+  assert property (@(posedge clk) disable iff (!rst_n) mbox_rd_valid |-> mbox_full[mbox_rd_ch])
+  else $error("jnd_loop %m: issued channel %0d without a dump", mbox_rd_ch);
+
+  a_issue_interval :
+  assert property (@(posedge clk) disable iff (!rst_n) mbox_rd_valid |=> !mbox_rd_valid [* 7])
+  else $error("jnd_loop %m: two issues closer than eight cycles");
+
+  a_issue_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) mbox_rd_valid |-> sched_phase == 3'd0)
+  else $error("jnd_loop %m: issue off frame phase 0");
+
+  // Per-channel bookkeeping: wait since the dump, served flag, pending update
+  int unsigned wait_cycles[64];
+  int unsigned update_age[64];
+  bit served[64];
+  bit update_due[64];
+  logic [63:0] full_q;
+  logic issue_d1;
+  logic issue_d2;
+  logic [5:0] issue_ch_d1;
+  logic [5:0] issue_ch_d2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_q   <= '0;
+      issue_d1 <= 1'b0;
+      issue_d2 <= 1'b0;
+      for (int ch = 0; ch < 64; ch++) begin
+        wait_cycles[ch] <= 0;
+        update_age[ch] <= 0;
+        served[ch] <= 1'b0;
+        update_due[ch] <= 1'b0;
+      end
+    end else begin
+      full_q <= mbox_full;
+      issue_d1 <= mbox_rd_valid;
+      issue_ch_d1 <= mbox_rd_ch;
+      issue_d2 <= issue_d1;
+      issue_ch_d2 <= issue_ch_d1;
+
+      for (int ch = 0; ch < 64; ch++) begin
+        // A new dump arms the channel again
+        if (mbox_full[ch] && !full_q[ch]) begin
+          served[ch] <= 1'b0;
+          wait_cycles[ch] <= 0;
+        end else if (mbox_full[ch] && !served[ch]) begin
+          wait_cycles[ch] <= wait_cycles[ch] + 1;
+        end
+        if (update_due[ch]) begin
+          update_age[ch] <= update_age[ch] + 1;
+        end
+      end
+
+      if (mbox_rd_valid) begin
+        a_issue_once :
+        assert (!served[mbox_rd_ch])
+        else $error("jnd_loop %m: channel %0d issued twice for one dump", mbox_rd_ch);
+        served[mbox_rd_ch] <= 1'b1;
+      end
+
+      // Pilot dumps owe an update
+      if (issue_d2 && mbox_rd_data[DR_PILOT_DONE]) begin
+        update_due[issue_ch_d2] <= 1'b1;
+        update_age[issue_ch_d2] <= 2;
+      end
+      if (upd_valid) begin
+        a_update_expected :
+        assert (update_due[upd_ch])
+        else $error("jnd_loop %m: update for channel %0d without a pilot dump", upd_ch);
+        update_due[upd_ch] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int ch = 0; ch < 64; ch++) begin
+        a_served :
+        assert (wait_cycles[ch] <= ISSUE_BOUND)
+        else $error("jnd_loop %m: channel %0d not issued within %0d cycles", ch, ISSUE_BOUND);
+        a_update_latency :
+        assert (!update_due[ch] || update_age[ch] < UPDATE_BOUND)
+        else
+          $error(
+              "jnd_loop %m: channel %0d update later than %0d cycles after its issue",
+              ch,
+              UPDATE_BOUND
+          );
+      end
+    end
+  end
+
+  // The scheduler bound again as a concurrent property, the form the proof uses
+  for (genvar ch = 0; ch < 64; ch++) begin : g_served
+    a_served_sva :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        mbox_full[ch]
+    ) |-> ##[0:ISSUE_BOUND] (mbox_rd_valid && mbox_rd_ch == ch))
+    else $error("jnd_loop %m: channel %0d not issued within %0d cycles", ch, ISSUE_BOUND);
+  end
+
+  // State RAM port
+  a_ram_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sched_issue && dp_wr_valid))
+  else $error("jnd_loop %m: issue read and state write in one cycle");
+
+  a_write_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_wr_valid |-> sched_phase == 3'd4)
+  else $error("jnd_loop %m: state write off frame phase 4");
+
+  // Outputs known after reset
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {upd_valid, sym_valid, loop_lock_loss, mbox_rd_valid, dbg_rd_done}
+  ))
+  else $error("jnd_loop %m: control output unknown");
+
+  a_debug_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_rd_valid |-> ##[1:16] dbg_rd_done)
+  else $error("jnd_loop %m: debug read not answered within 16 cycles");
+
+endmodule
