@@ -1,0 +1,258 @@
+Front end: time base, conditioning and measurement
+==================================================
+
+Three units sit at the edge of the block. The time base (``jnd_timebase``)
+owns the sample grid and everything counted in cycles. One conditioning unit
+(``jnd_cond``) per input turns the raw 4-bit samples into the 6-bit samples the
+correlators see. The measurement unit (``jnd_meas``) turns each epoch's channel
+captures into a record set for the DMA. All three work on the grid of eight
+cycles per sample, so most of their arithmetic is spread over the phases of a
+sample and no path holds more than one 32-bit add.
+
+Time base
+---------
+
+The cycle count is kept as two 32-bit halves. The high half steps one cycle
+after the low half has read all ones, from a registered flag, so there is no
+64-bit carry chain. The divider phase is bit 2 to 0 of the cycle count and the
+sample count is the cycle count shifted right by three, so the three can never
+disagree. Cycle 0 is the first cycle after the synchronized reset, as the
+interface specification defines it.
+
+Epochs
+~~~~~~
+
+We keep the sample number of the next epoch in a 64-bit register and compare
+it, in phase 4 of every sample, with the next sample count (built in phases 1
+and 2). A match raises ``tb_epoch_tick`` in the tick cycle of the epoch sample
+and ``tb_epoch`` for its eight cycles. In phases 1 and 2 of the epoch sample the
+period is added to the register, half by half. ``EPOCH_PERIOD`` values under
+4,096 act as 4,096, and a new period is used from the next such add.
+
+A write of ``EPOCH_CTRL`` (``host_epoch_arm``) drops the schedule. With the
+enable set it then places the first epoch, relative to the sample count ``m`` in
+the cycle of the arm pulse:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ``EPOCH_START`` (``S``)
+     - First epoch
+   * - ``S >= m + 2``
+     - ``S``
+   * - ``S <= m + 1`` (already past)
+     - the smallest ``S + j*EPOCH_PERIOD`` greater than ``m + 24``
+
+For example, with ``S`` = 1,000, a period of 4,096 and an arm at ``m`` =
+10,000, the first epoch is 13,288. A past start needs ``(m + 24 - S) mod
+EPOCH_PERIOD``. We get it with a non-restoring remainder, one bit per two
+cycles so that each add is 17 bits wide, and the whole arm takes 138 cycles.
+The 24-sample guard (192 cycles) covers it. A start only one sample ahead is
+treated as past, because the compare for it may already have run in the arm's
+own sample. ``EPOCH_START`` written without a following ``EPOCH_CTRL`` write
+has no effect, and clearing the enable stops epochs at once.
+
+PPS
+~~~
+
+``PPS`` rises in the cycle after the cycle count equals ``PPS_NEXT`` and stays
+high for ``PPS_WIDTH`` cycles. After each rising edge ``PPS_PERIOD`` is added
+to ``PPS_NEXT`` in two steps. The PPS registers reach the unit through one
+register stage, so the enable, period and width act one cycle after they
+change, and a ``PPS_NEXT`` write is in force two cycles after its write pulse.
+A ``PPS_NEXT`` write that lands while an advance is under way wins, and the
+advance is dropped. Software writes the halves with the enable clear.
+
+Values the specification leaves open are handled as follows. ``PPS_PERIOD``
+under 8 acts as 8, since the add needs three cycles. ``PPS_WIDTH`` 0 acts as 1.
+A width of at least the period keeps ``pps`` high, because every edge restarts
+the width count. Clearing the enable drops ``pps`` two cycles later.
+
+Time mark
+~~~~~~~~~
+
+``time_mark`` passes ``jnd_sync``. The edge detector starts only once the
+synchronizer holds real samples, and it needs the input low before a rising
+edge, so a mark that is high when reset ends is not counted. ``TMARK`` is the
+cycle count of the cycle that ends at the clock edge where the first
+synchronizer flop first samples the input high. That is the detection cycle
+minus ``TMARK_LATENCY`` (3), with the detection one cycle after the second
+flop rises. For example, a mark that rises during cycle 1,000 gives ``TMARK``
+= 1,000. The new ``TMARK`` and ``TMARK_COUNT`` show from cycle ``TMARK + 4``,
+together with the ``tb_tmark_event`` pulse. The measurement header of epoch
+sample ``n`` therefore holds the last mark with ``TMARK <= 8n - 4``.
+
+Conditioning
+------------
+
+The capture register takes ``fe_i`` and ``fe_q`` on every strobe, so a second
+strobe in a sample period replaces the first. On the tick the period's value
+and a valid flag move to the processing registers. The steps of the next
+sample period then run at fixed phases, taken from a one-hot ring of flops that
+is realigned on every tick, so that no step decodes the phase input:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Phase
+     - Step
+   * - 0
+     - hand-over of the closed period
+   * - 1
+     - AGC sums, read of the two histogram bins, window count
+   * - 2
+     - write of the two bins plus one, ``y = 2x - (acc >>> n)``
+   * - 3
+     - window close (copy to the readable bank), ``acc = acc + y``, saturation of ``y``, LO table look-up from ``theta[31:27]``
+   * - 4
+     - four 6 x 5 products, ``theta = theta + NCO_RATE`` (the sum is formed a cycle ahead)
+   * - 5
+     - mixer sums, rounding, blanking to 0
+   * - 7
+     - delay line shift, settings for the next hand-over
+
+Three shifts of the delay line later the sample is on ``cond_i``, ``cond_q``
+and ``cond_blank``, from the tick of sample ``m + 4`` for a strobe during
+sample ``m``, whatever the strobe phase. The parameter ``OUT_DELAY`` (default
+``FE_DELAY``, at least 2) sets this distance, so that a unit placed between the
+conditioning and the engines can take part of it. Samples 0 to 3 after reset
+are blank zeros.
+
+Settings and the AGC window restart follow one rule. A ``COND_CTRL`` or
+``NCO_RATE`` value first shown during sample ``s`` applies to the sample
+periods from ``s + 2`` on, and a ``COND_CTRL`` write restarts the window with
+that period. The register block shows a new value in the cycle of its write
+response, so a write answered during sample ``m`` takes effect for the strobes
+of sample ``m + 2`` and later. It must also show the new ``COND_CTRL`` value in
+the cycle of ``host_cond_ctrl_wr``. The settings pass two registers clocked in
+phase 7 and are taken in phase 7 before the hand-over that uses them.
+
+Strobes and errors
+~~~~~~~~~~~~~~~~~~
+
+Every strobe loads its phase into the phase register. The first one after reset
+sets ``cond_strobe_seen`` and raises no event, and each later strobe at another
+phase raises ``cond_ev_phase``, so a double strobe at two phases raises two
+phase events. A period with no strobe, once a strobe has been seen, raises
+``cond_ev_miss`` in the cycle after the tick. A strobe after the first one in a
+period raises ``cond_ev_double``. Both counters are 16 bits and saturate.
+
+Arithmetic
+~~~~~~~~~~
+
+DC removal follows the specification. With ``DC_SHIFT`` fixed, ``y`` stays in
+-30 to 30. Lowering ``DC_SHIFT`` while ``acc`` is large can push ``y`` far out
+of that range for a few samples, so we saturate the ``y`` passed on to -32 to
+31, while ``acc`` takes the full value. A missing sample leaves ``acc`` alone,
+is passed as a blank zero, and still steps ``theta`` while mixing is on, so
+the translation phase follows time. ``DC_I`` and ``DC_Q`` show ``acc >>>
+DC_SHIFT`` and are refreshed every cycle.
+
+AGC windows count sample periods, missing ones included, but only real samples
+add to the sums and bins. The first window after reset begins with the sample
+of period 0. Bins and sums are held in 25 and 28 bits, which a window of
+``2^24`` samples cannot overflow, and read as 32-bit values. ``AGC_SEQ`` wraps.
+``cond_hist_data`` follows ``host_hist_addr`` one cycle later.
+
+Measurement
+-----------
+
+An epoch tick is accepted when no record set is in flight, counting a set whose
+last word is taken in the tick cycle as sent. Otherwise the epoch is dropped
+whole and ``meas_drop`` pulses in the next cycle. The header is latched in the
+tick cycle. Its sequence number counts every epoch since reset, dropped ones
+included, so software sees a drop as a gap.
+
+The engines write their captures during the epoch sample, so we wait
+``CAP_WAIT`` (16) cycles and read the 64 captures on consecutive cycles from
+cycle 17 after the tick. Every engine must have its capture for the epoch
+sample readable by then and hold it until the next epoch. Each capture is
+written, already in record layout with its channel number, as one 256-bit line
+of a 64-entry buffer behind ``jnd_ram_1r1w`` (four 64 x 64 register-file
+macros). The stream starts with the header while the buffer fills, and reads a
+line in the cycle that the last word of the previous line is loaded, so it can
+send one word per cycle. Without backpressure the last of the 260 words is
+taken 277 cycles after the epoch tick.
+
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Properties
+   * - ``jnd_timebase_chk``
+     - cycle count 0 after reset and one step per cycle, phase, tick and sample count derived from it, epoch tick only on a tick, epoch level for exactly eight cycles, time-mark count follows its events, no PPS while disabled
+   * - ``jnd_cond_chk``
+     - sample changes only on the tick, blank samples are zero, phase register and events follow the strobes, missing and double counts follow their events and stay 0 before the first strobe
+   * - ``jnd_meas_chk``
+     - valid held with stable data until taken, last flag exactly on word 260, words only inside an accepted set, at most one set open, drops only while a set is open, captures read once each in channel order
+
+Verification
+------------
+
+Each unit has a directed bench in ``dv/bench/front`` with its checker bound.
+The expected values come from models in the benches written from the
+interface specification: a sample-level conditioning model with its own LO
+table from ``cos`` and ``sin``, 64-bit reference arithmetic for the epoch grid,
+PPS and time marks, and record sets built from the capture values and the
+record tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Bench
+     - Cases
+     - Result
+   * - ``tb_timebase``
+     - future, past and boundary starts (``m``, ``m + 1``, ``m + 2``, grid points at ``m + 24`` and ``m + 25``), short period, disable and re-arm, counts moved past 2^32 cycles and samples and to 2^60 cycles, periods near 2^32, PPS with minimum period and width and a rewrite during an advance, time marks at random offsets and across a borrow, reset with the mark held high and an arm in the first cycle after reset
+     - seeds 1 to 5 pass, in both simulators
+   * - ``tb_cond``
+     - strobe phases 0 to 7 from reset, phase changes, 20 % missing and double strobes, DC removal at several shifts with a saturating transient, mixing at several rates, settings written at random phases and at phase 7, histograms of three windows, a restart on the last sample of a window, reset in mid-traffic with a strobe in the first cycle after it
+     - seeds 1 to 5 pass, in both simulators
+   * - ``tb_cond`` against the project model
+     - the same run, with every conditioned sample compared with the model's conditioning (``dv/model``)
+     - fails on one sample of 3,932. After ``DC_SHIFT`` drops from 6 to 0 the model gives -462, which a 6-bit sample cannot hold, and the design gives the saturated -32. The interface specification must say what happens there.
+   * - ``tb_meas``
+     - free stream, ready at 70, 40, 10 and 3 %, drops, an epoch on the cycle of the last word, reset in mid-stream with an epoch in the first cycle after it
+     - seeds 1 to 5 pass, in both simulators
+
+Every bench also runs with its unit's registers started from random values
+(random starts 5 and 11 were run). We applied about fifty one-line faults to
+copies of the RTL by hand, and the benches caught all but two. One takes the
+sign of the arm remainder from bit 32 instead of bit 33 and is equivalent,
+since the remainder never needs bit 33. The other lets the hand-over at the
+first tick after reset count in the AGC window. It shows only in a window of
+``2^24`` samples after reset without a ``COND_CTRL`` write, which we did not
+simulate. The project's mutant table was not drawn for these units yet.
+
+Synthesis of each unit alone at 450 MHz, slow corner, gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst setup slack
+   * - ``jnd_timebase``
+     - 4,199
+     - 986
+     - 111 ps
+   * - ``jnd_cond``
+     - 8,802
+     - 2,401
+     - 182 ps
+   * - ``jnd_meas``
+     - 1,502 and 4 macros
+     - 388
+     - 112 ps
+
+Not run: a full ``2^24``-sample AGC window (the default after reset), the
+units at the top level, and layout.
