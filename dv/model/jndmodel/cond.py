@@ -164,8 +164,8 @@ def _dc(x_i, x_q, blank, setting, state):
         value_q = 2 * xs_q[index] - (acc_q >> shift)
         acc_i = _wrap_acc(acc_i + value_i)
         acc_q = _wrap_acc(acc_q + value_q)
-        y_i[index] = value_i
-        y_q[index] = value_q
+        y_i[index] = min(max(value_i, -32), 31)
+        y_q[index] = min(max(value_q, -32), 31)
     state.acc_i, state.acc_q = acc_i, acc_q
     return y_i, y_q
 

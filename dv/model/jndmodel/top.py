@@ -21,6 +21,7 @@ from .meas import RecordSet
 
 COND_APPLY_DELAY = 2
 EPOCH_ARM_DELAY = 2
+EPOCH_PAST_LEAD = 24
 EPOCH_PERIOD_MIN = 4096
 
 
@@ -227,19 +228,18 @@ def _merge(old, data, strb):
 
 
 def epoch_schedule(arms, end, notes):
-    """Epoch samples from the EPOCH_CTRL writes (arm at m + 2, period at least 4,096)."""
+    """Epoch samples from the EPOCH_CTRL writes (interface.rst, time base registers)."""
     samples = []
     for index, (m, enable, start, period) in enumerate(arms):
         if not enable:
             continue
         limit = arms[index + 1][0] + EPOCH_ARM_DELAY if index + 1 < len(arms) else end
         period = max(period, EPOCH_PERIOD_MIN)
-        first = m + EPOCH_ARM_DELAY
         sample = start
-        if sample < first:
+        if sample < m + EPOCH_ARM_DELAY:
+            # A start already past skips to the first grid point after m + EPOCH_PAST_LEAD
+            first = m + EPOCH_PAST_LEAD + 1
             sample += -(-(first - sample) // period) * period
-        if m < sample <= m + EPOCH_ARM_DELAY:
-            notes.append(f"epoch at {sample} lies within two samples of its arm at {m}; the model assumes it is taken")
         samples.extend(range(sample, min(limit, end), period))
     return sorted(set(samples))
 
