@@ -1,0 +1,224 @@
+Correlator engine
+=================
+
+Each correlator engine (``jnd_corr_engine``) serves eight channel slots on one
+pipeline. Once per sample the engine latches the sample count and the four
+conditioned samples, and then the slots enter the pipeline one per cycle, so
+every slot correlates the same sample and comes back exactly eight cycles
+later. The per-slot state (NCOs, positions, counters, accumulators) lives in
+eight-entry arrays, and each slot's read-modify-write loop closes inside those
+eight cycles. The engine has four parts:
+
+* ``jnd_engine_ctl`` holds the channel shadows, decides commands, keeps the
+  channel states, generations and staged contexts, and holds loop updates
+  until they are due.
+* ``jnd_engine_pipe`` is the slot pipeline: NCOs, wipe-off, the seven
+  accumulators, integration counting, and the dump and capture records.
+* ``jnd_engine_mbox`` holds one dump mailbox and one measurement capture per
+  slot.
+* ``jnd_code_gen`` produces the chip windows and secondary chips (see the code
+  generator section).
+
+Sample timing
+-------------
+
+The engine counts the phase of the sample from ``tb_tick`` itself. In phase 2
+of sample ``n`` it latches ``tb_sample_count``, ``tb_epoch`` and the
+conditioned samples, and slot ``s`` enters stage 0 in phase ``3 + s`` (slots 5
+to 7 in phases 0 to 2 of the next sample). The latch is also where a decided
+command takes effect, so an event that the interface specification places on
+a sample boundary happens between the last slot of one sample and the first
+slot of the next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 0
+     - Read the slot's state. Apply, in this order, a due loop update (rates
+       and status word), the stage fields of an update at a pilot dump, a
+       commit or restart at a pilot dump, and a start on the start sample.
+       Write the context fields back.
+   * - 1
+     - Effective secondary positions, code NCO add (carry 0 to 2 chips),
+       carrier NCO low 24 bits, local-oscillator lookup and wipe-off
+       products, tap window indexes.
+   * - 2
+     - Code generator operation. Carrier NCO high 24 bits, and the cycle
+       count plus and minus one. Next positions. Code fraction written back.
+   * - 3
+     - Carrier cycle count, which moves up on a carry with a non-negative
+       rate and down on a missing carry with a negative rate. Carrier phase
+       written back.
+   * - 4
+     - Code generator answer: chip values of the five taps and two prompts,
+       wipe-off products with their signs, epoch end, integration ends,
+       ``DATA_FULL``. Capture written on an epoch sample. Cycles, positions
+       and counts written back. The slot's accumulators are read, with
+       those of a completed integration taken as zero.
+   * - 5
+     - Fourteen saturating adds, written back.
+   * - 6
+     - Dump record, which reaches the mailbox a cycle later.
+
+Stage 0 holds no adder wider than 16 bits, and every later stage holds at most
+one 32-bit add or a 6 by 5 bit multiply. The 48-bit carrier add is split over
+stages 1 and 2. The accumulator add is a carry select: the wipe-off product has
+11 bits, so stage 4 prepares the upper 21 bits of each accumulator plus and
+minus one with their limit flags, and stage 5 adds only the low 11 bits and
+picks the upper part or the saturated value.
+
+Integration and dumps
+---------------------
+
+An integration ends on the epoch edge at which its count reaches its length
+or its effective secondary position returns to 0. The engine finds this while
+it processes the last sample of the epoch and posts the dump at once, labelled
+with the next sample count, which is the dump sample. The record therefore
+carries the sums up to and including the last sample, and the context of that
+sample: generation, lengths, wipe, long stage, polarity, offsets, profile,
+``CFG`` and ``SEC``, and the effective positions of the last epoch. The rates
+are those in force on the dump sample, so an update due on the dump sample
+shows its rates in the record. A stop that takes effect on the dump sample
+cancels the dump, because the channel no longer exists on that sample.
+
+For example, with ``PILOT_LEN`` = 10, ``DATA_LEN`` = 20 and a data offset of 7
+on a 20-chip data secondary code, the first data dump comes after 13 epochs
+with ``DATA_FULL`` clear, and later ones every 20 epochs with ``DATA_FULL``
+set. The pilot dumps every 10 epochs in between restart only the taps and the
+pilot prompt.
+
+A dump that finds its mailbox still full overwrites it and pulses
+``eng_mbox_overrun``, which the checker flags as an error. A mailbox read in
+the same cycle as a new dump empties the mailbox first.
+
+Commands
+--------
+
+A command reads the 24 shadow words of its channel (24 cycles), reduces the
+warm offsets modulo their secondary lengths (8 cycles), and waits for phase 4.
+It is decided there against the channel state as of that sample, with an
+armed channel whose start sample has come counted as active, and
+``eng_cmd_done`` follows in phase 5. The host's ``bvalid`` is then in phase 6,
+in the same sample ``m``, and the latch of sample ``m + 1`` applies the
+command. A command is answered within about 50 cycles. The start lead is
+checked as ``START_SAMPLE >= m + 64``.
+
+A start loads the code definition into the code generator at that latch and
+stages the rest of the shadow per slot. A commit or restart stages the
+committable part and the restart fields, and stage 0 applies them at the next
+dump sample with ``PILOT_DONE``. The host sees a decided command in the
+``STATE`` word at once.
+
+Loop updates
+------------
+
+An update passes a three-stage intake. Stage 1 compares the sample count at
+arrival, ``m``, with the last pilot dump sample ``d`` of the slot. The update
+is due at ``d + 84`` when ``m < d + 84``, and otherwise it is late and due at
+``m + 1``. Stages 1 to 3 reduce the secondary offsets modulo ``SEC_LEN``, and
+stage 3 drops the update as stale if the generation differs or the channel is
+not active. The intake ends in time for the first slot of sample ``m + 1``
+even for an update that arrives in phase 7.
+
+The engine keeps only the last pilot dump sample of each slot, so this needs
+integrations longer than ``UPDATE_DELAY`` plus the loop's latency. Every real
+code (1 ms epochs and more) meets that by far, and the benches use epochs of
+84 samples or more.
+
+A held update is overtaken by a restart apply of its slot and then counts as
+stale. A stop discards it without counting.
+
+Measurement captures
+--------------------
+
+Stage 4 writes the capture of every slot on an epoch sample, whether the
+channel is active or not. It holds the state after the applies of stage 0 and
+before the sample is processed, with the prompt chip from the code generator.
+The capture of sample ``n`` is complete from the tick of sample ``n + 2`` and
+stays until the next epoch sample, so the measurement unit must not read it
+earlier.
+
+Verification
+------------
+
+The engine bench (``dv/bench/engine``) drives one engine with random
+conditioned samples, shadow writes, commands, scripted loop updates and
+epochs, and compares every dump, capture, command refusal, shadow read and
+late or stale count with the reference model. The bound checker
+``jnd_corr_engine_chk`` asserts the slot rotation, one accumulation per active
+slot and sample, the blanked-sample count, a continuous prompt chip through
+every advance, one sample for all captures of an epoch, applies only on pilot
+dump samples, readiness of the code at a start, and no mailbox overrun.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - What it checks
+   * - ``basic``
+     - eight slots at once with different codes, inputs, taps, BOC, stages
+       and warm fields
+   * - ``doppler_wrap``
+     - Doppler sign change at a carrier NCO wrap, in both directions
+   * - ``commit_pending_dump``
+     - a tap commit on a long-stage channel while a dump waits in the
+       mailbox, a refused shadow write, commit over commit
+   * - ``new_prn``
+     - a start on a new code after another, early taps zero before chip 0
+   * - ``stop_zero_rate``
+     - stop of a channel that never dumps and a new start, a stop on a dump
+       sample (no dump), a stop with a dump waiting in the mailbox (still
+       read)
+   * - ``start_lead``
+     - starts inside and outside the lead, refusals by state and operation
+   * - ``pilot_in_data``
+     - 10-epoch pilot inside 20-epoch data, ``DATA_FULL`` on whole symbols
+   * - ``commit_in_data``
+     - a commit one epoch into the integration applies at the pilot dump and
+       restarts the data prompt, then restart and commit over restart
+   * - ``warm_sec3``
+     - warm start at secondary position 3 of 100 with 20-epoch integrations,
+       then stage updates to the short stage and back
+   * - ``updates``
+     - late and stale updates, an update on a dump sample, a restart on the
+       sample of a held update
+   * - ``update_at_due``
+     - an update that arrives in its own apply sample
+   * - ``reset_traffic``
+     - engine reset with channels running, a read and a shadow write in the
+       first cycle after each reset, starts after it
+   * - ``saturation``
+     - accumulators driven to both 32-bit limits through a deposited value,
+       sticky flags in the dump, a clean restart after it
+
+Expected values come from the reference model, except in ``saturation``, where
+the deposited accumulators must read exactly the limits. The bench runs under
+both simulators and with a random initial state of the engine.
+
+The SymbiYosys job ``dv/formal/engine_context.sby`` proves two properties on
+one engine with the code generator and RAM macros cut out, for any commands,
+updates and mailbox reads: every slot reaches stage 0 exactly eight cycles
+after its last visit with one sample latch in between, and an active slot
+accumulates five cycles later (context swaps lose or duplicate no sample), and
+a commit, restart or stage change applies only at the first stage 0 after the
+channel posted a pilot dump (shadow contexts apply only at dump boundaries).
+The proof is unbounded and takes about a minute.
+
+The engine alone (with its code generator) was synthesized at the slow corner
+for 450 MHz with a worst setup slack of +5 ps before layout, in 106,900 cells
+of which 29,700 are flip-flops. It has not been laid out. The tightest paths
+are the cycle count plus and minus one in stage 2 and the command decision.
+
+Known limits
+------------
+
+* Integrations must be longer than ``UPDATE_DELAY`` plus the loop latency,
+  because a slot keeps only its last pilot dump sample.
+* Only one loop update is held per slot. A second one for the same slot
+  before the first applies replaces it, which the loop never does.
+* A mailbox overrun is only flagged by the checker and by
+  ``eng_mbox_overrun``. No test produces one.

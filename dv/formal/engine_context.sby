@@ -1,0 +1,35 @@
+# One engine, code generator and RAM macros cut out: every slot takes each
+# sample exactly once, an active slot accumulates it, and commits, restarts and
+# stage changes apply only on the sample of a posted pilot dump. Unbounded
+# proof by PDR.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . jnd_ram_sp.v jnd_ram_1r1w.v jnd_engine_lo.v jnd_engine_ctl.v jnd_engine_pipe.v jnd_engine_mbox.v jnd_corr_engine.v engine_context.sv --top engine_context
+prep -top engine_context
+flatten
+memory -nomap
+memory_map
+opt_clean
+async2sync
+setundef -undriven -anyseq
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../../rtl/include/jnd_defs.vh
+../../rtl/lib/jnd_ram_sp.v
+../../rtl/lib/jnd_ram_1r1w.v
+../../rtl/engine/jnd_engine_lo.v
+../../rtl/engine/jnd_engine_ctl.v
+../../rtl/engine/jnd_engine_pipe.v
+../../rtl/engine/jnd_engine_mbox.v
+../../rtl/engine/jnd_corr_engine.v
+engine_context.sv
