@@ -1,0 +1,185 @@
+Host interface and DMA
+======================
+
+The host interface (``jnd_host``) is the AXI4-Lite slave that software sees.
+It holds the global, time-base, conditioning and queue registers, forwards
+channel, code RAM, profile and debug accesses to the units that own them, and
+drives the four interrupt lines. The DMA (``jnd_dma``) takes the measurement
+stream and the symbol and acquisition pushes into on-chip FIFOs and writes
+them to three ring buffers through the AXI4 write master.
+
+Host interface
+--------------
+
+``jnd_host_axil`` holds at most one write address, one write data beat and
+one read address, and hands the register block one access at a time. A write
+starts once both halves are held. A read waits for a write whose address or
+data was already held when the read address arrived, so a read issued
+together with a write returns the written value. The readies are gated by
+the synchronized reset, which keeps them low in reset and lets an access in
+the first cycle after it through.
+
+The register block in ``jnd_host`` serves an access in two steps. In the cycle
+the access starts it classifies the address and captures the read value of
+every local register, including the upper half of a 64-bit counter on a read
+of its low half. In the next cycle local writes take effect and the response
+goes back, so a local access answers two cycles after it starts. Accesses
+that belong to another unit send a one-cycle request in that cycle and wait
+for the unit's answer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Access
+     - Request
+     - Answer
+   * - channel window write or read
+     - ``ctx_wr_valid`` or ``ctx_rd_valid``
+     - ``eng_ctx_wr_done`` (refused gives SLVERR) or ``eng_ctx_rd_done``
+   * - ``CH_CMD`` write
+     - ``cmd_valid``
+     - ``eng_cmd_done``, and ``bvalid`` rises in the next cycle
+   * - ``MCODE_DATA_LO``, ``SCODE_DATA_LO``
+     - ``host_mc_valid`` held until ``host_mc_ready``
+     - the grant for a write, ``host_mc_rsp_valid`` for a read
+   * - ``LOOP_DBG_DATA`` read
+     - ``dbg_rd_valid`` with channel and word held until the answer
+     - ``dbg_rd_done`` with ``dbg_rd_data``
+   * - loop profile write
+     - ``prof_wr_valid`` with the bytes merged into ``prof_rdata``
+     - none, the write is posted
+
+A unit that has not answered after 255 cycles gets its access answered with
+SLVERR, which keeps every response inside the 300-cycle bound of the
+specification. The host bench checks this with a debug read that never gets
+an answer. Commands and context accesses to channels at or above
+``8*NUM_ENGINES`` never reach the engines. A command to such a channel, or
+with an opcode other than 1 to 4, answers SLVERR and counts as refused.
+
+Interrupt status bits are set by one-cycle event pulses from the units. A
+write of ones clears them, byte lanes included, and an event in the same
+cycle as its clear leaves the bit set. ``LATE_COUNT`` and ``STALE_COUNT`` add
+the number of engines that pulse in a cycle, registered once before the
+32-bit saturating add.
+
+Read-write registers store only the fields that the interface specification
+names, and other bits read 0. ``SCRATCH``, ``NCO_RATE``, the epoch and PPS
+registers store all 32 bits.
+
+DMA
+---
+
+Each queue (``jnd_dma_queue``) keeps its records in a FIFO behind
+``jnd_ram_1r1w`` with three word pointers: written, sent and committed. Words
+stay in the FIFO until the B response of their record's last burst, so a
+queue that halts on an error response can rewind the sent pointer to the
+committed one and write the failed record again from its start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Queue
+     - Record
+     - FIFO
+     - Input
+   * - measurement
+     - one set, 260 words
+     - 512 words
+     - stream, ``meas_ready`` low when full
+   * - symbol
+     - 2 words
+     - 64 records
+     - push, dropped and counted when full
+   * - acquisition
+     - 4 words
+     - 8 records
+     - push, dropped and counted when full
+
+The measurement queue treats one record set as one record, so its write
+index and its interrupt advance once per epoch. A record is started only when
+the ring has room for all of it.
+
+Every queue offers one burst at a time. A three-stage pipeline computes the
+burst's address, its length (at most 16 beats, the rest of the record, the
+words to the next 4 KB boundary and the words to the ring end) and the ring
+index after it, and a second three-stage pipeline checks that the record
+fits. Both restart whenever the issue position moves, so a queue can offer a
+new burst four cycles after its last one. The issue stage in ``jnd_dma`` takes
+the highest-priority offer when the address register is free, the previous
+burst's beats have all been read from its FIFO and fewer than eight bursts
+wait for their B responses. The beats go through a four-entry FIFO to the W
+channel, so data can be sent before its address is accepted. B responses are
+matched in order to a FIFO of the outstanding bursts, which carries each
+burst's queue, whether it ends a record, and the write index and FIFO pointer
+that the record's commit sets.
+
+An error response halts its queue. Later responses for that queue are
+ignored, and once they have all arrived the queue rewinds. A clear request
+releases the halt after the rewind, so clearing while bursts are still
+outstanding takes effect when they have been answered. ``Q_STATUS`` keeps the
+first failing response of a halt.
+
+Enabling a queue loads the ring base and size and sets both indices to
+``READ_IDX``. Disabling it lets the record in progress finish and stops the
+queue before the next record. Records that arrive meanwhile wait in the FIFO,
+so nothing that was accepted is lost. Base and size are taken only when the
+queue starts, so they can be changed while it is disabled.
+
+The fit check counts the records that have been started but not yet
+committed as used space, because their bursts may already be in memory.
+
+Verification
+------------
+
+Two benches in ``dv/bench/dma`` and one proof cover the unit. The DMA bench
+drives all three queues against an AXI4 memory with programmable latency,
+random backpressure on all three channels and error responses. Software
+models read every record back from its ring and compare it with what was
+accepted, check that no burst writes into data that has not been read, and
+check each dropped push against the FIFO occupancy. Phases cover a full
+measurement set at 200-cycle write latency, backpressure, errors with halt
+and clear, full rings and full FIFOs, the record queues disabled in traffic
+and enabled again at a new read index, and a reset in mid-traffic followed by
+pushes in the first cycle after it.
+
+The host bench checks every register class against a reference of the
+register map, with stub models of the units: reset values, read-write and
+partial writes, read-only and unmapped accesses, W1C and the interrupt lines,
+counter saturation, the 64-bit read latches across a 2^32 boundary, commands
+with the ``bvalid`` timing, channel windows, code RAM windows, profiles, the
+debug window, a silent unit, a read together with a write, and a reset in
+mid-access with a read in the first cycle after it.
+
+``dv/formal/dma_queues.sby`` is a bounded proof of 21 cycles at small size:
+2-word measurement records in a 4-word FIFO, a 2-record symbol FIFO, two
+bursts outstanding, rings of 48 and 40 bytes whose first records cross a 4 KB
+boundary, and the acquisition queue disabled. Under any AXI backpressure,
+error responses, clears and software read index, every beat carries the next
+accepted word of its queue in order and nothing that was not accepted, the
+queue goes back only to the first uncommitted word after a cleared halt,
+every burst starts at the ring offset of its first word, the write index
+moves by whole records on done pulses, and a symbol push is dropped exactly
+when its FIFO is full. A cover run of the same harness reaches the first beat
+written again after a cleared halt in cycle 19, but the commit of that record
+only in cycle 25, so the replayed commit is covered by the DMA bench alone.
+The proof takes about two minutes. A run to 24 cycles was stopped after its
+cycle 22 alone had taken over three minutes, which is too slow for CI.
+
+The order and placement properties of the proof live only in the harness.
+The bound checkers carry the FIFO occupancy, offer, fit and index properties
+as concurrent assertions, which run in the DMA bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Result
+     - Value
+   * - measurement set in memory, first word to write index, 200-cycle latency
+     - 672 cycles (target 9,000)
+   * - bursts outstanding at once
+     - 8
+   * - proof of the queues, 21 cycles
+     - pass, about two minutes

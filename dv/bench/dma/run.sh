@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Host and DMA unit benches: run.sh dma|host SEED [NUM_ENGINES]
+# TWO_STATE=N starts the unit under test from a random two-state value set by N.
+set -euo pipefail
+bench="${1:?bench name: dma or host}"
+seed="${2:-1}"
+engines="${3:-8}"
+rtl="${RTL_DIR:-rtl}"
+build="${BUILD:-build}"
+here="$(dirname "$0")"
+work="$build/bench_$bench"
+mkdir -p "$work"
+
+common=(+incdir+"$rtl"/include -F "$rtl"/jnd_lib.f -F "$rtl"/jnd_macros.f
+  "$rtl"/checkers/jnd_ram_sp_chk.sv "$rtl"/checkers/jnd_ram_1r1w_chk.sv "$rtl"/checkers/jnd_lib_binds.sv)
+
+case "$bench" in
+  dma)
+    top=tb_dma
+    unit=jnd_dma
+    files=("${common[@]}" "$rtl"/host/jnd_dma_queue.v "$rtl"/host/jnd_dma.v
+      "$rtl"/checkers/jnd_axi_wr_chk.sv "$rtl"/checkers/jnd_dma_chk.sv
+      "$here"/dma_binds.sv "$here"/tb_dma.sv)
+    ;;
+  host)
+    top=tb_host
+    unit=jnd_host
+    files=(-GNUM_ENGINES="$engines" "${common[@]}" "$rtl"/host/jnd_host_counter.v "$rtl"/host/jnd_host_events.v
+      "$rtl"/host/jnd_host_axil.v "$rtl"/host/jnd_host.v "$rtl"/checkers/jnd_axil_chk.sv
+      "$here"/host_binds.sv "$here"/host_stubs.sv "$here"/tb_host.sv)
+    ;;
+  *)
+    echo "run.sh: unknown bench $bench" >&2
+    exit 2
+    ;;
+esac
+
+random_start=()
+if [ -n "${TWO_STATE:-}" ]; then
+  random_start=(--two-state "$TWO_STATE")
+  export TWO_STATE_MODULE="$unit"
+fi
+
+log="$work/run_s${seed}_e${engines}${TWO_STATE:+_r$TWO_STATE}.log"
+status=0
+BUILD="$work" "$here"/../../../tools/sim.sh --top "$top" --seed "$seed" "${random_start[@]}" -- "${files[@]}" \
+  >"$log" 2>&1 || status=$?
+cat "$log"
+if [ "$status" -ne 0 ]; then
+  echo "bench $bench: simulator exit $status"
+  exit 1
+fi
+grep -q '^TEST PASSED' "$log" || { echo "bench $bench: no pass line"; exit 1; }
+if grep -q '^ERROR' "$log"; then
+  echo "bench $bench: errors in the log"
+  exit 1
+fi

@@ -1,0 +1,723 @@
+// DMA bench: three producers, an AXI4 memory with programmable latency,
+// backpressure and error responses, and software consumers that read every
+// record back from its ring and compare it with what was accepted.
+module tb_dma;
+
+  localparam int MEAS_WORDS = 260;
+  localparam int SYM_DEPTH = 64;
+  localparam int ACQ_DEPTH = 8;
+  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int EPOCH_TARGET_CYCLES = 9000;
+  localparam int NUM_Q = 3;
+
+  localparam int REC_WORDS[NUM_Q] = '{MEAS_WORDS, 2, 4};
+  localparam int RING_BASE[NUM_Q] = '{32'h0001_0E40, 32'h0004_0FF0, 32'h0008_0FE8};
+  localparam int RING_SIZE[NUM_Q] = '{7240, 168, 176};
+  localparam int FIFO_RECORDS[NUM_Q] = '{0, SYM_DEPTH, ACQ_DEPTH};
+
+  logic clk = 1'b0;
+  logic rst_n;
+  bit reset_request = 1'b1;
+  longint cycle = 0;
+  int errors = 0;
+
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
+
+  // The producers act on the request, so they can drive a push on the very
+  // edge at which the reset ends
+  always @(posedge clk) rst_n <= !reset_request;
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  // DUT
+  logic         meas_valid;
+  logic [ 63:0] meas_data;
+  logic         meas_last;
+  logic         meas_ready;
+  logic         sym_valid;
+  logic [127:0] sym_data;
+  logic         acq_valid;
+  logic [255:0] acq_data;
+  logic [ 95:0] host_q_base;
+  logic [ 95:0] host_q_size;
+  logic [ 95:0] host_q_read_idx;
+  logic [  2:0] host_q_enable;
+  logic [  2:0] host_q_clear;
+  logic [ 95:0] dma_q_write_idx;
+  logic [  2:0] dma_q_halted;
+  logic [  5:0] dma_q_bresp;
+  logic [ 95:0] dma_q_drop_count;
+  logic [  2:0] dma_q_done;
+  logic         dma_q_full_event;
+  logic         dma_axi_error;
+  logic [  3:0] m_axi_awid;
+  logic [ 31:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [ 63:0] m_axi_wdata;
+  logic [  7:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  3:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+
+  jnd_dma u_dma (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .meas_valid      (meas_valid),
+      .meas_data       (meas_data),
+      .meas_last       (meas_last),
+      .meas_ready      (meas_ready),
+      .sym_valid       (sym_valid),
+      .sym_data        (sym_data),
+      .acq_valid       (acq_valid),
+      .acq_data        (acq_data),
+      .host_q_base     (host_q_base),
+      .host_q_size     (host_q_size),
+      .host_q_read_idx (host_q_read_idx),
+      .host_q_enable   (host_q_enable),
+      .host_q_clear    (host_q_clear),
+      .dma_q_write_idx (dma_q_write_idx),
+      .dma_q_halted    (dma_q_halted),
+      .dma_q_bresp     (dma_q_bresp),
+      .dma_q_drop_count(dma_q_drop_count),
+      .dma_q_done      (dma_q_done),
+      .dma_q_full_event(dma_q_full_event),
+      .dma_axi_error   (dma_axi_error),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready)
+  );
+
+  // Knobs, changed by the phases below
+  int latency_min = 1;
+  int latency_max = 40;
+  int aw_stall_pct = 0;
+  int w_stall_pct = 0;
+  int b_stall_pct = 0;
+  int error_pct = 0;
+  int meas_gap_pct = 0;
+  int sym_rate_pct = 0;
+  int acq_rate_pct = 0;
+  bit meas_on = 1'b0;
+  bit consumer_hold[NUM_Q] = '{1'b0, 1'b0, 1'b0};
+  int consumer_delay_max = 20;
+  int clear_delay_max = 200;
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  // Software registers of the rings
+  logic [31:0] read_idx[NUM_Q];
+  bit          enable  [NUM_Q];
+
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      host_q_base[32*q+:32] = RING_BASE[q];
+      host_q_size[32*q+:32] = RING_SIZE[q];
+      host_q_read_idx[32*q+:32] = read_idx[q];
+      host_q_enable[q] = enable[q];
+    end
+  end
+
+  // Expected words per queue, in acceptance order
+  logic [63:0] expected[NUM_Q][$];
+  longint accepted_records[NUM_Q];
+  longint committed_records[NUM_Q];
+  longint consumed_records[NUM_Q];
+  longint dropped_records[NUM_Q];
+  int halts[NUM_Q];
+  int error_bursts;
+  int bursts_done;
+  int max_outstanding_seen;
+
+  // Measurement producer
+  int meas_word;
+  int meas_set;
+
+  always @(posedge clk) begin
+    if (reset_request) begin
+      meas_valid <= 1'b0;
+      meas_data  <= '0;
+      meas_last  <= 1'b0;
+      meas_word = 0;
+    end else begin
+      if (meas_valid && meas_ready) begin
+        expected[0].push_back(meas_data);
+        meas_word = meas_word + 1;
+        if (meas_word == MEAS_WORDS) begin
+          meas_word = 0;
+          meas_set  = meas_set + 1;
+        end
+      end
+      if (!meas_valid || meas_ready) begin
+        if ((meas_on || meas_word != 0) && (first_after_reset || !chance(meas_gap_pct))) begin
+          meas_valid <= 1'b1;
+          meas_data  <= {8'h4D, meas_set[23:0], meas_word[15:0], 16'($urandom)};
+          meas_last  <= (meas_word == MEAS_WORDS - 1);
+        end else begin
+          meas_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Symbol and acquisition producers. A push driven on one edge is sampled on
+  // the next, where the bench notes how many records the FIFO held, and its
+  // drop count shows one edge later.
+  typedef struct {
+    bit pushed;
+    logic [63:0] words[4];
+    longint held;
+    logic [31:0] drops;
+  } push_t;
+  push_t driven[NUM_Q];
+  push_t sampled[NUM_Q];
+  bit first_after_reset;
+  bit restarting[NUM_Q];
+  logic [31:0] write_idx_seen[NUM_Q];
+
+  task automatic judge(int q, push_t push);
+    logic [31:0] drops_now;
+    drops_now = dma_q_drop_count[32*q+:32];
+    if (!push.pushed) begin
+      if (drops_now != push.drops) begin
+        errors++;
+        $error("queue %0d: drop count moved without a push", q);
+      end
+    end else if (drops_now == push.drops + 1) begin
+      dropped_records[q]++;
+      if (push.held != FIFO_RECORDS[q]) begin
+        errors++;
+        $error("queue %0d: record dropped with %0d of %0d records held", q, push.held,
+               FIFO_RECORDS[q]);
+      end
+    end else if (drops_now == push.drops) begin
+      if (push.held >= FIFO_RECORDS[q]) begin
+        errors++;
+        $error("queue %0d: record taken with %0d of %0d records held", q, push.held,
+               FIFO_RECORDS[q]);
+      end
+      for (int word = 0; word < REC_WORDS[q]; word++) expected[q].push_back(push.words[word]);
+      accepted_records[q]++;
+    end else begin
+      errors++;
+      $error("queue %0d: drop count jumped from %0d to %0d", q, push.drops, drops_now);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    logic [63:0] words[4];
+    if (reset_request) begin
+      sym_valid <= 1'b0;
+      acq_valid <= 1'b0;
+      for (int q = 0; q < NUM_Q; q++) begin
+        driven[q].pushed  = 1'b0;
+        sampled[q].pushed = 1'b0;
+        sampled[q].drops  = 32'd0;
+        write_idx_seen[q] = 32'd0;
+      end
+    end else begin
+      // Commits: the write index advances by one whole record on each done pulse
+      for (int q = 0; q < NUM_Q && rst_n; q++) begin
+        logic [31:0] now_idx;
+        now_idx = dma_q_write_idx[32*q+:32];
+        if (dma_q_done[q]) begin
+          committed_records[q]++;
+          if (now_idx != (write_idx_seen[q] + REC_WORDS[q] * 8) % RING_SIZE[q]) begin
+            errors++;
+            $error("queue %0d: write index went from %0d to %0d on one record", q,
+                   write_idx_seen[q], now_idx);
+          end
+        end else if (now_idx != write_idx_seen[q] && enable[q] && !(restarting[q] && now_idx == read_idx[q])) begin
+          errors++;
+          $error("queue %0d: write index moved to %0d without a done pulse", q, now_idx);
+        end
+        write_idx_seen[q] = now_idx;
+      end
+
+      for (int q = 1; q < NUM_Q; q++) begin
+        if (rst_n) judge(q, sampled[q]);
+        sampled[q] = driven[q];
+        sampled[q].held = accepted_records[q] - committed_records[q];
+        sampled[q].drops = dma_q_drop_count[32*q+:32];
+      end
+
+      driven[1].pushed = first_after_reset || chance(sym_rate_pct);
+      driven[2].pushed = first_after_reset || chance(acq_rate_pct);
+      for (int q = 1; q < NUM_Q; q++) begin
+        for (int word = 0; word < 4; word++) begin
+          driven[q].words[word] = {(q == 1) ? 8'h53 : 8'h41, 24'($urandom), 32'($urandom)};
+        end
+      end
+      sym_valid <= driven[1].pushed;
+      sym_data  <= {driven[1].words[1], driven[1].words[0]};
+      acq_valid <= driven[2].pushed;
+      acq_data  <= {driven[2].words[3], driven[2].words[2], driven[2].words[1], driven[2].words[0]};
+    end
+  end
+
+  // AXI4 memory
+  logic [63:0] memory[longint];
+  typedef struct {
+    logic [31:0] addr;
+    int beats;
+  } aw_t;
+  typedef struct {
+    longint due;
+    logic [1:0] resp;
+  } b_t;
+  aw_t aw_queue[$];
+  logic [63:0] w_beats[$];
+  int w_lens[$];
+  int w_count;
+  b_t b_queue[$];
+  int outstanding;
+
+  function automatic int ring_of(logic [31:0] addr);
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (addr >= RING_BASE[q] && addr < RING_BASE[q] + RING_SIZE[q]) return q;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit unread(int q, longint offset);
+    longint read_off = read_idx[q];
+    longint write_off = dma_q_write_idx[32*q+:32];
+    if (read_off <= write_off) return offset >= read_off && offset < write_off;
+    return offset >= read_off || offset < write_off;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+      m_axi_bresp <= 2'b00;
+      m_axi_bid <= 4'd0;
+      aw_queue.delete();
+      w_beats.delete();
+      w_lens.delete();
+      w_count = 0;
+      b_queue.delete();
+      outstanding = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_queue.push_back('{m_axi_awaddr, int'(m_axi_awlen) + 1});
+        outstanding++;
+        if (outstanding > max_outstanding_seen) max_outstanding_seen = outstanding;
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beats.push_back(m_axi_wdata);
+        w_count++;
+        if (m_axi_wlast) begin
+          w_lens.push_back(w_count);
+          w_count = 0;
+        end
+      end
+
+      // A burst lands when its address and all its data are in
+      while (aw_queue.size() > 0 && w_lens.size() > 0) begin
+        aw_t burst;
+        logic [1:0] resp;
+        int q;
+        burst = aw_queue.pop_front();
+        resp = chance(error_pct) ? 2'b10 : 2'b00;
+        q = ring_of(burst.addr);
+        if (q < 0 || burst.addr + 8 * burst.beats > RING_BASE[q] + RING_SIZE[q]) begin
+          errors++;
+          $error("burst at %h of %0d beats is not inside one ring", burst.addr, burst.beats);
+        end
+        if (w_lens[0] != burst.beats) begin
+          errors++;
+          $error("burst at %h: %0d beats of data for %0d", burst.addr, w_lens[0], burst.beats);
+        end
+        for (int beat = 0; beat < w_lens[0]; beat++) begin
+          logic [63:0] data;
+          logic [31:0] addr;
+          addr = burst.addr + 8 * beat;
+          if (q >= 0 && unread(q, addr - RING_BASE[q])) begin
+            errors++;
+            $error("queue %0d: write at ring offset %0d overwrites unread data", q,
+                   addr - RING_BASE[q]);
+          end
+          // A failed burst leaves damaged data, so a record that is not written again shows up
+          data = w_beats.pop_front();
+          memory[addr>>3] = (resp == 2'b00) ? data : ~data;
+        end
+        void'(w_lens.pop_front());
+        if (resp != 2'b00) error_bursts++;
+        b_queue.push_back('{cycle + $urandom_range(latency_max, latency_min), resp});
+      end
+
+      // B channel, in order
+      if (m_axi_bvalid && m_axi_bready) begin
+        m_axi_bvalid <= 1'b0;
+        outstanding--;
+        bursts_done++;
+      end
+      if ((!m_axi_bvalid || m_axi_bready) && b_queue.size() > 0 && b_queue[0].due <= cycle &&
+          !chance(
+              b_stall_pct
+          )) begin
+        b_t answer;
+        answer = b_queue.pop_front();
+        m_axi_bvalid <= 1'b1;
+        m_axi_bresp  <= answer.resp;
+      end
+
+      m_axi_awready <= !chance(aw_stall_pct);
+      m_axi_wready  <= !chance(w_stall_pct);
+    end
+  end
+
+  // Software consumers
+  int consumer_wait[NUM_Q];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_Q; q++) begin
+        consumer_wait[q] = 0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_Q; q++) begin
+        logic [31:0] write_off;
+        longint held;
+        write_off = dma_q_write_idx[32*q+:32];
+        held = (longint'(write_off) - longint'(read_idx[q]) + RING_SIZE[q]) % RING_SIZE[q];
+        if (held != 0 && held < REC_WORDS[q] * 8) begin
+          errors++;
+          $error("queue %0d: %0d bytes committed, less than one record", q, held);
+        end
+        if (consumer_wait[q] > 0) begin
+          consumer_wait[q]--;
+        end else if (held != 0 && !consumer_hold[q] && !restarting[q]) begin
+          for (int word = 0; word < REC_WORDS[q]; word++) begin
+            logic [31:0] addr;
+            logic [63:0] seen;
+            addr = RING_BASE[q] + (read_idx[q] + 8 * word) % RING_SIZE[q];
+            seen = memory.exists(addr >> 3) ? memory[addr>>3] : 64'hx;
+            if (expected[q].size() == 0) begin
+              errors++;
+              $error("queue %0d: record word %0d in memory that nothing accounts for", q, word);
+            end else begin
+              if (seen !== expected[q][0]) begin
+                errors++;
+                $error("queue %0d: record %0d word %0d is %h, expected %h", q, consumed_records[q],
+                       word, seen, expected[q][0]);
+              end
+              void'(expected[q].pop_front());
+            end
+          end
+          read_idx[q] <= (read_idx[q] + REC_WORDS[q] * 8) % RING_SIZE[q];
+          consumed_records[q]++;
+          consumer_wait[q] = $urandom_range(consumer_delay_max);
+        end
+      end
+    end
+  end
+
+  // Halts: check the status, then clear after a while
+  int clear_wait[NUM_Q];
+  bit halted_seen[NUM_Q];
+  bit error_pulse_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_q_clear <= 3'd0;
+      for (int q = 0; q < NUM_Q; q++) begin
+        halted_seen[q] = 1'b0;
+      end
+      error_pulse_seen = 1'b0;
+    end else begin
+      host_q_clear <= 3'd0;
+      if (dma_axi_error) error_pulse_seen = 1'b1;
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (dma_q_halted[q] && !halted_seen[q]) begin
+          halted_seen[q] = 1'b1;
+          halts[q]++;
+          clear_wait[q] = $urandom_range(clear_delay_max);
+          if (dma_q_bresp[2*q+:2] != 2'b10) begin
+            errors++;
+            $error("queue %0d: halted with status response %b", q, dma_q_bresp[2*q+:2]);
+          end
+          if (!error_pulse_seen) begin
+            errors++;
+            $error("queue %0d: halted without an error pulse", q);
+          end
+          error_pulse_seen = 1'b0;
+        end else if (halted_seen[q]) begin
+          if (!dma_q_halted[q]) begin
+            halted_seen[q] = 1'b0;
+          end else if (clear_wait[q] > 0) begin
+            clear_wait[q]--;
+          end else begin
+            host_q_clear[q] <= 1'b1;
+            clear_wait[q] = 50;
+          end
+        end
+      end
+    end
+  end
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // Phases. Knobs change at the falling edge, away from the bench's own
+  // clocked processes.
+  task automatic reset_models();
+    for (int q = 0; q < NUM_Q; q++) begin
+      expected[q].delete();
+      accepted_records[q] = 0;
+      committed_records[q] = 0;
+      consumed_records[q] = 0;
+      dropped_records[q] = 0;
+      read_idx[q] = 32'd0;
+      enable[q] = 1'b0;
+    end
+    memory.delete();
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_drained(int limit);
+    int waited = 0;
+    int sym_rate = sym_rate_pct;
+    int acq_rate = acq_rate_pct;
+    sym_rate_pct = 0;
+    acq_rate_pct = 0;
+    while (waited < limit) begin
+      @(negedge clk);
+      waited++;
+      if (expected[0].size() == 0 && expected[1].size() == 0 && expected[2].size() == 0 && meas_word == 0 &&
+          !meas_valid) begin
+        sym_rate_pct = sym_rate;
+        acq_rate_pct = acq_rate;
+        return;
+      end
+    end
+    sym_rate_pct = sym_rate;
+    acq_rate_pct = acq_rate;
+    errors++;
+    $error("queues not drained after %0d cycles: %0d, %0d, %0d words left", limit,
+           expected[0].size(), expected[1].size(), expected[2].size());
+    $display(
+        "symbol queue: running %0d halted %0d offer %0d prep %0d fit %0d left %0d len %0d issue %0d write %0d read %0d",
+        u_dma.u_sym_queue.running, u_dma.u_sym_queue.halted, u_dma.u_sym_queue.burst_offer,
+        u_dma.u_sym_queue.prep_count, u_dma.u_sym_queue.fit_ok_s3, u_dma.u_sym_queue.rec_left,
+        u_dma.u_sym_queue.desc_len_s3, u_dma.u_sym_queue.issue_idx, u_dma.u_sym_queue.write_idx,
+        read_idx[1]);
+    $display(
+        "dma: aw %0d fetch_left %0d outstanding %0d beats %0d; memory: aw %0d w bursts %0d beats %0d b %0d bvalid %0d",
+        u_dma.aw_valid_q, u_dma.fetch_left, u_dma.oq_count, u_dma.beat_level, aw_queue.size(),
+        w_lens.size(), w_beats.size(), b_queue.size(), m_axi_bvalid);
+    if (b_queue.size() > 0)
+      $display("b head due %0d now %0d bready %0d", b_queue[0].due, cycle, m_axi_bready);
+  endtask
+
+  task automatic check_counts(string phase);
+    for (int q = 1; q < NUM_Q; q++) begin
+      if (dma_q_drop_count[32*q+:32] != dropped_records[q]) begin
+        errors++;
+        $error("%s: queue %0d drop count %0d, bench saw %0d drops", phase, q,
+               dma_q_drop_count[32*q+:32], dropped_records[q]);
+      end
+    end
+    $display(
+        "%s: records consumed %0d/%0d/%0d, dropped %0d/%0d, halts %0d/%0d/%0d, error bursts %0d, bursts %0d",
+        phase, consumed_records[0], consumed_records[1], consumed_records[2], dropped_records[1],
+        dropped_records[2], halts[0], halts[1], halts[2], error_bursts, bursts_done);
+  endtask
+
+  task automatic traffic(int cycles);
+    meas_on = 1'b1;
+    idle(cycles);
+    meas_on = 1'b0;
+  endtask
+
+  initial begin
+    int seed;
+    longint first_word;
+    longint epoch_cycles;
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    reset_models();
+    first_after_reset = 1'b0;
+    idle(5);
+    reset_request = 1'b0;
+    idle(2);
+    for (int q = 0; q < NUM_Q; q++) enable[q] = 1'b1;
+    idle(5);
+
+    // Epoch latency: one set at full rate, 200-cycle write latency
+    latency_min = 200;
+    latency_max = 200;
+    meas_on = 1'b1;
+    do @(posedge clk); while (!(meas_valid && meas_ready));
+    first_word = cycle;
+    @(negedge clk);
+    meas_on = 1'b0;
+    do @(posedge clk); while (!dma_q_done[0]);
+    epoch_cycles = cycle - first_word;
+    $display(
+        "epoch latency: %0d cycles from the first word to the set's write index (target %0d), %0d bursts outstanding at most",
+        epoch_cycles, EPOCH_TARGET_CYCLES, max_outstanding_seen);
+    if (epoch_cycles > EPOCH_TARGET_CYCLES) begin
+      errors++;
+      $error("epoch latency %0d cycles is over the %0d-cycle target", epoch_cycles,
+             EPOCH_TARGET_CYCLES);
+    end
+    if (max_outstanding_seen < 4) begin
+      errors++;
+      $error("only %0d bursts were outstanding at once", max_outstanding_seen);
+    end
+    wait_drained(20000);
+    check_counts("latency");
+
+    // Random backpressure on every channel
+    latency_min  = 1;
+    latency_max  = 60;
+    aw_stall_pct = 30;
+    w_stall_pct  = 30;
+    b_stall_pct  = 30;
+    meas_gap_pct = 60;
+    sym_rate_pct = 8;
+    acq_rate_pct = 3;
+    traffic(40000);
+    wait_drained(60000);
+    check_counts("backpressure");
+
+    // Error responses with halt and clear
+    error_pct = 4;
+    traffic(30000);
+    error_pct = 0;
+    wait_drained(80000);
+    check_counts("errors");
+    if (halts[0] == 0 || halts[1] == 0 || halts[2] == 0) begin
+      errors++;
+      $error("error phase halted queues %0d/%0d/%0d times, every queue must halt", halts[0],
+             halts[1], halts[2]);
+    end
+
+    // Full rings, then full FIFOs, then release
+    consumer_hold = '{1'b1, 1'b1, 1'b1};
+    sym_rate_pct  = 20;
+    acq_rate_pct  = 10;
+    traffic(15000);
+    if (dropped_records[1] == 0 || dropped_records[2] == 0) begin
+      errors++;
+      $error("full FIFOs dropped %0d symbol and %0d acquisition records, both must drop",
+             dropped_records[1], dropped_records[2]);
+    end
+    consumer_hold = '{1'b0, 1'b0, 1'b0};
+    sym_rate_pct  = 8;
+    acq_rate_pct  = 3;
+    wait_drained(80000);
+    check_counts("full");
+
+    // Disable the record queues in traffic, then enable them at a new read index
+    for (int q = 1; q < NUM_Q; q++) enable[q] = 1'b0;
+    meas_on = 1'b1;
+    idle(800);
+    for (int q = 1; q < NUM_Q; q++) begin
+      int waited = 0;
+      while (read_idx[q] != dma_q_write_idx[32*q+:32] && waited < 5000) begin
+        idle(1);
+        waited++;
+      end
+      if (read_idx[q] != dma_q_write_idx[32*q+:32]) begin
+        errors++;
+        $error("queue %0d: still writing after it was disabled", q);
+      end
+    end
+    for (int q = 1; q < NUM_Q; q++) begin
+      restarting[q] = 1'b1;
+      read_idx[q] = 32'd48;
+      enable[q] = 1'b1;
+    end
+    idle(4);
+    for (int q = 1; q < NUM_Q; q++) begin
+      restarting[q] = 1'b0;
+      if (dma_q_write_idx[32*q+:32] != 32'd48 && !dma_q_done[q]) begin
+        errors++;
+        $error("queue %0d: write index %0d after enabling at read index 48", q,
+               dma_q_write_idx[32*q+:32]);
+      end
+    end
+    idle(8000);
+    meas_on = 1'b0;
+    wait_drained(60000);
+    check_counts("restart");
+
+    // Reset in mid-traffic, with pushes in the first cycle after it
+    latency_min = 100;
+    latency_max = 200;
+    meas_on = 1'b1;
+    idle(3000 + $urandom_range(500));
+    reset_request = 1'b1;
+    meas_on = 1'b0;
+    idle(1);
+    reset_models();
+    idle(4);
+    first_after_reset = 1'b1;
+    meas_on = 1'b1;
+    reset_request = 1'b0;
+    idle(1);
+    first_after_reset = 1'b0;
+    for (int q = 0; q < NUM_Q; q++) enable[q] = 1'b1;
+    idle(3);
+    if (expected[0].size() == 0 || accepted_records[1] == 0 || accepted_records[2] == 0) begin
+      errors++;
+      $error(
+          "pushes in the first cycle after reset: %0d measurement words, %0d symbol and %0d acquisition records taken",
+          expected[0].size(), accepted_records[1], accepted_records[2]);
+    end
+    traffic(15000);
+    wait_drained(60000);
+    check_counts("reset");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1223 @@
+// Host register bench: AXI4-Lite accesses of every register class against a
+// reference of the register map, with stub models of the units behind it.
+module tb_host #(
+    parameter int NUM_ENGINES = 8
+) ();
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int RESPONSE_BOUND = 300;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  initial begin
+    #1 rst_n = 1'b0;
+    #1;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // DUT ports
+  logic [15:0] s_axil_awaddr = '0;
+  logic [2:0] s_axil_awprot = '0;
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [15:0] s_axil_araddr = '0;
+  logic [2:0] s_axil_arprot = '0;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  logic [3:0] irq;
+  logic [63:0] host_epoch_start;
+  logic [31:0] host_epoch_period;
+  logic host_epoch_enable;
+  logic host_epoch_arm;
+  logic [1:0] host_pps_next_wr;
+  logic [31:0] host_pps_wdata;
+  logic [31:0] host_pps_period;
+  logic [31:0] host_pps_width;
+  logic host_pps_enable;
+  logic [63:0] tb_sample_count;
+  logic [63:0] tb_cycle_count;
+  logic [63:0] tb_tmark_cycle;
+  logic [31:0] tb_tmark_count;
+  logic tb_tmark_event = 1'b0;
+  logic [63:0] tb_pps_next;
+  logic [127:0] host_cond_ctrl;
+  logic [3:0] host_cond_ctrl_wr;
+  logic [127:0] host_nco_rate;
+  logic [19:0] host_hist_addr;
+  logic [11:0] cond_strobe_phase;
+  logic [3:0] cond_strobe_seen;
+  logic [63:0] cond_miss_count;
+  logic [63:0] cond_double_count;
+  logic [95:0] cond_dc_i;
+  logic [95:0] cond_dc_q;
+  logic [127:0] cond_agc_sum_i;
+  logic [127:0] cond_agc_sum_q;
+  logic [127:0] cond_agc_seq;
+  logic [127:0] cond_hist_data;
+  logic [3:0] cond_ev_phase = '0;
+  logic [3:0] cond_ev_miss = '0;
+  logic [3:0] cond_ev_double = '0;
+  logic ctx_wr_valid;
+  logic [5:0] ctx_wr_ch;
+  logic [4:0] ctx_wr_word;
+  logic [31:0] ctx_wr_data;
+  logic eng_ctx_wr_done;
+  logic eng_ctx_wr_refused;
+  logic ctx_rd_valid;
+  logic [5:0] ctx_rd_ch;
+  logic [4:0] ctx_rd_word;
+  logic eng_ctx_rd_done;
+  logic [31:0] eng_ctx_rd_data;
+  logic cmd_valid;
+  logic [5:0] cmd_ch;
+  logic [2:0] cmd_op;
+  logic eng_cmd_done;
+  logic eng_cmd_refused;
+  logic [NUM_ENGINES-1:0] eng_late = '0;
+  logic [NUM_ENGINES-1:0] eng_stale = '0;
+  logic [NUM_ENGINES-1:0] eng_sat = '0;
+  logic host_mc_valid;
+  logic host_mc_write;
+  logic [9:0] host_mc_addr;
+  logic [63:0] host_mc_wdata;
+  logic host_mc_ready;
+  logic host_mc_rsp_valid;
+  logic [63:0] host_mc_rdata;
+  logic host_sc_valid;
+  logic host_sc_write;
+  logic [6:0] host_sc_addr;
+  logic [63:0] host_sc_wdata;
+  logic host_sc_ready;
+  logic host_sc_rsp_valid;
+  logic [63:0] host_sc_rdata;
+  logic prof_wr_valid;
+  logic [6:0] prof_addr;
+  logic [31:0] prof_wdata;
+  logic [31:0] prof_rdata;
+  logic dbg_rd_valid;
+  logic [5:0] dbg_rd_ch;
+  logic [7:0] dbg_rd_word;
+  logic dbg_rd_done;
+  logic [31:0] dbg_rd_data;
+  logic loop_lock_loss = 1'b0;
+  logic [5:0] loop_lock_loss_ch = '0;
+  logic meas_drop = 1'b0;
+  logic [95:0] host_q_base;
+  logic [95:0] host_q_size;
+  logic [95:0] host_q_read_idx;
+  logic [2:0] host_q_enable;
+  logic [2:0] host_q_clear;
+  logic [95:0] dma_q_write_idx;
+  logic [2:0] dma_q_halted;
+  logic [5:0] dma_q_bresp;
+  logic [95:0] dma_q_drop_count;
+  logic [2:0] dma_q_done = '0;
+  logic dma_q_full_event = 1'b0;
+  logic dma_axi_error = 1'b0;
+
+  assign dma_q_write_idx = {32'h0000_0A40, 32'h0000_0130, 32'h0001_2340};
+  assign dma_q_halted = 3'b010;
+  assign dma_q_bresp = {2'b00, 2'b11, 2'b00};
+  assign dma_q_drop_count = {32'd9, 32'd123, 32'd0};
+
+  jnd_host #(
+      .NUM_ENGINES  (NUM_ENGINES),
+      .NOTCH_EN     (1),
+      .CODELESS_EN  (0),
+      .ACQ_LOG2N_MAX(15)
+  ) u_host (
+      .*
+  );
+
+  host_stubs #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_stubs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tb_sample_count   (tb_sample_count),
+      .tb_cycle_count    (tb_cycle_count),
+      .tb_tmark_cycle    (tb_tmark_cycle),
+      .tb_tmark_count    (tb_tmark_count),
+      .tb_pps_next       (tb_pps_next),
+      .host_pps_next_wr  (host_pps_next_wr),
+      .host_pps_wdata    (host_pps_wdata),
+      .host_hist_addr    (host_hist_addr),
+      .cond_strobe_phase (cond_strobe_phase),
+      .cond_strobe_seen  (cond_strobe_seen),
+      .cond_miss_count   (cond_miss_count),
+      .cond_double_count (cond_double_count),
+      .cond_dc_i         (cond_dc_i),
+      .cond_dc_q         (cond_dc_q),
+      .cond_agc_sum_i    (cond_agc_sum_i),
+      .cond_agc_sum_q    (cond_agc_sum_q),
+      .cond_agc_seq      (cond_agc_seq),
+      .cond_hist_data    (cond_hist_data),
+      .ctx_wr_valid      (ctx_wr_valid),
+      .ctx_wr_ch         (ctx_wr_ch),
+      .ctx_wr_word       (ctx_wr_word),
+      .ctx_wr_data       (ctx_wr_data),
+      .eng_ctx_wr_done   (eng_ctx_wr_done),
+      .eng_ctx_wr_refused(eng_ctx_wr_refused),
+      .ctx_rd_valid      (ctx_rd_valid),
+      .ctx_rd_ch         (ctx_rd_ch),
+      .ctx_rd_word       (ctx_rd_word),
+      .eng_ctx_rd_done   (eng_ctx_rd_done),
+      .eng_ctx_rd_data   (eng_ctx_rd_data),
+      .cmd_valid         (cmd_valid),
+      .cmd_ch            (cmd_ch),
+      .cmd_op            (cmd_op),
+      .eng_cmd_done      (eng_cmd_done),
+      .eng_cmd_refused   (eng_cmd_refused),
+      .host_mc_valid     (host_mc_valid),
+      .host_mc_write     (host_mc_write),
+      .host_mc_addr      (host_mc_addr),
+      .host_mc_wdata     (host_mc_wdata),
+      .host_mc_ready     (host_mc_ready),
+      .host_mc_rsp_valid (host_mc_rsp_valid),
+      .host_mc_rdata     (host_mc_rdata),
+      .host_sc_valid     (host_sc_valid),
+      .host_sc_write     (host_sc_write),
+      .host_sc_addr      (host_sc_addr),
+      .host_sc_wdata     (host_sc_wdata),
+      .host_sc_ready     (host_sc_ready),
+      .host_sc_rsp_valid (host_sc_rsp_valid),
+      .host_sc_rdata     (host_sc_rdata),
+      .prof_wr_valid     (prof_wr_valid),
+      .prof_addr         (prof_addr),
+      .prof_wdata        (prof_wdata),
+      .prof_rdata        (prof_rdata),
+      .dbg_rd_valid      (dbg_rd_valid),
+      .dbg_rd_ch         (dbg_rd_ch),
+      .dbg_rd_word       (dbg_rd_word),
+      .dbg_rd_done       (dbg_rd_done),
+      .dbg_rd_data       (dbg_rd_data)
+  );
+
+  // ---------------------------------------------------------------------
+  // Reference of the register map, written from the interface specification
+  // ---------------------------------------------------------------------
+  localparam int CH_LIMIT = 8 * NUM_ENGINES;
+
+  logic [31:0] ref_rw[int];
+  logic [31:0] ref_mask[int];
+  logic [31:0] ref_shadow[64][24];
+  logic [31:0] ref_prof[128];
+  logic [63:0] ref_mcode[1024];
+  logic [63:0] ref_scode[128];
+  logic [31:0] ref_mc_wr_hi;
+  logic [31:0] ref_mc_rd_hi;
+  logic [31:0] ref_sc_wr_hi;
+  logic [31:0] ref_sc_rd_hi;
+  logic [31:0] ref_tmark_hi;
+  logic [63:0] ref_pps_next;
+  logic [31:0] ref_int_status;
+  longint ref_late;
+  longint ref_stale;
+  longint ref_refused;
+  longint ref_epoch_drop;
+  longint ref_lock_loss;
+  logic [5:0] ref_lock_ch;
+  int ref_cmd_index;
+
+  function automatic logic [31:0] bytes(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic logic [31:0] sat32(longint value);
+    return (value > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : value[31:0];
+  endfunction
+
+  function automatic void add_rw(int addr, logic [31:0] mask);
+    ref_mask[addr] = mask;
+    ref_rw[addr]   = 32'd0;
+  endfunction
+
+  function automatic void reset_reference();
+    ref_rw.delete();
+    ref_mask.delete();
+    add_rw(32'h000C, 32'hFFFF_FFFF);
+    add_rw(32'h0024, 32'h0007_FF07);
+    add_rw(32'h0110, 32'hFFFF_FFFF);
+    add_rw(32'h0114, 32'hFFFF_FFFF);
+    add_rw(32'h0118, 32'hFFFF_FFFF);
+    add_rw(32'h011C, 32'h0000_0001);
+    add_rw(32'h0128, 32'hFFFF_FFFF);
+    add_rw(32'h012C, 32'hFFFF_FFFF);
+    add_rw(32'h0130, 32'h0000_0001);
+    for (int unit = 0; unit < 4; unit++) begin
+      add_rw(32'h0200 + 32'h40 * unit, 32'h0000_1FF3);
+      add_rw(32'h0204 + 32'h40 * unit, 32'hFFFF_FFFF);
+      add_rw(32'h0228 + 32'h40 * unit, 32'h0000_001F);
+    end
+    add_rw(32'h0400, 32'h0000_03FF);
+    add_rw(32'h0410, 32'h0000_007F);
+    add_rw(32'h0420, 32'h0000_FF3F);
+    for (int queue = 0; queue < 3; queue++) begin
+      add_rw(32'h0500 + 32'h20 * queue, 32'hFFFF_FFF8);
+      add_rw(32'h0504 + 32'h20 * queue, 32'h01FF_FFF8);
+      add_rw(32'h0508 + 32'h20 * queue, 32'h01FF_FFF8);
+      add_rw(32'h0510 + 32'h20 * queue, 32'h0000_0001);
+    end
+    ref_mc_wr_hi = 0;
+    ref_mc_rd_hi = 0;
+    ref_sc_wr_hi = 0;
+    ref_sc_rd_hi = 0;
+    ref_tmark_hi = 0;
+    ref_pps_next = 0;
+    ref_int_status = 0;
+    ref_late = 0;
+    ref_stale = 0;
+    ref_refused = 0;
+    ref_epoch_drop = 0;
+    ref_lock_loss = 0;
+    ref_lock_ch = 0;
+  endfunction
+
+  // Values the stub units present, in register form
+  function automatic logic [31:0] cond_status(int unit, int offset);
+    case (offset)
+      8'h08:
+      return {23'd0, u_stubs.cond_strobe_seen[unit], 5'd0, u_stubs.cond_strobe_phase[3*unit+:3]};
+      8'h0C: return {16'd0, u_stubs.cond_miss_count[16*unit+:16]};
+      8'h10: return {16'd0, u_stubs.cond_double_count[16*unit+:16]};
+      8'h14: return 32'(signed'(u_stubs.cond_dc_i[24*unit+:24]));
+      8'h18: return 32'(signed'(u_stubs.cond_dc_q[24*unit+:24]));
+      8'h1C: return u_stubs.cond_agc_sum_i[32*unit+:32];
+      8'h20: return u_stubs.cond_agc_sum_q[32*unit+:32];
+      8'h24: return u_stubs.cond_agc_seq[32*unit+:32];
+      8'h2C: return u_stubs.hist_word(unit, int'(ref_rw[32'h0228+32'h40*unit]));
+      default: return 32'hDEAD_BEEF;
+    endcase
+  endfunction
+
+  typedef struct {
+    logic [1:0] resp;
+    logic [31:0] data;
+    bit check_data;
+  } outcome_t;
+
+  // Expected outcome of one access, applied to the reference when it is a write
+  function automatic outcome_t predict(int addr_in, bit write, logic [31:0] wdata,
+                                       logic [3:0] strb);
+    outcome_t result;
+    int addr;
+    bit full;
+    logic [31:0] mask;
+    addr   = addr_in & 32'hFFFC;
+    full   = (strb == 4'hF);
+    mask   = bytes(strb);
+    result = '{OKAY, 32'd0, 1'b1};
+
+    // Channel windows
+    if (addr >= 32'h2000 && addr < 32'h4000) begin
+      int channel = (addr - 32'h2000) / 32'h80;
+      int word = (addr % 32'h80) / 4;
+      if (channel >= CH_LIMIT) return '{SLVERR, 32'd0, 1'b1};
+      if (write) begin
+        if (word > 23 || !full || u_stubs.refuse_wr[channel]) return '{SLVERR, 32'd0, 1'b1};
+        ref_shadow[channel][word] = wdata;
+        return result;
+      end
+      if (word <= 23) return '{OKAY, ref_shadow[channel][word], 1'b1};
+      if (word >= 28 && word <= 30) return '{OKAY, u_stubs.status_word(channel, word), 1'b1};
+      return '{SLVERR, 32'd0, 1'b1};
+    end
+
+    // Loop profiles
+    if (addr >= 32'h0C00 && addr < 32'h0E00) begin
+      int word = (addr - 32'h0C00) / 4;
+      if (write) begin
+        ref_prof[word] = (ref_prof[word] & ~mask) | (wdata & mask);
+        return result;
+      end
+      return '{OKAY, ref_prof[word], 1'b1};
+    end
+
+    // Plain read-write registers
+    if (ref_mask.exists(addr)) begin
+      bit queue_locked = 1'b0;
+      if (addr >= 32'h0500 && addr < 32'h0560 && (addr % 32'h20) < 8) begin
+        queue_locked = ref_rw[32'h0510+(addr-32'h0500)/32'h20*32'h20][0];
+      end
+      if (!write) return '{OKAY, ref_rw[addr], 1'b1};
+      if (queue_locked) return '{SLVERR, 32'd0, 1'b1};
+      ref_rw[addr] = ((ref_rw[addr] & ~mask) | (wdata & mask)) & ref_mask[addr];
+      return result;
+    end
+
+    // Conditioning status
+    if (addr >= 32'h0200 && addr < 32'h0300) begin
+      int unit = (addr - 32'h0200) / 32'h40;
+      int offset = addr % 32'h40;
+      if (offset inside {8'h08, 8'h0C, 8'h10, 8'h14, 8'h18, 8'h1C, 8'h20, 8'h24, 8'h2C}) begin
+        if (write) return '{SLVERR, 32'd0, 1'b1};
+        return '{OKAY, cond_status(unit, offset), 1'b1};
+      end
+      return '{SLVERR, 32'd0, 1'b1};
+    end
+
+    // Queue status
+    if (addr >= 32'h0500 && addr < 32'h0560) begin
+      int queue = (addr - 32'h0500) / 32'h20;
+      int offset = addr % 32'h20;
+      logic [31:0] value;
+      case (offset)
+        8'h0C:   value = dma_q_write_idx[32*queue+:32];
+        8'h14:   value = {29'd0, dma_q_bresp[2*queue+:2], dma_q_halted[queue]};
+        8'h18:   value = dma_q_drop_count[32*queue+:32];
+        default: return '{SLVERR, 32'd0, 1'b1};
+      endcase
+      if (write) return '{SLVERR, 32'd0, 1'b1};
+      return '{OKAY, value, 1'b1};
+    end
+
+    case (addr)
+      32'h0000: if (!write) return '{OKAY, 32'h4A4E_4447, 1'b1};
+      32'h0004: if (!write) return '{OKAY, 32'h0001_0000, 1'b1};
+      32'h0008: if (!write) return '{OKAY, 32'(NUM_ENGINES) | 32'h0000_5300, 1'b1};
+      32'h0010: if (!write) return '{OKAY, 32'h0040_5404, 1'b1};
+      32'h0020: begin
+        if (write) begin
+          ref_int_status &= ~(wdata & mask);
+          return result;
+        end
+        return '{OKAY, ref_int_status, 1'b1};
+      end
+      32'h0030: if (!write) return '{OKAY, sat32(ref_late), 1'b1};
+      32'h0034: if (!write) return '{OKAY, sat32(ref_stale), 1'b1};
+      32'h0038: if (!write) return '{OKAY, sat32(ref_refused), 1'b1};
+      32'h003C: if (!write) return '{OKAY, sat32(ref_epoch_drop), 1'b1};
+      32'h0040: if (!write) return '{OKAY, sat32(ref_lock_loss), 1'b1};
+      32'h0044: if (!write) return '{OKAY, {26'd0, ref_lock_ch}, 1'b1};
+      32'h0080: begin
+        int channel = wdata[5:0];
+        int op = wdata[10:8];
+        if (!write) return result;
+        if (!full) return '{SLVERR, 32'd0, 1'b1};
+        if (channel >= CH_LIMIT || op < 1 || op > 4) begin
+          ref_refused++;
+          ref_int_status[11] = 1'b1;
+          return '{SLVERR, 32'd0, 1'b1};
+        end
+        if (u_stubs.cmd_refusal(ref_cmd_index, channel, op)) begin
+          ref_cmd_index++;
+          ref_refused++;
+          ref_int_status[11] = 1'b1;
+          return '{SLVERR, 32'd0, 1'b1};
+        end
+        ref_cmd_index++;
+        return result;
+      end
+      32'h0100, 32'h0108: if (!write) return '{OKAY, 32'd0, 1'b0};
+      32'h0104, 32'h010C: if (!write) return '{OKAY, 32'd0, 1'b0};
+      32'h0120: begin
+        if (write) begin
+          ref_pps_next[31:0] = (ref_pps_next[31:0] & ~mask) | (wdata & mask);
+          return result;
+        end
+        return '{OKAY, ref_pps_next[31:0], 1'b1};
+      end
+      32'h0124: begin
+        if (write) begin
+          ref_pps_next[63:32] = (ref_pps_next[63:32] & ~mask) | (wdata & mask);
+          return result;
+        end
+        return '{OKAY, ref_pps_next[63:32], 1'b1};
+      end
+      32'h0138:
+      if (!write) begin
+        ref_tmark_hi = u_stubs.tb_tmark_cycle[63:32];
+        return '{OKAY, u_stubs.tb_tmark_cycle[31:0], 1'b1};
+      end
+      32'h013C: if (!write) return '{OKAY, ref_tmark_hi, 1'b1};
+      32'h0140: if (!write) return '{OKAY, u_stubs.tb_tmark_count, 1'b1};
+      32'h0404: begin
+        int word = ref_rw[32'h0400];
+        if (write) begin
+          if (!full) return '{SLVERR, 32'd0, 1'b1};
+          ref_mcode[word]  = {ref_mc_wr_hi, wdata};
+          ref_rw[32'h0400] = (word + 1) % 1024;
+          return result;
+        end
+        ref_mc_rd_hi = ref_mcode[word][63:32];
+        return '{OKAY, ref_mcode[word][31:0], 1'b1};
+      end
+      32'h0408: begin
+        if (write) begin
+          if (!full) return '{SLVERR, 32'd0, 1'b1};
+          ref_mc_wr_hi = wdata;
+          return result;
+        end
+        ref_rw[32'h0400] = (ref_rw[32'h0400] + 1) % 1024;
+        return '{OKAY, ref_mc_rd_hi, 1'b1};
+      end
+      32'h0414: begin
+        int word = ref_rw[32'h0410];
+        if (write) begin
+          if (!full) return '{SLVERR, 32'd0, 1'b1};
+          ref_scode[word]  = {ref_sc_wr_hi, wdata};
+          ref_rw[32'h0410] = (word + 1) % 128;
+          return result;
+        end
+        ref_sc_rd_hi = ref_scode[word][63:32];
+        return '{OKAY, ref_scode[word][31:0], 1'b1};
+      end
+      32'h0418: begin
+        if (write) begin
+          if (!full) return '{SLVERR, 32'd0, 1'b1};
+          ref_sc_wr_hi = wdata;
+          return result;
+        end
+        ref_rw[32'h0410] = (ref_rw[32'h0410] + 1) % 128;
+        return '{OKAY, ref_sc_rd_hi, 1'b1};
+      end
+      32'h0424: begin
+        if (!write)
+          return '{OKAY, u_stubs.debug_word(ref_rw[32'h0420][5:0], ref_rw[32'h0420][15:8]), 1'b1};
+      end
+      default: ;
+    endcase
+    return '{SLVERR, 32'd0, 1'b1};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // AXI4-Lite master
+  // ---------------------------------------------------------------------
+  int ready_delay_max = 3;
+  int valid_delay_max = 3;
+  longint last_bvalid_cycle;
+
+  task automatic raw_write(int addr, logic [31:0] data, logic [3:0] strb, output logic [1:0] resp);
+    int order = $urandom_range(2);
+    fork
+      begin
+        if (order == 1) repeat ($urandom_range(valid_delay_max)) @(negedge clk);
+        s_axil_awaddr  = addr[15:0];
+        s_axil_awprot  = 3'($urandom);
+        s_axil_awvalid = 1'b1;
+        do @(posedge clk); while (!s_axil_awready);
+        @(negedge clk);
+        s_axil_awvalid = 1'b0;
+        s_axil_awaddr  = 16'($urandom);
+      end
+      begin
+        if (order == 2) repeat ($urandom_range(valid_delay_max)) @(negedge clk);
+        s_axil_wdata  = data;
+        s_axil_wstrb  = strb;
+        s_axil_wvalid = 1'b1;
+        do @(posedge clk); while (!s_axil_wready);
+        @(negedge clk);
+        s_axil_wvalid = 1'b0;
+        s_axil_wdata  = 32'($urandom);
+      end
+    join
+    while (!s_axil_bvalid) @(negedge clk);
+    last_bvalid_cycle = cycle;
+    repeat ($urandom_range(ready_delay_max)) @(negedge clk);
+    s_axil_bready = 1'b1;
+    @(posedge clk);
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic raw_read(int addr, output logic [1:0] resp, output logic [31:0] data);
+    s_axil_araddr  = addr[15:0];
+    s_axil_arprot  = 3'($urandom);
+    s_axil_arvalid = 1'b1;
+    do @(posedge clk); while (!s_axil_arready);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    while (!s_axil_rvalid) @(negedge clk);
+    repeat ($urandom_range(ready_delay_max)) @(negedge clk);
+    s_axil_rready = 1'b1;
+    @(posedge clk);
+    resp = s_axil_rresp;
+    data = s_axil_rdata;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  function automatic void expect_outcome(string what, int addr, outcome_t want, logic [1:0] resp,
+                                         logic [31:0] data);
+    checks++;
+    if (resp !== want.resp || (want.check_data && data !== want.data)) begin
+      errors++;
+      $error("%s %h: response %b data %h, expected %b data %h", what, addr, resp, data, want.resp,
+             want.data);
+    end
+  endfunction
+
+  task automatic write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    outcome_t want;
+    logic [1:0] resp;
+    want = predict(addr, 1'b1, data, strb);
+    raw_write(addr, data, strb, resp);
+    expect_outcome("write", addr, '{want.resp, 32'd0, 1'b0}, resp, 32'd0);
+  endtask
+
+  task automatic read(int addr, output logic [31:0] data);
+    outcome_t want;
+    logic [1:0] resp;
+    want = predict(addr, 1'b0, 32'd0, 4'h0);
+    raw_read(addr, resp, data);
+    expect_outcome("read", addr, want, resp, data);
+  endtask
+
+  task automatic check_read(int addr);
+    logic [31:0] data;
+    read(addr, data);
+  endtask
+
+  // Interrupt lines follow the enabled status bits of their groups
+  task automatic check_irq();
+    logic [31:0] pending;
+    repeat (3) @(negedge clk);
+    pending = ref_int_status & ref_rw[32'h0024];
+    checks++;
+    if (irq !== {|pending[18:8], pending[2], pending[1], pending[0]}) begin
+      errors++;
+      $error("irq %b with status %h and enable %h", irq, ref_int_status, ref_rw[32'h0024]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+  int mapped  [$];
+  int unmapped[$];
+
+  task automatic list_addresses();
+    int fixed[] = '{
+        32'h0000,
+        32'h0004,
+        32'h0008,
+        32'h000C,
+        32'h0010,
+        32'h0020,
+        32'h0024,
+        32'h0030,
+        32'h0034,
+        32'h0038,
+        32'h003C,
+        32'h0040,
+        32'h0044,
+        32'h0080,
+        32'h0110,
+        32'h0114,
+        32'h0118,
+        32'h011C,
+        32'h0120,
+        32'h0124,
+        32'h0128,
+        32'h012C,
+        32'h0130,
+        32'h0138,
+        32'h013C,
+        32'h0140,
+        32'h0400,
+        32'h0408,
+        32'h0410,
+        32'h0418,
+        32'h0420,
+        32'h0424
+    };
+    mapped.delete();
+    unmapped.delete();
+    foreach (fixed[i]) mapped.push_back(fixed[i]);
+    for (int unit = 0; unit < 4; unit++) begin
+      for (int offset = 0; offset < 32'h30; offset += 4)
+      mapped.push_back(32'h0200 + 32'h40 * unit + offset);
+      for (int offset = 32'h30; offset < 32'h40; offset += 4)
+      unmapped.push_back(32'h0200 + 32'h40 * unit + offset);
+    end
+    for (int queue = 0; queue < 3; queue++) begin
+      for (int offset = 0; offset < 32'h1C; offset += 4)
+      mapped.push_back(32'h0500 + 32'h20 * queue + offset);
+      unmapped.push_back(32'h051C + 32'h20 * queue);
+    end
+    for (int offset = 0; offset < 32'h20; offset += 4) unmapped.push_back(32'h0560 + offset);
+    foreach (fixed[i]) begin
+      if (fixed[i] + 4 < 32'h0144 && !(fixed[i] + 4 inside {fixed}))
+        unmapped.push_back(fixed[i] + 4);
+    end
+    unmapped.push_back(32'h0014);
+    unmapped.push_back(32'h0084);
+    unmapped.push_back(32'h0134);
+    unmapped.push_back(32'h0144);
+    unmapped.push_back(32'h01FC);
+    unmapped.push_back(32'h040C);
+    unmapped.push_back(32'h0428);
+    unmapped.push_back(32'h04FC);
+    for (int addr = 32'h0600; addr < 32'h0C00; addr += 32'h7C) unmapped.push_back(addr);
+    unmapped.push_back(32'h0E00);
+    unmapped.push_back(32'h1FFC);
+    unmapped.push_back(32'h4000);
+    unmapped.push_back(32'hFFFC);
+    for (int word = 24; word < 32; word++) begin
+      if (word < 28 || word == 31) unmapped.push_back(32'h2000 + 32'h80 * 5 + 4 * word);
+    end
+  endtask
+
+  task automatic test_reset_values();
+    foreach (mapped[i]) begin
+      if (mapped[i] != 32'h0404 && mapped[i] != 32'h0414 && mapped[i] != 32'h0424)
+        check_read(mapped[i]);
+    end
+  endtask
+
+  task automatic test_read_write();
+    foreach (ref_mask[addr]) begin
+      int target = addr;
+      if (target == 32'h0510 || target == 32'h0530 || target == 32'h0550) continue;
+      write(target, $urandom);
+      check_read(target);
+      write(target, $urandom, 4'($urandom_range(1, 14)));
+      check_read(target);
+    end
+    write(32'h0120, 32'h8765_4321);
+    check_read(32'h0120);
+    write(32'h0120, 32'h0000_AB00, 4'b0010);
+    check_read(32'h0120);
+    write(32'h0124, 32'h0000_0042);
+    check_read(32'h0124);
+  endtask
+
+  task automatic test_read_only_and_unmapped();
+    foreach (mapped[i]) begin
+      int addr = mapped[i];
+      if (!ref_mask.exists(
+              addr
+          ) && !(addr inside {32'h0020, 32'h0080, 32'h0120, 32'h0124, 32'h0404, 32'h0408, 32'h0414,
+                              32'h0418, 32'h0424})) begin
+        write(addr, $urandom);
+        check_read(addr);
+      end
+    end
+    foreach (unmapped[i]) begin
+      write(unmapped[i], $urandom, 4'($urandom_range(1, 15)));
+      check_read(unmapped[i]);
+      check_read(unmapped[i] + 1);
+    end
+  endtask
+
+  task automatic pulse_events(logic [18:0] which);
+    @(negedge clk);
+    dma_q_done = which[2:0];
+    cond_ev_phase = {3'd0, which[8]};
+    cond_ev_miss = {which[9], 3'd0};
+    cond_ev_double = {1'b0, which[10], 2'd0};
+    eng_late = which[12] ? NUM_ENGINES'(5) : '0;
+    meas_drop = which[13];
+    dma_q_full_event = which[14];
+    dma_axi_error = which[15];
+    loop_lock_loss = which[16];
+    loop_lock_loss_ch = 6'd37;
+    tb_tmark_event = which[17];
+    eng_sat = which[18] ? NUM_ENGINES'(2) : '0;
+    eng_stale = which[12] ? NUM_ENGINES'(3) : '0;
+    @(negedge clk);
+    {dma_q_done, cond_ev_phase, cond_ev_miss, cond_ev_double, eng_late, eng_stale, eng_sat} = '0;
+    {meas_drop, dma_q_full_event, dma_axi_error, loop_lock_loss, tb_tmark_event} = '0;
+    ref_int_status |= {13'd0, which & 19'h7_F707};
+    if (which[12]) begin
+      ref_late += 2;
+      ref_stale += 2;
+    end
+    if (which[13]) ref_epoch_drop++;
+    if (which[16]) begin
+      ref_lock_loss++;
+      ref_lock_ch = 6'd37;
+    end
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic test_interrupts();
+    write(32'h0024, 32'hFFFF_FFFF);
+    check_irq();
+    for (int bit_index = 0; bit_index < 19; bit_index++) begin
+      if (!(bit_index inside {0, 1, 2, 8, 9, 10, 12, 13, 14, 15, 16, 17, 18})) continue;
+      pulse_events(19'(1) << bit_index);
+      check_read(32'h0020);
+      check_irq();
+      write(32'h0020, 32'h0007_FF07 & ~(32'(1) << bit_index));
+      check_read(32'h0020);
+      check_irq();
+      write(32'h0024, 32'h0007_FF07 & ~(32'(1) << bit_index));
+      check_irq();
+      write(32'h0020, 32'(1) << bit_index, 4'(1) << (bit_index / 8));
+      check_read(32'h0020);
+      check_irq();
+      write(32'h0024, 32'h0007_FFFF);
+    end
+    pulse_events(19'h7_F707);
+    check_irq();
+    write(32'h0020, 32'h0000_0F00, 4'b0010);
+    check_read(32'h0020);
+    check_irq();
+    write(32'h0020, 32'hFFFF_FFFF);
+    check_read(32'h0020);
+    check_irq();
+    for (int addr = 32'h0030; addr <= 32'h0044; addr += 4) check_read(addr);
+
+    // An event in the cycle of the clear keeps its bit
+    pulse_events(19'h0_0002);
+    fork
+      write(32'h0020, 32'h0000_0002);
+      begin
+        repeat (40) begin
+          @(negedge clk);
+          dma_q_done = 3'b010;
+        end
+        @(negedge clk);
+        dma_q_done = 3'b000;
+      end
+    join
+    ref_int_status[1] = 1'b1;
+    check_read(32'h0020);
+    write(32'h0020, 32'h0000_0002);
+    check_read(32'h0020);
+  endtask
+
+  task automatic test_counters_saturate();
+    u_host.u_events.u_late_count.count_q = 32'hFFFF_FFFE;
+    u_host.u_events.u_lock_loss_count.count_q = 32'hFFFF_FFFF;
+    ref_late = 64'hFFFF_FFFE;
+    ref_lock_loss = 64'hFFFF_FFFF;
+    pulse_events(19'h1_1000);
+    check_read(32'h0030);
+    check_read(32'h0040);
+    write(32'h0020, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic test_latches();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [1:0] resp;
+    longint low_bound;
+    longint high_bound;
+    longint seen;
+    // Each round starts the count just below a 2^32 boundary, so the upper
+    // half moves between the two reads for some offsets
+    for (int round = 0; round < 16; round++) begin
+      @(negedge clk);
+      u_stubs.tb_sample_count = {32'h0000_0005 + 32'(round), 32'hFFFF_FFFF};
+      repeat (round % 8) @(negedge clk);
+      low_bound = u_stubs.tb_sample_count;
+      raw_read(32'h0100, resp, low);
+      high_bound = u_stubs.tb_sample_count;
+      repeat (10 + $urandom_range(10)) @(negedge clk);
+      raw_read(32'h0104, resp, high);
+      seen = {high, low};
+      checks++;
+      if (seen < low_bound || seen > high_bound) begin
+        errors++;
+        $error("sample count read as %h, between %h and %h expected", seen, low_bound, high_bound);
+      end
+      @(negedge clk);
+      u_stubs.tb_cycle_count = {32'h0000_0009 + 32'(round), 32'hFFFF_FFF0 + 32'(round)};
+      low_bound = u_stubs.tb_cycle_count;
+      raw_read(32'h0108, resp, low);
+      high_bound = u_stubs.tb_cycle_count;
+      repeat (20) @(negedge clk);
+      raw_read(32'h010C, resp, high);
+      seen = {high, low};
+      checks++;
+      if (seen < low_bound || seen > high_bound) begin
+        errors++;
+        $error("cycle count read as %h, between %h and %h expected", seen, low_bound, high_bound);
+      end
+    end
+    check_read(32'h013C);
+    check_read(32'h0138);
+    check_read(32'h013C);
+    check_read(32'h0140);
+  endtask
+
+  task automatic test_commands();
+    int commands_before;
+    for (int round = 0; round < 40; round++) begin
+      int channel = $urandom_range(63);
+      int op = $urandom_range(1, 4);
+      write(32'h0080, {21'd0, 3'(op), 2'd0, 6'(channel)});
+      if (channel < CH_LIMIT) begin
+        checks++;
+        if (last_bvalid_cycle != u_stubs.cmd_done_cycle + 1) begin
+          errors++;
+          $error("command answered in cycle %0d, engine decided in %0d", last_bvalid_cycle,
+                 u_stubs.cmd_done_cycle);
+        end
+      end
+    end
+    commands_before = u_stubs.cmd_count;
+    write(32'h0080, {21'd0, 3'd0, 2'd0, 6'd1});
+    write(32'h0080, {21'd0, 3'd5, 2'd0, 6'd1});
+    write(32'h0080, {21'd0, 3'd7, 2'd0, 6'd1});
+    write(32'h0080, {21'd0, 3'd1, 2'd0, 6'd63});
+    write(32'h0080, {21'd0, 3'd1, 2'd0, 6'd2}, 4'b0111);
+    checks++;
+    if (u_stubs.cmd_count != commands_before + ((CH_LIMIT > 63) ? 1 : 0)) begin
+      errors++;
+      $error("commands that the host must refuse reached the engines");
+    end
+    check_read(32'h0080);
+    check_read(32'h0038);
+    check_read(32'h0020);
+    write(32'h0020, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic test_channels();
+    int writes_before;
+    for (int round = 0; round < 120; round++) begin
+      int channel = $urandom_range(63);
+      int word = $urandom_range(31);
+      int addr = 32'h2000 + 32'h80 * channel + 4 * word;
+      if ($urandom_range(1)) begin
+        write(addr, $urandom, ($urandom_range(4) == 0) ? 4'($urandom_range(1, 14)) : 4'hF);
+      end else begin
+        check_read(addr);
+      end
+    end
+    writes_before = u_stubs.ctx_wr_count;
+    write(32'h2000 + 4 * 3, 32'h1234_5678, 4'b1110);
+    write(32'h2000 + 4 * 28, 32'h1234_5678);
+    checks++;
+    if (u_stubs.ctx_wr_count != writes_before) begin
+      errors++;
+      $error("partial or read-only context writes reached the engines");
+    end
+  endtask
+
+  task automatic test_code_windows();
+    logic [31:0] data;
+    write(32'h0400, 32'h0000_03FE);
+    for (int word = 0; word < 6; word++) begin
+      write(32'h0408, $urandom);
+      write(32'h0404, $urandom);
+    end
+    check_read(32'h0400);
+    write(32'h0404, 32'h1, 4'b0001);
+    write(32'h0408, 32'h1, 4'b0011);
+    write(32'h0400, 32'h0000_0002, 4'b0001);
+    check_read(32'h0400);
+    write(32'h0400, 32'h0000_03FE);
+    for (int word = 0; word < 6; word++) begin
+      check_read(32'h0404);
+      check_read(32'h0408);
+    end
+    check_read(32'h0400);
+
+    write(32'h0410, 32'h0000_007F);
+    for (int word = 0; word < 4; word++) begin
+      write(32'h0418, $urandom);
+      write(32'h0414, $urandom);
+    end
+    write(32'h0414, 32'h1, 4'b1000);
+    write(32'h0410, 32'h0000_007F);
+    for (int word = 0; word < 4; word++) begin
+      check_read(32'h0414);
+      check_read(32'h0418);
+    end
+    check_read(32'h0410);
+  endtask
+
+  task automatic test_loop_windows();
+    for (int round = 0; round < 40; round++) begin
+      int addr = 32'h0C00 + 4 * $urandom_range(127);
+      if ($urandom_range(1)) write(addr, $urandom, 4'($urandom_range(1, 15)));
+      else check_read(addr);
+    end
+    for (int round = 0; round < 6; round++) begin
+      write(32'h0420, $urandom);
+      check_read(32'h0424);
+    end
+    write(32'h0424, 32'h1);
+  endtask
+
+  task automatic test_unit_pulses();
+    logic [1:0] resp;
+    fork
+      write(32'h011C, 32'h0000_0001);
+      begin
+        @(posedge host_epoch_arm);
+        checks++;
+      end
+    join
+    fork
+      write(32'h0240, 32'h0000_1FF3);
+      begin
+        @(posedge host_cond_ctrl_wr[1]);
+        checks++;
+        @(negedge clk);
+        if (host_cond_ctrl[63:32] !== 32'h0000_1FF3) begin
+          errors++;
+          $error("conditioning control of input 1 is %h", host_cond_ctrl[63:32]);
+        end
+      end
+    join
+    write(32'h0530, 32'h0000_0001);
+    write(32'h0520, 32'h0001_0000);
+    write(32'h0524, 32'h0000_0100);
+    write(32'h0528, 32'h0000_0040);
+    check_read(32'h0520);
+    fork
+      write(32'h0530, 32'h0000_0003);
+      begin
+        @(posedge host_q_clear[1]);
+        checks++;
+      end
+    join
+    check_read(32'h0530);
+    checks++;
+    if (host_q_enable !== 3'b010 || host_q_read_idx[63:32] !== 32'h40) begin
+      errors++;
+      $error("queue outputs enable %b read index %h", host_q_enable, host_q_read_idx[63:32]);
+    end
+    write(32'h0530, 32'h0000_0000);
+    write(32'h0520, 32'h0001_0008);
+    check_read(32'h0520);
+  endtask
+
+  task automatic test_read_with_write();
+    logic [ 1:0] write_resp;
+    logic [ 1:0] read_resp;
+    logic [31:0] data;
+    logic [31:0] value;
+    valid_delay_max = 0;
+    for (int round = 0; round < 8; round++) begin
+      value = $urandom;
+      void'(predict(32'h000C, 1'b1, value, 4'hF));
+      @(negedge clk);
+      s_axil_araddr  = 16'h000C;
+      s_axil_arvalid = 1'b1;
+      fork
+        raw_write(32'h000C, value, 4'hF, write_resp);
+        begin
+          do @(posedge clk); while (!s_axil_arready);
+          @(negedge clk);
+          s_axil_arvalid = 1'b0;
+          while (!s_axil_rvalid) @(negedge clk);
+          s_axil_rready = 1'b1;
+          @(posedge clk);
+          read_resp = s_axil_rresp;
+          data = s_axil_rdata;
+          @(negedge clk);
+          s_axil_rready = 1'b0;
+        end
+      join
+      checks++;
+      if (write_resp !== OKAY || read_resp !== OKAY || data !== value) begin
+        errors++;
+        $error("read with a write: read %h (%b), written %h (%b)", data, read_resp, value,
+               write_resp);
+      end
+    end
+    valid_delay_max = 3;
+
+    // Read address together with the write address, write data later
+    for (int round = 0; round < 4; round++) begin
+      value = $urandom;
+      void'(predict(32'h000C, 1'b1, value, 4'hF));
+      @(negedge clk);
+      s_axil_araddr  = 16'h000C;
+      s_axil_arvalid = 1'b1;
+      s_axil_awaddr  = 16'h000C;
+      s_axil_awvalid = 1'b1;
+      @(posedge clk);
+      @(negedge clk);
+      s_axil_arvalid = 1'b0;
+      s_axil_awvalid = 1'b0;
+      repeat (2 + round) @(negedge clk);
+      s_axil_wdata  = value;
+      s_axil_wstrb  = 4'hF;
+      s_axil_wvalid = 1'b1;
+      @(posedge clk);
+      @(negedge clk);
+      s_axil_wvalid = 1'b0;
+      s_axil_bready = 1'b1;
+      s_axil_rready = 1'b1;
+      while (!s_axil_rvalid) begin
+        @(posedge clk);
+        if (s_axil_bvalid) write_resp = s_axil_bresp;
+        @(negedge clk);
+      end
+      @(posedge clk);
+      read_resp = s_axil_rresp;
+      data = s_axil_rdata;
+      @(negedge clk);
+      s_axil_bready = 1'b0;
+      s_axil_rready = 1'b0;
+      checks++;
+      if (write_resp !== OKAY || read_resp !== OKAY || data !== value) begin
+        errors++;
+        $error("read behind a write without data: read %h (%b), written %h (%b)", data, read_resp,
+               value, write_resp);
+      end
+    end
+  endtask
+
+  task automatic test_timeout();
+    logic [1:0] resp;
+    logic [31:0] data;
+    longint start;
+    u_stubs.dbg_mute = 1'b1;
+    start = cycle;
+    raw_read(32'h0424, resp, data);
+    checks++;
+    if (resp !== SLVERR || cycle - start > RESPONSE_BOUND) begin
+      errors++;
+      $error("silent unit: response %b after %0d cycles", resp, cycle - start);
+    end
+    u_stubs.dbg_mute = 1'b0;
+    repeat (40) @(negedge clk);
+  endtask
+
+  task automatic test_random(int count);
+    for (int round = 0; round < count; round++) begin
+      int addr;
+      case ($urandom_range(
+          3
+      ))
+        0: addr = mapped[$urandom_range(mapped.size()-1)];
+        1: addr = unmapped[$urandom_range(unmapped.size()-1)];
+        2: addr = 32'h2000 + 4 * $urandom_range(2047);
+        default: addr = 32'h0C00 + 4 * $urandom_range(127);
+      endcase
+      if (addr inside {32'h0100, 32'h0104, 32'h0108, 32'h010C}) continue;
+      if ($urandom_range(1))
+        write(addr, $urandom, ($urandom_range(3) == 0) ? 4'($urandom_range(15)) : 4'hF);
+      else check_read(addr);
+    end
+  endtask
+
+  task automatic test_reset_in_traffic();
+    logic [1:0] resp;
+    logic [31:0] data;
+    bit taken;
+    write(32'h000C, 32'h5555_AAAA);
+    @(negedge clk);
+    s_axil_awaddr  = 16'h000C;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata   = 32'h1111_2222;
+    s_axil_wstrb   = 4'hF;
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      s_axil_awvalid = 1'b1;
+      s_axil_wvalid  = 1'b1;
+      s_axil_arvalid = 1'b1;
+      s_axil_araddr  = 16'h0000;
+      checks++;
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid) begin
+        errors++;
+        $error("slave handshakes in reset");
+      end
+    end
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    reset_reference();
+    ref_cmd_index = u_stubs.cmd_count;
+
+    // A read in the first cycle after the reset
+    rst_n = 1'b1;
+    @(posedge clk);
+    taken = s_axil_arready;
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    checks++;
+    if (!taken) begin
+      errors++;
+      $error("read not accepted in the first cycle after reset");
+    end
+    while (!s_axil_rvalid) @(negedge clk);
+    s_axil_rready = 1'b1;
+    @(posedge clk);
+    resp = s_axil_rresp;
+    data = s_axil_rdata;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    checks++;
+    if (resp !== OKAY || data !== 32'h4A4E_4447) begin
+      errors++;
+      $error("first read after reset: %h (%b)", data, resp);
+    end
+    check_read(32'h000C);
+    check_read(32'h0020);
+    check_read(32'h0038);
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    for (int ch = 0; ch < 64; ch++)
+    for (int word = 0; word < 24; word++) begin
+      ref_shadow[ch][word] = 32'd0;
+      u_stubs.shadow[ch][word] = 32'd0;
+    end
+    for (int word = 0; word < 1024; word++) begin
+      ref_mcode[word] = 64'd0;
+      u_stubs.mcode[word] = 64'd0;
+    end
+    for (int word = 0; word < 128; word++) begin
+      ref_scode[word] = 64'd0;
+      u_stubs.scode[word] = 64'd0;
+      ref_prof[word] = 32'hC0DE_0000 + word;
+    end
+    reset_reference();
+    ref_cmd_index = 0;
+    list_addresses();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    test_reset_values();
+    test_read_write();
+    test_read_only_and_unmapped();
+    test_interrupts();
+    test_counters_saturate();
+    test_latches();
+    test_commands();
+    test_channels();
+    test_code_windows();
+    test_loop_windows();
+    test_unit_pulses();
+    test_read_with_write();
+    test_timeout();
+    test_random(600);
+    test_reset_in_traffic();
+    test_random(200);
+
+    $display("host bench: %0d checks, %0d errors, NUM_ENGINES %0d", checks, errors, NUM_ENGINES);
+    if (errors == 0 && checks > 1000) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,155 @@
+// Jundiai-GNSS register offsets and fields, included inside module bodies
+
+// Every module includes the whole set and uses only part of it.
+/* verilator lint_off UNUSEDPARAM */
+
+// Global registers
+localparam [15:0] REG_ID = 16'h0000;
+localparam [15:0] REG_VERSION = 16'h0004;
+localparam [15:0] REG_CAPS = 16'h0008;
+localparam [15:0] REG_SCRATCH = 16'h000C;
+localparam [15:0] REG_FE_DELAY = 16'h0010;
+localparam [15:0] REG_INT_STATUS = 16'h0020;
+localparam [15:0] REG_INT_ENABLE = 16'h0024;
+localparam [15:0] REG_LATE_COUNT = 16'h0030;
+localparam [15:0] REG_STALE_COUNT = 16'h0034;
+localparam [15:0] REG_REFUSED_COUNT = 16'h0038;
+localparam [15:0] REG_EPOCH_DROP_COUNT = 16'h003C;
+localparam [15:0] REG_LOCK_LOSS_COUNT = 16'h0040;
+localparam [15:0] REG_LOCK_LOSS_CHANNEL = 16'h0044;
+localparam [15:0] REG_CH_CMD = 16'h0080;
+
+localparam [31:0] ID_VALUE = 32'h4A4E_4447;
+localparam [31:0] VERSION_VALUE = 32'h0001_0000;
+
+// CAPS fields
+localparam integer CAPS_ENGINES_LSB = 0;
+localparam integer CAPS_NOTCH = 4;
+localparam integer CAPS_CODELESS = 5;
+localparam integer CAPS_ACQ = 6;
+localparam integer CAPS_BLANKER = 7;
+localparam integer CAPS_LOOP = 8;
+localparam integer CAPS_DMA = 9;
+localparam integer CAPS_ACQ_LOG2N_LSB = 12;
+localparam integer CAPS_ACQ_LOG2N_BASE = 10;
+
+// FE_DELAY fields
+localparam integer FED_FE_DELAY_LSB = 0;
+localparam integer FED_UPDATE_DELAY_LSB = 8;
+localparam integer FED_START_LEAD_LSB = 16;
+
+// CH_CMD fields
+localparam integer CMD_CH_LSB = 0;
+localparam integer CMD_OP_LSB = 8;
+
+// Interrupt status bits and lines
+localparam integer INT_BITS = 19;
+localparam integer INT_MEAS = 0;
+localparam integer INT_SYMBOL = 1;
+localparam integer INT_ACQ = 2;
+localparam integer INT_STROBE_PHASE = 8;
+localparam integer INT_STROBE_MISS = 9;
+localparam integer INT_STROBE_DOUBLE = 10;
+localparam integer INT_CMD_REFUSED = 11;
+localparam integer INT_LATE_UPDATE = 12;
+localparam integer INT_EPOCH_DROP = 13;
+localparam integer INT_QUEUE_FULL = 14;
+localparam integer INT_AXI_ERROR = 15;
+localparam integer INT_LOCK_LOSS = 16;
+localparam integer INT_TIME_MARK = 17;
+localparam integer INT_SATURATION = 18;
+localparam [INT_BITS-1:0] INT_MASK = 19'h7_FF07;
+localparam [INT_BITS-1:0] INT_EVENT_MASK = 19'h7_FF00;
+localparam integer NUM_IRQ = 4;
+localparam integer IRQ_EVENT = 3;
+
+// Time base
+localparam [15:0] REG_SAMPLE_LO = 16'h0100;
+localparam [15:0] REG_SAMPLE_HI = 16'h0104;
+localparam [15:0] REG_CYCLE_LO = 16'h0108;
+localparam [15:0] REG_CYCLE_HI = 16'h010C;
+localparam [15:0] REG_EPOCH_START_LO = 16'h0110;
+localparam [15:0] REG_EPOCH_START_HI = 16'h0114;
+localparam [15:0] REG_EPOCH_PERIOD = 16'h0118;
+localparam [15:0] REG_EPOCH_CTRL = 16'h011C;
+localparam [15:0] REG_PPS_NEXT_LO = 16'h0120;
+localparam [15:0] REG_PPS_NEXT_HI = 16'h0124;
+localparam [15:0] REG_PPS_PERIOD = 16'h0128;
+localparam [15:0] REG_PPS_WIDTH = 16'h012C;
+localparam [15:0] REG_PPS_CTRL = 16'h0130;
+localparam [15:0] REG_TMARK_LO = 16'h0138;
+localparam [15:0] REG_TMARK_HI = 16'h013C;
+localparam [15:0] REG_TMARK_COUNT = 16'h0140;
+
+// Conditioning, one block per input
+localparam [15:0] COND_BASE = 16'h0200;
+localparam [15:0] COND_STRIDE = 16'h0040;
+localparam [5:0] COND_CTRL = 6'h00;
+localparam [5:0] COND_NCO_RATE = 6'h04;
+localparam [5:0] COND_STROBE = 6'h08;
+localparam [5:0] COND_MISS_COUNT = 6'h0C;
+localparam [5:0] COND_DOUBLE_COUNT = 6'h10;
+localparam [5:0] COND_DC_I = 6'h14;
+localparam [5:0] COND_DC_Q = 6'h18;
+localparam [5:0] COND_AGC_SUM_I = 6'h1C;
+localparam [5:0] COND_AGC_SUM_Q = 6'h20;
+localparam [5:0] COND_AGC_SEQ = 6'h24;
+localparam [5:0] COND_HIST_ADDR = 6'h28;
+localparam [5:0] COND_HIST_DATA = 6'h2C;
+localparam [31:0] COND_CTRL_MASK = 32'h0000_1FF3;
+localparam integer COND_DC_EN = 0;
+localparam integer COND_MIX_EN = 1;
+localparam integer COND_DC_SHIFT_LSB = 4;
+localparam integer COND_AGC_WINDOW_LSB = 8;
+localparam integer STROBE_SEEN = 8;
+localparam integer HIST_ADDR_W = 5;
+
+// Code RAM and loop debug windows
+localparam [15:0] REG_MCODE_ADDR = 16'h0400;
+localparam [15:0] REG_MCODE_DATA_LO = 16'h0404;
+localparam [15:0] REG_MCODE_DATA_HI = 16'h0408;
+localparam [15:0] REG_SCODE_ADDR = 16'h0410;
+localparam [15:0] REG_SCODE_DATA_LO = 16'h0414;
+localparam [15:0] REG_SCODE_DATA_HI = 16'h0418;
+localparam [15:0] REG_LOOP_DBG_ADDR = 16'h0420;
+localparam [15:0] REG_LOOP_DBG_DATA = 16'h0424;
+localparam integer DBG_CH_LSB = 0;
+localparam integer DBG_WORD_LSB = 8;
+localparam integer DBG_WORD_W = 8;
+localparam [31:0] LOOP_DBG_ADDR_MASK = 32'h0000_FF3F;
+
+// Queues, one block per queue
+localparam [15:0] Q_BASE = 16'h0500;
+localparam [15:0] Q_STRIDE = 16'h0020;
+localparam [4:0] Q_RING_BASE = 5'h00;
+localparam [4:0] Q_RING_SIZE = 5'h04;
+localparam [4:0] Q_READ_IDX = 5'h08;
+localparam [4:0] Q_WRITE_IDX = 5'h0C;
+localparam [4:0] Q_CTRL = 5'h10;
+localparam [4:0] Q_STATUS = 5'h14;
+localparam [4:0] Q_DROP_COUNT = 5'h18;
+localparam integer QCTRL_ENABLE = 0;
+localparam integer QCTRL_CLEAR = 1;
+localparam integer QSTAT_HALTED = 0;
+localparam integer QSTAT_BRESP_LSB = 1;
+localparam integer RING_IDX_W = 25;
+localparam [31:0] RING_SIZE_MAX = 32'h0100_0000;
+
+// Windows of units that are specified with those units
+localparam [15:0] ACQ_WINDOW = 16'h0600;
+localparam [15:0] BLANKER_WINDOW = 16'h0700;
+localparam [15:0] NOTCH_WINDOW = 16'h0800;
+localparam [15:0] CODELESS_WINDOW = 16'h0900;
+
+// Loop profiles
+localparam [15:0] PROF_BASE = 16'h0C00;
+localparam [15:0] PROF_STRIDE = 16'h0040;
+localparam integer PROF_WORDS = 16;
+localparam integer PROF_ADDR_W = 7;
+
+// Channel windows
+localparam [15:0] CH_BASE = 16'h2000;
+localparam [15:0] CH_STRIDE = 16'h0080;
+localparam [15:0] CH_WINDOW_END = 16'h4000;
+
+/* verilator lint_on UNUSEDPARAM */
