@@ -17,6 +17,7 @@ FILTER ?=
 MUTANT_UNITS :=
 
 include tools/tools.mk
+include dv/bench/front/bench.mk
 
 LINT_EXTRA_LISTS = -F $(RTL_DIR)/jnd_macros.f -F $(RTL_DIR)/jnd_checkers.f
 

@@ -117,9 +117,10 @@ The phase of each strobe is compared with the phase register. The first strobe
 after reset sets the register without an event, and later changes update it and
 raise the phase-change event.
 
-Writes to the conditioning and time-base registers take effect within two
-samples of their write response. Tests that compare records bit for bit set
-them before the channels start.
+A write to ``COND_CTRL`` or ``NCO_RATE`` whose response is given while the
+sample count reads ``m`` applies to the input samples of sample period
+``m + 2`` onward, and a ``COND_CTRL`` write restarts the AGC window at that
+period. The mixer phase advances on blanked samples too.
 
 Everything that software or the model sees happens on a sample: dumps, context
 applies, rate updates, starts, stops and measurement epochs. The only figures
@@ -134,7 +135,9 @@ computes, in this order:
 1. DC removal, per rail, with a leaky integrator ``acc`` (24-bit signed, reset
    0) and shift ``n = DC_SHIFT``: ``y = 2*x - (acc >>> n)`` and then
    ``acc = acc + y``. With ``DC_EN`` clear, ``y = 2*x`` and ``acc`` holds at 0.
-   ``y`` is in half-LSB units and lies in -30 to 30.
+   ``y`` is in half-LSB units. In steady state it lies in -30 to 30, but just
+   after ``DC_SHIFT`` is lowered it can leave that range, so the value passed on
+   is saturated to -32 to 31 while ``acc`` adds the unsaturated ``y``.
 2. AGC statistics and the histogram on the raw values ``x`` (next section).
 3. Frequency translation by a 32-bit NCO with phase ``theta`` (reset 0) and
    signed rate ``NCO_RATE``. With ``k = theta[31:27]`` and the table below,
@@ -325,8 +328,8 @@ integration, whatever the secondary position, and a channel that falls back to
 pull-in returns to one-epoch integration at its next pilot dump.
 
 An update whose generation differs from the channel's is dropped and counted
-as stale. An update that arrives after its apply sample is applied at once and
-counted as late, with an error event. The design never produces a late update
+as stale. An update that arrives in or after its apply sample is applied from
+the next sample and counted as late, with an error event. The design never produces a late update
 with 64 channels dumping on one sample.
 
 Measurement epochs
@@ -532,7 +535,7 @@ Time base (0x0100)
    * - 0x011C
      - ``EPOCH_CTRL``
      - RW
-     - [0] enable. Setting it arms the first epoch at ``EPOCH_START``. A start already past is skipped to the next period after the current sample.
+     - [0] enable. A write with the bit set arms the epochs (see below). Clearing it stops them at once.
    * - 0x0120
      - ``PPS_NEXT_LO``
      - RW
@@ -566,13 +569,19 @@ Time base (0x0100)
      - RO
      - time marks since reset
 
-The measurement epoch falls on sample ``EPOCH_START + j*EPOCH_PERIOD``. PPS
+The measurement epoch falls on sample ``EPOCH_START + j*EPOCH_PERIOD``. With
+``m`` the sample count when the ``EPOCH_CTRL`` write is answered, the first
+epoch is ``EPOCH_START`` if that is at least ``m + 2``. A start already past is
+carried forward to the first grid point after ``m + 24``, because the block
+computes the remainder serially. Writing ``EPOCH_START`` or ``EPOCH_PERIOD``
+acts only through the next ``EPOCH_CTRL`` write. PPS
 rises on the cycle after the cycle count equals ``PPS_NEXT`` and stays high
 for ``PPS_WIDTH`` cycles. Software writes ``PPS_NEXT`` in the future. The time
 mark is synchronized by two flops and its rising edge is detected one cycle
 later. ``TMARK`` is the cycle count of that detection minus 3, which is the
-first clock edge at which the first synchronizer flop could have seen the
-input high.
+cycle in which the input rose. A new mark is visible in the registers from
+cycle ``TMARK + 4``, so the header of epoch ``n`` holds the last mark with
+``TMARK <= 8n - 4``. A mark already high when reset ends is not counted.
 
 Conditioning (0x0200 + 0x40·k)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -868,7 +877,7 @@ channel 0 to 63 in order (260 words, 2,080 bytes).
    * - Word
      - Header fields
    * - 0
-     - [7:0] type ``0x4D``, [27:16] strobe phases (input ``k`` in [18+3k:16+3k]), [28] at least one time mark captured, [63:32] epoch sequence number (from 0 after reset)
+     - [7:0] type ``0x4D``, [27:16] strobe phases (input ``k`` in [18+3k:16+3k], 0 before its first strobe), [28] at least one time mark captured since reset, [63:32] epoch sequence number (from 0 after reset, counting dropped epochs too)
    * - 1
      - epoch sample count
    * - 2
@@ -978,7 +987,7 @@ Error cases
      - applied at once, ``LATE_UPDATE``, ``LATE_COUNT`` + 1
    * - stale loop update (generation changed)
      - dropped, ``STALE_COUNT`` + 1, no event
-   * - measurement epoch while the previous one is still being written
+   * - measurement epoch while the measurement buffer still holds the previous set (the DMA holds at most one more set waiting for its ring)
      - the new epoch is dropped whole, ``EPOCH_DROP``, ``EPOCH_DROP_COUNT`` + 1
    * - symbol record with its FIFO full
      - dropped, ``DROP_COUNT`` + 1, ``QUEUE_FULL``

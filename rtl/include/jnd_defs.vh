@@ -1,6 +1,9 @@
 // Jundiai-GNSS shared widths, fields, record layouts and states.
 // Included inside module bodies, so everything here is a localparam.
 
+// Every module includes the whole set and uses only part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // Clock and sample grid
 localparam integer CLK_PER_SAMPLE = 8;
 localparam integer SAMPLE_PHASE_W = 3;
@@ -264,3 +267,5 @@ localparam integer AXIL_ADDR_W = 16;
 localparam integer AXIL_DATA_W = 32;
 localparam [1:0] RESP_OKAY = 2'b00;
 localparam [1:0] RESP_SLVERR = 2'b10;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,245 @@
+// Binds of the unit checkers for top-level simulation and lint
+bind jnd_timebase jnd_timebase_chk u_timebase_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tb_tick        (tb_tick),
+    .tb_phase       (tb_phase),
+    .tb_sample_count(tb_sample_count),
+    .tb_cycle_count (tb_cycle_count),
+    .tb_epoch       (tb_epoch),
+    .tb_epoch_tick  (tb_epoch_tick),
+    .tb_tmark_count (tb_tmark_count),
+    .tb_tmark_event (tb_tmark_event),
+    .pps            (pps),
+    .host_pps_enable(host_pps_enable)
+);
+
+bind jnd_cond jnd_cond_chk u_cond_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tb_tick          (tb_tick),
+    .tb_phase         (tb_phase),
+    .fe_strobe        (fe_strobe),
+    .cond_i           (cond_i),
+    .cond_q           (cond_q),
+    .cond_blank       (cond_blank),
+    .cond_strobe_phase(cond_strobe_phase),
+    .cond_strobe_seen (cond_strobe_seen),
+    .cond_miss_count  (cond_miss_count),
+    .cond_double_count(cond_double_count),
+    .cond_ev_phase    (cond_ev_phase),
+    .cond_ev_miss     (cond_ev_miss),
+    .cond_ev_double   (cond_ev_double)
+);
+
+bind jnd_meas jnd_meas_chk u_meas_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tb_epoch_tick(tb_epoch_tick),
+    .cap_rd_valid (cap_rd_valid),
+    .cap_rd_ch    (cap_rd_ch),
+    .meas_valid   (meas_valid),
+    .meas_data    (meas_data),
+    .meas_last    (meas_last),
+    .meas_ready   (meas_ready),
+    .meas_drop    (meas_drop)
+);
+
+bind jnd_code_gen jnd_code_gen_chk u_code_gen_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cg_load_valid   (cg_load_valid),
+    .cg_load_slot    (cg_load_slot),
+    .cg_ready        (cg_ready),
+    .cg_started      (cg_started),
+    .cg_op_valid     (cg_op_valid),
+    .cg_op_slot      (cg_op_slot),
+    .cg_op_first     (cg_op_first),
+    .cg_op_advance   (cg_op_advance),
+    .cg_out_valid    (cg_out_valid),
+    .cg_out_slot     (cg_out_slot),
+    .mc_word_late    (mc_word_late),
+    .wb_fetch_valid_q(wb_fetch_valid_q),
+    .wb_fetch_slot_q (wb_fetch_slot_q),
+    .cg_load_valid_q (cg_load_valid_q),
+    .cg_load_slot_q  (cg_load_slot_q),
+    .s1_slot         (s1_slot),
+    .mc_fill_valid   (mc_fill_valid),
+    .mc_fill_stream  (mc_fill_stream),
+    .mc_fill_next    (mc_fill_next),
+    .mc_req_valid    (mc_req_valid),
+    .mc_req_addr     (mc_req_addr),
+    .mc_req_tag      (mc_req_tag),
+    .mc_req_ready    (mc_req_ready),
+    .sc_req_valid    (sc_req_valid),
+    .sc_req_addr     (sc_req_addr),
+    .sc_req_tag      (sc_req_tag),
+    .sc_req_ready    (sc_req_ready)
+);
+
+bind jnd_code_ram_bank jnd_code_ram_chk #(
+    .REQUESTERS(REQUESTERS),
+    .TAG_W     (TAG_W)
+) u_code_ram_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .bank_req_valid  (bank_req_valid),
+    .bank_req_write  (bank_req_write),
+    .bank_req_ready  (bank_req_ready),
+    .bank_tag_mux    (bank_tag_mux),
+    .bank_rsp_valid  (bank_rsp_valid),
+    .bank_rsp_tag    (bank_rsp_tag),
+    .bank_write_event(bank_write_event)
+);
+
+bind jnd_corr_engine jnd_corr_engine_chk u_engine_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .eng_phase       (eng_phase),
+    .proc_valid      (proc_valid),
+    .proc_epoch      (proc_epoch),
+    .proc_sample     (proc_sample),
+    .rd_slot         (rd_slot),
+    .rd_state        (rd_state),
+    .s0_active       (u_pipe.s0_active),
+    .s0_start        (u_pipe.s0_start),
+    .s0_pilot_dump   (u_pipe.s0_pilot_dump),
+    .r_commit_apply  (r_commit_apply),
+    .r_restart_apply (r_restart_apply),
+    .r_stage_apply   (r_stage_apply),
+    .cg_op_valid     (cg_op_valid),
+    .cg_op_slot      (cg_op_slot),
+    .cg_op_first     (cg_op_first),
+    .cg_op_advance   (cg_op_advance),
+    .cg_out_valid    (cg_out_valid),
+    .cg_out_slot     (cg_out_slot),
+    .cg_chip         (cg_chip),
+    .s4_active       (u_pipe.s4_active),
+    .s4_slot         (u_pipe.s4_slot),
+    .s5_active       (u_pipe.s5_active),
+    .s5_slot         (u_pipe.s5_slot),
+    .s5_blank        (u_pipe.s5_blank),
+    .s5_pilot_done   (u_pipe.s5_pilot_done),
+    .s5_blank_count  (u_pipe.s5_blank_count),
+    .s5_blank_base   (u_pipe.s5_blank_base),
+    .cap_wr_valid    (cap_wr_valid),
+    .cap_wr_slot     (cap_wr_slot),
+    .cg_load_valid   (cg_load_valid),
+    .cg_load_slot    (cg_load_slot),
+    .cg_load_code_len(cg_load_code_len),
+    .cg_ready        (cg_ready),
+    .eng_mbox_overrun(eng_mbox_overrun),
+    .ctx_wr_valid    (ctx_wr_valid),
+    .ctx_rd_valid    (ctx_rd_valid),
+    .cmd_state       (u_ctl.cmd_state)
+);
+
+bind jnd_loop jnd_loop_chk #(
+    .DR_WIDTH(DR_WIDTH)
+) u_loop_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mbox_full     (mbox_full),
+    .mbox_rd_valid (mbox_rd_valid),
+    .mbox_rd_ch    (mbox_rd_ch),
+    .mbox_rd_data  (mbox_rd_data),
+    .upd_valid     (upd_valid),
+    .upd_ch        (upd_data[5:0]),
+    .sym_valid     (sym_valid),
+    .loop_lock_loss(loop_lock_loss),
+    .ram_en        (ram_en),
+    .ram_we        (ram_we),
+    .sched_issue   (sched_issue),
+    .dp_wr_valid   (dp_wr_valid),
+    .sched_phase   (sched_phase),
+    .dbg_rd_valid  (dbg_rd_valid),
+    .dbg_rd_done   (dbg_rd_done)
+);
+
+bind jnd_host jnd_axil_chk u_axil_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready)
+);
+
+bind jnd_dma jnd_axi_wr_chk #(
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .MEAS_REC_WORDS (MEAS_REC_WORDS)
+) u_axi_wr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .meas_valid   (meas_valid),
+    .meas_ready   (meas_ready),
+    .meas_data    (meas_data),
+    .meas_last    (meas_last),
+    .beat_level   (beat_level),
+    .beat_push    (beat_push),
+    .beat_pop     (beat_pop),
+    .oq_count     (8'(oq_count)),
+    .grant        (grant),
+    .b_accept     (b_accept)
+);
+
+bind jnd_dma_queue jnd_dma_chk #(
+    .DEPTH_WORDS(DEPTH_WORDS),
+    .REC_BYTES  (REC_BYTES),
+    .PTR_W      (PTR_W),
+    .IDX_W      (IDX_W),
+    .OUT_W      (OUT_W)
+) u_dma_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_ptr         (wr_ptr),
+    .send_ptr       (send_ptr),
+    .commit_ptr     (commit_ptr),
+    .running        (running),
+    .halted         (halted),
+    .size_q         (size_q),
+    .issue_idx      (issue_idx),
+    .write_idx      (write_idx),
+    .host_read_idx  (host_read_idx),
+    .at_record_start(at_record_start),
+    .out_count      (out_count),
+    .burst_offer    (burst_offer),
+    .burst_take     (burst_take),
+    .burst_len      (burst_len),
+    .b_valid        (b_valid),
+    .q_done         (q_done)
+);
+
+bind jnd_top jnd_top_chk #(
+    .NUM_ENGINES(NUM_ENGINES)
+) u_top_chk (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .eng_mbox_overrun(eng_mbox_overrun),
+    .eng_late        (eng_late)
+);
