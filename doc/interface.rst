@@ -169,7 +169,8 @@ LFSR codes
 ~~~~~~~~~~
 
 An LFSR code is the exclusive-or of two registers A and B of ``N_A`` and
-``N_B`` stages (1 to 25). Register state ``s[0..N-1]`` holds the next ``N``
+``N_B`` stages (1 to 25; 0 and larger values act as 25, and ``TAPS`` and
+``INIT`` bits at and above ``N`` are ignored). Register state ``s[0..N-1]`` holds the next ``N``
 output bits, with ``s[0]`` the current output. Each step computes
 ``f = XOR over k of (TAPS[k] AND s[k])`` for ``k < N``, shifts
 ``s[k] = s[k+1]`` for ``k < N-1`` and sets ``s[N-1] = f``. ``TAPS`` bit ``k``
@@ -186,7 +187,7 @@ Chip ``c`` of an epoch is produced as follows. At chip 0 both registers hold
 instead when ``A_SHORT`` is not 0 and ``A_SHORT`` chips have passed since it
 last loaded, and both reload at the end of chip ``CODE_LEN - 1``, where the
 epoch ends and chip 0 follows. The code is truncated at ``CODE_LEN`` chips
-(2 to 2^25 - 1).
+(2 to 2^25 - 1; 0 and 1 act as 2).
 
 Memory codes
 ~~~~~~~~~~~~
@@ -200,7 +201,8 @@ Secondary codes
 
 The secondary-code table has 64 entries of 128 chips. Chip ``j`` of entry
 ``e`` is bit ``j`` of the 128-bit value ``{word 2e+1, word 2e}``. A code
-selects an entry and a length ``SEC_LEN`` (1 to 128; 0 reads as 128).
+selects an entry and a length ``SEC_LEN`` (1 to 128; 0 and values over 128
+read as 128). An offset of ``SEC_LEN`` or more is taken modulo ``SEC_LEN``.
 Each code has a free-running position, 0 at the start and incremented at every
 epoch modulo ``SEC_LEN``, and an offset written by the loop (or a warm start).
 Its effective position is ``(free + offset) mod SEC_LEN``, and it is the chip
@@ -265,6 +267,15 @@ restart. ``DATA_FULL`` is set when the data integration that completed counted
 exactly its length. A dump without ``PILOT_DONE`` is data-only. A channel posts
 at most one dump per sample.
 
+A dump carries all seven accumulators, all seven sticky saturation flags and
+the pilot blanked count as they stand, so the ones whose integration did not
+complete hold running values. The secondary positions in a dump are those of
+the last epoch of the completed integration, and the rates are those in force
+on the dump sample, including an update applied on it. The other fields
+describe the integration that completed. In the short stage the integration
+lengths in the dump are 1 and 1. ``DATA_EN`` tells the loop that the data code
+is present and does not change the correlation.
+
 Contexts
 ~~~~~~~~
 
@@ -283,15 +294,17 @@ sample the channel becomes active at chip 0 with fraction ``START_FRAC``,
 carrier phase ``START_PHASE * 2^16``, cycles 0, free positions 0, the given
 rates and, with ``WARM_EN``, the warm ladder state, offsets, polarity, wipe and
 stage (without ``WARM_EN`` they are 0). The first sample processed is
-``START_SAMPLE``. A start with ``START_SAMPLE`` less than ``START_LEAD`` (64)
-samples after the sample count at the command is refused. The lead is 64
+``START_SAMPLE``. A start is accepted when ``START_SAMPLE >= m + START_LEAD`` (64) and refused
+otherwise. The lead is 64
 samples rather than 16 so that 64 channels started together can all fetch
 their first memory-code words and secondary codes, four words per channel,
 through one port.
 
 ``STOP`` (armed or active) makes the channel idle from sample ``m + 1``,
 without waiting for a dump, increments the generation and
-cancels a pending commit and a held update.
+cancels a pending commit and a held update (which is not counted as stale). A
+stop that takes effect on a dump sample cancels that dump, and a dump already
+in the mailbox is still issued.
 
 The code definition (words 1 to 12 and 15, and ``CFG`` bits 5, 8 and 9) is
 loaded only by ``START``, because a new code needs its memory words and
@@ -308,6 +321,12 @@ clear unless it counts a full length).
 point. It copies the committable part and the rates, and with ``WARM_EN`` the warm
 fields, increments the generation and restarts all accumulators. The code and
 carrier phases continue.
+
+The refusal rules use the channel state at sample ``m``, where an armed
+channel whose start sample is ``m`` counts as active. A start or a restart
+apply sets the status word to 0 until the first update applies, and a restart
+without ``WARM_EN`` sets the offsets, polarity, wipe and stage to 0. A held
+update that a restart overtakes is counted as stale.
 
 The dump that follows a start or a restart apply, the first one with
 ``PILOT_DONE``, carries the first-dump flag. A commit and a restart apply
@@ -326,6 +345,12 @@ update take effect together at the first dump with ``PILOT_DONE`` on or after
 that sample. So the change of stage and the wipe-on or wipe-off always begin an
 integration, whatever the secondary position, and a channel that falls back to
 pull-in returns to one-epoch integration at its next pilot dump.
+
+Each channel holds one update, so a channel's pilot dumps must be more than
+``UPDATE_DELAY`` samples plus the loop latency apart (about 100 samples), and
+the loop's sync result needs them 2,560 samples apart (``doc/loop.rst``).
+Every primary code in use gives far more (1 ms is 56,250 samples, and a
+1,023-chip test code at 10.23 Mcps gives 5,625).
 
 An update whose generation differs from the channel's is dropped and counted
 as stale. An update that arrives in or after its apply sample is applied from
@@ -737,13 +762,21 @@ takes effect only through a command.
      - RO. [1:0] state (0 idle, 1 armed, 2 active), [2] commit pending, [3] restart pending, [4] handoff loading, [15:8] generation
    * - 29
      - ``LAST_DUMP``
-     - RO. [6:0] saturation flags of the last pilot dump, [8] first-dump flag seen
+     - RO. [6:0] saturation flags of the last pilot dump, [8] a pilot dump with the first-dump flag has been posted since the last start or restart
    * - 30
      - ``STATUS``
      - RO. [15:0] status word in force
 
 Word 15 belongs to the host part. ``A_SHORT`` is limited to 13 bits, which
 covers the short cycles in use (8,190 chips).
+
+Read-write registers keep only their named fields, and other bits read 0.
+Partial writes merge the enabled bytes, and ``INT_STATUS`` clears per byte
+lane. An event in the same cycle as the clear of its bit leaves the bit set.
+The ``irq`` lines follow the status bits by one cycle. An opcode outside 1 to 4
+is refused like any other refused command. A read that arrives while a write
+is held waits for that write. A unit that has not answered after 255 cycles
+gets SLVERR, which in a working block never happens.
 
 Code RAM windows (0x0400)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -838,12 +871,20 @@ results.
      - RO
      - records refused because the FIFO was full
 
-The ring holds records whole or split across its end. A record is written only
-when it fits, that is when ``(WRITE_IDX - READ_IDX) mod RING_SIZE`` plus the
+The ring holds records whole or split across its end. A measurement record is
+a whole set of 260 words, so ``WRITE_IDX`` and the ``MEAS`` interrupt advance
+once per epoch. A record is written only when it fits, that is when the space
+already used (from ``READ_IDX`` to the end of the last record started) plus the
 record size is less than ``RING_SIZE``. Otherwise the queue waits, which is the
-stall of a full ring. Enabling a queue sets ``WRITE_IDX`` to ``READ_IDX``.
-Clearing a halt resumes the queue with the record that failed, written again
-from its start.
+stall of a full ring. Enabling a stopped queue loads its base and size and sets
+both indices to ``READ_IDX``. Disabling it finishes the record in progress and
+stops at the record boundary, while records keep collecting in its FIFO.
+After a non-OKAY response later responses of the queue are ignored, and
+``Q_STATUS`` keeps the first. Clearing a halt resumes the queue with the record
+that failed, written again from its start, once its outstanding bursts have
+been answered. A clear without a halt is ignored. The measurement queue's
+``DROP_COUNT`` stays 0, because dropped epochs are counted by
+``EPOCH_DROP_COUNT``.
 
 Other units (0x0600 to 0x0BFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

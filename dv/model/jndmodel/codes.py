@@ -36,7 +36,7 @@ class CodeDef:
 
     memory: True for a memory code, whose BASE word is a_taps[9:0].
     boc: BOC(1,1) subcarrier on this code.
-    sec_entry, sec_len: secondary-code table entry and length (0 reads as 128).
+    sec_entry, sec_len: secondary-code table entry and length (0 and values over 128 read as 128).
     """
 
     code_len: int
@@ -54,7 +54,7 @@ class CodeDef:
 
     @property
     def sec_length(self):
-        return self.sec_len if self.sec_len else defs.SEC_CHIPS_MAX
+        return self.sec_len if 0 < self.sec_len <= defs.SEC_CHIPS_MAX else defs.SEC_CHIPS_MAX
 
 
 def lfsr_code(code):
