@@ -122,7 +122,8 @@ def build_dir(test):
     base = os.environ.get("BUILD", "build")
     if not os.path.isabs(base):
         base = os.path.join(ROOT, base)
-    path = os.path.join(base, "loop_bench", test)
+    suffix = "" if TWO_STATE is None else "_x%d" % TWO_STATE
+    path = os.path.join(base, "loop_bench", test + suffix)
     os.makedirs(path, exist_ok=True)
     return path
 
