@@ -60,6 +60,13 @@ class ReadModel:
         elif addr == regs.REG_SCODE_DATA_LO:
             self.scode_addr = (self.scode_addr + 1) % defs.SCODE_DEPTH
 
+    def read(self, access):
+        """A read of a code RAM window's high half moves its address on."""
+        if access.addr == regs.REG_MCODE_DATA_HI:
+            self.mcode_addr = (self.mcode_addr + 1) % defs.MCODE_DEPTH
+        elif access.addr == regs.REG_SCODE_DATA_HI:
+            self.scode_addr = (self.scode_addr + 1) % defs.SCODE_DEPTH
+
     def expect(self, access, shadow):
         """(expected, mask) of a read, or None when the model does not predict it here."""
         addr = access.addr

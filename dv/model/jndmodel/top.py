@@ -296,6 +296,8 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
             if expected is not None and (access.data ^ expected[0]) & expected[1]:
                 result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
                                        f"model expects {expected[0]:08x} under mask {expected[1]:08x}")
+        if access.cmd in ("R", "RV") and access.resp == "OKAY":
+            reads.read(access)
         if access.cmd in ("W", "WE"):
             reads.write(access)
         host.apply(access)

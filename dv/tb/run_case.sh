@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Top-level case: generate, simulate, check. Usage: dv/tb/run_case.sh NAME [SEED]
+set -euo pipefail
+
+name="$1"
+seed="${2:-}"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+cd "$root"
+build="$(realpath -m "${BUILD:-build}")"
+rtl="$(realpath -m "${RTL_DIR:-rtl}")"
+case_dir="$build/cases/$name${seed:+_$seed}"
+
+rm -rf "$case_dir"
+mkdir -p "$case_dir"
+RTL_DIR="$rtl" python3 dv/tb/gen_case.py "$name" "$case_dir" $seed
+
+# Build variant and random initial state come from the case
+options="$(python3 -c 'import json,sys; o=json.load(open(sys.argv[1])); print(o.get("build","default"), o.get("two_state","-"), o.get("seed",1))' "$case_dir/sim.json")"
+read -r variant two_state sim_seed <<<"$options"
+for list in "jnd_$variant.f" jnd_macros.f jnd_checkers.f; do
+  [ -f "$rtl/$list" ] || { echo "FAIL $name: $rtl/$list is missing"; exit 1; }
+done
+
+tb="$root/dv/tb"
+sources=(
+  -F "$rtl/jnd_$variant.f" -F "$rtl/jnd_macros.f" -F "$rtl/jnd_checkers.f"
+  "$tb/tb_pkg.sv" "$tb/tb_fe.sv" "$tb/tb_axi_mem.sv" "$tb/tb_axil_host.sv" "$tb/tb_top.sv"
+)
+extra=()
+[ "$two_state" != "-" ] && extra=(--two-state "$two_state")
+
+# The testbench reads and writes its files in the current directory
+status=0
+(cd "$case_dir" && BUILD="$build/sim_$name${seed:+_$seed}" "$root/tools/sim.sh" --top tb_top --seed "$sim_seed" \
+  "${extra[@]}" -- "${sources[@]}") >"$case_dir/sim.log" 2>&1 || status=$?
+grep -E "ERROR|Error|FATAL|FIGURE|TEST (PASSED|FAILED)|watchdog|^case |^end at" "$case_dir/sim.log" | head -n 40 || true
+if [ "$status" -ne 0 ] || ! grep -q "TEST PASSED" "$case_dir/sim.log"; then
+  echo "FAIL $name: simulation (exit $status), log in $case_dir/sim.log"
+  exit 1
+fi
+
+python3 dv/tb/check_case.py "$case_dir" || { echo "FAIL $name: checks"; exit 1; }
+echo "PASS $name"

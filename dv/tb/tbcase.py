@@ -1,0 +1,432 @@
+"""Case builder for the top-level testbench, used by the definitions in dv/tests/cases."""
+
+import json
+import os
+import re
+from pathlib import Path
+from types import SimpleNamespace
+
+import numpy as np
+
+REPO = Path(__file__).resolve().parents[2]
+
+SAMPLE_RATE = 450e6 / 8
+
+# E5b primary code registers (x^14+x^13+x^11+x^4+1 and x^14+x^12+x^9+x^8+x^5+x^2+1)
+E5B_TAPS_A = 0x2811
+E5B_TAPS_B = 0x1325
+E5B_STAGES = 14
+
+
+def load_localparams(*names):
+    """Integer localparams of the shared include files, as a namespace."""
+    include = Path(os.environ.get("RTL_DIR", REPO / "rtl")) / "include"
+    if not include.is_absolute():
+        include = REPO / include
+    values = {}
+    pattern = re.compile(r"localparam\s+(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
+    for name in names:
+        for match in pattern.finditer((include / name).read_text()):
+            key, expression = match.group(1), match.group(2).strip()
+            expression = re.sub(r"\d+'h([0-9A-Fa-f_]+)", lambda m: "0x" + m.group(1).replace("_", ""), expression)
+            expression = re.sub(r"\d+'d([0-9_]+)", lambda m: m.group(1).replace("_", ""), expression)
+            expression = re.sub(r"\d+'b([01_]+)", lambda m: "0b" + m.group(1).replace("_", ""), expression)
+            try:
+                values[key] = int(eval(expression, {}, dict(values)))
+            except Exception:
+                pass
+    return SimpleNamespace(**values)
+
+
+def lfsr_sequence(taps, init, stages, count):
+    """Output bits u[0..count-1] with u[i+N] = XOR over k of TAPS[k]*u[i+k]."""
+    bits = np.zeros(count + stages, dtype=np.uint8)
+    for k in range(stages):
+        bits[k] = (init >> k) & 1
+    tap_list = [k for k in range(stages) if (taps >> k) & 1]
+    for i in range(count):
+        value = 0
+        for k in tap_list:
+            value ^= bits[i + k]
+        bits[i + stages] = value
+    return bits[:count]
+
+
+def gold_code(taps_a, init_a, taps_b, init_b, stages, length):
+    return lfsr_sequence(taps_a, init_a, stages, length) ^ lfsr_sequence(taps_b, init_b, stages, length)
+
+
+def u32(value):
+    return value & 0xFFFFFFFF
+
+
+class Case:
+    def __init__(self, name, seed=1, samples=2000):
+        self.name = name
+        self.reg = load_localparams("jnd_regs.vh")
+        self.defs = load_localparams("jnd_defs.vh")
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.params = {
+            "phase0": 1,
+            "phase1": 6,
+            "phase2": 3,
+            "phase3": 0,
+            "samples": samples,
+            "axi_latency": 20,
+            "axi_aw_stall": 0,
+            "axi_w_stall": 0,
+            "axi_b_stall": 0,
+            "seed": seed,
+        }
+        self.host = []
+        self.checks = []
+        self.notes = []
+        self.fe_periods = None
+        self.fe = None
+        self.sim_options = {}
+
+    # Front end
+    def noise(self, periods, sigma=2.0):
+        """Quantized Gaussian noise on all four inputs."""
+        self.fe_periods = periods
+        self.fe = []
+        for _ in range(4):
+            i = np.clip(np.round(self.rng.normal(0, sigma, periods)), -8, 7).astype(np.int64)
+            q = np.clip(np.round(self.rng.normal(0, sigma, periods)), -8, 7).astype(np.int64)
+            self.fe.append({"kind": np.full(periods, "N"), "i": i, "q": q,
+                            "i2": np.zeros(periods, np.int64), "q2": np.zeros(periods, np.int64)})
+
+    def add_signal(self, fe_input, chips, code_rate, start_sample, doppler_hz=0.0, amplitude=1.5,
+                   phase=0.0, quadrature_chips=None, sigma=2.0, epoch_signs=None, quadrature_signs=None,
+                   until=None, boc=False):
+        """Adds a spread carrier to an input and requantizes it.
+
+        Chip 0 of the code is processed on start_sample, so front-end period j
+        (processed as sample j + FE_DELAY) carries chip (j + FE_DELAY - start) * rate.
+        quadrature_chips puts a second code on the Q arm (an E5b-like pilot).
+        """
+        periods = self.fe_periods
+        n = np.arange(periods) + self.defs.FE_DELAY - start_sample
+        chip_index = np.floor(n * code_rate).astype(np.int64) % len(chips)
+        epoch = np.floor(n * code_rate / len(chips)).astype(np.int64)
+        signal = (1.0 - 2.0 * chips[chip_index]).astype(np.complex128)
+        subcarrier = 1.0
+        if boc:
+            subcarrier = 1.0 - 2.0 * (np.floor(2 * n * code_rate).astype(np.int64) % 2)
+            signal = signal * subcarrier
+        if epoch_signs is not None:
+            signal = signal * epoch_signs(epoch)
+        if quadrature_chips is not None:
+            arm = (1.0 - 2.0 * quadrature_chips[chip_index]) * subcarrier
+            if quadrature_signs is not None:
+                arm = arm * quadrature_signs(epoch)
+            signal = signal + 1j * arm
+        theta = 2 * np.pi * (doppler_hz * (np.arange(periods) + self.defs.FE_DELAY) / SAMPLE_RATE) + phase
+        signal = amplitude * signal * np.exp(1j * theta)
+        if until is not None:
+            signal[until:] = 0
+        entry = self.fe[fe_input]
+        if "signal" not in entry:
+            entry["signal"] = np.zeros(periods, np.complex128)
+            entry["noise"] = (self.rng.normal(0, sigma, periods) + 1j * self.rng.normal(0, sigma, periods))
+        entry["signal"] = entry["signal"] + signal
+        total = entry["signal"] + entry["noise"]
+        entry["i"] = np.clip(np.round(total.real), -8, 7).astype(np.int64)
+        entry["q"] = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
+
+    def missing(self, fe_input, period):
+        self.fe[fe_input]["kind"][period] = "M"
+
+    def double(self, fe_input, period, i2, q2):
+        entry = self.fe[fe_input]
+        entry["kind"][period] = "D"
+        entry["i2"][period] = i2
+        entry["q2"][period] = q2
+
+    # Host program
+    def w(self, addr, data, strb=None):
+        self.host.append(f"W {addr:04x} {u32(data):08x}" + (f" {strb:x}" if strb is not None else ""))
+
+    def we(self, addr, data, strb=None):
+        self.host.append(f"WE {addr:04x} {u32(data):08x}" + (f" {strb:x}" if strb is not None else ""))
+
+    def wv(self, addr, data):
+        """A write whose answer the model judges (OKAY or SLVERR)."""
+        self.host.append(f"WV {addr:04x} {u32(data):08x}")
+
+    def r(self, addr, expected, mask=0xFFFFFFFF):
+        self.host.append(f"R {addr:04x} {u32(expected):08x} {u32(mask):08x}")
+
+    def re(self, addr):
+        self.host.append(f"RE {addr:04x}")
+
+    def rv(self, addr):
+        self.host.append(f"RV {addr:04x}")
+
+    def wr(self, addr, data, read_addr, expected, mask=0xFFFFFFFF):
+        """A write and a read offered together; the read must see the write."""
+        self.host.append(f"WR {addr:04x} {u32(data):08x} {read_addr:04x} {u32(expected):08x} {u32(mask):08x}")
+
+    def wait(self, sample):
+        self.host.append(f"WAIT {sample}")
+
+    def reset(self, cycles, at_cycle=None):
+        self.host.append(f"RESET {cycles}" + (f" {at_cycle}" if at_cycle is not None else ""))
+
+    def comment(self, text):
+        self.host.append(f"# {text}")
+
+    # Register groups
+    def cond_reg(self, fe_input, offset):
+        return self.reg.COND_BASE + self.reg.COND_STRIDE * fe_input + offset
+
+    def queue_reg(self, queue, offset):
+        return self.reg.Q_BASE + self.reg.Q_STRIDE * queue + offset
+
+    def channel_reg(self, channel, word):
+        return self.reg.CH_BASE + self.reg.CH_STRIDE * channel + 4 * word
+
+    def command(self, channel, op, refused=False):
+        value = (op << self.reg.CMD_OP_LSB) | (channel << self.reg.CMD_CH_LSB)
+        (self.we if refused else self.w)(self.reg.REG_CH_CMD, value)
+
+    def queue(self, queue, base, size, read_idx=0):
+        self.w(self.queue_reg(queue, self.reg.Q_RING_BASE), base)
+        self.w(self.queue_reg(queue, self.reg.Q_RING_SIZE), size)
+        self.w(self.queue_reg(queue, self.reg.Q_READ_IDX), read_idx)
+        self.w(self.queue_reg(queue, self.reg.Q_CTRL), 1)
+
+    def epochs(self, start, period):
+        self.w(self.reg.REG_EPOCH_START_LO, start)
+        self.w(self.reg.REG_EPOCH_START_HI, start >> 32)
+        self.w(self.reg.REG_EPOCH_PERIOD, period)
+        self.w(self.reg.REG_EPOCH_CTRL, 1)
+
+    def secondary_entry(self, entry, chips_value):
+        """Loads a 128-chip secondary code (chip j is bit j of chips_value)."""
+        self.w(self.reg.REG_SCODE_ADDR, 2 * entry)
+        for half in range(2):
+            word = (chips_value >> (64 * half)) & ((1 << 64) - 1)
+            self.w(self.reg.REG_SCODE_DATA_HI, word >> 32)
+            self.w(self.reg.REG_SCODE_DATA_LO, word & 0xFFFFFFFF)
+
+    def memory_code(self, base, chips):
+        """Stores chips (bit c of word base + c/64) through the code RAM window."""
+        words = []
+        for index in range((len(chips) + 63) // 64):
+            value = 0
+            for bit, chip in enumerate(chips[64 * index: 64 * index + 64]):
+                value |= int(chip) << bit
+            words.append(value)
+        self.w(self.reg.REG_MCODE_ADDR, base)
+        for value in words:
+            self.w(self.reg.REG_MCODE_DATA_HI, value >> 32)
+            self.w(self.reg.REG_MCODE_DATA_LO, value & 0xFFFFFFFF)
+        return words
+
+    def profile(self, number, words):
+        for index, value in enumerate(words):
+            self.w(self.reg.PROF_BASE + self.reg.PROF_STRIDE * number + 4 * index, value)
+
+    def channel_words(self, code_len, pilot, data=None, fe_input=0, profile=0, data_en=False,
+                      pilot_len=1, data_len=1, sec=0, taps=(-32, -16, 0, 16, 32), a_short=0,
+                      carr_rate=0, code_rate=0, start_frac=0, start_phase=0, start_sample=0, warm=0, cfg_extra=0):
+        """The 24 shadow words of a channel. pilot and data are (taps_a, init_a, taps_b, init_b, n_a, n_b)."""
+        d = self.defs
+        data = data or pilot
+        cfg = ((fe_input << d.CFG_INPUT_LSB) | (profile << d.CFG_PROFILE_LSB) | (int(data_en) << d.CFG_DATA_EN)
+               | (pilot_len << d.CFG_PILOT_LEN_LSB) | (data_len << d.CFG_DATA_LEN_LSB))
+        words = [0] * 24
+        words[d.CTX_CFG] = cfg | cfg_extra
+        words[d.CTX_CODE_LEN] = code_len
+        for base, code in ((d.CTX_PILOT_A_TAPS, pilot), (d.CTX_DATA_A_TAPS, data)):
+            taps_a, init_a, taps_b, init_b, n_a, n_b = code
+            words[base] = taps_a
+            words[base + 1] = taps_b
+            words[base + 2] = init_a
+            words[base + 3] = init_b
+            words[base + 4] = (n_a << d.GEN_A_STAGES_LSB) | (n_b << d.GEN_B_STAGES_LSB)
+        words[d.CTX_SEC] = sec
+        offsets = [t & 0xFF for t in taps]
+        words[d.CTX_TAPS_LO] = offsets[0] | (offsets[1] << 8) | (offsets[2] << 16) | (offsets[3] << 24)
+        words[d.CTX_TAPS_HI] = offsets[4]
+        words[d.CTX_A_SHORT] = a_short
+        rate48 = carr_rate & ((1 << 48) - 1)
+        words[d.CTX_CARR_RATE_LO] = rate48 & 0xFFFFFFFF
+        words[d.CTX_CARR_RATE_HI] = rate48 >> 32
+        words[d.CTX_CODE_RATE] = code_rate
+        words[d.CTX_START_FRAC] = start_frac
+        words[d.CTX_START_PHASE] = start_phase
+        words[d.CTX_START_SAMPLE_LO] = start_sample & 0xFFFFFFFF
+        words[d.CTX_START_SAMPLE_HI] = start_sample >> 32
+        words[d.CTX_WARM] = warm
+        return words
+
+    def start_channel(self, channel, words):
+        for index, value in enumerate(words):
+            self.w(self.channel_reg(channel, index), value)
+        self.command(channel, self.defs.CMD_START)
+
+    def check(self, kind, **arguments):
+        self.checks.append(dict(kind=kind, **arguments))
+
+    # Output
+    def write(self, directory):
+        directory = Path(directory)
+        directory.mkdir(parents=True, exist_ok=True)
+        for stale in ("host_log.txt", "axi_writes.txt", "axi_times.txt", "irq_log.txt", "pps_log.txt"):
+            (directory / stale).unlink(missing_ok=True)
+        if self.fe is None:
+            self.noise(self.params["samples"] + 64)
+        for k, entry in enumerate(self.fe):
+            lines = []
+            for j in range(self.fe_periods):
+                kind = entry["kind"][j]
+                if kind == "D":
+                    lines.append(f"D {entry['i'][j]} {entry['q'][j]} {entry['i2'][j]} {entry['q2'][j]}")
+                elif kind == "M":
+                    lines.append("M 0 0")
+                else:
+                    lines.append(f"N {entry['i'][j]} {entry['q'][j]}")
+            (directory / f"fe{k}.txt").write_text("\n".join(lines) + "\n")
+        params = []
+        for key, value in self.params.items():
+            if isinstance(value, (list, tuple)):
+                value = " ".join(str(v) for v in value)
+            params.append(f"{key} {value}")
+        (directory / "params.txt").write_text("\n".join(params) + "\n")
+        (directory / "host.txt").write_text("\n".join(self.host + ["END"]) + "\n")
+        (directory / "checks.json").write_text(json.dumps(self.checks, indent=1) + "\n")
+        options = dict(self.sim_options)
+        options.setdefault("seed", self.seed)
+        (directory / "sim.json").write_text(json.dumps(options) + "\n")
+
+
+# Values shared by the tracking cases
+E5B_CHIP_RATE = 10.23e6 / SAMPLE_RATE
+
+
+def code_rate_word(chips_per_sample):
+    return int(round(chips_per_sample * (1 << 30)))
+
+
+def carrier_rate_word(doppler_hz):
+    return int(round(doppler_hz / SAMPLE_RATE * (1 << 48)))
+
+
+def e5b_code(init_a, init_b):
+    """Code tuple for Case.channel_words: the E5b register pair with the given initial states."""
+    return (E5B_TAPS_A, init_a, E5B_TAPS_B, init_b, E5B_STAGES, E5B_STAGES)
+
+
+def tracking_profile(epoch_seconds):
+    """Loop profile words: the 10 Hz third-order PLL of the loop arithmetic, a first-order DLL, E5b aiding."""
+    def gain(k, shift):
+        return (k & 0xFFFF) | (shift << 16)
+    cn0_offset = int(round(-2560 * np.log10(epoch_seconds)))
+    return [
+        gain(18685, 13),               # PLL_K1
+        gain(27950, 5),                # PLL_K2
+        gain(10365, 0),                # PLL_K3
+        gain(8000, 10),                # FLL_K1
+        gain(0, 0),                    # FLL_K2
+        gain(4000, 8),                 # DLL_K1
+        gain(0, 0),                    # DLL_K2
+        gain(8886, 30),                # AIDING
+        0 | (4 << 4) | (3 << 8),       # TAPS: early 0, late 4, PROMPT_SHIFT 3
+        32768 | (3 << 16),             # PLL_LOCK
+        2000,                          # FLL_LOCK
+        10 | (20 << 8),                # LADDER
+        200 | (40 << 8),               # SYNC: secondary sync off
+        (cn0_offset & 0xFFFF) | (4 << 16),  # CN0
+        0,
+        0,
+    ]
+
+
+def plain_secondary(case, entry=0):
+    """A secondary entry of all zeros, so a SEC_LEN of 1 means no secondary code."""
+    case.secondary_entry(entry, 0)
+    return (entry << case.defs.SEC_PILOT_IDX_LSB) | (1 << case.defs.SEC_PILOT_LEN_LSB) \
+        | (entry << case.defs.SEC_DATA_IDX_LSB) | (1 << case.defs.SEC_DATA_LEN_LSB)
+
+
+def first_dump_sample(start_sample, code_len, code_rate, start_frac=0):
+    """Sample of the first dump: the first sample after the prompt has advanced code_len chips."""
+    step = 4 * code_rate
+    need = code_len * (1 << 32) - start_frac
+    return start_sample + -(-need // step)
+
+
+class Satellite:
+    """An E5b-like satellite on one input: data code on I, pilot code on Q, short truncated codes.
+
+    Times are processed samples on the front-end timeline, so a channel started after a reset
+    whose release is `release` cycles into that timeline is aligned by aligned_start().
+    """
+
+    def __init__(self, fe_input, pilot_inits, data_inits, code_len, doppler_hz, epoch_sample, amplitude=1.0,
+                 phase=0.0, pilot_secondary=None, data_secondary=None, data_bits=None, pilot_chips=None,
+                 until=None, boc=False):
+        self.fe_input = fe_input
+        self.boc = boc
+        self.pilot = e5b_code(*pilot_inits)
+        self.data = e5b_code(*data_inits)
+        self.code_len = code_len
+        self.doppler = doppler_hz
+        self.epoch_sample = epoch_sample
+        self.amplitude = amplitude
+        self.phase = phase
+        self.rate = E5B_CHIP_RATE
+        self.pilot_secondary = pilot_secondary
+        self.data_secondary = data_secondary
+        self.data_bits = data_bits
+        self.pilot_chips = pilot_chips
+        self.until = until
+
+    def render(self, case):
+        if self.pilot_chips is not None:
+            pilot = np.array(self.pilot_chips, dtype=np.uint8)
+        else:
+            pilot = gold_code(E5B_TAPS_A, self.pilot[1], E5B_TAPS_B, self.pilot[3], E5B_STAGES, self.code_len)
+        data = gold_code(E5B_TAPS_A, self.data[1], E5B_TAPS_B, self.data[3], E5B_STAGES, self.code_len)
+        pilot_signs = data_signs = None
+        if self.pilot_secondary:
+            chips = np.array(self.pilot_secondary)
+            pilot_signs = lambda epoch: 1.0 - 2.0 * chips[epoch % len(chips)]  # noqa: E731
+        if self.data_secondary:
+            chips = np.array(self.data_secondary)
+            bits = np.array(self.data_bits or [0])
+            data_signs = lambda epoch: ((1.0 - 2.0 * chips[epoch % len(chips)])  # noqa: E731
+                                        * (1.0 - 2.0 * bits[(epoch // len(chips)) % len(bits)]))
+        case.add_signal(self.fe_input, data, self.rate, self.epoch_sample, self.doppler, self.amplitude, self.phase,
+                        quadrature_chips=pilot, epoch_signs=data_signs, quadrature_signs=pilot_signs,
+                        until=self.until, boc=self.boc)
+
+    def epoch_at(self, sample):
+        return int(np.floor((sample - self.epoch_sample) * self.rate / self.code_len))
+
+    def aligned_start(self, earliest, offset_samples=0):
+        """First sample from `earliest` (channel's own count) at which the code is within a chip of an epoch.
+
+        offset_samples is the front-end sample that is the channel's sample 0. Returns the start
+        sample, its code fraction and its carrier phase word (pilot prompt turned onto I).
+        """
+        for start in range(earliest, earliest + 20000):
+            chips = (start + offset_samples - self.epoch_sample) * self.rate
+            within = chips % self.code_len
+            if within < 1.0:
+                frac = int(within * (1 << 32)) & 0xFFFFFFFF
+                cycles = self.doppler * (start + offset_samples) / SAMPLE_RATE + self.phase / (2 * np.pi) + 0.25
+                phase_word = int((cycles % 1.0) * (1 << 32)) & 0xFFFFFFFF
+                return start, frac, phase_word
+        raise ValueError("no aligned start found")
+
+    def words(self, case, start, frac, phase_word, sec, doppler_error=0.0, profile=0, pilot_len=1, data_len=1,
+              warm=0, cfg_extra=0):
+        return case.channel_words(self.code_len, self.pilot, self.data, fe_input=self.fe_input, profile=profile,
+                                  data_en=True, sec=sec, carr_rate=carrier_rate_word(self.doppler + doppler_error),
+                                  code_rate=code_rate_word(self.rate), start_frac=frac, start_phase=phase_word,
+                                  start_sample=start, pilot_len=pilot_len, data_len=data_len, warm=warm,
+                                  cfg_extra=cfg_extra)
