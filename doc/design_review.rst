@@ -22,27 +22,27 @@ exist yet says so.
      - A commit copied the whole context over loop-owned fields. A locked 20 ms channel given a new tap spacing got its start rates, 1 ms integration and wipe-off back, and lost lock.
      - high
      - Host-owned and loop-owned fields. A plain commit copies only the committable host part, and only start, stop and restart change the generation.
-     - ``engine_commit_pending`` (engine bench). The top-level version on a locked channel does not exist yet.
+     - ``engine_commit_pending_dump`` (engine bench) and ``top_commit_locked``. The top-level test commits on channels in phase lock, not yet in the locked long-integration stage.
    * - DR-2
      - Loop state lived in an unreset RAM, so a channel restarted on another satellite inherited the old ladder state, histories and previous prompt.
      - high
      - 64 valid flops cleared by reset and by the first-dump flag, and pull-in defaults seeded from the dump.
-     - ``loop_first_dump`` (loop bench). The top-level restart after reset does not exist yet.
+     - ``top_reset_restart``, ``top_track_random_init``
    * - DR-3
      - Loop status in a measurement record depended on the cycle it was gathered, which a sample-based model cannot follow.
      - medium
      - The status word travels with the update, is applied at dump + 84 samples and captured on the epoch sample. The time mark is latched on the epoch sample.
-     - ``top_meas_epoch`` for the capture timing. The 64-channel coincident case does not exist yet.
+     - ``top_epoch_64_dump``, ``top_dump_nco``
    * - DR-4
      - The data prompt shared the pilot's long integration, so a 20 ms E5b channel summed five 4 ms symbols.
      - high
      - The data prompt has its own integration and posts data-only dumps.
-     - ``engine_pilot_inside_symbol`` (engine bench). The top-level symbol-rate test does not exist yet.
+     - ``engine_pilot_in_data`` (engine bench), ``loop_cases``, ``top_symbols_warm``. The top-level test uses four-epoch pilot and two-epoch data integration on short codes, not the 20 ms and 4 ms of E5b.
    * - DR-5
      - An armed channel counted as idle, so a second handoff or a host start overwrote it.
      - medium
      - Idle, armed and active states. Armed is busy, and host shadow writes during a handoff load answer SLVERR.
-     - ``engine_start_refused`` for the host side. Handoff is not built yet.
+     - ``engine_start_lead``, ``top_channel_commands`` for the host side. Handoff is not built yet.
    * - DR-6
      - Strobe phases changed at every reset without trace.
      - medium
@@ -52,17 +52,17 @@ exist yet says so.
      - A start had no chips before chip 0 and no memory-code preload, so early taps used the previous occupant's chips.
      - low
      - Taps before chip 0 read zero, and a start needs a lead (now 64 samples) for the preloads.
-     - ``codegen_new_prn``, ``engine_new_prn``
+     - ``codegen_start_reload``, ``engine_new_prn``, ``engine_start_lead``, ``top_channel_commands``
    * - DR-8
      - Sync and lock could not be reached at the top level in CI time.
      - high
      - Sync corner cases on the loop bench with back-to-back dumps, short codes or warm starts at the top level.
-     - ``loop_sec_sync``, ``loop_bit_sync_wrap``, and the run times in ``doc/verification.rst``
+     - ``loop_sync`` (4-, 20-, 100- and 128-chip codes, bit sync and a 128-chip wrap during bit sync), and the run times in ``doc/verification.rst``
    * - DR-9
      - The code-RAM arbiter was oversubscribed at 2 chips per sample.
      - medium
      - Separate secondary-code RAM, 64-bit words with current and next buffered, and the wait bound stated against the word time.
-     - ``codegen_mcode_128_streams`` with the no-late-word assertion
+     - ``codegen_mc_streams`` with the no-late-word assertion, ``top_mcode_128``
    * - DR-10
      - One N-word buffer could not give the second peak of an early winning cell.
      - medium
@@ -82,12 +82,12 @@ exist yet says so.
      - A channel that never dumps could never be reprogrammed.
      - low
      - A stop takes effect on the next sample.
-     - ``engine_stop_idle_channel``
+     - ``engine_stop_zero_rate``, ``top_channel_commands``
    * - DR-14
      - A warm start at secondary position 3 of 100 with 20-epoch integrations dumps at 23, 43 and so on, never on a secondary boundary. A stage change that waits for such a boundary never comes, and the data sums straddle symbols.
      - high
      - An integration also ends when its code's secondary position returns to 0, so the first ones are shortened and the rest align. Stage and wipe changes apply at the next pilot dump, whatever the position.
-     - ``engine_warm_start_align``
+     - ``engine_warm_sec3``, and loss of lock in ``loop_cases``
    * - DR-15
      - A 32,768-point acquisition of L5-I whose snapshot starts halfway through secondary chip 5 has a reversal in the middle of every segment. The true peak cancels and side peaks about 740 Hz away pass the test.
      - high
@@ -97,14 +97,14 @@ exist yet says so.
      - A two-quadrant PLL that locked at 180 degrees reads about plus or minus pi after wipe-on, and the loop is kicked half a cycle as integration lengthens.
      - high
      - Sync returns the correlation polarity with the offset. The engine applies it to the wiped codes from the wipe-on dump, and the status word reports it.
-     - ``loop_sync_polarity``
+     - ``loop_cases`` (a 180-degree lock gives polarity 1 and no phase step at wipe-on)
    * - DR-17
      - A 10 ms pilot integration with 20 ms data symbols gave a full dump halfway through each symbol, so software received two half symbols.
      - medium
      - Separate pilot-done and data-done flags, and a data-full flag. Only completed accumulators restart, and a symbol needs data-done with data-full.
-     - ``engine_pilot_inside_symbol``, ``loop_symbols``
+     - ``engine_pilot_in_data``, ``loop_cases``
    * - DR-18
      - A commit 1 ms into a 20 ms pilot integration applied at the 4 ms data-only dump, so the next pilot dump mixed two configurations.
      - high
      - Commits apply only at pilot dumps, which restart all seven accumulators, and the first-dump flag goes to the first pilot dump.
-     - ``engine_commit_mid_pilot``
+     - ``engine_commit_in_data``
