@@ -336,3 +336,28 @@ reversal inside a snapshot cannot cancel the true peak, which it can do when a
 segment is exactly one period long and the reversal falls in its middle. The
 winning cell is rerun to find its second peak, and any host write to the
 memory-code RAM invalidates the code-FFT cache.
+
+Unit designs
+------------
+
+Each unit's design is described in its own file, written for a colleague who
+will change that unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Units
+   * - ``doc/units/front.rst``
+     - time base, conditioning, measurement
+   * - ``doc/units/code.rst``
+     - code generator and code RAMs, with the fetch-wait bound
+   * - ``doc/units/engine.rst``
+     - correlator engine
+   * - ``doc/units/loop.rst``
+     - loop processor (its arithmetic is specified in ``doc/loop.rst``)
+   * - ``doc/units/host.rst``
+     - host interface and DMA
+   * - ``doc/units/model.rst``
+     - the Python reference model used by the tests
