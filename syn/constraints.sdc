@@ -20,3 +20,12 @@ set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
+
+# Asynchronous inputs
+# The time mark comes from outside any clock and enters through a two-flop
+# synchronizer, so its path to the first flop is not timed. Units laid out
+# alone have no such port, hence the check.
+set time_mark_ports [get_ports -quiet time_mark]
+if {[llength $time_mark_ports] > 0} {
+  set_false_path -from $time_mark_ports
+}

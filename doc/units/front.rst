@@ -107,7 +107,7 @@ is realigned on every tick, so that no step decodes the phase input:
    * - 3
      - window close (copy to the readable bank), ``acc = acc + y``, saturation of ``y``, LO table look-up from ``theta[31:27]``
    * - 4
-     - four 6 x 5 products, ``theta = theta + NCO_RATE`` (the sum is formed a cycle ahead)
+     - four 6 x 5 products, ``theta = theta + NCO_RATE`` (the sum is formed ahead, low half then high half)
    * - 5
      - mixer sums, rounding, blanking to 0
    * - 7
@@ -173,7 +173,9 @@ written, already in record layout with its channel number, as one 256-bit line
 of a 64-entry buffer behind ``jnd_ram_1r1w`` (four 64 x 64 register-file
 macros). The stream starts with the header while the buffer fills, and reads a
 line in the cycle that the last word of the previous line is loaded, so it can
-send one word per cycle. Without backpressure the last of the 260 words is
+send one word per cycle. The words leave through an output register with one
+skid word behind it, and the stream loads while the skid word is free, so
+``meas_ready`` drives only those two registers. Without backpressure the last of the 260 words is
 taken 277 cycles after the epoch tick.
 
 Checkers

@@ -35,7 +35,7 @@ The loop-state RAM has one port, and a frame uses it like this:
    * - 0
      - read of the issued channel's state
    * - 4
-     - write-back of the issue from 60 cycles before (60 is a multiple of 8 plus 4)
+     - write-back of the issue from 92 cycles before (92 is a multiple of 8 plus 4)
    * - 1 to 3, 5 to 7
      - host debug reads first, then sync engine reads
 
@@ -52,7 +52,10 @@ than eight cycles later (the dump fields for the ladder and the write-back, the
 state snapshot for the filters, the profile gains) is also written into an
 eight-entry array indexed by a three-bit issue tag, and it is fetched from that
 array into a plain register one cycle before it is used, so no arithmetic
-starts from an array read. The schedule is fixed:
+starts from an array read. Eight issues can start within 64 cycles, so a value
+read more than 64 cycles after its write (the dump fields and the lock filters
+for the write-back, the channel number, the code gains and integrator) has a
+sixteen-entry array indexed by the whole four-bit tag. The schedule is fixed:
 
 .. list-table::
    :header-rows: 1
@@ -66,36 +69,43 @@ starts from an array read. The schedule is fixed:
      - state word and dump record arrive
    * - 3
      - pull-in defaults, profile snapshot, CORDIC feed of the pilot prompt
-   * - 4, 5, 8
+   * - 4, 5, 9
      - CORDIC feeds of the early tap, the late tap and the cross-dot vector
-   * - 5 to 22
+   * - 5 to 26
      - 16-bit prompt, lock filters, PLL lock test, C/N0 logarithms
-   * - 20 to 25
+   * - 36 to 42
      - PLL and FLL discriminators, early-minus-late numerator and denominator
-   * - 21 to 42
+   * - 37 to 62
      - carrier filter and aiding
-   * - 24 to 42
+   * - 40 to 74
      - divider
-   * - 26
+   * - 43
      - ladder, histories, sync result, requested stage
-   * - 42 to 52
+   * - 74 to 86
      - code filter
-   * - 59
+   * - 91
      - update, symbol, state write, sync launch and loss event registered
 
-Every 16 by 16 product takes two cycles, two 16 by 8 partial products and
-then their sum, and every 64-bit add is split over two cycles, so no stage
-holds more than one multiply or one 32-bit add.
+Every 64-bit add is split over two cycles. The gain products of the filters,
+the cross and dot products and the products of the lock test take three
+cycles: four 16 by 4 nibble products, their sums per byte, and the sum of the
+two bytes. The 32 by 16 aiding product takes the same steps on each half of
+its 32-bit operand. So no stage holds more than one 16 by 4 multiply or one
+32-bit add. We cut the products and the CORDIC and divider stages this finely
+because synthesis at its default goal builds ripple adders right up to the
+clock, and a 32-bit add or a 16 by 8 product behind a high-fanout register
+then missed the slow corner.
 
-The update leaves 60 cycles after its issue, well inside the 110-cycle bound,
-so the last of 64 simultaneous updates is out about 572 cycles after the dump.
+The update leaves 92 cycles after its issue, inside the 110-cycle bound, so
+the last of 64 simultaneous updates is out about 604 cycles after the dump.
 A data-only dump goes through the same pipeline but writes no state and sends
 no update.
 
-The CORDIC has 17 register stages (half-plane rotation and 16 micro-rotations)
-and takes one vector per cycle. The divider resolves one quotient bit per
-stage with a 33-bit compare-subtract. The datapath counts both latencies
-itself.
+The CORDIC has 33 register stages, the half-plane rotation and two per
+micro-rotation (the low 16 bits of the three sums with their carries, then the
+high 16 bits), and takes one vector per cycle. The divider resolves one
+quotient bit every two cycles with a 33-bit compare-subtract split the same
+way, in 34 stages. The datapath counts both latencies itself.
 
 Sync engine
 -----------
@@ -203,16 +213,15 @@ the end of the runs were 43.5 to 46.0 dB-Hz for 45 dB-Hz.
 Synthesis
 ---------
 
-``jnd_loop`` was synthesized alone at the ASAP7 slow corner against the
-2.22 ns clock of ``syn/constraints.sdc``, with the loop-state RAM as three
-64 x 256 macros. With the synthesis goal set to speed, every path met, with
-341 ps of setup slack (the worst path is the combinational profile read-back
-``prof_addr`` to ``prof_rdata``), at 138,700 cells and 25,200 square microns.
-With the default balanced goal the tool builds ripple adders after an early
-estimate of ample slack and misses by 70 to 130 ps, depending on the run, on
-the divider stages, the CORDIC stages and some 16 by 8 partial products. The
-run used its own script with the same libraries as the project flow, and no
-layout has been run.
+``jnd_loop`` was synthesized alone with the project's synthesis script at its
+default goal, at the ASAP7 slow corner against the 2.22 ns clock of
+``syn/constraints.sdc``, with the loop-state RAM as three 64 x 256 macros. The
+worst setup slack is 60 ps, at 160,200 cells (43,600 flops) and 28,800 square
+microns. Before the CORDIC, the divider and the products were cut as described
+above, the same run missed by 47 ps at 129,400 cells, and each fix moved the
+worst path to the next long add or product. The slack is that of the timing
+report, which counts high-fanout nets without buffers, and no layout has been
+run.
 
 Known limits
 ------------
@@ -220,8 +229,10 @@ Known limits
 * The sync result is ready at the next pilot dump only if pilot dumps of a
   channel are at least 2,560 samples apart, which every code in use gives. The
   bench spaces its back-to-back dumps by the job time for that reason.
-* About 33,000 of the cells are flops: the tag arrays of the issues in
-  flight, the two history copies, the profile registers and the sync result
-  table. Keeping the histories and the filter state in the RAM word alone
-  would remove most of the tag arrays.
-* Timing closes only with the speed goal (previous section).
+* About 43,600 of the cells are flops: the tag arrays of the issues in
+  flight (some with sixteen entries since the latency grew to 92 cycles), the
+  two history copies, the profile registers, the sync result table and the
+  half-way registers of the CORDIC and the divider. Keeping the histories and
+  the filter state in the RAM word alone would remove most of the tag arrays.
+* The 60 ps of slack is small against the spread between runs, so a later
+  change elsewhere in the block can move a loop path over the edge again.

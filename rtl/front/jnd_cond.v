@@ -457,8 +457,10 @@ module jnd_cond #(
   assign cond_dc_q = dc_shifted_q_q;
 
   // Frequency translation
+  localparam integer NCO_HALF_W = COND_NCO_W / 2;
   reg         [COND_NCO_W-1:0] nco_phase_q;
   reg         [COND_NCO_W-1:0] nco_sum_q;
+  reg         [  NCO_HALF_W:0] nco_sum_low_q;
   reg signed  [      CS_W-1:0] mix_y_i_q;
   reg signed  [      CS_W-1:0] mix_y_q_q;
   reg signed  [  LO_AMP_W-1:0] lo_cos_q;
@@ -486,6 +488,7 @@ module jnd_cond #(
     if (!rst_n) begin
       nco_phase_q    <= {COND_NCO_W{1'b0}};
       nco_sum_q      <= {COND_NCO_W{1'b0}};
+      nco_sum_low_q  <= {(NCO_HALF_W + 1) {1'b0}};
       mix_y_i_q      <= {CS_W{1'b0}};
       mix_y_q_q      <= {CS_W{1'b0}};
       lo_cos_q       <= {LO_AMP_W{1'b0}};
@@ -505,8 +508,15 @@ module jnd_cond #(
         lo_sin_q  <= lo_pair[LO_AMP_W-1:0];
       end
 
-      // The sum is formed a cycle ahead, while phase and rate are steady.
-      nco_sum_q <= nco_phase_q + nco_rate_q;
+      // The sum is formed ahead in two halves, low then high, while phase and
+      // rate are steady. Both change at least four cycles before the phase
+      // step, and a whole 32-bit add in one cycle missed the slow corner.
+      nco_sum_low_q <= {1'b0, nco_phase_q[NCO_HALF_W-1:0]} + {1'b0, nco_rate_q[NCO_HALF_W-1:0]};
+      nco_sum_q <= {
+        nco_phase_q[COND_NCO_W-1:NCO_HALF_W] + nco_rate_q[COND_NCO_W-1:NCO_HALF_W]
+            + {{(COND_NCO_W - NCO_HALF_W - 1) {1'b0}}, nco_sum_low_q[NCO_HALF_W]},
+        nco_sum_low_q[NCO_HALF_W-1:0]
+      };
 
       // The phase steps on every sample while mixing, blanked ones included.
       if (step_q[PH_PRODUCT]) begin

@@ -1,7 +1,7 @@
 // Loop processor: closes the carrier and code loops of all 64 channels.
 // The scheduler issues one full mailbox per eight-cycle frame, the datapath
 // reads the dump and the channel's loop state in the frame's first cycle and
-// writes the state back 60 cycles later, always on frame phase 4. The other six
+// writes the state back 92 cycles later, always on frame phase 4. The other six
 // RAM cycles of a frame serve the host debug window and the sync engine, which
 // correlates sign histories off the update path.
 module jnd_loop #(

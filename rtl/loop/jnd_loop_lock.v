@@ -1,4 +1,5 @@
-// Lock statistics and C/N0 of one issue, cycles 3 to 26 after it.
+// Lock statistics and C/N0 of one issue, cycles 3 to 26 after it, held for
+// the ladder in cycle 43 and the state write in cycle 91.
 // Narrow-band difference and power, mean amplitude and power are filtered per
 // channel. The PLL lock test compares them by multiplication, and C/N0 is the
 // difference of two table logarithms, so neither needs a divider.
@@ -6,8 +7,8 @@ module jnd_loop_lock (
     input  wire         clk,
     // Issue valid and tag of every cycle, of which each unit reads its own
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 59:0] pv,
-    input  wire [179:0] tag_flat,
+    input  wire [ 91:0] pv,
+    input  wire [367:0] tag_flat,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 31:0] lock_ld,
     input  wire [ 31:0] lock_lp,
@@ -26,11 +27,15 @@ module jnd_loop_lock (
     output wire [ 31:0] lock_cw_next
 );
 
-  wire [2:0] tag_d[0:59];
+  // Arrays read more than 64 cycles after their write have 16 entries and take
+  // the whole four-bit tag, the others take its low three bits
+  wire [3:0] ltag_d[0:91];
+  wire [2:0] tag_d [0:91];
   genvar tag_index;
   generate
-    for (tag_index = 0; tag_index < 60; tag_index = tag_index + 1) begin : g_tag
-      assign tag_d[tag_index] = tag_flat[tag_index*3+:3];
+    for (tag_index = 0; tag_index < 92; tag_index = tag_index + 1) begin : g_tag
+      assign ltag_d[tag_index] = tag_flat[tag_index*4+:4];
+      assign tag_d[tag_index]  = tag_flat[tag_index*4+:3];
     end
   endgenerate
 
@@ -46,6 +51,17 @@ module jnd_loop_lock (
           top_bit = index[4:0];
         end
       end
+    end
+  endfunction
+
+  // Unsigned 16 by 4 product. The 16 by 16 products of the lock test take four
+  // of these and two cycles of sums, since a 16 by 8 product in one cycle
+  // missed the clock at the slow corner.
+  function [19:0] nibble_product;
+    input [15:0] value;
+    input [3:0] nibble;
+    begin
+      nibble_product = value * nibble;
     end
   endfunction
 
@@ -130,25 +146,31 @@ module jnd_loop_lock (
     end
   endfunction
 
-  // Signed 16 by 16 product from two partial products
-  // Each partial product reads one byte of its right operand
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [23:0] part_low;
+  // Signed 16 by 16 product in three cycles: four 16 by 4 nibble products,
+  // their sums per byte, and the sum of the two bytes
+  function [79:0] part_nibbles;
     input [15:0] left;
     input [15:0] right;
+    reg [19:0] nibble0;
+    reg [19:0] nibble1;
+    reg [19:0] nibble2;
+    reg [19:0] nibble3;
     begin
-      part_low = $signed(left) * $signed({1'b0, right[7:0]});
+      nibble0 = $signed(left) * $signed({1'b0, right[3:0]});
+      nibble1 = $signed(left) * $signed({1'b0, right[7:4]});
+      nibble2 = $signed(left) * $signed({1'b0, right[11:8]});
+      nibble3 = $signed(left) * $signed(right[15:12]);
+      part_nibbles = {nibble3, nibble2, nibble1, nibble0};
     end
   endfunction
 
-  function [23:0] part_high;
-    input [15:0] left;
-    input [15:0] right;
+  // The byte product from its two nibble products
+  function [23:0] nibble_sum;
+    input [39:0] nibbles;
     begin
-      part_high = $signed(left) * $signed(right[15:8]);
+      nibble_sum = {{4{nibbles[19]}}, nibbles[19:0]} + {nibbles[39:20], 4'd0};
     end
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function [31:0] part_sum;
     input [23:0] low;
@@ -171,20 +193,22 @@ module jnd_loop_lock (
   reg [31:0] lp_cn0_word_s4;
   // Only the offset field is read here
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [31:0] lp_cn0_word_s19;
+  reg [31:0] lp_cn0_word_s22;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [4:0] lp_len_tag_s4[0:7];
   reg [4:0] lp_len_s4;
-  reg [4:0] lp_len_s20;
+  reg [4:0] lp_len_s23;
   reg [15:0] lp_i16_s6;
-  reg [23:0] lp_ii_lo_s6;
-  reg [23:0] lp_ii_hi_s6;
-  reg [23:0] lp_qq_lo_s6;
-  reg [23:0] lp_qq_hi_s6;
-  reg [31:0] lp_ii_s7;
-  reg [31:0] lp_qq_s7;
-  reg [31:0] lp_nbd_s8;
-  reg [31:0] lp_nbp_s8;
+  reg [79:0] lp_ii_nib_s6;
+  reg [79:0] lp_qq_nib_s6;
+  reg [23:0] lp_ii_lo_s7;
+  reg [23:0] lp_ii_hi_s7;
+  reg [23:0] lp_qq_lo_s7;
+  reg [23:0] lp_qq_hi_s7;
+  reg [31:0] lp_ii_s8;
+  reg [31:0] lp_qq_s8;
+  reg [31:0] lp_nbd_s9;
+  reg [31:0] lp_nbp_s9;
 
   always @(posedge clk) begin
     if (pv[3]) begin
@@ -197,207 +221,244 @@ module jnd_loop_lock (
       lp_len_s4      <= lock_len;
     end
     if (pv[5]) begin
-      lp_i16_s6   <= lock_i16;
-      lp_ii_lo_s6 <= part_low(lock_i16, lock_i16);
-      lp_ii_hi_s6 <= part_high(lock_i16, lock_i16);
-      lp_qq_lo_s6 <= part_low(lock_q16, lock_q16);
-      lp_qq_hi_s6 <= part_high(lock_q16, lock_q16);
+      lp_i16_s6    <= lock_i16;
+      lp_ii_nib_s6 <= part_nibbles(lock_i16, lock_i16);
+      lp_qq_nib_s6 <= part_nibbles(lock_q16, lock_q16);
     end
     if (pv[6]) begin
-      lp_ii_s7 <= part_sum(lp_ii_lo_s6, lp_ii_hi_s6);
-      lp_qq_s7 <= part_sum(lp_qq_lo_s6, lp_qq_hi_s6);
+      lp_ii_lo_s7 <= nibble_sum(lp_ii_nib_s6[39:0]);
+      lp_ii_hi_s7 <= nibble_sum(lp_ii_nib_s6[79:40]);
+      lp_qq_lo_s7 <= nibble_sum(lp_qq_nib_s6[39:0]);
+      lp_qq_hi_s7 <= nibble_sum(lp_qq_nib_s6[79:40]);
     end
     if (pv[7]) begin
-      lp_nbd_s8 <= lp_ii_s7 - lp_qq_s7;
-      lp_nbp_s8 <= lp_ii_s7 + lp_qq_s7;
+      lp_ii_s8 <= part_sum(lp_ii_lo_s7, lp_ii_hi_s7);
+      lp_qq_s8 <= part_sum(lp_qq_lo_s7, lp_qq_hi_s7);
+    end
+    if (pv[8]) begin
+      lp_nbd_s9 <= lp_ii_s8 - lp_qq_s8;
+      lp_nbp_s9 <= lp_ii_s8 + lp_qq_s8;
     end
   end
 
   // ---------------------------------------------------------------------
-  // Cycles 8 to 10: lock and C/N0 filters
-  reg [31:0] lp_dld_s9;
-  reg [31:0] lp_dlp_s9;
-  reg [31:0] lp_dca_s9;
-  reg [31:0] lp_dcw_s9;
-  reg [31:0] lp_sld_s10;
-  reg [31:0] lp_slp_s10;
-  reg [31:0] lp_sca_s10;
-  reg [31:0] lp_scw_s10;
-  reg [31:0] lp_ldn_tag_s11[0:7];
-  reg [31:0] lp_ldn_s11;
-  reg [31:0] lp_ldn_s59;
-  reg [31:0] lp_lpn_tag_s11[0:7];
-  reg [31:0] lp_lpn_s11;
-  reg [31:0] lp_lpn_s59;
-  reg [31:0] lp_can_tag_s11[0:7];
-  reg [31:0] lp_can_s11;
-  reg [31:0] lp_can_s59;
-  reg [31:0] lp_cwn_tag_s11[0:7];
-  reg [31:0] lp_cwn_s11;
-  reg [31:0] lp_cwn_s59;
+  // Cycles 9 to 11: lock and C/N0 filters
+  reg [31:0] lp_dld_s10;
+  reg [31:0] lp_dlp_s10;
+  reg [31:0] lp_dca_s10;
+  reg [31:0] lp_dcw_s10;
+  reg [31:0] lp_sld_s11;
+  reg [31:0] lp_slp_s11;
+  reg [31:0] lp_sca_s11;
+  reg [31:0] lp_scw_s11;
+  reg [31:0] lp_ldn_tag_s12[0:15];
+  reg [31:0] lp_ldn_s12;
+  reg [31:0] lp_ldn_s91;
+  reg [31:0] lp_lpn_tag_s12[0:15];
+  reg [31:0] lp_lpn_s12;
+  reg [31:0] lp_lpn_s91;
+  reg [31:0] lp_can_tag_s12[0:15];
+  reg [31:0] lp_can_s12;
+  reg [31:0] lp_can_s91;
+  reg [31:0] lp_cwn_tag_s12[0:15];
+  reg [31:0] lp_cwn_s12;
+  reg [15:0] lp_pll_thr_s12;
+  reg [31:0] lp_cwn_s91;
 
   wire [15:0] abs_i16 = lp_i16_s6[15] ? (~lp_i16_s6 + 16'd1) : lp_i16_s6;
   wire [3:0] lock_k = lp_pll_word_s4[16+:4];
   wire [3:0] cn0_k = lp_cn0_word_s4[16+:4];
   always @(posedge clk) begin
-    if (pv[8]) begin
-      lp_dld_s9 <= lp_nbd_s8 - lp_ld_s4;
-      lp_dlp_s9 <= lp_nbp_s8 - lp_lpw_s4;
-      lp_dca_s9 <= {8'd0, abs_i16, 8'd0} - lp_ca_s4;
-      lp_dcw_s9 <= lp_nbp_s8 - lp_cw_s4;
-    end
     if (pv[9]) begin
-      lp_sld_s10 <= $signed(lp_dld_s9) >>> lock_k;
-      lp_slp_s10 <= $signed(lp_dlp_s9) >>> lock_k;
-      lp_sca_s10 <= $signed(lp_dca_s9) >>> cn0_k;
-      lp_scw_s10 <= $signed(lp_dcw_s9) >>> cn0_k;
+      lp_dld_s10 <= lp_nbd_s9 - lp_ld_s4;
+      lp_dlp_s10 <= lp_nbp_s9 - lp_lpw_s4;
+      lp_dca_s10 <= {8'd0, abs_i16, 8'd0} - lp_ca_s4;
+      lp_dcw_s10 <= lp_nbp_s9 - lp_cw_s4;
     end
     if (pv[10]) begin
-      lp_ldn_s11 <= lp_ld_s4 + lp_sld_s10;
-      lp_lpn_s11 <= lp_lpw_s4 + lp_slp_s10;
-      lp_can_s11 <= lp_ca_s4 + lp_sca_s10;
-      lp_cwn_s11 <= lp_cw_s4 + lp_scw_s10;
+      lp_sld_s11 <= $signed(lp_dld_s10) >>> lock_k;
+      lp_slp_s11 <= $signed(lp_dlp_s10) >>> lock_k;
+      lp_sca_s11 <= $signed(lp_dca_s10) >>> cn0_k;
+      lp_scw_s11 <= $signed(lp_dcw_s10) >>> cn0_k;
+    end
+    if (pv[11]) begin
+      lp_ldn_s12 <= lp_ld_s4 + lp_sld_s11;
+      lp_lpn_s12 <= lp_lpw_s4 + lp_slp_s11;
+      lp_can_s12 <= lp_ca_s4 + lp_sca_s11;
+      lp_cwn_s12 <= lp_cw_s4 + lp_scw_s11;
+      lp_pll_thr_s12 <= lp_pll_word_s4[15:0];
     end
   end
 
   // ---------------------------------------------------------------------
-  // Cycles 11 to 22: PLL lock indicator and C/N0
+  // Cycles 12 to 25: PLL lock indicator and C/N0
 
-  reg [23:0] lp_thr_lo_s12;
-  reg [23:0] lp_thr_hi_s12;
-  reg [31:0] lp_thr_s13;
-  reg [23:0] lp_ps_lo_s12;
-  reg [23:0] lp_ps_hi_s12;
-  reg [31:0] lp_ps_s13;
-  reg lp_pll_ind_tag_s14[0:7];
-  reg lp_pll_ind_s14;
-  reg lp_pll_ind_s26;
-  reg [32:0] lp_pn_raw_s14;
-  reg [31:0] lp_pn_s15;
-  reg [31:0] lp_psm_s15;
-  reg [4:0] lp_e_ps_s16;
-  reg [4:0] lp_e_pn_s16;
-  reg [4:0] lp_m_ps_s17;
-  reg [4:0] lp_m_pn_s17;
-  reg [14:0] lp_e771_ps_s17;
-  reg [14:0] lp_e771_pn_s17;
-  reg [15:0] lp_db_ps_s18;
-  reg [15:0] lp_db_pn_s18;
-  reg [19:0] lp_cdiff_s19;
-  reg [19:0] lp_coff_s20;
-  reg [19:0] lp_clen_s21;
-  reg [19:0] lp_cround_s22;
-  reg [7:0] lp_cn0_s23;
+  reg [79:0] lp_thr_nib_s13;
+  reg [79:0] lp_ps_nib_s13;
+  reg [23:0] lp_thr_lo_s14;
+  reg [23:0] lp_thr_hi_s14;
+  reg [31:0] lp_thr_s15;
+  reg [23:0] lp_ps_lo_s14;
+  reg [23:0] lp_ps_hi_s14;
+  reg [31:0] lp_ps_s15;
+  reg lp_pll_ind_tag_s16[0:7];
+  reg lp_pll_ind_s16;
+  reg lp_pll_ind_s43;
+  reg [17:0] lp_pn_lo_s16;
+  reg [32:0] lp_pn_raw_s17;
+  reg [31:0] lp_pn_s18;
+  reg [31:0] lp_psm_s18;
+  reg [4:0] lp_e_ps_s19;
+  reg [4:0] lp_e_pn_s19;
+  reg [4:0] lp_m_ps_s20;
+  reg [4:0] lp_m_pn_s20;
+  reg [14:0] lp_e771_ps_s20;
+  reg [14:0] lp_e771_pn_s20;
+  reg [15:0] lp_db_ps_s21;
+  reg [15:0] lp_db_pn_s21;
+  reg [19:0] lp_cdiff_s22;
+  reg [19:0] lp_coff_s23;
+  reg [19:0] lp_clen_s24;
+  reg [19:0] lp_cround_s25;
+  reg [7:0] lp_cn0_s26;
+  reg [7:0] lp_cn0_tag_s26[0:7];
+  reg [7:0] lp_cn0_s43;
 
-  wire [15:0] pll_thr = lp_pll_word_s4[0+:16];
-  wire [15:0] lp_scaled = lp_lpn_s11[30:15];
-  wire [15:0] ca_amp = lp_can_s11[23:8];
-  wire signed [33:0] ld_scaled = {{2{lp_ldn_s11[31]}}, lp_ldn_s11[31:15], 15'd0} <<< 1;
-  wire [31:0] pn_in = lp_pn_s15;
-  wire [31:0] ps_in = lp_psm_s15;
-  wire [15:0] cn0_offset = lp_cn0_word_s19[0+:16];
-  wire signed [19:0] cround_shift = $signed(lp_cround_s22) >>> 6;
+  wire [15:0] pll_thr = lp_pll_thr_s12;
+  wire [15:0] lp_scaled = lp_lpn_s12[30:15];
+  wire [15:0] ca_amp = lp_can_s12[23:8];
+  wire signed [33:0] ld_scaled = {{2{lp_ldn_s12[31]}}, lp_ldn_s12[31:15], 15'd0} <<< 1;
+  wire [31:0] pn_in = lp_pn_s18;
+  wire [31:0] ps_in = lp_psm_s18;
+  wire [15:0] cn0_offset = lp_cn0_word_s22[0+:16];
+  wire signed [19:0] cround_shift = $signed(lp_cround_s25) >>> 6;
 
   always @(posedge clk) begin
-    if (pv[11]) begin
-      lp_thr_lo_s12 <= pll_thr * lp_scaled[7:0];
-      lp_thr_hi_s12 <= pll_thr * lp_scaled[15:8];
-      lp_ps_lo_s12  <= ca_amp * ca_amp[7:0];
-      lp_ps_hi_s12  <= ca_amp * ca_amp[15:8];
-    end
     if (pv[12]) begin
-      lp_thr_s13 <= {8'd0, lp_thr_lo_s12} + {lp_thr_hi_s12, 8'd0};
-      lp_ps_s13  <= {8'd0, lp_ps_lo_s12} + {lp_ps_hi_s12, 8'd0};
+      lp_thr_nib_s13 <= {
+        nibble_product(pll_thr, lp_scaled[15:12]),
+        nibble_product(pll_thr, lp_scaled[11:8]),
+        nibble_product(pll_thr, lp_scaled[7:4]),
+        nibble_product(pll_thr, lp_scaled[3:0])
+      };
+      lp_ps_nib_s13 <= {
+        nibble_product(ca_amp, ca_amp[15:12]),
+        nibble_product(ca_amp, ca_amp[11:8]),
+        nibble_product(ca_amp, ca_amp[7:4]),
+        nibble_product(ca_amp, ca_amp[3:0])
+      };
     end
     if (pv[13]) begin
-      lp_pll_ind_s14 <= ld_scaled > $signed({2'b00, lp_thr_s13});
-      lp_pn_raw_s14  <= {lp_cwn_s11[31], lp_cwn_s11} - {1'b0, lp_ps_s13};
+      lp_thr_lo_s14 <= {4'd0, lp_thr_nib_s13[19:0]} + {lp_thr_nib_s13[39:20], 4'd0};
+      lp_thr_hi_s14 <= {4'd0, lp_thr_nib_s13[59:40]} + {lp_thr_nib_s13[79:60], 4'd0};
+      lp_ps_lo_s14  <= {4'd0, lp_ps_nib_s13[19:0]} + {lp_ps_nib_s13[39:20], 4'd0};
+      lp_ps_hi_s14  <= {4'd0, lp_ps_nib_s13[59:40]} + {lp_ps_nib_s13[79:60], 4'd0};
     end
     if (pv[14]) begin
-      lp_pn_s15  <= ($signed(lp_pn_raw_s14) < 33'sd1) ? 32'd1 : lp_pn_raw_s14[31:0];
-      lp_psm_s15 <= (lp_ps_s13 == 32'd0) ? 32'd1 : lp_ps_s13;
+      lp_thr_s15 <= {8'd0, lp_thr_lo_s14} + {lp_thr_hi_s14, 8'd0};
+      lp_ps_s15  <= {8'd0, lp_ps_lo_s14} + {lp_ps_hi_s14, 8'd0};
     end
     if (pv[15]) begin
-      lp_e_ps_s16 <= top_bit(ps_in);
-      lp_e_pn_s16 <= top_bit(pn_in);
+      lp_pll_ind_s16 <= ld_scaled > $signed({2'b00, lp_thr_s15});
+      lp_pn_lo_s16   <= {1'b0, lp_cwn_s12[16:0]} + {1'b0, ~lp_ps_s15[16:0]} + 18'd1;
     end
     if (pv[16]) begin
-      lp_m_ps_s17    <= mantissa(lp_psm_s15, lp_e_ps_s16);
-      lp_m_pn_s17    <= mantissa(lp_pn_s15, lp_e_pn_s16);
-      lp_e771_ps_s17 <= lp_e_ps_s16 * 10'd771;
-      lp_e771_pn_s17 <= lp_e_pn_s16 * 10'd771;
+      lp_pn_raw_s17 <= {
+        {lp_cwn_s12[31], lp_cwn_s12[31:17]} + {1'b1, ~lp_ps_s15[31:17]} + {15'd0, lp_pn_lo_s16[17]},
+        lp_pn_lo_s16[16:0]
+      };
     end
     if (pv[17]) begin
-      lp_db_ps_s18 <= {1'b0, lp_e771_ps_s17} + {6'd0, db_table(lp_m_ps_s17)};
-      lp_db_pn_s18 <= {1'b0, lp_e771_pn_s17} + {6'd0, db_table(lp_m_pn_s17)};
+      lp_pn_s18  <= ($signed(lp_pn_raw_s17) < 33'sd1) ? 32'd1 : lp_pn_raw_s17[31:0];
+      lp_psm_s18 <= (lp_ps_s15 == 32'd0) ? 32'd1 : lp_ps_s15;
     end
     if (pv[18]) begin
-      lp_cdiff_s19 <= {4'd0, lp_db_ps_s18} - {4'd0, lp_db_pn_s18};
+      lp_e_ps_s19 <= top_bit(ps_in);
+      lp_e_pn_s19 <= top_bit(pn_in);
     end
     if (pv[19]) begin
-      lp_coff_s20 <= lp_cdiff_s19 + {{4{cn0_offset[15]}}, cn0_offset};
+      lp_m_ps_s20    <= mantissa(lp_psm_s18, lp_e_ps_s19);
+      lp_m_pn_s20    <= mantissa(lp_pn_s18, lp_e_pn_s19);
+      lp_e771_ps_s20 <= lp_e_ps_s19 * 10'd771;
+      lp_e771_pn_s20 <= lp_e_pn_s19 * 10'd771;
     end
     if (pv[20]) begin
-      lp_clen_s21 <= lp_coff_s20 - {8'd0, len_db(lp_len_s20)};
+      lp_db_ps_s21 <= {1'b0, lp_e771_ps_s20} + {6'd0, db_table(lp_m_ps_s20)};
+      lp_db_pn_s21 <= {1'b0, lp_e771_pn_s20} + {6'd0, db_table(lp_m_pn_s20)};
     end
     if (pv[21]) begin
-      lp_cround_s22 <= lp_clen_s21 + 20'd32;
+      lp_cdiff_s22 <= {4'd0, lp_db_ps_s21} - {4'd0, lp_db_pn_s21};
     end
     if (pv[22]) begin
-      lp_cn0_s23 <= (cround_shift < 0) ? 8'd0 : (cround_shift > 20'sd255) ? 8'd255 : cround_shift[7:0];
+      lp_coff_s23 <= lp_cdiff_s22 + {{4{cn0_offset[15]}}, cn0_offset};
+    end
+    if (pv[23]) begin
+      lp_clen_s24 <= lp_coff_s23 - {8'd0, len_db(lp_len_s23)};
+    end
+    if (pv[24]) begin
+      lp_cround_s25 <= lp_clen_s24 + 20'd32;
+    end
+    if (pv[25]) begin
+      lp_cn0_s26 <= (cround_shift < 0) ? 8'd0 : (cround_shift > 20'sd255) ? 8'd255 : cround_shift[7:0];
     end
   end
 
-  assign lock_pll_ind = lp_pll_ind_s26;
-  assign lock_cn0     = lp_cn0_s23;
-  assign lock_ld_next = lp_ldn_s59;
-  assign lock_lp_next = lp_lpn_s59;
-  assign lock_ca_next = lp_can_s59;
-  assign lock_cw_next = lp_cwn_s59;
+  assign lock_pll_ind = lp_pll_ind_s43;
+  assign lock_cn0     = lp_cn0_s43;
+  assign lock_ld_next = lp_ldn_s91;
+  assign lock_lp_next = lp_lpn_s91;
+  assign lock_ca_next = lp_can_s91;
+  assign lock_cw_next = lp_cwn_s91;
 
   // Values read more than eight cycles on: tag arrays, and fetches a cycle ahead of use
   always @(posedge clk) begin
     if (pv[4]) begin
       lp_cn0_word_tag_s4[tag_d[4]] <= lp_cn0_word_s4;
     end
-    if (pv[18]) begin
-      lp_cn0_word_s19 <= lp_cn0_word_tag_s4[tag_d[18]];
+    if (pv[21]) begin
+      lp_cn0_word_s22 <= lp_cn0_word_tag_s4[tag_d[21]];
     end
     if (pv[4]) begin
       lp_len_tag_s4[tag_d[4]] <= lp_len_s4;
     end
-    if (pv[19]) begin
-      lp_len_s20 <= lp_len_tag_s4[tag_d[19]];
+    if (pv[22]) begin
+      lp_len_s23 <= lp_len_tag_s4[tag_d[22]];
     end
-    if (pv[11]) begin
-      lp_ldn_tag_s11[tag_d[11]] <= lp_ldn_s11;
+    if (pv[12]) begin
+      lp_ldn_tag_s12[ltag_d[12]] <= lp_ldn_s12;
     end
-    if (pv[58]) begin
-      lp_ldn_s59 <= lp_ldn_tag_s11[tag_d[58]];
+    if (pv[90]) begin
+      lp_ldn_s91 <= lp_ldn_tag_s12[ltag_d[90]];
     end
-    if (pv[11]) begin
-      lp_lpn_tag_s11[tag_d[11]] <= lp_lpn_s11;
+    if (pv[12]) begin
+      lp_lpn_tag_s12[ltag_d[12]] <= lp_lpn_s12;
     end
-    if (pv[58]) begin
-      lp_lpn_s59 <= lp_lpn_tag_s11[tag_d[58]];
+    if (pv[90]) begin
+      lp_lpn_s91 <= lp_lpn_tag_s12[ltag_d[90]];
     end
-    if (pv[11]) begin
-      lp_can_tag_s11[tag_d[11]] <= lp_can_s11;
+    if (pv[12]) begin
+      lp_can_tag_s12[ltag_d[12]] <= lp_can_s12;
     end
-    if (pv[58]) begin
-      lp_can_s59 <= lp_can_tag_s11[tag_d[58]];
+    if (pv[90]) begin
+      lp_can_s91 <= lp_can_tag_s12[ltag_d[90]];
     end
-    if (pv[11]) begin
-      lp_cwn_tag_s11[tag_d[11]] <= lp_cwn_s11;
+    if (pv[12]) begin
+      lp_cwn_tag_s12[ltag_d[12]] <= lp_cwn_s12;
     end
-    if (pv[58]) begin
-      lp_cwn_s59 <= lp_cwn_tag_s11[tag_d[58]];
+    if (pv[90]) begin
+      lp_cwn_s91 <= lp_cwn_tag_s12[ltag_d[90]];
     end
-    if (pv[14]) begin
-      lp_pll_ind_tag_s14[tag_d[14]] <= lp_pll_ind_s14;
+    if (pv[26]) begin
+      lp_cn0_tag_s26[tag_d[26]] <= lp_cn0_s26;
     end
-    if (pv[25]) begin
-      lp_pll_ind_s26 <= lp_pll_ind_tag_s14[tag_d[25]];
+    if (pv[42]) begin
+      lp_cn0_s43 <= lp_cn0_tag_s26[tag_d[42]];
+    end
+    if (pv[16]) begin
+      lp_pll_ind_tag_s16[tag_d[16]] <= lp_pll_ind_s16;
+    end
+    if (pv[42]) begin
+      lp_pll_ind_s43 <= lp_pll_ind_tag_s16[tag_d[42]];
     end
   end
 

@@ -123,10 +123,13 @@ module jnd_sync_engine (
   reg [8:0] se_mod_d_q;
   reg [3:0] se_mod_step_q;
 
-  // Channel pick, rotating from the last job. The pick is registered in the idle
-  // cycle and taken in the next one, so the rotate, the search and the add
-  // never share a cycle with the flag updates.
-  wire [63:0] se_rotated = (se_pending_q >> se_rr_q) | (se_pending_q << (7'd64 - {1'b0, se_rr_q}));
+  // Channel pick, rotating from the last job. The rotated flags are registered
+  // every cycle, the pick is registered in the idle cycle and taken in the
+  // next one, so the rotate, the search and the add each have a cycle. The
+  // rotated copy can miss a launch of the last cycle but never shows a flag
+  // that is no longer pending, since only the pick clears one.
+  reg [63:0] se_rotated_q;
+  wire [63:0] se_rotated = se_rotated_q;
   reg [7:0] se_group_any;
   reg [2:0] se_group;
   reg [2:0] se_member;
@@ -193,8 +196,10 @@ module jnd_sync_engine (
   wire se_found_d = !se_bit_sync_q || (se_best_d_q >= se_bit_thr);
 
   // Restoring modulo, one step per cycle
-  wire [16:0] se_p_trial_div = {9'd0, se_lp_q} << (4'd8 - se_mod_step_q);
-  wire [16:0] se_d_trial_div = {9'd0, se_ld_q} << (4'd8 - se_mod_step_q);
+  // The trial divisors are registers shifted right at every step, which keeps
+  // a variable shifter out of the compare-subtract.
+  reg [16:0] se_p_trial_div;
+  reg [16:0] se_d_trial_div;
   wire [8:0] se_mod_p_next = ({8'd0, se_mod_p_q} >= se_p_trial_div) ? se_mod_p_q - se_p_trial_div[8:0] : se_mod_p_q;
   wire [8:0] se_mod_d_next = ({8'd0, se_mod_d_q} >= se_d_trial_div) ? se_mod_d_q - se_d_trial_div[8:0] : se_mod_d_q;
 
@@ -214,8 +219,10 @@ module jnd_sync_engine (
       se_count_q       <= 8'd0;
       se_mod_step_q    <= 4'd0;
       se_pick_offset_q <= 6'd0;
+      se_rotated_q     <= 64'd0;
     end else begin
-      se_v_s1_q <= 1'b0;
+      se_v_s1_q    <= 1'b0;
+      se_rotated_q <= (se_pending_q >> se_rr_q) | (se_pending_q << (7'd64 - {1'b0, se_rr_q}));
 
       // Launch and clear from the datapath
       if (sync_clear_valid) begin
@@ -386,20 +393,28 @@ module jnd_sync_engine (
       end
 
       SE_DRAIN: begin
-        se_mod_p_q <= se_skip_pilot ? {2'b00, se_offp_q} : se_raw_p;
-        se_mod_d_q <= se_raw_d;
+        se_mod_p_q     <= se_skip_pilot ? {2'b00, se_offp_q} : se_raw_p;
+        se_mod_d_q     <= se_raw_d;
+        se_p_trial_div <= {1'b0, se_lp_q, 8'd0};
+        se_d_trial_div <= {1'b0, se_ld_q, 8'd0};
       end
 
       SE_MOD: begin
-        se_mod_p_q <= se_mod_p_next;
-        se_mod_d_q <= se_mod_d_next;
+        se_mod_p_q     <= se_mod_p_next;
+        se_mod_d_q     <= se_mod_d_next;
+        se_p_trial_div <= se_p_trial_div >> 1;
+        se_d_trial_div <= se_d_trial_div >> 1;
+        if (se_mod_step_q == MOD_LAST) begin
+          se_d_trial_div <= {1'b0, se_ld_q, 8'd0};
+        end
         if (se_mod_step_q == MOD_LAST && !se_bit_sync_q) begin
           se_mod_d_q <= se_mod_p_next;
         end
       end
 
       SE_MOD_DATA: begin
-        se_mod_d_q <= se_mod_d_next;
+        se_mod_d_q     <= se_mod_d_next;
+        se_d_trial_div <= se_d_trial_div >> 1;
       end
 
       default: begin

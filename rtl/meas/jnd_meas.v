@@ -191,13 +191,16 @@ module jnd_meas #(
   wire                    source_ready;
   wire [            63:0] source_word;
   wire                    load;
+  reg                     skid_valid_q;
+  reg  [            63:0] skid_data_q;
+  reg                     skid_last_q;
 
   assign in_header = (word_q < HEADER_END);
   assign word_entry = word_q[WORD_INDEX_W-2:2] - {{(CHANNEL_W - 1) {1'b0}}, 1'b1};
   assign source_ready = in_header || (shown_valid_q && shown_entry_q == word_entry);
   assign source_word = in_header ? header_q[word_q[1:0]] :
       buffer_rd_data[word_q[1:0]*REC_WORD_W+:REC_WORD_W];
-  assign load = busy_q && (word_q <= LAST_WORD) && source_ready && (!out_valid_q || meas_ready);
+  assign load = busy_q && (word_q <= LAST_WORD) && source_ready && !skid_valid_q;
 
   // The next line is read in the cycle the last word of the current one is
   // loaded, since the buffer output holds until the next read.
@@ -216,6 +219,9 @@ module jnd_meas #(
       out_valid_q   <= 1'b0;
       out_data_q    <= 64'd0;
       out_last_q    <= 1'b0;
+      skid_valid_q  <= 1'b0;
+      skid_data_q   <= 64'd0;
+      skid_last_q   <= 1'b0;
     end else begin
       if (epoch_accept) begin
         word_q        <= {WORD_INDEX_W{1'b0}};
@@ -228,12 +234,26 @@ module jnd_meas #(
         end
       end
 
-      if (load) begin
-        out_valid_q <= 1'b1;
-        out_data_q  <= source_word;
-        out_last_q  <= (word_q == LAST_WORD);
-      end else if (meas_ready) begin
-        out_valid_q <= 1'b0;
+      // Output register with a skid word behind it. The stream loads only
+      // while the skid word is free, so meas_ready, which arrives late from
+      // the DMA queue, drives nothing but these two registers.
+      if (!out_valid_q || meas_ready) begin
+        if (skid_valid_q) begin
+          out_valid_q  <= 1'b1;
+          out_data_q   <= skid_data_q;
+          out_last_q   <= skid_last_q;
+          skid_valid_q <= 1'b0;
+        end else if (load) begin
+          out_valid_q <= 1'b1;
+          out_data_q  <= source_word;
+          out_last_q  <= (word_q == LAST_WORD);
+        end else begin
+          out_valid_q <= 1'b0;
+        end
+      end else if (load) begin
+        skid_valid_q <= 1'b1;
+        skid_data_q  <= source_word;
+        skid_last_q  <= (word_q == LAST_WORD);
       end
     end
   end
