@@ -27,11 +27,25 @@ case "${SIM:-poppy}" in
     exec poppy sim --top "$top" --seed "$seed" "${extra[@]}" "${args[@]}"
     ;;
   verilator)
+    # Verilator's own plus options go to the compiler, every other plusarg to
+    # the simulation binary
+    compile_args=()
+    run_args=()
+    for arg in ${args[@]+"${args[@]}"}; do
+      case "$arg" in
+        +incdir+* | +define+* | +libext+* | +librescan | +notimingchecks | +systemverilogext+* | \
+          +verilog1995ext+* | +verilog2001ext+* | +1364-*ext+* | +1800-*ext+*)
+          compile_args+=("$arg") ;;
+        +*) run_args+=("$arg") ;;
+        *) compile_args+=("$arg") ;;
+      esac
+    done
     obj="$build/obj_$top"
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -Mdir "$obj" -j "$(nproc)" "${args[@]}" >"$build/verilator_$top.log" 2>&1 ||
+      --top-module "$top" -Mdir "$obj" -j "$(nproc)" ${compile_args[@]+"${compile_args[@]}"} \
+      >"$build/verilator_$top.log" 2>&1 ||
       { cat "$build/verilator_$top.log"; exit 2; }
-    exec "$obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2
+    exec "$obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 ${run_args[@]+"${run_args[@]}"}
     ;;
   *) echo "sim.sh: unknown SIM=$SIM" >&2; exit 2 ;;
 esac
