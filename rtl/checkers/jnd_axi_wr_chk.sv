@@ -199,11 +199,11 @@ module jnd_axi_wr_chk #(
   else $error("jnd_axi_wr_chk %m: beat pushed into a full FIFO");
 
   a_oq_bound :
-  assert property (oq_count <= MAX_OUTSTANDING)
+  assert property (int'(oq_count) <= MAX_OUTSTANDING)
   else $error("jnd_axi_wr_chk %m: %0d bursts tracked, more than %0d", oq_count, MAX_OUTSTANDING);
 
   a_oq_no_overflow :
-  assert property (oq_count == MAX_OUTSTANDING && grant |-> b_accept)
+  assert property (int'(oq_count) == MAX_OUTSTANDING && grant |-> b_accept)
   else $error("jnd_axi_wr_chk %m: burst issued with the outstanding FIFO full");
 
   a_oq_no_underflow :

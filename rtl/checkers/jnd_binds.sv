@@ -225,7 +225,7 @@ bind jnd_dma_queue jnd_dma_chk #(
     .size_q         (size_q),
     .issue_idx      (issue_idx),
     .write_idx      (write_idx),
-    .host_read_idx  (host_read_idx),
+    .host_read_idx  (host_read_idx[IDX_W-1:0]),
     .at_record_start(at_record_start),
     .out_count      (out_count),
     .burst_offer    (burst_offer),
@@ -241,5 +241,7 @@ bind jnd_top jnd_top_chk #(
     .clk             (clk),
     .rst_n           (rst_sync_n),
     .eng_mbox_overrun(eng_mbox_overrun),
-    .eng_late        (eng_late)
+    .eng_late        (eng_late),
+    .tb_epoch_tick   (tb_epoch_tick),
+    .tb_sample_count (tb_sample_count)
 );

@@ -41,13 +41,40 @@ module jnd_corr_engine_chk (
     input logic [2:0] cmd_state
 );
 
+  `include "jnd_defs.vh"
+
   // Slot rotation: one slot per cycle, slot 0 in phase 3
   property p_rotation;
-    @(posedge clk) disable iff (!rst_n) proc_valid |-> (rd_slot == 3'(eng_phase - 3'd3));
+    @(posedge clk) disable iff (!rst_n) proc_valid |-> (rd_slot == eng_phase - 3'd3);
   endproperty
   a_rotation :
   assert property (p_rotation)
   else $error("engine: slot %0d read in phase %0d", rd_slot, eng_phase);
+
+  // Slot state read in stage 0 is one of idle, armed and active
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_valid |-> rd_state inside {CH_IDLE, CH_ARMED, CH_ACTIVE})
+  else $error("engine: slot %0d read with state %b", rd_slot, rd_state);
+
+  // Every active slot issues one code generator operation per sample, two
+  // cycles after its stage 0 read, and no other slot does
+  property p_op_per_read;
+    @(posedge clk) disable iff (!rst_n) (proc_valid && s0_active) |-> ##2 (cg_op_valid && cg_op_slot == $past(
+        rd_slot, 2
+    ));
+  endproperty
+  a_op_per_read :
+  assert property (p_op_per_read)
+  else $error("engine: active slot without its code generator operation");
+
+  property p_op_only_active;
+    @(posedge clk) disable iff (!rst_n) cg_op_valid |-> $past(
+        proc_valid && s0_active, 2
+    );
+  endproperty
+  a_op_only_active :
+  assert property (p_op_only_active)
+  else $error("engine: code generator operation for slot %0d without an active read", cg_op_slot);
 
   // Every active slot is accumulated exactly once per sample: stage 5 follows
   // stage 0 by five cycles, for the same slot
@@ -69,14 +96,66 @@ module jnd_corr_engine_chk (
   assert property (p_no_extra)
   else $error("engine: an accumulation without a stage 0 read");
 
-  // A blanked sample is counted in the integration it enters
+  // Pilot blank count, modelled per slot. The count carries from one sample
+  // to the next while the slot stays active and its pilot integration runs
+  // on, and starts from zero after a pilot dump or when the slot starts.
+  logic [20:0] blank_model[8];
+  logic blank_carry[8];
+  logic visit_valid_q[5];
+  logic [2:0] visit_slot_q[5];
+  logic [20:0] blank_base_expected;
+  logic [20:0] blank_count_expected;
+
+  always_comb begin
+    blank_base_expected  = blank_carry[s5_slot] ? blank_model[s5_slot] : 21'd0;
+    blank_count_expected = blank_base_expected;
+    if (s5_blank && blank_base_expected != 21'h1FFFFF) begin
+      blank_count_expected = blank_base_expected + 21'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 8; s++) blank_carry[s] <= 1'b0;
+      for (int d = 0; d < 5; d++) visit_valid_q[d] <= 1'b0;
+    end else begin
+      visit_valid_q[0] <= proc_valid;
+      visit_slot_q[0]  <= rd_slot;
+      for (int d = 1; d < 5; d++) begin
+        visit_valid_q[d] <= visit_valid_q[d-1];
+        visit_slot_q[d]  <= visit_slot_q[d-1];
+      end
+      if (visit_valid_q[4]) begin
+        blank_carry[visit_slot_q[4]] <= s5_active && !s5_pilot_done;
+      end
+      if (s5_active) begin
+        blank_model[s5_slot] <= blank_count_expected;
+      end
+    end
+  end
+
+  property p_blank_base;
+    @(posedge clk) disable iff (!rst_n) s5_active |-> (s5_blank_base == blank_base_expected);
+  endproperty
+  a_blank_base :
+  assert property (p_blank_base)
+  else
+    $error(
+        "engine: slot %0d blank count starts from %0d, not %0d",
+        s5_slot,
+        s5_blank_base,
+        blank_base_expected
+    );
+
   property p_blank_counted;
-    @(posedge clk) disable iff (!rst_n) (s5_active && s5_blank && (s5_blank_base != 21'h1FFFFF)) |->
-        (s5_blank_count == s5_blank_base + 21'd1);
+    @(posedge clk) disable iff (!rst_n) s5_active |-> (s5_blank_count == blank_count_expected);
   endproperty
   a_blank_counted :
   assert property (p_blank_counted)
-  else $error("engine: blanked sample not counted");
+  else
+    $error(
+        "engine: slot %0d blank count %0d, not %0d", s5_slot, s5_blank_count, blank_count_expected
+    );
 
   // The code generator answers for the slot of the operation
   property p_cg_echo;
@@ -93,8 +172,15 @@ module jnd_corr_engine_chk (
   logic [1:0] last_advance[8];
   logic seen[8];
   logic [1:0] op_advance_q[2];
-  logic [25:0] chip_expected;
+  logic [25:0] chip_sum;
+  logic [24:0] chip_expected;
   logic op_first_q[2];
+
+  always_comb begin
+    chip_sum = {1'b0, last_chip[s4_slot]} + 26'(last_advance[s4_slot]);
+    chip_expected = (chip_sum >= {1'b0, code_len[s4_slot]}) ? 25'(chip_sum - {1'b0, code_len[s4_slot]}) :
+        chip_sum[24:0];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,10 +199,7 @@ module jnd_corr_engine_chk (
           assert (cg_chip == 25'd0)
           else $error("engine: slot %0d started at chip %0d", s4_slot, cg_chip);
         end else if (seen[s4_slot]) begin
-          chip_expected = {1'b0, last_chip[s4_slot]} + 26'(last_advance[s4_slot]);
-          if (chip_expected >= {1'b0, code_len[s4_slot]})
-            chip_expected = chip_expected - code_len[s4_slot];
-          assert (cg_chip == chip_expected[24:0])
+          assert (cg_chip == chip_expected)
           else
             $error(
                 "engine: slot %0d chip %0d after %0d + %0d",
@@ -133,9 +216,20 @@ module jnd_corr_engine_chk (
     end
   end
 
-  // Captures of one epoch: eight writes, slots in order, all from one latched sample
+  // Captures of one epoch: eight writes, slots in order, all from one latched
+  // sample. A capture write follows its slot's stage 0 read by five cycles, so
+  // the sample it comes from is the latched sample five cycles back.
   logic [ 3:0] capture_count;
+  logic [63:0] read_sample_q  [5];
   logic [63:0] capture_sample;
+  logic [63:0] epoch_sample_q;
+
+  assign capture_sample = read_sample_q[4];
+
+  always @(posedge clk) begin
+    read_sample_q[0] <= proc_sample;
+    for (int d = 1; d < 5; d++) read_sample_q[d] <= read_sample_q[d-1];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +237,18 @@ module jnd_corr_engine_chk (
     end else if (cap_wr_valid) begin
       assert (cap_wr_slot == capture_count[2:0])
       else $error("engine: capture of slot %0d out of order", cap_wr_slot);
+      if (capture_count == 4'd0) begin
+        epoch_sample_q <= capture_sample;
+      end else begin
+        assert (capture_sample == epoch_sample_q)
+        else
+          $error(
+              "engine: slot %0d captured sample %0d, slot 0 sample %0d",
+              cap_wr_slot,
+              capture_sample,
+              epoch_sample_q
+          );
+      end
       capture_count <= (capture_count == 4'd7) ? 4'd0 : capture_count + 4'd1;
     end
   end

@@ -16,7 +16,7 @@ module jnd_dma_chk #(
     input logic [IDX_W-1:0] size_q,
     input logic [IDX_W-1:0] issue_idx,
     input logic [IDX_W-1:0] write_idx,
-    input logic [     31:0] host_read_idx,
+    input logic [IDX_W-1:0] host_read_idx,
     input logic             at_record_start,
     input logic [OUT_W-1:0] out_count,
     input logic             burst_offer,
@@ -78,13 +78,13 @@ module jnd_dma_chk #(
   // A record starts only where it cannot reach data that software has not read
   always_comb begin
     longint used_bytes;
-    used_bytes = longint'(issue_idx) - longint'(host_read_idx[IDX_W-1:0]);
+    used_bytes = longint'(issue_idx) - longint'(host_read_idx);
     if (used_bytes < 0) used_bytes += longint'(size_q);
     free_before = longint'(size_q) - used_bytes;
   end
 
   a_record_fits :
-  assert property (burst_take && at_record_start |-> free_before > REC_BYTES)
+  assert property (burst_take && at_record_start |-> free_before > longint'(REC_BYTES))
   else
     $error(
         "jnd_dma_chk %m: record of %0d bytes started with %0d bytes free", REC_BYTES, free_before
@@ -95,7 +95,7 @@ module jnd_dma_chk #(
   c_halted :
   cover property (halted);
   c_ring_full :
-  cover property (running && at_record_start && !halted && free_before <= REC_BYTES);
+  cover property (running && at_record_start && !halted && free_before <= longint'(REC_BYTES));
   c_fifo_full :
   cover property (int'(used) == DEPTH_WORDS);
 

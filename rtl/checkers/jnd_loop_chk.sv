@@ -134,6 +134,18 @@ module jnd_loop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(sched_issue && dp_wr_valid))
   else $error("jnd_loop %m: issue read and state write in one cycle");
 
+  a_ram_write_only_state :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> ram_en && dp_wr_valid && !sched_issue)
+  else $error("jnd_loop %m: state RAM written outside a state write");
+
+  a_state_write_reaches_ram :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_wr_valid |-> ram_en && ram_we)
+  else $error("jnd_loop %m: state write lost at the RAM port");
+
+  a_issue_reads_ram :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_issue |-> ram_en && !ram_we)
+  else $error("jnd_loop %m: issue without a state RAM read");
+
   a_write_phase :
   assert property (@(posedge clk) disable iff (!rst_n) dp_wr_valid |-> sched_phase == 3'd4)
   else $error("jnd_loop %m: state write off frame phase 4");

@@ -237,10 +237,8 @@ module jnd_corr_engine (
   wire [31:0] cg_load_data_gen;
   wire [31:0] cg_load_sec;
   wire [31:0] cg_load_a_short;
-  // Readiness at the start sample is asserted by the code generator's checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checkers, which assert readiness at the start sample
   wire [SLOTS_PER_ENGINE-1:0] cg_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire cg_op_valid;
   wire [SLOT_W-1:0] cg_op_slot;
   wire cg_op_first;

@@ -928,8 +928,6 @@ module jnd_host #(
   assign host_q_enable = q_enable_q;
 
   // Protection bits are ignored, and the low address bits select no byte
-  /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = (^s_axil_awprot) ^ (^s_axil_arprot) ^ (^acc_addr[1:0]);
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -162,8 +162,6 @@ module jnd_host_events #(
   assign int_status = {{(32 - INT_BITS) {1'b0}}, status_q};
 
   // Only the named bits are stored, the rest of the words are dropped here
-  /* verilator lint_off UNUSEDSIGNAL */
   wire unused_bits = (^int_clear_bits[31:INT_BITS]) ^ (^int_enable[31:INT_BITS]);
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

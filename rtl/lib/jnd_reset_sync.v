@@ -6,7 +6,11 @@ module jnd_reset_sync (
 );
 
   reg rst_meta_q;
+  // The released reset clears the block asynchronously and is also sampled by
+  // the checkers' disable iff, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
   reg rst_out_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

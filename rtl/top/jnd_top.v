@@ -75,26 +75,26 @@ module jnd_top #(
   );
 
   // Time base
-  wire                         tb_tick;
-  wire [SAMPLE_PHASE_W-1:0]    tb_phase;
-  wire [SAMPLE_COUNT_W-1:0]    tb_sample_count;
-  wire [ CYCLE_COUNT_W-1:0]    tb_cycle_count;
-  wire                         tb_epoch;
-  wire                         tb_epoch_tick;
-  wire [ CYCLE_COUNT_W-1:0]    tb_tmark_cycle;
-  wire [31:0]                  tb_tmark_count;
-  wire                         tb_tmark_event;
-  wire [ CYCLE_COUNT_W-1:0]    tb_pps_next;
+  wire                      tb_tick;
+  wire [SAMPLE_PHASE_W-1:0] tb_phase;
+  wire [SAMPLE_COUNT_W-1:0] tb_sample_count;
+  wire [ CYCLE_COUNT_W-1:0] tb_cycle_count;
+  wire                      tb_epoch;
+  wire                      tb_epoch_tick;
+  wire [ CYCLE_COUNT_W-1:0] tb_tmark_cycle;
+  wire [              31:0] tb_tmark_count;
+  wire                      tb_tmark_event;
+  wire [ CYCLE_COUNT_W-1:0] tb_pps_next;
 
-  wire [SAMPLE_COUNT_W-1:0]    host_epoch_start;
-  wire [31:0]                  host_epoch_period;
-  wire                         host_epoch_enable;
-  wire                         host_epoch_arm;
-  wire [ 1:0]                  host_pps_next_wr;
-  wire [31:0]                  host_pps_wdata;
-  wire [31:0]                  host_pps_period;
-  wire [31:0]                  host_pps_width;
-  wire                         host_pps_enable;
+  wire [SAMPLE_COUNT_W-1:0] host_epoch_start;
+  wire [              31:0] host_epoch_period;
+  wire                      host_epoch_enable;
+  wire                      host_epoch_arm;
+  wire [               1:0] host_pps_next_wr;
+  wire [              31:0] host_pps_wdata;
+  wire [              31:0] host_pps_period;
+  wire [              31:0] host_pps_width;
+  wire                      host_pps_enable;
 
   jnd_timebase u_timebase (
       .clk              (clk),
@@ -123,119 +123,117 @@ module jnd_top #(
   );
 
   // Conditioning, one per input
-  wire [NUM_INPUTS*32-1:0]             host_cond_ctrl;
-  wire [NUM_INPUTS-1:0]                host_cond_ctrl_wr;
-  wire [NUM_INPUTS*32-1:0]             host_nco_rate;
-  wire [NUM_INPUTS*5-1:0]              host_hist_addr;
-  wire [NUM_INPUTS*CS_W-1:0]           cond_i;
-  wire [NUM_INPUTS*CS_W-1:0]           cond_q;
-  wire [NUM_INPUTS-1:0]                cond_blank;
-  wire [NUM_INPUTS*3-1:0]              cond_strobe_phase;
-  wire [NUM_INPUTS-1:0]                cond_strobe_seen;
+  wire [            NUM_INPUTS*32-1:0] host_cond_ctrl;
+  wire [               NUM_INPUTS-1:0] host_cond_ctrl_wr;
+  wire [            NUM_INPUTS*32-1:0] host_nco_rate;
+  wire [             NUM_INPUTS*5-1:0] host_hist_addr;
+  wire [          NUM_INPUTS*CS_W-1:0] cond_i;
+  wire [          NUM_INPUTS*CS_W-1:0] cond_q;
+  wire [               NUM_INPUTS-1:0] cond_blank;
+  wire [             NUM_INPUTS*3-1:0] cond_strobe_phase;
+  wire [               NUM_INPUTS-1:0] cond_strobe_seen;
   wire [NUM_INPUTS*STROBE_COUNT_W-1:0] cond_miss_count;
   wire [NUM_INPUTS*STROBE_COUNT_W-1:0] cond_double_count;
-  wire [NUM_INPUTS*DC_ACC_W-1:0]       cond_dc_i;
-  wire [NUM_INPUTS*DC_ACC_W-1:0]       cond_dc_q;
-  wire [NUM_INPUTS*32-1:0]             cond_agc_sum_i;
-  wire [NUM_INPUTS*32-1:0]             cond_agc_sum_q;
-  wire [NUM_INPUTS*32-1:0]             cond_agc_seq;
-  wire [NUM_INPUTS*32-1:0]             cond_hist_data;
-  wire [NUM_INPUTS-1:0]                cond_ev_phase;
-  wire [NUM_INPUTS-1:0]                cond_ev_miss;
-  wire [NUM_INPUTS-1:0]                cond_ev_double;
+  wire [      NUM_INPUTS*DC_ACC_W-1:0] cond_dc_i;
+  wire [      NUM_INPUTS*DC_ACC_W-1:0] cond_dc_q;
+  wire [            NUM_INPUTS*32-1:0] cond_agc_sum_i;
+  wire [            NUM_INPUTS*32-1:0] cond_agc_sum_q;
+  wire [            NUM_INPUTS*32-1:0] cond_agc_seq;
+  wire [            NUM_INPUTS*32-1:0] cond_hist_data;
+  wire [               NUM_INPUTS-1:0] cond_ev_phase;
+  wire [               NUM_INPUTS-1:0] cond_ev_miss;
+  wire [               NUM_INPUTS-1:0] cond_ev_double;
 
   genvar gi;
   generate
     for (gi = 0; gi < NUM_INPUTS; gi = gi + 1) begin : g_cond
       jnd_cond u_cond (
-          .clk               (clk),
-          .rst_n             (rst_sync_n),
-          .tb_tick           (tb_tick),
-          .tb_phase          (tb_phase),
-          .fe_strobe         (fe_strobe[gi]),
-          .fe_i              (fe_i[FE_W*gi+:FE_W]),
-          .fe_q              (fe_q[FE_W*gi+:FE_W]),
-          .host_cond_ctrl    (host_cond_ctrl[32*gi+:32]),
-          .host_cond_ctrl_wr (host_cond_ctrl_wr[gi]),
-          .host_nco_rate     (host_nco_rate[32*gi+:32]),
-          .host_hist_addr    (host_hist_addr[5*gi+:5]),
-          .cond_i            (cond_i[CS_W*gi+:CS_W]),
-          .cond_q            (cond_q[CS_W*gi+:CS_W]),
-          .cond_blank        (cond_blank[gi]),
-          .cond_strobe_phase (cond_strobe_phase[3*gi+:3]),
-          .cond_strobe_seen  (cond_strobe_seen[gi]),
-          .cond_miss_count   (cond_miss_count[STROBE_COUNT_W*gi+:STROBE_COUNT_W]),
-          .cond_double_count (cond_double_count[STROBE_COUNT_W*gi+:STROBE_COUNT_W]),
-          .cond_dc_i         (cond_dc_i[DC_ACC_W*gi+:DC_ACC_W]),
-          .cond_dc_q         (cond_dc_q[DC_ACC_W*gi+:DC_ACC_W]),
-          .cond_agc_sum_i    (cond_agc_sum_i[32*gi+:32]),
-          .cond_agc_sum_q    (cond_agc_sum_q[32*gi+:32]),
-          .cond_agc_seq      (cond_agc_seq[32*gi+:32]),
-          .cond_hist_data    (cond_hist_data[32*gi+:32]),
-          .cond_ev_phase     (cond_ev_phase[gi]),
-          .cond_ev_miss      (cond_ev_miss[gi]),
-          .cond_ev_double    (cond_ev_double[gi])
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .tb_tick          (tb_tick),
+          .tb_phase         (tb_phase),
+          .fe_strobe        (fe_strobe[gi]),
+          .fe_i             (fe_i[FE_W*gi+:FE_W]),
+          .fe_q             (fe_q[FE_W*gi+:FE_W]),
+          .host_cond_ctrl   (host_cond_ctrl[32*gi+:32]),
+          .host_cond_ctrl_wr(host_cond_ctrl_wr[gi]),
+          .host_nco_rate    (host_nco_rate[32*gi+:32]),
+          .host_hist_addr   (host_hist_addr[5*gi+:5]),
+          .cond_i           (cond_i[CS_W*gi+:CS_W]),
+          .cond_q           (cond_q[CS_W*gi+:CS_W]),
+          .cond_blank       (cond_blank[gi]),
+          .cond_strobe_phase(cond_strobe_phase[3*gi+:3]),
+          .cond_strobe_seen (cond_strobe_seen[gi]),
+          .cond_miss_count  (cond_miss_count[STROBE_COUNT_W*gi+:STROBE_COUNT_W]),
+          .cond_double_count(cond_double_count[STROBE_COUNT_W*gi+:STROBE_COUNT_W]),
+          .cond_dc_i        (cond_dc_i[DC_ACC_W*gi+:DC_ACC_W]),
+          .cond_dc_q        (cond_dc_q[DC_ACC_W*gi+:DC_ACC_W]),
+          .cond_agc_sum_i   (cond_agc_sum_i[32*gi+:32]),
+          .cond_agc_sum_q   (cond_agc_sum_q[32*gi+:32]),
+          .cond_agc_seq     (cond_agc_seq[32*gi+:32]),
+          .cond_hist_data   (cond_hist_data[32*gi+:32]),
+          .cond_ev_phase    (cond_ev_phase[gi]),
+          .cond_ev_miss     (cond_ev_miss[gi]),
+          .cond_ev_double   (cond_ev_double[gi])
       );
     end
   endgenerate
 
   // Host-side buses to the engines
-  wire                   ctx_wr_valid;
-  wire [  CHANNEL_W-1:0] ctx_wr_ch;
-  wire [ CTX_WORD_W-1:0] ctx_wr_word;
-  wire [           31:0] ctx_wr_data;
-  wire                   ctx_rd_valid;
-  wire [  CHANNEL_W-1:0] ctx_rd_ch;
-  wire [ CTX_WORD_W-1:0] ctx_rd_word;
-  wire                   cmd_valid;
-  wire [  CHANNEL_W-1:0] cmd_ch;
-  wire [      CMD_W-1:0] cmd_op;
+  wire                                ctx_wr_valid;
+  wire [               CHANNEL_W-1:0] ctx_wr_ch;
+  wire [              CTX_WORD_W-1:0] ctx_wr_word;
+  wire [                        31:0] ctx_wr_data;
+  wire                                ctx_rd_valid;
+  wire [               CHANNEL_W-1:0] ctx_rd_ch;
+  wire [              CTX_WORD_W-1:0] ctx_rd_word;
+  wire                                cmd_valid;
+  wire [               CHANNEL_W-1:0] cmd_ch;
+  wire [                   CMD_W-1:0] cmd_op;
 
-  wire [NUM_ENGINES-1:0]    eng_ctx_wr_done_e;
-  wire [NUM_ENGINES-1:0]    eng_ctx_wr_refused_e;
-  wire [NUM_ENGINES-1:0]    eng_ctx_rd_done_e;
-  wire [NUM_ENGINES*32-1:0] eng_ctx_rd_data_e;
-  wire [NUM_ENGINES-1:0]    eng_cmd_done_e;
-  wire [NUM_ENGINES-1:0]    eng_cmd_refused_e;
-  wire [NUM_ENGINES-1:0]    eng_late;
-  wire [NUM_ENGINES-1:0]    eng_stale;
-  wire [NUM_ENGINES-1:0]    eng_sat;
+  wire [             NUM_ENGINES-1:0] eng_ctx_wr_done_e;
+  wire [             NUM_ENGINES-1:0] eng_ctx_wr_refused_e;
+  wire [             NUM_ENGINES-1:0] eng_ctx_rd_done_e;
+  wire [          NUM_ENGINES*32-1:0] eng_ctx_rd_data_e;
+  wire [             NUM_ENGINES-1:0] eng_cmd_done_e;
+  wire [             NUM_ENGINES-1:0] eng_cmd_refused_e;
+  wire [             NUM_ENGINES-1:0] eng_late;
+  wire [             NUM_ENGINES-1:0] eng_stale;
+  wire [             NUM_ENGINES-1:0] eng_sat;
 
-  // A mailbox overrun cannot happen within the loop's issue bound; the top
-  // checker asserts that it never fires.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_ENGINES-1:0]    eng_mbox_overrun;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Read only by the top checker. An overrun cannot happen within the loop's
+  // issue bound, and the checker asserts that it never fires.
+  wire [             NUM_ENGINES-1:0] eng_mbox_overrun;
 
   // Mailboxes, updates and captures
-  wire [NUM_CH-1:0]                 eng_mbox_full;
-  wire [NUM_CHANNELS-1:0]           mbox_full;
-  wire                              mbox_rd_valid;
-  wire [CHANNEL_W-1:0]              mbox_rd_ch;
-  wire [NUM_ENGINES*DR_W-1:0]       eng_mbox_rd_data_e;
-  reg  [DR_W-1:0]                   mbox_rd_data;
-  wire                              upd_valid;
-  wire [UP_W-1:0]                   upd_data;
-  wire                              cap_rd_valid;
-  wire [CHANNEL_W-1:0]              cap_rd_ch;
-  wire [NUM_ENGINES*MC_W-1:0]       eng_cap_rd_data_e;
-  reg  [MC_W-1:0]                   cap_rd_data;
+  wire [                  NUM_CH-1:0] eng_mbox_full;
+  wire [            NUM_CHANNELS-1:0] mbox_full;
+  wire                                mbox_rd_valid;
+  wire [               CHANNEL_W-1:0] mbox_rd_ch;
+  wire [        NUM_ENGINES*DR_W-1:0] eng_mbox_rd_data_e;
+  reg  [                    DR_W-1:0] mbox_rd_data;
+  wire                                upd_valid;
+  wire [                    UP_W-1:0] upd_data;
+  wire                                cap_rd_valid;
+  wire [               CHANNEL_W-1:0] cap_rd_ch;
+  wire [        NUM_ENGINES*MC_W-1:0] eng_cap_rd_data_e;
+  reg  [                    MC_W-1:0] cap_rd_data;
 
   // Code RAM request ports
-  wire [NUM_ENGINES-1:0]              mc_req_valid;
+  wire [             NUM_ENGINES-1:0] mc_req_valid;
   wire [NUM_ENGINES*MCODE_ADDR_W-1:0] mc_req_addr;
-  wire [NUM_ENGINES*5-1:0]            mc_req_tag;
-  wire [NUM_ENGINES-1:0]              mc_req_ready;
-  wire [NUM_ENGINES-1:0]              mc_rsp_valid;
-  wire [4:0]                          mc_rsp_tag;
-  wire [MCODE_WORD_W-1:0]             mc_rsp_data;
-  wire [NUM_ENGINES-1:0]              sc_req_valid;
+  wire [           NUM_ENGINES*5-1:0] mc_req_tag;
+  wire [             NUM_ENGINES-1:0] mc_req_ready;
+  wire [             NUM_ENGINES-1:0] mc_rsp_valid;
+  wire [                         4:0] mc_rsp_tag;
+  wire [            MCODE_WORD_W-1:0] mc_rsp_data;
+  wire [             NUM_ENGINES-1:0] sc_req_valid;
   wire [NUM_ENGINES*SCODE_ADDR_W-1:0] sc_req_addr;
-  wire [NUM_ENGINES*5-1:0]            sc_req_tag;
-  wire [NUM_ENGINES-1:0]              sc_req_ready;
-  wire [NUM_ENGINES-1:0]              sc_rsp_valid;
-  wire [4:0]                          sc_rsp_tag;
-  wire [SCODE_WORD_W-1:0]             sc_rsp_data;
+  wire [           NUM_ENGINES*5-1:0] sc_req_tag;
+  wire [             NUM_ENGINES-1:0] sc_req_ready;
+  wire [             NUM_ENGINES-1:0] sc_rsp_valid;
+  wire [                         4:0] sc_rsp_tag;
+  wire [            SCODE_WORD_W-1:0] sc_rsp_data;
 
   genvar ge;
   generate
@@ -246,57 +244,57 @@ module jnd_top #(
       jnd_corr_engine #(
           .ENGINE(ge)
       ) u_engine (
-          .clk                (clk),
-          .rst_n              (rst_sync_n),
-          .tb_tick            (tb_tick),
-          .tb_sample_count    (tb_sample_count),
-          .tb_epoch           (tb_epoch),
-          .cond_i             (cond_i),
-          .cond_q             (cond_q),
-          .cond_blank         (cond_blank),
-          .ctx_wr_valid       (ctx_wr_valid),
-          .ctx_wr_ch          (ctx_wr_ch),
-          .ctx_wr_word        (ctx_wr_word),
-          .ctx_wr_data        (ctx_wr_data),
-          .eng_ctx_wr_done    (eng_ctx_wr_done_e[ge]),
-          .eng_ctx_wr_refused (eng_ctx_wr_refused_e[ge]),
-          .ctx_rd_valid       (ctx_rd_valid),
-          .ctx_rd_ch          (ctx_rd_ch),
-          .ctx_rd_word        (ctx_rd_word),
-          .eng_ctx_rd_done    (eng_ctx_rd_done_e[ge]),
-          .eng_ctx_rd_data    (eng_ctx_rd_data_e[32*ge+:32]),
-          .cmd_valid          (cmd_valid),
-          .cmd_ch             (cmd_ch),
-          .cmd_op             (cmd_op),
-          .eng_cmd_done       (eng_cmd_done_e[ge]),
-          .eng_cmd_refused    (eng_cmd_refused_e[ge]),
-          .eng_mbox_full      (eng_mbox_full[SLOTS_PER_ENGINE*ge+:SLOTS_PER_ENGINE]),
-          .mbox_rd_valid      (mbox_sel),
-          .mbox_rd_slot       (mbox_rd_ch[SLOT_W-1:0]),
-          .eng_mbox_rd_data   (eng_mbox_rd_data_e[DR_W*ge+:DR_W]),
-          .upd_valid          (upd_valid),
-          .upd_data           (upd_data),
-          .cap_rd_valid       (cap_sel),
-          .cap_rd_slot        (cap_rd_ch[SLOT_W-1:0]),
-          .eng_cap_rd_data    (eng_cap_rd_data_e[MC_W*ge+:MC_W]),
-          .eng_late           (eng_late[ge]),
-          .eng_stale          (eng_stale[ge]),
-          .eng_sat            (eng_sat[ge]),
-          .eng_mbox_overrun   (eng_mbox_overrun[ge]),
-          .mc_req_valid       (mc_req_valid[ge]),
-          .mc_req_addr        (mc_req_addr[MCODE_ADDR_W*ge+:MCODE_ADDR_W]),
-          .mc_req_tag         (mc_req_tag[5*ge+:5]),
-          .mc_req_ready       (mc_req_ready[ge]),
-          .mc_rsp_valid       (mc_rsp_valid[ge]),
-          .mc_rsp_tag         (mc_rsp_tag),
-          .mc_rsp_data        (mc_rsp_data),
-          .sc_req_valid       (sc_req_valid[ge]),
-          .sc_req_addr        (sc_req_addr[SCODE_ADDR_W*ge+:SCODE_ADDR_W]),
-          .sc_req_tag         (sc_req_tag[5*ge+:5]),
-          .sc_req_ready       (sc_req_ready[ge]),
-          .sc_rsp_valid       (sc_rsp_valid[ge]),
-          .sc_rsp_tag         (sc_rsp_tag),
-          .sc_rsp_data        (sc_rsp_data)
+          .clk               (clk),
+          .rst_n             (rst_sync_n),
+          .tb_tick           (tb_tick),
+          .tb_sample_count   (tb_sample_count),
+          .tb_epoch          (tb_epoch),
+          .cond_i            (cond_i),
+          .cond_q            (cond_q),
+          .cond_blank        (cond_blank),
+          .ctx_wr_valid      (ctx_wr_valid),
+          .ctx_wr_ch         (ctx_wr_ch),
+          .ctx_wr_word       (ctx_wr_word),
+          .ctx_wr_data       (ctx_wr_data),
+          .eng_ctx_wr_done   (eng_ctx_wr_done_e[ge]),
+          .eng_ctx_wr_refused(eng_ctx_wr_refused_e[ge]),
+          .ctx_rd_valid      (ctx_rd_valid),
+          .ctx_rd_ch         (ctx_rd_ch),
+          .ctx_rd_word       (ctx_rd_word),
+          .eng_ctx_rd_done   (eng_ctx_rd_done_e[ge]),
+          .eng_ctx_rd_data   (eng_ctx_rd_data_e[32*ge+:32]),
+          .cmd_valid         (cmd_valid),
+          .cmd_ch            (cmd_ch),
+          .cmd_op            (cmd_op),
+          .eng_cmd_done      (eng_cmd_done_e[ge]),
+          .eng_cmd_refused   (eng_cmd_refused_e[ge]),
+          .eng_mbox_full     (eng_mbox_full[SLOTS_PER_ENGINE*ge+:SLOTS_PER_ENGINE]),
+          .mbox_rd_valid     (mbox_sel),
+          .mbox_rd_slot      (mbox_rd_ch[SLOT_W-1:0]),
+          .eng_mbox_rd_data  (eng_mbox_rd_data_e[DR_W*ge+:DR_W]),
+          .upd_valid         (upd_valid),
+          .upd_data          (upd_data),
+          .cap_rd_valid      (cap_sel),
+          .cap_rd_slot       (cap_rd_ch[SLOT_W-1:0]),
+          .eng_cap_rd_data   (eng_cap_rd_data_e[MC_W*ge+:MC_W]),
+          .eng_late          (eng_late[ge]),
+          .eng_stale         (eng_stale[ge]),
+          .eng_sat           (eng_sat[ge]),
+          .eng_mbox_overrun  (eng_mbox_overrun[ge]),
+          .mc_req_valid      (mc_req_valid[ge]),
+          .mc_req_addr       (mc_req_addr[MCODE_ADDR_W*ge+:MCODE_ADDR_W]),
+          .mc_req_tag        (mc_req_tag[5*ge+:5]),
+          .mc_req_ready      (mc_req_ready[ge]),
+          .mc_rsp_valid      (mc_rsp_valid[ge]),
+          .mc_rsp_tag        (mc_rsp_tag),
+          .mc_rsp_data       (mc_rsp_data),
+          .sc_req_valid      (sc_req_valid[ge]),
+          .sc_req_addr       (sc_req_addr[SCODE_ADDR_W*ge+:SCODE_ADDR_W]),
+          .sc_req_tag        (sc_req_tag[5*ge+:5]),
+          .sc_req_ready      (sc_req_ready[ge]),
+          .sc_rsp_valid      (sc_rsp_valid[ge]),
+          .sc_rsp_tag        (sc_rsp_tag),
+          .sc_rsp_data       (sc_rsp_data)
       );
     end
   endgenerate
@@ -311,15 +309,15 @@ module jnd_top #(
   endgenerate
 
   // Engine responses, OR-ed; only the addressed engine answers
-  reg                   eng_ctx_wr_done;
-  reg                   eng_ctx_wr_refused;
-  reg                   eng_ctx_rd_done;
-  reg  [          31:0] eng_ctx_rd_data;
-  reg                   eng_cmd_done;
-  reg                   eng_cmd_refused;
-  reg  [     DR_W-1:0]  mbox_or;
-  reg  [     MC_W-1:0]  cap_or;
-  integer e;
+  reg                eng_ctx_wr_done;
+  reg                eng_ctx_wr_refused;
+  reg                eng_ctx_rd_done;
+  reg     [    31:0] eng_ctx_rd_data;
+  reg                eng_cmd_done;
+  reg                eng_cmd_refused;
+  reg     [DR_W-1:0] mbox_or;
+  reg     [MC_W-1:0] cap_or;
+  integer            e;
 
   always @(*) begin
     eng_ctx_wr_done    = 1'b0;
@@ -493,13 +491,13 @@ module jnd_top #(
   wire [NUM_QUEUES*32-1:0] host_q_base;
   wire [NUM_QUEUES*32-1:0] host_q_size;
   wire [NUM_QUEUES*32-1:0] host_q_read_idx;
-  wire [  NUM_QUEUES-1:0]  host_q_enable;
-  wire [  NUM_QUEUES-1:0]  host_q_clear;
+  wire [   NUM_QUEUES-1:0] host_q_enable;
+  wire [   NUM_QUEUES-1:0] host_q_clear;
   wire [NUM_QUEUES*32-1:0] dma_q_write_idx;
-  wire [  NUM_QUEUES-1:0]  dma_q_halted;
-  wire [NUM_QUEUES*2-1:0]  dma_q_bresp;
+  wire [   NUM_QUEUES-1:0] dma_q_halted;
+  wire [ NUM_QUEUES*2-1:0] dma_q_bresp;
   wire [NUM_QUEUES*32-1:0] dma_q_drop_count;
-  wire [  NUM_QUEUES-1:0]  dma_q_done;
+  wire [   NUM_QUEUES-1:0] dma_q_done;
   wire                     dma_q_full_event;
   wire                     dma_axi_error;
 
