@@ -355,24 +355,36 @@ and the model follow the choice below.
 * A write to a plain RW register with ``wstrb`` of 0 answers OKAY and changes nothing.
 * A read offered in the same cycle as a write answers no earlier than the write.
 
+Planned tests for units not built yet
+-------------------------------------
+
+These cases are fixed now so that the units are built against them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Finding
+     - Test
+   * - DR-10
+     - An acquisition whose winning cell is an early one: peak, index and second peak against NumPy's FFT within 0.5 dB.
+   * - DR-12
+     - Rewrite a memory code and repeat the request: the new surface matches NumPy, so the code-FFT cache was invalidated.
+   * - DR-15
+     - L5-I with N = 32,768 and a snapshot that starts halfway through secondary chip 5, so every one-period segment would hold a reversal at its midpoint: the peak is at the true Doppler and code phase, and the handoff starts within the FLL's pull-in range.
+   * - DR-5
+     - Two handoffs to one channel, and a host commit inside the arm window: the second handoff reports the channel busy and the host access answers SLVERR.
+
 Known issues
 ------------
 
-* ``top_caps_units`` fails because the default build has no notch, codeless
-  monitor, acquisition engine or blanker yet (``CAPS`` reads ``0x5308``).
-* ``top_memory_code`` fails in the model comparison only. After four pairs of
-  ``MCODE_DATA_LO`` and ``MCODE_DATA_HI`` reads from address 1,022, the design
-  reads ``MCODE_ADDR`` as 2, as the specification says (every ``MCODE_DATA_HI``
-  read increments the address), while the model expects 1,022.
-* Before the shipped file lists named every unit, the tests ran against a
-  copy of the working tree's RTL with a list of every unit file. The run
-  times above are from the shipped lists with the bound checkers.
-* A Verilator build of the whole testbench and design had not finished after
-  45 minutes of compilation on the busy machine (one generated C++ file took
-  most of it), so no test has run under Verilator with the real design. The
-  bench itself was run under Verilator against a throw-away stand-in of the
-  top, outside the repository.
-* Not covered at the top level: acquisition and handoff, the blanker, the
-  notch and the codeless monitor, secondary sync and bit sync reached by the
-  loop itself (the loop bench covers them), saturation, the loop debug
-  window, a full symbol FIFO, and epochs closer than 4,096 samples.
+The known-issues list of the block is kept in ``README.rst``, and the failing
+tests that it names are listed in ``dv/known_issues.txt``. Two points concern
+the testbench alone. No test has run under Verilator with the whole design,
+because its C++ build did not finish within 45 minutes on this machine, so the
+bench was run under Verilator only against a stand-in of the top outside the
+repository. Not covered at the top level are acquisition and handoff, the
+blanker, the notch and the codeless monitor (not built), secondary and bit sync
+reached by the loop itself (covered on the loop bench), accumulator saturation
+(covered on the engine bench), the loop debug window, a full symbol FIFO, and
+epochs closer than 4,096 samples.
