@@ -4,6 +4,7 @@
 Expected values come from the stimulus and the interface specification, never from the design.
 """
 
+import importlib.util
 import json
 import os
 import subprocess
@@ -406,6 +407,25 @@ def check_model(directory, check):
     return "model comparison passed"
 
 
+def check_case_function(directory, check):
+    """A check kept in the case definition itself, called as function(directory, check, this module)."""
+    cases = REPO / "dv" / "tests" / "cases"
+    definition = cases / f"{check['module']}.py"
+    sys.dont_write_bytecode = True
+    for path in (str(cases), str(REPO / "dv" / "tb")):
+        if path not in sys.path:
+            sys.path.insert(0, path)
+    if not definition.exists():
+        raise Failure(f"no case definition {definition.name}")
+    spec = importlib.util.spec_from_file_location(f"case_{check['module']}", definition)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    function = getattr(module, check["function"], None)
+    if function is None:
+        raise Failure(f"{definition.name} has no check {check['function']}")
+    return function(directory, check, sys.modules[__name__])
+
+
 CHECKS = {
     "host_log": check_host_log,
     "strobe_regs": check_strobe_regs,
@@ -423,6 +443,7 @@ CHECKS = {
     "reads_by_segment": check_reads_by_segment,
     "reset_hit_master": check_reset_hit_master,
     "model": check_model,
+    "case": check_case_function,
 }
 
 

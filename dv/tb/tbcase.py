@@ -393,13 +393,13 @@ class Satellite:
         data = gold_code(E5B_TAPS_A, self.data[1], E5B_TAPS_B, self.data[3], E5B_STAGES, self.code_len)
         pilot_signs = data_signs = None
         if self.pilot_secondary:
-            chips = np.array(self.pilot_secondary)
-            pilot_signs = lambda epoch: 1.0 - 2.0 * chips[epoch % len(chips)]  # noqa: E731
+            pilot_chips = np.array(self.pilot_secondary)
+            pilot_signs = lambda epoch: 1.0 - 2.0 * pilot_chips[epoch % len(pilot_chips)]  # noqa: E731
         if self.data_secondary:
-            chips = np.array(self.data_secondary)
+            data_chips = np.array(self.data_secondary)
             bits = np.array(self.data_bits or [0])
-            data_signs = lambda epoch: ((1.0 - 2.0 * chips[epoch % len(chips)])  # noqa: E731
-                                        * (1.0 - 2.0 * bits[(epoch // len(chips)) % len(bits)]))
+            data_signs = lambda epoch: ((1.0 - 2.0 * data_chips[epoch % len(data_chips)])  # noqa: E731
+                                        * (1.0 - 2.0 * bits[(epoch // len(data_chips)) % len(bits)]))
         case.add_signal(self.fe_input, data, self.rate, self.epoch_sample, self.doppler, self.amplitude, self.phase,
                         quadrature_chips=pilot, epoch_signs=data_signs, quadrature_signs=pilot_signs,
                         until=self.until, boc=self.boc)
