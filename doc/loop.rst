@@ -363,7 +363,11 @@ found when ``|Cp| >= SYNC_THR``, with polarity 1 when ``Cp < 0`` and offset
 cycle.
 
 Bit sync, for ``BIT_SYNC`` channels, builds the transition histogram of the
-data history over the bit period ``Ld``. With ``tr[j] = hd[j] XOR hd[j+1]``
+data history over the bit period ``Ld``. It reads the in-phase data prompt, so
+it serves signals whose data rides on the tracked carrier phase, such as a
+data-only signal tracked on its own code. A data component in quadrature with
+the pilot, as on E5 and L5, is synchronized through its secondary code
+instead. With ``tr[j] = hd[j] XOR hd[j+1]``
 for ``j = 0..126``::
 
     for t = 128 .. 127 + Ld:
