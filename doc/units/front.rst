@@ -25,8 +25,9 @@ Epochs
 We keep the sample number of the next epoch in a 64-bit register and compare
 it, in phase 4 of every sample, with the next sample count (built in phases 1
 and 2). A match raises ``tb_epoch_tick`` in the tick cycle of the epoch sample
-and ``tb_epoch`` for its eight cycles. In phases 1 and 2 of the epoch sample the
-period is added to the register, half by half. ``EPOCH_PERIOD`` values under
+and ``tb_epoch`` for its eight cycles. In phases 1 to 3 of the epoch sample the
+period is added to the register, 16 bits in each of the first two phases and
+the carry into the upper half in the third. ``EPOCH_PERIOD`` values under
 4,096 act as 4,096, and a new period is used from the next such add.
 
 A write of ``EPOCH_CTRL`` (``host_epoch_arm``) drops the schedule. With the
@@ -47,10 +48,13 @@ the cycle of the arm pulse:
 For example, with ``S`` = 1,000, a period of 4,096 and an arm at ``m`` =
 10,000, the first epoch is 13,288. A past start needs ``(m + 24 - S) mod
 EPOCH_PERIOD``. We get it with a non-restoring remainder, one bit per two
-cycles so that each add is 17 bits wide, and the whole arm takes 138 cycles.
-The 24-sample guard (192 cycles) covers it. A start only one sample ahead is
-treated as past, because the compare for it may already have run in the arm's
-own sample. ``EPOCH_START`` written without a following ``EPOCH_CTRL`` write
+cycles. The 64-bit differences and the final add go 16 bits per cycle, so no
+add is wider than 17 bits, and the whole arm takes 143 cycles. The 24-sample
+guard (192 cycles) covers it. A start only one sample ahead is treated as
+past, because the compare for it may already have run in the arm's own
+sample. The future or past decision is taken four cycles after the arm
+pulse, which is the latest cycle that still catches the compare for a start
+two samples ahead when the arm falls in phase 7. ``EPOCH_START`` written without a following ``EPOCH_CTRL`` write
 has no effect, and clearing the enable stops epochs at once.
 
 PPS

@@ -101,6 +101,18 @@ The measurement queue treats one record set as one record, so its write
 index and its interrupt advance once per epoch. A record is started only when
 the ring has room for all of it.
 
+Each queue keeps its FIFO full flag and its data flag (enough unsent words
+for the burst in the descriptor) in registers, computed from the next pointer
+values, so neither ``meas_ready`` nor a burst offer waits on a pointer
+subtract. The data flag is only used once the descriptor pipeline has
+settled, and a take or rewind restarts that pipeline, so the flag does not
+follow them.
+
+The ``ACQ_STORAGE`` parameter of ``jnd_dma`` leaves out the acquisition FIFO
+when it is 0. ``jnd_top`` sets it to 0 because acquisition is not built and
+nothing pushes into that queue. A push would then be dropped and counted as
+on a full FIFO, and the queue registers read as those of an empty queue.
+
 Every queue offers one burst at a time. A three-stage pipeline computes the
 burst's address, its length (at most 16 beats, the rest of the record, the
 words to the next 4 KB boundary and the words to the ring end) and the ring

@@ -37,28 +37,34 @@ module jnd_timebase (
 
   // A start that is not at least two samples ahead of the arm is treated as
   // past, and its first epoch is placed more than this many samples after the
-  // arm, which leaves time for the 138 cycles of the sequence below.
+  // arm, which leaves time for the 143 cycles of the sequence below.
   localparam [31:0] EPOCH_ARM_GUARD = 32'd24;
 
   // Sample phases of the split adds and the epoch compare
   localparam [2:0] PH_LOW = 3'd1;
   localparam [2:0] PH_HIGH = 3'd2;
+  localparam [2:0] PH_TOP = 3'd3;
   localparam [2:0] PH_COMPARE = 3'd4;
   localparam [2:0] PH_LAST = 3'd7;
 
-  // Arm sequence, one-hot
-  localparam integer ARM_DIFF_LOW = 0;
-  localparam integer ARM_DIFF_HIGH = 1;
-  localparam integer ARM_DECIDE = 2;
-  localparam integer ARM_DIST_LOW = 3;
-  localparam integer ARM_DIST_HIGH = 4;
-  localparam integer ARM_STEP_LOW = 5;
-  localparam integer ARM_STEP_HIGH = 6;
-  localparam integer ARM_SPAN_LOW = 7;
-  localparam integer ARM_SPAN_HIGH = 8;
-  localparam integer ARM_NEXT_LOW = 9;
-  localparam integer ARM_NEXT_HIGH = 10;
-  localparam integer ARM_STATES = 11;
+  // Arm sequence, one-hot. The 64-bit steps go a quarter per cycle.
+  localparam integer ARM_DIFF_0 = 0;
+  localparam integer ARM_DIFF_1 = 1;
+  localparam integer ARM_DIFF_2 = 2;
+  localparam integer ARM_DIFF_3 = 3;
+  localparam integer ARM_DIST_0 = 4;
+  localparam integer ARM_DIST_1 = 5;
+  localparam integer ARM_DIST_2 = 6;
+  localparam integer ARM_DIST_3 = 7;
+  localparam integer ARM_STEP_LOW = 8;
+  localparam integer ARM_STEP_HIGH = 9;
+  localparam integer ARM_SPAN_LOW = 10;
+  localparam integer ARM_SPAN_HIGH = 11;
+  localparam integer ARM_NEXT_0 = 12;
+  localparam integer ARM_NEXT_1 = 13;
+  localparam integer ARM_NEXT_2 = 14;
+  localparam integer ARM_NEXT_3 = 15;
+  localparam integer ARM_STATES = 16;
   localparam [ARM_STATES-1:0] ARM_IDLE = {ARM_STATES{1'b0}};
 
   // Cycle counter
@@ -123,11 +129,25 @@ module jnd_timebase (
   reg  [          32:0] arm_span_q;
   reg  [           5:0] arm_step_q;
   reg                   arm_carry_q;
-  reg                   arm_negative_q;
+  reg                   arm_reach_carry_q;
+  reg                   arm_low_nonzero_q;
   wire [          33:0] arm_shifted;
   wire [          33:0] arm_operand;
   wire [          32:0] arm_base;
   wire [          32:0] arm_rem_inverse;
+  wire [          16:0] arm_diff_0;
+  wire [          16:0] arm_diff_1;
+  wire [          16:0] arm_diff_2;
+  wire [          16:0] arm_diff_3;
+  wire [          16:0] arm_dist_0;
+  wire [          16:0] arm_dist_1;
+  wire [          16:0] arm_dist_2;
+  wire [          15:0] arm_dist_3;
+  wire [          16:0] arm_next_0;
+  wire [          16:0] arm_next_1;
+  wire [          16:0] arm_next_2;
+  wire [          15:0] arm_next_3;
+  wire                  arm_future;
 
   assign epoch_period_eff = (host_epoch_period < EPOCH_PERIOD_MIN) ? EPOCH_PERIOD_MIN :
       host_epoch_period;
@@ -139,6 +159,28 @@ module jnd_timebase (
   assign arm_operand = arm_rem_q[33] ? {2'b00, arm_period_q} : ~{2'b00, arm_period_q};
   assign arm_base = arm_rem_q[33] ? {1'b0, EPOCH_ARM_GUARD} : arm_reach_q;
   assign arm_rem_inverse = ~arm_rem_q[32:0];
+
+  // Quarter steps: start - ref, guard - difference and ref + span. The
+  // borrow or carry of each quarter waits in arm_carry_q for the next one.
+  assign arm_diff_0 = {1'b0, arm_start_q[15:0]} - {1'b0, arm_ref_q[15:0]};
+  assign arm_diff_1 = {1'b0, arm_start_q[31:16]} - {1'b0, arm_ref_q[31:16]} - {16'd0, arm_carry_q};
+  assign arm_diff_2 = {1'b0, arm_start_q[47:32]} - {1'b0, arm_ref_q[47:32]} - {16'd0, arm_carry_q};
+  assign arm_diff_3 = {1'b0, arm_start_q[63:48]} - {1'b0, arm_ref_q[63:48]} - {16'd0, arm_carry_q};
+  assign arm_dist_0 = {1'b0, EPOCH_ARM_GUARD[15:0]} - {1'b0, arm_work_q[15:0]};
+  assign arm_dist_1 = {1'b0, EPOCH_ARM_GUARD[31:16]} - {1'b0, arm_work_q[31:16]} -
+      {16'd0, arm_carry_q};
+  assign arm_dist_2 = 17'd0 - {1'b0, arm_work_q[47:32]} - {16'd0, arm_carry_q};
+  assign arm_dist_3 = 16'd0 - arm_work_q[63:48] - {15'd0, arm_carry_q};
+  assign arm_next_0 = {1'b0, arm_ref_q[15:0]} + {1'b0, arm_span_q[15:0]};
+  assign arm_next_1 = {1'b0, arm_ref_q[31:16]} + {1'b0, arm_span_q[31:16]} + {16'd0, arm_carry_q};
+  assign arm_next_2 = {1'b0, arm_ref_q[47:32]} + {16'd0, arm_span_q[32]} + {16'd0, arm_carry_q};
+  assign arm_next_3 = arm_ref_q[63:48] + {15'd0, arm_carry_q};
+
+  // The start is taken as it is when the difference is at least two and not
+  // negative. We decide in the last difference quarter, since a decision any
+  // later would miss the compare for a start two samples ahead of an arm in
+  // phase 7.
+  assign arm_future = !arm_diff_3[16] && (arm_diff_3[15:0] != 16'd0 || arm_low_nonzero_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +203,8 @@ module jnd_timebase (
       arm_span_q        <= 33'd0;
       arm_step_q        <= 6'd0;
       arm_carry_q       <= 1'b0;
-      arm_negative_q    <= 1'b0;
+      arm_reach_carry_q <= 1'b0;
+      arm_low_nonzero_q <= 1'b0;
     end else begin
       epoch_period_q <= epoch_period_eff;
 
@@ -181,42 +224,62 @@ module jnd_timebase (
         epoch_due_q <= epoch_armed_q && host_epoch_enable && (epoch_next_q == sample_next_q);
       end
 
-      // Next epoch, one period on
+      // Next epoch, one period on, in 16-bit pieces before the compare
       if (epoch_add_q && tb_phase == PH_LOW) begin
-        {epoch_add_carry_q, epoch_next_q[31:0]} <= {1'b0, epoch_next_q[31:0]} +
-            {1'b0, epoch_period_q};
+        {epoch_add_carry_q, epoch_next_q[15:0]} <= {1'b0, epoch_next_q[15:0]} +
+            {1'b0, epoch_period_q[15:0]};
       end
       if (epoch_add_q && tb_phase == PH_HIGH) begin
+        {epoch_add_carry_q, epoch_next_q[31:16]} <= {1'b0, epoch_next_q[31:16]} +
+            {1'b0, epoch_period_q[31:16]} + {16'd0, epoch_add_carry_q};
+      end
+      if (epoch_add_q && tb_phase == PH_TOP) begin
         epoch_next_q[63:32] <= epoch_next_q[63:32] + {31'd0, epoch_add_carry_q};
         epoch_add_q <= 1'b0;
       end
 
       // Arm sequence
       arm_state_q <= ARM_IDLE;
-      if (arm_state_q[ARM_DIFF_LOW]) begin
-        {arm_carry_q, arm_work_q[31:0]} <= {1'b0, arm_start_q[31:0]} - {1'b0, arm_ref_q[31:0]};
-        arm_reach_q <= {1'b0, arm_period_q} + {1'b0, EPOCH_ARM_GUARD};
-        arm_state_q[ARM_DIFF_HIGH] <= 1'b1;
+      if (arm_state_q[ARM_DIFF_0]) begin
+        {arm_carry_q, arm_work_q[15:0]} <= arm_diff_0;
+        {arm_reach_carry_q, arm_reach_q[15:0]} <= {1'b0, arm_period_q[15:0]} +
+            {1'b0, EPOCH_ARM_GUARD[15:0]};
+        arm_state_q[ARM_DIFF_1] <= 1'b1;
       end
-      if (arm_state_q[ARM_DIFF_HIGH]) begin
-        {arm_negative_q, arm_work_q[63:32]} <= {1'b0, arm_start_q[63:32]} -
-            {1'b0, arm_ref_q[63:32]} - {32'd0, arm_carry_q};
-        arm_state_q[ARM_DECIDE] <= 1'b1;
+      if (arm_state_q[ARM_DIFF_1]) begin
+        {arm_carry_q, arm_work_q[31:16]} <= arm_diff_1;
+        arm_reach_q[32:16] <= {1'b0, arm_period_q[31:16]} + {1'b0, EPOCH_ARM_GUARD[31:16]} +
+            {16'd0, arm_reach_carry_q};
+        arm_state_q[ARM_DIFF_2] <= 1'b1;
       end
-      if (arm_state_q[ARM_DECIDE]) begin
-        if (!arm_negative_q && arm_work_q[63:1] != 63'd0) begin
+      if (arm_state_q[ARM_DIFF_2]) begin
+        {arm_carry_q, arm_work_q[47:32]} <= arm_diff_2;
+        arm_low_nonzero_q <= (arm_diff_2[15:0] != 16'd0) || (arm_work_q[31:1] != 31'd0);
+        arm_state_q[ARM_DIFF_3] <= 1'b1;
+      end
+      if (arm_state_q[ARM_DIFF_3]) begin
+        arm_work_q[63:48] <= arm_diff_3[15:0];
+        if (arm_future) begin
           epoch_next_q  <= arm_start_q;
           epoch_armed_q <= 1'b1;
         end else begin
-          arm_state_q[ARM_DIST_LOW] <= 1'b1;
+          arm_state_q[ARM_DIST_0] <= 1'b1;
         end
       end
-      if (arm_state_q[ARM_DIST_LOW]) begin
-        {arm_carry_q, arm_work_q[31:0]} <= {1'b0, EPOCH_ARM_GUARD} - {1'b0, arm_work_q[31:0]};
-        arm_state_q[ARM_DIST_HIGH] <= 1'b1;
+      if (arm_state_q[ARM_DIST_0]) begin
+        {arm_carry_q, arm_work_q[15:0]} <= arm_dist_0;
+        arm_state_q[ARM_DIST_1] <= 1'b1;
       end
-      if (arm_state_q[ARM_DIST_HIGH]) begin
-        arm_work_q[63:32] <= 32'd0 - arm_work_q[63:32] - {31'd0, arm_carry_q};
+      if (arm_state_q[ARM_DIST_1]) begin
+        {arm_carry_q, arm_work_q[31:16]} <= arm_dist_1;
+        arm_state_q[ARM_DIST_2] <= 1'b1;
+      end
+      if (arm_state_q[ARM_DIST_2]) begin
+        {arm_carry_q, arm_work_q[47:32]} <= arm_dist_2;
+        arm_state_q[ARM_DIST_3] <= 1'b1;
+      end
+      if (arm_state_q[ARM_DIST_3]) begin
+        arm_work_q[63:48] <= arm_dist_3;
         arm_rem_q <= 34'd0;
         arm_step_q <= 6'd0;
         arm_state_q[ARM_STEP_LOW] <= 1'b1;
@@ -243,16 +306,22 @@ module jnd_timebase (
       end
       if (arm_state_q[ARM_SPAN_HIGH]) begin
         arm_span_q[32:17] <= arm_base[32:17] + arm_rem_inverse[32:17] + {15'd0, arm_carry_q};
-        arm_state_q[ARM_NEXT_LOW] <= 1'b1;
+        arm_state_q[ARM_NEXT_0] <= 1'b1;
       end
-      if (arm_state_q[ARM_NEXT_LOW]) begin
-        {arm_carry_q, arm_work_q[31:0]} <= {1'b0, arm_ref_q[31:0]} + {1'b0, arm_span_q[31:0]};
-        arm_state_q[ARM_NEXT_HIGH] <= 1'b1;
+      if (arm_state_q[ARM_NEXT_0]) begin
+        {arm_carry_q, arm_work_q[15:0]} <= arm_next_0;
+        arm_state_q[ARM_NEXT_1] <= 1'b1;
       end
-      if (arm_state_q[ARM_NEXT_HIGH]) begin
-        epoch_next_q <= {
-          arm_ref_q[63:32] + {31'd0, arm_span_q[32]} + {31'd0, arm_carry_q}, arm_work_q[31:0]
-        };
+      if (arm_state_q[ARM_NEXT_1]) begin
+        {arm_carry_q, arm_work_q[31:16]} <= arm_next_1;
+        arm_state_q[ARM_NEXT_2] <= 1'b1;
+      end
+      if (arm_state_q[ARM_NEXT_2]) begin
+        {arm_carry_q, arm_work_q[47:32]} <= arm_next_2;
+        arm_state_q[ARM_NEXT_3] <= 1'b1;
+      end
+      if (arm_state_q[ARM_NEXT_3]) begin
+        epoch_next_q  <= {arm_next_3, arm_work_q[47:0]};
         epoch_armed_q <= 1'b1;
       end
 
@@ -266,7 +335,7 @@ module jnd_timebase (
         arm_ref_q     <= tb_sample_count;
         arm_state_q   <= ARM_IDLE;
         if (host_epoch_enable) begin
-          arm_state_q[ARM_DIFF_LOW] <= 1'b1;
+          arm_state_q[ARM_DIFF_0] <= 1'b1;
         end
       end else if (!host_epoch_enable) begin
         epoch_armed_q <= 1'b0;
@@ -289,11 +358,21 @@ module jnd_timebase (
   reg  [63:0] pps_next_q;
   reg  [31:0] pps_sum_low_q;
   reg         pps_sum_carry_q;
+  reg  [31:0] pps_high_plus_q;
+  wire [16:0] pps_sum_0;
+  wire [16:0] pps_sum_1_plain;
+  wire [16:0] pps_sum_1_carry;
   reg  [ 1:0] pps_advance_q;
   reg         pps_q;
   reg  [31:0] pps_count_q;
 
   assign pps_hit = pps_enable_q && (tb_cycle_count == pps_next_q);
+
+  // Carry-select sum of the lower word, with the upper word's increment
+  // made beside it, so the update is a plain select
+  assign pps_sum_0 = {1'b0, pps_next_q[15:0]} + {1'b0, pps_period_q[15:0]};
+  assign pps_sum_1_plain = {1'b0, pps_next_q[31:16]} + {1'b0, pps_period_q[31:16]};
+  assign pps_sum_1_carry = {1'b0, pps_next_q[31:16]} + {1'b0, pps_period_q[31:16]} + 17'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,6 +384,7 @@ module jnd_timebase (
       pps_next_q      <= 64'd0;
       pps_sum_low_q   <= 32'd0;
       pps_sum_carry_q <= 1'b0;
+      pps_high_plus_q <= 32'd0;
       pps_advance_q   <= 2'd0;
       pps_q           <= 1'b0;
       pps_count_q     <= 32'd0;
@@ -331,7 +411,9 @@ module jnd_timebase (
       // Next edge, one period on. A host write cancels an advance under way.
       pps_advance_q <= {pps_advance_q[0], pps_hit};
       if (pps_advance_q[0]) begin
-        {pps_sum_carry_q, pps_sum_low_q} <= {1'b0, pps_next_q[31:0]} + {1'b0, pps_period_q};
+        pps_sum_low_q[15:0] <= pps_sum_0[15:0];
+        {pps_sum_carry_q, pps_sum_low_q[31:16]} <= pps_sum_0[16] ? pps_sum_1_carry : pps_sum_1_plain;
+        pps_high_plus_q <= pps_next_q[63:32] + 32'd1;
       end
       if (pps_write_q != 2'b00) begin
         if (pps_write_q[0]) begin
@@ -342,7 +424,7 @@ module jnd_timebase (
         end
         pps_advance_q <= 2'b00;
       end else if (pps_advance_q[1]) begin
-        pps_next_q <= {pps_next_q[63:32] + {31'd0, pps_sum_carry_q}, pps_sum_low_q};
+        pps_next_q <= {pps_sum_carry_q ? pps_high_plus_q : pps_next_q[63:32], pps_sum_low_q};
       end
     end
   end

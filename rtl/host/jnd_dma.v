@@ -9,6 +9,7 @@ module jnd_dma #(
     parameter integer MEAS_DEPTH = 512,
     parameter integer SYM_DEPTH = 64,
     parameter integer ACQ_DEPTH = 8,
+    parameter integer ACQ_STORAGE = 1,
     parameter integer MAX_OUTSTANDING = 8
 ) (
     input wire clk,
@@ -241,6 +242,7 @@ module jnd_dma #(
       .DEPTH      (ACQ_DEPTH),
       .REC_WORDS  (ACQ_WORDS),
       .STREAM     (0),
+      .STORAGE    (ACQ_STORAGE),
       .OUT_W      (OUT_W),
       .PTR_W      (ACQ_PTR_W),
       .IDX_W      (RING_IDX_W)

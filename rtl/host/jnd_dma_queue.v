@@ -9,6 +9,7 @@ module jnd_dma_queue #(
     parameter integer DEPTH = 512,
     parameter integer REC_WORDS = 260,
     parameter integer STREAM = 1,
+    parameter integer STORAGE = 1,
     parameter integer OUT_W = 4,
     parameter integer PTR_W = 10,
     parameter integer IDX_W = 25
@@ -81,14 +82,14 @@ module jnd_dma_queue #(
   localparam [REC_W-1:0] REC_LEN = REC_WORDS[REC_W-1:0];
   localparam [RING_IDX_W+1:0] REC_SPAN = REC_BYTES[RING_IDX_W+1:0];
 
-  // FIFO pointers, in words
+  // FIFO pointers, in words. A queue without storage never takes a word.
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] send_ptr;
   reg [PTR_W-1:0] commit_ptr;
-  wire [PTR_W-1:0] used_words = wr_ptr - commit_ptr;
-  wire [PTR_W-1:0] avail_words = wr_ptr - send_ptr;
-  wire fifo_full = (used_words == FULL_LEVEL);
-  wire push_accept = push_valid && !fifo_full;
+  reg fifo_full;
+  reg data_ready;
+  wire no_space = fifo_full || (STORAGE == 0);
+  wire push_accept = push_valid && !no_space;
 
   // Ring state
   reg [RING_IDX_W-1:0] desc_to_end_s1;
@@ -125,7 +126,14 @@ module jnd_dma_queue #(
   wire [ENTRY_WORDS*64-1:0] ram_rd_data;
 
   generate
-    if (ENTRY_WORDS > 1) begin : g_wide_addr
+    if (STORAGE == 0) begin : g_no_storage
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_storage = (^push_data) ^ rd_en ^ (^rd_ptr) ^ (^ram_rd_data);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign ram_rd_data = {(ENTRY_WORDS * 64) {1'b0}};
+      assign rd_word = 64'd0;
+    end else if (ENTRY_WORDS > 1) begin : g_wide_addr
       reg [SEL_W-1:0] rd_select_q;
 
       jnd_ram_1r1w #(
@@ -169,7 +177,7 @@ module jnd_dma_queue #(
   endgenerate
 
   // Push side. The reset gates the ready, so nothing is taken in reset.
-  assign push_ready = rst_n && (STREAM != 0) && !fifo_full;
+  assign push_ready = rst_n && (STREAM != 0) && !no_space;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,7 +189,7 @@ module jnd_dma_queue #(
       if (push_accept) begin
         wr_ptr <= wr_ptr + ENTRY_STEP;
       end
-      if (push_valid && fifo_full && STREAM == 0) begin
+      if (push_valid && no_space && STREAM == 0) begin
         push_drop <= 1'b1;
         if (drop_count != 32'hFFFF_FFFF) begin
           drop_count <= drop_count + 32'd1;
@@ -273,10 +281,41 @@ module jnd_dma_queue #(
     end
   end
 
+  // Full and data-ready flags, registered from the next pointer values so
+  // that neither the push ready nor the offer waits on a pointer subtract.
+  // The data flag is compared with the next descriptor length and ignores a
+  // take or rewind, because both restart the descriptor pipeline and the
+  // offer waits for the flag to be recomputed.
+  wire commit_now = !start_ring && b_ok && b_last;
+  wire [PTR_W-1:0] wr_ptr_step = wr_ptr + ENTRY_STEP;
+  wire [PTR_W-1:0] len_next_ptr = {{(PTR_W - 5) {1'b0}}, len_b};
+  wire full_hold = (wr_ptr - commit_ptr == FULL_LEVEL);
+  wire full_push = (wr_ptr_step - commit_ptr == FULL_LEVEL);
+  wire full_commit_hold = (wr_ptr - b_next_ptr == FULL_LEVEL);
+  wire full_commit_push = (wr_ptr_step - b_next_ptr == FULL_LEVEL);
+  wire ready_hold = (wr_ptr - send_ptr >= len_next_ptr);
+  wire ready_push = (wr_ptr_step - send_ptr >= len_next_ptr);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_full  <= 1'b0;
+      data_ready <= 1'b0;
+    end else begin
+      case ({
+        commit_now, push_accept
+      })
+        2'b00:   fifo_full <= full_hold;
+        2'b01:   fifo_full <= full_push;
+        2'b10:   fifo_full <= full_commit_hold;
+        default: fifo_full <= full_commit_push;
+      endcase
+      data_ready <= push_accept ? ready_push : ready_hold;
+    end
+  end
+
   // Offer
   wire [PTR_W-1:0] desc_len_ptr = {{(PTR_W - 5) {1'b0}}, desc_len_s3};
   wire desc_ready = (prep_count == PREP_CYCLES[1:0]);
-  wire data_ready = (avail_words >= desc_len_ptr);
   wire may_begin = host_enable && fit_ok_s3;
 
   assign burst_offer = running && !halted && desc_ready && data_ready && (desc_len_s3 != 5'd0) &&

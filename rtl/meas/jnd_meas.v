@@ -185,7 +185,12 @@ module jnd_meas #(
   reg  [   CHANNEL_W-1:0] shown_entry_q;
   reg                     shown_valid_q;
   wire [WORD_INDEX_W-1:0] word_next;
+  wire [WORD_INDEX_W-1:0] word_step;
   wire [   CHANNEL_W-1:0] word_entry;
+  wire [   CHANNEL_W-1:0] stay_entry;
+  wire [   CHANNEL_W-1:0] step_entry;
+  wire                    stay_rd_en;
+  wire                    step_rd_en;
   wire [   CHANNEL_W-1:0] next_entry;
   wire                    in_header;
   wire                    source_ready;
@@ -203,12 +208,20 @@ module jnd_meas #(
   assign load = busy_q && (word_q <= LAST_WORD) && source_ready && !skid_valid_q;
 
   // The next line is read in the cycle the last word of the current one is
-  // loaded, since the buffer output holds until the next read.
-  assign word_next = word_q + {{(WORD_INDEX_W - 1) {1'b0}}, load};
-  assign next_entry = (word_next < HEADER_END) ? {CHANNEL_W{1'b0}} :
-      word_next[WORD_INDEX_W-2:2] - {{(CHANNEL_W - 1) {1'b0}}, 1'b1};
-  assign buffer_rd_en = busy_q && (word_next <= LAST_WORD) &&
-      ({1'b0, next_entry} < written_q) && !(shown_valid_q && shown_entry_q == next_entry);
+  // loaded, since the buffer output holds until the next read. The read is
+  // worked out for both outcomes of load and picked by it at the end, because
+  // load itself settles late.
+  assign word_step = word_q + {{(WORD_INDEX_W - 1) {1'b0}}, 1'b1};
+  assign stay_entry = in_header ? {CHANNEL_W{1'b0}} : word_entry;
+  assign step_entry = (word_step < HEADER_END) ? {CHANNEL_W{1'b0}} :
+      word_step[WORD_INDEX_W-2:2] - {{(CHANNEL_W - 1) {1'b0}}, 1'b1};
+  assign stay_rd_en = busy_q && (word_q <= LAST_WORD) && ({1'b0, stay_entry} < written_q) &&
+      !(shown_valid_q && shown_entry_q == stay_entry);
+  assign step_rd_en = busy_q && (word_step <= LAST_WORD) && ({1'b0, step_entry} < written_q) &&
+      !(shown_valid_q && shown_entry_q == step_entry);
+  assign word_next = load ? word_step : word_q;
+  assign next_entry = load ? step_entry : stay_entry;
+  assign buffer_rd_en = load ? step_rd_en : stay_rd_en;
   assign buffer_rd_entry = next_entry;
 
   always @(posedge clk or negedge rst_n) begin

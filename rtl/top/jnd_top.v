@@ -621,7 +621,9 @@ module jnd_top #(
   );
 
   // DMA; the acquisition queue has no producer in this build
-  jnd_dma u_dma (
+  jnd_dma #(
+      .ACQ_STORAGE(0)
+  ) u_dma (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .meas_valid      (meas_valid),
