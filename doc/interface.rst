@@ -832,7 +832,10 @@ Queues (0x0500 + 0x20·q)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Queue 0 carries measurements, 1 symbols (and monitor records), 2 acquisition
-results.
+results. Their on-chip FIFOs hold 512 words (one record set and part of the
+next, which waits whole in the measurement buffer), 64 symbol records and 8
+acquisition records. While acquisition is not built, queue 2 has no FIFO and
+reads as an empty queue.
 
 .. list-table::
    :header-rows: 1
