@@ -388,3 +388,213 @@ blanker, the notch and the codeless monitor (not built), secondary and bit sync
 reached by the loop itself (covered on the loop bench), accumulator saturation
 (covered on the engine bench), the loop debug window, a full symbol FIFO, and
 epochs closer than 4,096 samples.
+
+Mutants
+-------
+
+The mutants are deliberate one-line faults in the RTL that show whether the
+tests notice a broken line. Each one is applied to a copy of ``rtl/`` in the
+build folder and never to the RTL of the repository. The table is
+``dv/mutants/mutants.tsv``, with the old text, the new text and the catching
+test of every row. ``dv/mutants/draw.sh`` drew its 30 rows with ``shuf`` on the
+seed ``jundiai``, one draw per unit and class, 15 in control logic and 15 in
+the datapath. The units are the modules ``timebase`` and ``cond`` and the
+folders ``meas``, ``code``, ``engine``, ``loop`` and ``host`` (the last one
+holds the DMA as well). ``make mutants MUTANT_UNITS="..."`` runs the rows of
+the named units through ``dv/mutants/run.sh``. A row passes only when its test
+fails on the mutant and passes on the unchanged RTL.
+
+A survivor got a new test, was proved equivalent or, once, was waived. We proved a mutant
+equivalent with eqy where only combinational logic changed. For M023 the eqy
+run did not finish within 15 minutes over its 38,848 partitions, so the same
+check ran as one Yosys ``equiv_simple`` job on the loop datapath. Where a reset
+value changed, we ran a k-induction proof of the unchanged module against the
+mutant in SymbiYosys. It starts in reset and compares every output and every
+register pair, except the changed register, which is tied to its twin by an
+invariant (for M001, the next epoch agrees whenever an epoch is armed or due).
+Storage without a reset starts with the same value in both copies.
+RAM instances are cut out of both copies, so their inputs are compared and
+their read data is one free input. ``make mutants`` does not rerun these proofs.
+The equivalent rows and the waived one are listed in
+``dv/mutants/verdicts.tsv``, and ``make mutants`` prints them as not run
+instead of applying them. The proof jobs were one-off files outside the
+repository, so they are not yet reproducible from it, which is a known issue.
+
+One row is waived. M014 sets the started flags of the code generator to ones
+in reset. A flag is read only together with the slot's ready bit, and the load
+that raises the ready bit clears the flag in the same cycle, so we expect no
+test to see it. The base case of its k-induction proof passed, but the
+induction step was still undecided after 18 minutes, so the row stays a
+survivor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 12 40 28
+
+   * - Row
+     - Unit
+     - Class
+     - Outcome
+     - Catching test
+   * - M001
+     - timebase
+     - control
+     - equivalent, k-induction (next epoch read only while armed)
+     - ``front_timebase_s1`` (survives)
+   * - M002
+     - timebase
+     - control
+     - killed
+     - ``front_timebase_s1``
+   * - M003
+     - timebase
+     - datapath
+     - killed
+     - ``front_timebase_s1``
+   * - M004
+     - cond
+     - control
+     - killed
+     - ``front_cond_s1``
+   * - M005
+     - cond
+     - datapath
+     - equivalent, eqy (wider zero fill is cut off)
+     - ``front_cond_s1`` (survives)
+   * - M006
+     - cond
+     - datapath
+     - killed by a new test
+     - ``front_cond_first_window``
+   * - M007
+     - meas
+     - control
+     - killed
+     - ``front_meas_s1``
+   * - M008
+     - meas
+     - control
+     - equivalent, k-induction (skid word read only while valid)
+     - ``front_meas_s1`` (survives)
+   * - M009
+     - meas
+     - datapath
+     - equivalent, k-induction (count cleared when a set starts)
+     - ``front_meas_s1`` (survives)
+   * - M010
+     - code
+     - control
+     - killed
+     - ``codegen_reset_traffic``
+   * - M011
+     - code
+     - control
+     - killed
+     - ``codegen_reset_traffic``
+   * - M012
+     - code
+     - control
+     - killed by a new test
+     - ``codegen_code_reset``
+   * - M013
+     - code
+     - datapath
+     - killed by a new test
+     - ``codegen_code_reset``
+   * - M014
+     - code
+     - datapath
+     - waived (reason below)
+     - ``codegen_reset_traffic`` (survives)
+   * - M015
+     - code
+     - datapath
+     - equivalent, k-induction, with the response tag compared only while its valid is high
+     - ``codegen_reset_traffic`` (survives)
+   * - M016
+     - code
+     - datapath
+     - killed
+     - ``codegen_trunc_two_chip_s1``
+   * - M017
+     - engine
+     - control
+     - killed
+     - ``engine_basic``
+   * - M018
+     - engine
+     - control
+     - killed by a new test
+     - ``engine_write_during_hold``
+   * - M019
+     - engine
+     - datapath
+     - killed
+     - ``engine_warm_sec3``
+   * - M020
+     - engine
+     - datapath
+     - equivalent, eqy (default overwritten in every path)
+     - ``engine_basic`` (survives)
+   * - M021
+     - loop
+     - control
+     - killed
+     - ``loop_cases``
+   * - M022
+     - loop
+     - control
+     - killed
+     - ``loop_sync``
+   * - M023
+     - loop
+     - datapath
+     - equivalent, Yosys equiv_simple with matched registers (the valid flag it changes drives nothing)
+     - ``loop_cases`` (survives)
+   * - M024
+     - loop
+     - datapath
+     - killed
+     - ``loop_sync``
+   * - M025
+     - host
+     - control
+     - killed
+     - ``host_dma_s1``
+   * - M026
+     - host
+     - control
+     - killed (watchdog)
+     - ``host_dma_s1``
+   * - M027
+     - host
+     - control
+     - equivalent, k-induction (ring-fit pipeline settles before any burst is offered)
+     - ``host_dma_s1`` (survives)
+   * - M028
+     - host
+     - datapath
+     - killed
+     - ``host_dma_s1``
+   * - M029
+     - host
+     - datapath
+     - killed by a new test
+     - ``host_ram_idle_e8_s1``
+   * - M030
+     - host
+     - datapath
+     - killed
+     - ``host_dma_s1``
+
+The four new tests check points that the older ones left open. The first AGC
+window after a reset, with ``COND_CTRL`` never written, must count from empty
+bins, and it runs the full default window of 2^24 samples. The code
+generator and the code RAMs are held in reset under requests from every port,
+and must grant and answer nothing and keep every output known. A shadow write
+to one channel must not be refused while a command of another channel waits
+for its apply sample. The host interface must not request the code RAMs in
+reset or before the first host access.
+
+M021 is killed because the loop bench stops on an unknown value in its log,
+not by a compared field. M026 is killed by the watchdog of the DMA bench.

@@ -21,6 +21,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[2]
 RTL = REPO / "rtl"
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+VERDICTS = REPO / "dv" / "mutants" / "verdicts.tsv"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 BUILD_FAILED_MARK = "SIM BUILD FAILED"
 
@@ -298,18 +299,43 @@ def command_add(args):
             table.write("\n".join(added) + "\n")
 
 
+def locate_line(lines, index, old):
+    """Index of the row's line: its own number, or else the nearest line that
+    still reads the same, since edits elsewhere in a file move lines."""
+    def reads(number):
+        return 0 <= number < len(lines) and split_comment(lines[number])[0].strip() == old
+    if reads(index):
+        return index
+    matches = [number for number in range(len(lines)) if reads(number)]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - index))
+
+
+def read_verdicts():
+    """Rows proved equivalent or waived, from verdicts.tsv: id, verdict, reason."""
+    verdicts = {}
+    if VERDICTS.exists():
+        for line in VERDICTS.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 3 or fields[1] not in ("equivalent", "waived"):
+                raise SystemExit(f"error: {VERDICTS}: bad line '{line}'")
+            verdicts[fields[0]] = (fields[1], fields[2])
+    return verdicts
+
+
 def apply_row(rtl_root, row):
     """Writes the row's fault into a copy of the RTL; False if the line is gone."""
     path = Path(rtl_root) / row["file"]
     if not path.exists():
         return False
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines):
+    index = locate_line(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return False
     code, comment = split_comment(lines[index])
-    if code.strip() != row["old"]:
-        return False
     indent = code[: len(code) - len(code.lstrip())]
     lines[index] = indent + row["new"] + (" " + comment if comment else "")
     path.write_text("\n".join(lines))
@@ -353,6 +379,15 @@ def command_run(args):
     rows = read_table()
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
+    verdicts = read_verdicts()
+    for row in rows:
+        if row["id"] in verdicts:
+            verdict, reason = verdicts[row["id"]]
+            print(f"NOT RUN {row['id']} {row['unit']} {row['class']}: {verdict}, {reason}")
+    not_run = [row for row in rows if row["id"] in verdicts]
+    rows = [row for row in rows if row["id"] not in verdicts]
+    if not_run:
+        print(f"not run: {len(not_run)} rows proved equivalent or waived (dv/mutants/verdicts.tsv)")
     if not rows:
         print(f"error: no mutants in the table for units: {' '.join(args.units) or '(all)'}")
         print("0 passed, 1 failed")
