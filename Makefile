@@ -14,14 +14,14 @@ PNR_TOP ?= jnd_cond
 FILTER ?=
 
 # Units whose mutants run in CI
-MUTANT_UNITS :=
+MUTANT_UNITS := timebase cond meas code engine loop host
 
 include tools/tools.mk
 include dv/bench/front/bench.mk
 
 LINT_EXTRA_LISTS = -F $(RTL_DIR)/jnd_macros.f -F $(RTL_DIR)/jnd_checkers.f
 
-.PHONY: help lint test elab formal synth pnr mutants check_tools print-%
+.PHONY: help lint test elab formal synth pnr mutants figures check_tools print-%
 
 help:
 	@echo "Targets:"
@@ -29,6 +29,7 @@ help:
 	@echo "  test       every test of dv/tests.list (FILTER=REGEX to pick some, JOBS=N)"
 	@echo "  elab       synthesis' lint mode on the default build: no latch, loop, undriven or multiply driven net"
 	@echo "  formal     every SymbiYosys job in dv/formal"
+	@echo "  figures    the tests that measure the stated targets, and their figures"
 	@echo "  synth      full-size synthesis of $(TOP) with timing reports in $(BUILD)/synth"
 	@echo "  pnr        layout of one unit, PNR_TOP=$(PNR_TOP) (outside CI)"
 	@echo "  mutants    mutant runs for MUTANT_UNITS (now: '$(MUTANT_UNITS)')"
@@ -68,6 +69,15 @@ lint:
 test:
 	@python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \
 	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)')
+
+# Measured targets: runs the tests that measure them and prints their figures
+FIGURE_TESTS := top_64ch_epoch|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams
+figures:
+	@mkdir -p $(BUILD); status=0; \
+	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \
+	  --jobs $(JOBS) --filter '^($(FIGURE_TESTS))$$' > $(BUILD)/figures.log || status=$$?; \
+	grep -h -E '^FIGURE|^sched: |^jitter: aggregate|^worst next-word' $(BUILD)/tests/*.log || true; \
+	tail -n 1 $(BUILD)/figures.log; exit $$status
 
 # Elaboration check
 elab:
