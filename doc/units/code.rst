@@ -19,12 +19,21 @@ chips, whose window spans three epochs, needs no special case.
 The engine sends one operation per cycle, and a slot comes back no sooner than
 eight cycles later. We process an operation in two stages:
 
-* Stage 0 picks the slot and reads the memory-code bits that the head can
-  reach (the two chips after the head in the current word, the first two chips
-  of the next word and of the first word).
-* Stage 1 computes both codes for an advance of up to two chips and writes the
-  slot back. The outputs are registered at the end of stage 1, so they appear
-  exactly two cycles after the operation.
+* Stage 0 picks the slot and copies its state into stage 1 registers: the
+  chip counts, the windows, the LFSR and short-cycle registers and the code
+  definition. When the engine sends the slot that stage 1 is updating, the
+  copy is taken from stage 1's new state instead, so operations on one slot in
+  consecutive cycles see each other.
+* Stage 1 reads the memory-code bits that the head can reach (the two chips
+  after the head in the current word, the first two chips of the next word and
+  of the first word), computes both codes for an advance of up to two chips and
+  writes the slot back. The outputs are registered at the end of stage 1, so
+  they appear exactly two cycles after the operation.
+
+Stage 1 works on the copies because selecting the slot's state there, in the
+same cycle as the two LFSR steps and the write-back, did not meet 450 MHz. A
+load kills an operation of its slot in stage 0, so a copy is never older than a
+load.
 
 The outputs describe the sample before the advance. For example, a slot at
 prompt chip 100 that gets an advance of 2 returns the window of chips 98 to 102

@@ -208,10 +208,14 @@ a commit, restart or stage change applies only at the first stage 0 after the
 channel posted a pilot dump (shadow contexts apply only at dump boundaries).
 The proof is unbounded and takes about a minute.
 
-The engine alone (with its code generator) was synthesized at the slow corner
-for 450 MHz with a worst setup slack of +5 ps before layout, in 106,900 cells
-of which 29,700 are flip-flops. It has not been laid out. The tightest paths
-are the cycle count plus and minus one in stage 2 and the command decision.
+The engine was synthesized within the full-size top at the slow corner for
+450 MHz. Before layout its tightest endpoints have +73 ps of setup slack, in
+the code generator's write-back of a slot. The carrier cycle count plus and
+minus one are both registered in stage 2, and stage 3 only selects one by the
+sign of the rate. The start-lead check works on a copy of ``m`` taken in the
+cycle before phase 4, because synthesis merges the engines' equal sample
+count registers into one that drives all eight, and it compares the high half of ``START_SAMPLE`` minus one, formed in
+that same cycle, with the high half of ``m``. The engine has not been laid out.
 
 Known limits
 ------------

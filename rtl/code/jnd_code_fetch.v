@@ -75,7 +75,7 @@ module jnd_code_fetch (
   // Memory-code pick: next words of running slots first
   wire [ STREAMS-1:0] fetch_loading_streams;
   wire [ STREAMS-1:0] fetch_mc_urgent;
-  wire [REQUESTS-1:0] fetch_mc_candidates;
+  wire                fetch_mc_any;
   wire [REQUESTS-1:0] fetch_mc_grant_one_hot;
   wire [         4:0] fetch_mc_pick;
   wire                fetch_mc_taken;
@@ -91,22 +91,22 @@ module jnd_code_fetch (
   endgenerate
 
   assign fetch_mc_urgent = fetch_mc_next & ~fetch_loading_streams;
-  assign fetch_mc_candidates = (|fetch_mc_urgent) ? {fetch_mc_urgent, {STREAMS{1'b0}}} :
-      {fetch_mc_next, fetch_mc_first};
+  assign fetch_mc_any = |{fetch_mc_next, fetch_mc_first};
 
   jnd_code_rr #(
       .WIDTH(REQUESTS)
   ) u_mc_rr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rr_req  (fetch_mc_candidates),
-      .rr_taken(fetch_mc_taken),
-      .rr_grant(fetch_mc_grant_one_hot)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rr_req   ({fetch_mc_next, fetch_mc_first}),
+      .rr_urgent({fetch_mc_urgent, {STREAMS{1'b0}}}),
+      .rr_taken (fetch_mc_taken),
+      .rr_grant (fetch_mc_grant_one_hot)
   );
 
   assign fetch_mc_pick  = one_hot_index(fetch_mc_grant_one_hot);
   assign fetch_mc_free  = !mc_req_valid || mc_req_ready;
-  assign fetch_mc_taken = fetch_mc_free && |fetch_mc_candidates;
+  assign fetch_mc_taken = fetch_mc_free && fetch_mc_any;
 
   // Secondary pick
   wire [REQUESTS-1:0] fetch_sc_grant_one_hot;
@@ -117,11 +117,12 @@ module jnd_code_fetch (
   jnd_code_rr #(
       .WIDTH(REQUESTS)
   ) u_sc_rr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rr_req  (fetch_sc_req),
-      .rr_taken(fetch_sc_taken),
-      .rr_grant(fetch_sc_grant_one_hot)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rr_req   (fetch_sc_req),
+      .rr_urgent({REQUESTS{1'b0}}),
+      .rr_taken (fetch_sc_taken),
+      .rr_grant (fetch_sc_grant_one_hot)
   );
 
   assign fetch_sc_pick  = one_hot_index(fetch_sc_grant_one_hot);
@@ -165,7 +166,7 @@ module jnd_code_fetch (
       sc_req_tag_q   <= 5'd0;
     end else begin
       if (fetch_mc_free) begin
-        mc_req_valid_q <= |fetch_mc_candidates;
+        mc_req_valid_q <= fetch_mc_any;
         mc_req_tag_q   <= {fetch_mc_pick[3:0], fetch_mc_pick[4]};
         mc_req_addr_q  <= fetch_mc_pick_addr;
       end

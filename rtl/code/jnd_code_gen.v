@@ -249,16 +249,117 @@ module jnd_code_gen (
   end
 
   wire [2:0] s0_slot = cg_op_valid ? cg_op_slot : s0_prep_slot;
+  wire [SLOTS_PER_ENGINE-1:0] s0_pick = cg_op_valid ? (8'd1 << cg_op_slot) : s0_prep_lowest;
   wire s0_kill = cg_load_valid_q && (cg_load_slot_q == s0_slot);
   wire s0_prep = (cg_op_valid ? s0_prep_ready[cg_op_slot] : |s0_prep_ready) && !s0_kill;
   wire s0_run = cg_op_valid && cg_ready[cg_op_slot] &&
       (cg_started[cg_op_slot] || cg_op_first) && !s0_kill;
+
+  // Stage 0: read the slot's state, or take the new state of the same slot
+  // from stage 1. Stage 1 works on these copies because selecting the state
+  // there, in the same cycle as the advance, missed the clock.
+  reg [CHIP_W-1:0] s0_rd_prompt;
+  reg [CHIP_W-1:0] s0_rd_head;
+  reg [CHIP_WINDOW-1:0] s0_rd_valid;
+  reg [CHIP_W-1:0] s0_rd_last;
+  reg [CHIP_W-1:0] s0_rd_last_m1;
+  reg [CODES-1:0] s0_rd_mem;
+  reg [CHIP_WINDOW-1:0] s0_rd_win[0:CODES-1];
+  reg [LFSR_W-1:0] s0_rd_lfsr_a[0:CODES-1];
+  reg [LFSR_W-1:0] s0_rd_lfsr_b[0:CODES-1];
+  reg [A_SHORT_W-1:0] s0_rd_short[0:CODES-1];
+  reg [LFSR_W-1:0] s0_rd_taps_a[0:CODES-1];
+  reg [LFSR_W-1:0] s0_rd_taps_b[0:CODES-1];
+  reg [LFSR_W-1:0] s0_rd_top_a[0:CODES-1];
+  reg [LFSR_W-1:0] s0_rd_top_b[0:CODES-1];
+  reg [LFSR_W-1:0] s0_rd_init_a[0:CODES-1];
+  reg [LFSR_W-1:0] s0_rd_init_b[0:CODES-1];
+  reg [CODES-1:0] s0_rd_short_en;
+  reg [A_SHORT_W-1:0] s0_rd_short_last[0:CODES-1];
+  integer read_slot;
+  integer read_code;
+
+  always @(*) begin
+    s0_rd_prompt  = {CHIP_W{1'b0}};
+    s0_rd_head    = {CHIP_W{1'b0}};
+    s0_rd_valid   = {CHIP_WINDOW{1'b0}};
+    s0_rd_last    = {CHIP_W{1'b0}};
+    s0_rd_last_m1 = {CHIP_W{1'b0}};
+    for (read_slot = 0; read_slot < SLOTS_PER_ENGINE; read_slot = read_slot + 1) begin
+      s0_rd_prompt  = s0_rd_prompt | ({CHIP_W{s0_pick[read_slot]}} & cg_prompt[read_slot]);
+      s0_rd_head    = s0_rd_head | ({CHIP_W{s0_pick[read_slot]}} & cg_head[read_slot]);
+      s0_rd_valid   = s0_rd_valid | ({CHIP_WINDOW{s0_pick[read_slot]}} & cg_valid[read_slot]);
+      s0_rd_last    = s0_rd_last | ({CHIP_W{s0_pick[read_slot]}} & cfg_last_chip[read_slot]);
+      s0_rd_last_m1 = s0_rd_last_m1 | ({CHIP_W{s0_pick[read_slot]}} & cfg_last_chip_m1[read_slot]);
+    end
+    for (read_code = 0; read_code < CODES; read_code = read_code + 1) begin
+      s0_rd_mem[read_code]        = 1'b0;
+      s0_rd_win[read_code]        = {CHIP_WINDOW{1'b0}};
+      s0_rd_lfsr_a[read_code]     = {LFSR_W{1'b0}};
+      s0_rd_lfsr_b[read_code]     = {LFSR_W{1'b0}};
+      s0_rd_short[read_code]      = {A_SHORT_W{1'b0}};
+      s0_rd_taps_a[read_code]     = {LFSR_W{1'b0}};
+      s0_rd_taps_b[read_code]     = {LFSR_W{1'b0}};
+      s0_rd_top_a[read_code]      = {LFSR_W{1'b0}};
+      s0_rd_top_b[read_code]      = {LFSR_W{1'b0}};
+      s0_rd_init_a[read_code]     = {LFSR_W{1'b0}};
+      s0_rd_init_b[read_code]     = {LFSR_W{1'b0}};
+      s0_rd_short_en[read_code]   = 1'b0;
+      s0_rd_short_last[read_code] = {A_SHORT_W{1'b0}};
+      for (read_slot = 0; read_slot < SLOTS_PER_ENGINE; read_slot = read_slot + 1) begin
+        s0_rd_mem[read_code] = s0_rd_mem[read_code] |
+            (s0_pick[read_slot] & cfg_mem[2*read_slot+read_code]);
+        s0_rd_win[read_code] = s0_rd_win[read_code] |
+            ({CHIP_WINDOW{s0_pick[read_slot]}} & cg_win[2*read_slot+read_code]);
+        s0_rd_lfsr_a[read_code] = s0_rd_lfsr_a[read_code] |
+            ({LFSR_W{s0_pick[read_slot]}} & cg_lfsr_a[2*read_slot+read_code]);
+        s0_rd_lfsr_b[read_code] = s0_rd_lfsr_b[read_code] |
+            ({LFSR_W{s0_pick[read_slot]}} & cg_lfsr_b[2*read_slot+read_code]);
+        s0_rd_short[read_code] = s0_rd_short[read_code] |
+            ({A_SHORT_W{s0_pick[read_slot]}} & cg_short[2*read_slot+read_code]);
+        s0_rd_taps_a[read_code] = s0_rd_taps_a[read_code] |
+            ({LFSR_W{s0_pick[read_slot]}} & cfg_taps_a[2*read_slot+read_code]);
+        s0_rd_taps_b[read_code] = s0_rd_taps_b[read_code] |
+            ({LFSR_W{s0_pick[read_slot]}} & cfg_taps_b[2*read_slot+read_code]);
+        s0_rd_top_a[read_code] = s0_rd_top_a[read_code] |
+            ({LFSR_W{s0_pick[read_slot]}} & cfg_top_a[2*read_slot+read_code]);
+        s0_rd_top_b[read_code] = s0_rd_top_b[read_code] |
+            ({LFSR_W{s0_pick[read_slot]}} & cfg_top_b[2*read_slot+read_code]);
+        s0_rd_init_a[read_code] = s0_rd_init_a[read_code] |
+            ({LFSR_W{s0_pick[read_slot]}} & cfg_init_a[2*read_slot+read_code]);
+        s0_rd_init_b[read_code] = s0_rd_init_b[read_code] |
+            ({LFSR_W{s0_pick[read_slot]}} & cfg_init_b[2*read_slot+read_code]);
+        s0_rd_short_en[read_code] = s0_rd_short_en[read_code] |
+            (s0_pick[read_slot] & cfg_short_en[2*read_slot+read_code]);
+        s0_rd_short_last[read_code] = s0_rd_short_last[read_code] |
+            ({A_SHORT_W{s0_pick[read_slot]}} & cfg_short_last[2*read_slot+read_code]);
+      end
+    end
+  end
 
   // Stage 1 registers
   reg s1_op_valid;
   reg s1_run;
   reg [1:0] s1_advance;
   reg [6:0] s1_pos[0:CODES-1];
+  reg [CHIP_W-1:0] s1_prompt;
+  reg [CHIP_W-1:0] s1_head;
+  reg [CHIP_WINDOW-1:0] s1_valid;
+  reg [CHIP_W-1:0] s1_last;
+  reg [CHIP_W-1:0] s1_last_m1;
+  reg [CODES-1:0] s1_cfg_mem;
+  reg [CHIP_WINDOW-1:0] s1_win[0:CODES-1];
+  reg [LFSR_W-1:0] s1_lfsr_a[0:CODES-1];
+  reg [LFSR_W-1:0] s1_lfsr_b[0:CODES-1];
+  reg [A_SHORT_W-1:0] s1_short[0:CODES-1];
+  reg [LFSR_W-1:0] s1_taps_a[0:CODES-1];
+  reg [LFSR_W-1:0] s1_taps_b[0:CODES-1];
+  reg [LFSR_W-1:0] s1_top_a[0:CODES-1];
+  reg [LFSR_W-1:0] s1_top_b[0:CODES-1];
+  reg [LFSR_W-1:0] s1_init_a[0:CODES-1];
+  reg [LFSR_W-1:0] s1_init_b[0:CODES-1];
+  reg [CODES-1:0] s1_short_en;
+  reg [A_SHORT_W-1:0] s1_short_last[0:CODES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,10 +383,6 @@ module jnd_code_gen (
 
   // Stage 1: chip counters. A prepare moves the head from chip 0 to chip 2
   // and leaves the prompt on chip 0.
-  wire [CHIP_W-1:0] s1_head = cg_head[s1_slot];
-  wire [CHIP_W-1:0] s1_prompt = cg_prompt[s1_slot];
-  wire [CHIP_W-1:0] s1_last = cfg_last_chip[s1_slot];
-  wire [CHIP_W-1:0] s1_last_m1 = cfg_last_chip_m1[s1_slot];
   wire s1_update = s1_run || s1_prep;
   wire [1:0] s1_step = s1_prep ? 2'd2 : (s1_advance[1] ? 2'd2 : s1_advance);
 
@@ -363,19 +460,18 @@ module jnd_code_gen (
 
   generate
     for (code = 0; code < CODES; code = code + 1) begin : g_code
-      wire [3:0] stream = {s1_slot, code[0]};
-      wire [LFSR_W-1:0] taps_a = cfg_taps_a[stream];
-      wire [LFSR_W-1:0] taps_b = cfg_taps_b[stream];
-      wire [LFSR_W-1:0] top_a = cfg_top_a[stream];
-      wire [LFSR_W-1:0] top_b = cfg_top_b[stream];
-      wire [LFSR_W-1:0] init_a = cfg_init_a[stream];
-      wire [LFSR_W-1:0] init_b = cfg_init_b[stream];
-      wire short_en = cfg_short_en[stream];
-      wire [A_SHORT_W-1:0] short_last = cfg_short_last[stream];
-      wire [LFSR_W-1:0] lfsr_a = cg_lfsr_a[stream];
-      wire [LFSR_W-1:0] lfsr_b = cg_lfsr_b[stream];
-      wire [A_SHORT_W-1:0] short_count = cg_short[stream];
-      wire [CHIP_WINDOW-1:0] win = cg_win[stream];
+      wire [LFSR_W-1:0] taps_a = s1_taps_a[code];
+      wire [LFSR_W-1:0] taps_b = s1_taps_b[code];
+      wire [LFSR_W-1:0] top_a = s1_top_a[code];
+      wire [LFSR_W-1:0] top_b = s1_top_b[code];
+      wire [LFSR_W-1:0] init_a = s1_init_a[code];
+      wire [LFSR_W-1:0] init_b = s1_init_b[code];
+      wire short_en = s1_short_en[code];
+      wire [A_SHORT_W-1:0] short_last = s1_short_last[code];
+      wire [LFSR_W-1:0] lfsr_a = s1_lfsr_a[code];
+      wire [LFSR_W-1:0] lfsr_b = s1_lfsr_b[code];
+      wire [A_SHORT_W-1:0] short_count = s1_short[code];
+      wire [CHIP_WINDOW-1:0] win = s1_win[code];
       wire [6:0] bits = s1_mem_bits[code];
 
       // Two LFSR steps; register A reloads at the epoch end or its short cycle
@@ -393,9 +489,9 @@ module jnd_code_gen (
       wire mem_chip2 = s1_wrap1 ? bits[1] : (s1_wrap2 ? bits[0] :
           (s1_pos_in_word == 6'd62 ? bits[4] : (s1_pos_in_word == 6'd63 ? bits[5] : bits[3])));
 
-      wire chip0 = cfg_mem[stream] ? bits[0] : (lfsr_a[0] ^ lfsr_b[0]);
-      wire chip1 = cfg_mem[stream] ? mem_chip1 : (lfsr_a1[0] ^ lfsr_b1[0]);
-      wire chip2 = cfg_mem[stream] ? mem_chip2 : (lfsr_a2[0] ^ lfsr_b2[0]);
+      wire chip0 = s1_cfg_mem[code] ? bits[0] : (lfsr_a[0] ^ lfsr_b[0]);
+      wire chip1 = s1_cfg_mem[code] ? mem_chip1 : (lfsr_a1[0] ^ lfsr_b1[0]);
+      wire chip2 = s1_cfg_mem[code] ? mem_chip2 : (lfsr_a2[0] ^ lfsr_b2[0]);
 
       // New state after the advance
       reg [CHIP_WINDOW-1:0] win_new;
@@ -429,21 +525,52 @@ module jnd_code_gen (
         end
       end
 
-      assign s1_mem[code] = cfg_mem[stream];
+      assign s1_mem[code] = s1_cfg_mem[code];
       assign s1_win_new[code] = win_new;
       assign s1_lfsr_a_new[code] = lfsr_a_new;
       assign s1_lfsr_b_new[code] = lfsr_b_new;
       assign s1_short_new[code] = short_new;
-      assign wb_fetch_valid[code] = s1_update && cfg_mem[stream] && s1_enter && s1_fetch_more;
+      assign wb_fetch_valid[code] = s1_update && s1_cfg_mem[code] && s1_enter && s1_fetch_more;
       assign wb_fetch_word[code] = s1_word_new[MCODE_ADDR_W-1:0];
-      assign mc_word_late[code] = s1_update && cfg_mem[stream] &&
+      assign mc_word_late[code] = s1_update && s1_cfg_mem[code] &&
           (s1_next_for_chip1 || s1_next_for_chip2) && !bits[6];
     end
   endgenerate
 
   wire [CHIP_WINDOW-1:0] s1_valid_new = s1_prep ? 5'b11100 :
-      (s1_step == 2'd0) ? cg_valid[s1_slot] :
-      ((s1_step == 2'd1) ? {1'b1, cg_valid[s1_slot][4:1]} : {2'b11, cg_valid[s1_slot][4:2]});
+      (s1_step == 2'd0) ? s1_valid :
+      ((s1_step == 2'd1) ? {1'b1, s1_valid[4:1]} : {2'b11, s1_valid[4:2]});
+
+  // The bypass is chosen from the operation's slot alone, off the prepare
+  // pick. A prepare never meets an update of its own slot: a run needs the
+  // slot ready, and a prepare right after a prepare of the slot is held off.
+  wire s0_bypass = s1_update && cg_op_valid && (cg_op_slot == s1_slot);
+  integer stage_code;
+
+  // Slot state copies are data and need no reset. A load of the same slot
+  // kills the operation, so stage 1 never holds a copy that a load replaced.
+  always @(posedge clk) begin
+    s1_prompt  <= s0_bypass ? s1_prompt_new : s0_rd_prompt;
+    s1_head    <= s0_bypass ? s1_head_new : s0_rd_head;
+    s1_valid   <= s0_bypass ? s1_valid_new : s0_rd_valid;
+    s1_last    <= s0_rd_last;
+    s1_last_m1 <= s0_rd_last_m1;
+    s1_cfg_mem <= s0_rd_mem;
+    s1_short_en <= s0_rd_short_en;
+    for (stage_code = 0; stage_code < CODES; stage_code = stage_code + 1) begin
+      s1_win[stage_code]        <= s0_bypass ? s1_win_new[stage_code] : s0_rd_win[stage_code];
+      s1_lfsr_a[stage_code]     <= s0_bypass ? s1_lfsr_a_new[stage_code] : s0_rd_lfsr_a[stage_code];
+      s1_lfsr_b[stage_code]     <= s0_bypass ? s1_lfsr_b_new[stage_code] : s0_rd_lfsr_b[stage_code];
+      s1_short[stage_code]      <= s0_bypass ? s1_short_new[stage_code] : s0_rd_short[stage_code];
+      s1_taps_a[stage_code]     <= s0_rd_taps_a[stage_code];
+      s1_taps_b[stage_code]     <= s0_rd_taps_b[stage_code];
+      s1_top_a[stage_code]      <= s0_rd_top_a[stage_code];
+      s1_top_b[stage_code]      <= s0_rd_top_b[stage_code];
+      s1_init_a[stage_code]     <= s0_rd_init_a[stage_code];
+      s1_init_b[stage_code]     <= s0_rd_init_b[stage_code];
+      s1_short_last[stage_code] <= s0_rd_short_last[stage_code];
+    end
+  end
 
   // Next-word fetches go to the fetch logic a cycle later, to keep the
   // request flags off the stage 1 path. A load of the slot in between drops them.
@@ -477,10 +604,10 @@ module jnd_code_gen (
     end else begin
       cg_out_valid       <= s1_op_valid;
       cg_out_slot        <= s1_slot;
-      cg_win_pilot       <= s1_run ? cg_win[{s1_slot, 1'b0}] : 5'd0;
-      cg_win_pilot_valid <= s1_run ? cg_valid[s1_slot] : 5'd0;
-      cg_win_data        <= s1_run ? cg_win[{s1_slot, 1'b1}] : 5'd0;
-      cg_win_data_valid  <= s1_run ? cg_valid[s1_slot] : 5'd0;
+      cg_win_pilot       <= s1_run ? s1_win[0] : 5'd0;
+      cg_win_pilot_valid <= s1_run ? s1_valid : 5'd0;
+      cg_win_data        <= s1_run ? s1_win[1] : 5'd0;
+      cg_win_data_valid  <= s1_run ? s1_valid : 5'd0;
       cg_sec_pilot       <= s1_run && sec_cache[{s1_slot, 1'b0}][s1_pos[0]];
       cg_sec_data        <= s1_run && sec_cache[{s1_slot, 1'b1}][s1_pos[1]];
       cg_chip            <= s1_run ? s1_prompt : {CHIP_W{1'b0}};

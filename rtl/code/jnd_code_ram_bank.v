@@ -39,11 +39,12 @@ module jnd_code_ram_bank #(
   jnd_code_rr #(
       .WIDTH(REQUESTERS)
   ) u_rr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rr_req  (bank_req_valid),
-      .rr_taken(bank_taken),
-      .rr_grant(bank_grant)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rr_req   (bank_req_valid),
+      .rr_urgent({REQUESTERS{1'b0}}),
+      .rr_taken (bank_taken),
+      .rr_grant (bank_grant)
   );
 
   assign bank_req_ready = {REQUESTERS{bank_live}} & bank_grant;

@@ -801,6 +801,8 @@ module jnd_engine_ctl (
   reg cmd_high_zero;
   reg cmd_high_borrow_negative;
   reg cmd_high_borrow_zero;
+  reg [31:0] cmd_start_high_m1;
+  reg [SAMPLE_COUNT_W-1:0] cmd_sample;
   reg [DUE_W-1:0] cmd_next_sample_lo;
   reg [CH_STATE_W-1:0] cmd_ch_state;
 
@@ -820,14 +822,12 @@ module jnd_engine_ctl (
 
   wire [CH_STATE_W-1:0] cmd_raw_state = state_flat[CH_STATE_W*cmd_slot+:CH_STATE_W];
   wire cmd_starts_now = (cmd_raw_state == CH_ARMED) &&
-      (stg_sample_flat[SAMPLE_COUNT_W*cmd_slot+:SAMPLE_COUNT_W] == proc_sample);
+      (stg_sample_flat[SAMPLE_COUNT_W*cmd_slot+:SAMPLE_COUNT_W] == cmd_sample);
 
   // Start lead: START_SAMPLE - m over two cycles, low half in the check cycle
   wire [SAMPLE_COUNT_W-1:0] cmd_start_sample = {
     shadow_buf[CTX_START_SAMPLE_HI], shadow_buf[CTX_START_SAMPLE_LO]
   };
-  wire [32:0] cmd_lead_high = {1'b0, cmd_start_sample[63:32]} - {1'b0, proc_sample[63:32]};
-  wire [32:0] cmd_lead_high_borrow = {1'b0, cmd_start_sample[63:32]} + {1'b1, ~proc_sample[63:32]};
   wire cmd_inside_lead = cmd_lead_low[32] ?
       (cmd_high_borrow_negative ||
        (cmd_high_borrow_zero && (cmd_lead_low[31:0] < START_LEAD[31:0]))) :
@@ -939,14 +939,21 @@ module jnd_engine_ctl (
         end
         cmd_step <= cmd_step - 1'b1;
       end
+      CS_WAIT_PHASE: begin
+        // Synthesis merges the engines' equal sample counts into one register,
+        // so we take a local copy for the check. It only changes at the latch.
+        cmd_sample <= proc_sample;
+        // A borrow from the low half leaves the high half zero when START_HI is m_HI + 1
+        cmd_start_high_m1 <= cmd_start_sample[63:32] - 32'd1;
+      end
       CS_CHECK: begin
         // Both halves in the check cycle, the high one for either borrow
-        cmd_lead_low <= {1'b0, cmd_start_sample[31:0]} - {1'b0, proc_sample[31:0]};
-        cmd_high_negative <= cmd_lead_high[32];
-        cmd_high_zero <= (cmd_lead_high[31:0] == 32'd0);
-        cmd_high_borrow_negative <= cmd_lead_high_borrow[32];
-        cmd_high_borrow_zero <= (cmd_lead_high_borrow[31:0] == 32'd0);
-        cmd_next_sample_lo <= proc_sample[DUE_W-1:0] + 1'b1;
+        cmd_lead_low <= {1'b0, cmd_start_sample[31:0]} - {1'b0, cmd_sample[31:0]};
+        cmd_high_negative <= (cmd_start_sample[63:32] < cmd_sample[63:32]);
+        cmd_high_zero <= (cmd_start_sample[63:32] == cmd_sample[63:32]);
+        cmd_high_borrow_negative <= (cmd_start_sample[63:32] <= cmd_sample[63:32]);
+        cmd_high_borrow_zero <= (cmd_start_high_m1 == cmd_sample[63:32]);
+        cmd_next_sample_lo <= cmd_sample[DUE_W-1:0] + 1'b1;
         cmd_ch_state <= cmd_starts_now ? CH_ACTIVE : cmd_raw_state;
       end
       CS_DECIDE: begin

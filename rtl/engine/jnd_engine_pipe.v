@@ -484,6 +484,8 @@ module jnd_engine_pipe (
   reg s2_blank;
   reg [CARR_PHASE_W-1:0] s2_phase;
   reg [CARR_CYCLES_W-1:0] s2_cycles;
+  reg [CARR_CYCLES_W-1:0] s2_cycles_up;
+  reg [CARR_CYCLES_W-1:0] s2_cycles_down;
   reg [CODE_FRAC_W-1:0] s2_frac;
   reg [CARR_RATE_W-1:0] s2_carr_rate;
   reg [CODE_RATE_W-1:0] s2_code_rate;
@@ -527,6 +529,8 @@ module jnd_engine_pipe (
     s2_blank <= s1_blank;
     s2_phase <= s1_phase;
     s2_cycles <= s1_cycles;
+    s2_cycles_up <= s1_cycles + 1'b1;
+    s2_cycles_down <= s1_cycles - 1'b1;
     s2_frac <= s1_frac;
     s2_carr_rate <= s1_carr_rate;
     s2_code_rate <= s1_code_rate;
@@ -620,7 +624,7 @@ module jnd_engine_pipe (
     s3_blank <= s2_blank;
     s3_phase <= s2_phase;
     s3_cycles <= s2_cycles;
-    s3_cycles_step <= s2_carr_rate[CARR_RATE_W-1] ? s2_cycles - 1'b1 : s2_cycles + 1'b1;
+    s3_cycles_step <= s2_carr_rate[CARR_RATE_W-1] ? s2_cycles_down : s2_cycles_up;
     s3_frac <= s2_frac;
     s3_carr_rate <= s2_carr_rate;
     s3_code_rate <= s2_code_rate;
