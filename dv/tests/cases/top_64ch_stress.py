@@ -1,4 +1,4 @@
-"""64 warm-started channels on eight satellites: symbols and measurements through one master under stalls and 200-cycle latency."""
+"""64 warm-started channels on eight satellites: symbols and measurements through one master under stalls and 200-cycle latency, with the epoch figure measured while symbols compete."""
 
 import sys
 from pathlib import Path
@@ -62,4 +62,5 @@ def build(case):
     case.check("meas_sets", ring_base=RING_BASE, ring_size=RING_SIZE,
                groups=[dict(count=1, start=EPOCH, period=4096, active_channels=list(range(64)))])
     case.check("symbols", ring_base=SYMBOL_BASE, ring_size=SYMBOL_SIZE, channels=list(range(64)), min_count=128)
+    case.check("epoch_latency", ring_base=RING_BASE, epoch_sample=EPOCH, limit=9000)
     case.check("model")
