@@ -179,9 +179,16 @@ only in cycle 25, so the replayed commit is covered by the DMA bench alone.
 The proof takes about two minutes. A run to 24 cycles was stopped after its
 cycle 22 alone had taken over three minutes, which is too slow for CI.
 
-The order and placement properties of the proof live only in the harness.
-The bound checkers carry the FIFO occupancy, offer, fit and index properties
-as concurrent assertions, which run in the DMA bench.
+The bound checker ``jnd_dma_chk`` carries the FIFO occupancy, offer, fit and
+index properties as concurrent assertions, which run in the DMA bench and in
+every top-level case.
+Its assertions ``a_write_position``, ``a_commit_position``, ``a_drop_full``
+and ``a_ready_space`` (nothing lost or duplicated), ``a_take_in_order`` and
+``a_read_in_order`` (order, with a replay from the first uncommitted word after
+a cleared halt), ``a_burst_place`` and ``a_write_index`` (ring offsets), and
+``a_commit_once`` and ``a_commit_read`` (one commit per record, after the good
+B response of its last burst) mirror the proof, using the checker's own
+counts of words accepted, sent, read and committed rather than tagged data.
 
 .. list-table::
    :header-rows: 1

@@ -35,14 +35,24 @@ bind jnd_dma jnd_axi_wr_chk #(
 );
 
 bind jnd_dma_queue jnd_dma_chk #(
+    .ENTRY_WORDS(ENTRY_WORDS),
     .DEPTH_WORDS(DEPTH_WORDS),
+    .REC_WORDS  (REC_WORDS),
     .REC_BYTES  (REC_BYTES),
+    .STREAM     (STREAM),
+    .STORAGE    (STORAGE),
     .PTR_W      (PTR_W),
     .IDX_W      (IDX_W),
     .OUT_W      (OUT_W)
 ) u_dma_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .push_valid     (push_valid),
+    .push_ready     (push_ready),
+    .push_drop      (push_drop),
+    .host_base      (host_base),
+    .host_size      (host_size),
+    .host_enable    (host_enable),
     .wr_ptr         (wr_ptr),
     .send_ptr       (send_ptr),
     .commit_ptr     (commit_ptr),
@@ -51,12 +61,20 @@ bind jnd_dma_queue jnd_dma_chk #(
     .size_q         (size_q),
     .issue_idx      (issue_idx),
     .write_idx      (write_idx),
-    .host_read_idx  (host_read_idx),
+    .host_read_idx  (host_read_idx[IDX_W-1:0]),
     .at_record_start(at_record_start),
     .out_count      (out_count),
     .burst_offer    (burst_offer),
     .burst_take     (burst_take),
+    .burst_addr     (burst_addr),
     .burst_len      (burst_len),
+    .burst_last     (burst_last),
+    .burst_next_idx (burst_next_idx),
+    .burst_start_ptr(burst_start_ptr),
+    .burst_next_ptr (burst_next_ptr),
+    .rd_en          (rd_en),
+    .rd_ptr         (rd_ptr),
     .b_valid        (b_valid),
+    .b_resp         (b_resp),
     .q_done         (q_done)
 );
