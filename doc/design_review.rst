@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and
-were given only the requirements and the plan. They worked concrete cases
-through it and reported faults they could show. A second reading of the plan
+The plan was reviewed before design work against the requirements and the plan
+alone. Concrete cases were worked through it, and only faults that could be
+shown were reported. A second reading of the plan
 against the requirements added DR-14 to DR-18. Each row gives the failing case,
 its severity, the fix now in the specification, and the test or run that covers
 it. Test names are those of ``dv/tests.list``, and a row whose test does not
