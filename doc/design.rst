@@ -323,19 +323,114 @@ master. Between them:
      - DMA to host
      - interrupt pulses
 
-Units not built yet
--------------------
+Interfaces of the units being added
+-----------------------------------
 
 The acquisition engine, the pulse blankers, the adaptive notches and the
-codeless monitor are not in this build, and ``CAPS`` reports them absent. Their
-registers are unmapped until they land. Two rules are already fixed for the
-acquisition engine. Each N-point segment spans two primary code periods, with
-the code replica zero-padded over the second period, only one period of lags is
-searched, and segments step by one period. Because of this a secondary-code
-reversal inside a snapshot cannot cancel the true peak, which it can do when a
-segment is exactly one period long and the reversal falls in its middle. The
-winning cell is rerun to find its second peak, and any host write to the
-memory-code RAM invalidates the code-FFT cache.
+codeless monitor join the block through the buses below. Until a unit lands,
+``CAPS`` reports it absent and its register window answers SLVERR. The
+acquisition rules already fixed stand: each N-point segment spans two primary
+code periods, with the code replica zero-padded over the second period, only
+one period of lags is searched, and segments step by one period. Because of
+this a secondary-code reversal inside a snapshot cannot cancel the true peak,
+which it can do when a segment is exactly one period long and the reversal
+falls in its middle. The winning cell is rerun to find its second peak, and any
+host write to the memory-code RAM invalidates the code-FFT cache.
+
+Front-end chain
+~~~~~~~~~~~~~~~
+
+Each input runs ``jnd_cond``, then ``jnd_blanker``, then ``jnd_notch`` (or, in
+a build without notches, a delay of the same length). ``jnd_cond`` keeps its
+sample stream on the tick grid, and each later unit adds a fixed number of
+samples, so ``FE_DELAY`` is the sum of the three delays and never depends on
+settings or on the build. Between the units a sample is ``CS_W``-bit I and Q
+and a blanked flag, changing on the tick. The blanker also passes its own
+blanked flag on, so the engines count every sample that any unit blanked.
+
+Unit register bus
+~~~~~~~~~~~~~~~~~
+
+The host forwards every access in the windows 0x0600 to 0x09FF to the unit
+that owns it. Each unit decodes its own registers. The responses of all units
+are OR-ed in ``jnd_top``, since only the addressed unit answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``unit_req_valid``
+     - host out
+     - one-cycle request
+   * - ``unit_req_sel[1:0]``
+     - host out
+     - window: 0 acquisition (0x0600), 1 blankers (0x0700), 2 notches (0x0800), 3 codeless monitor (0x0900)
+   * - ``unit_req_write``, ``unit_req_addr[7:0]``, ``unit_req_wdata[31:0]``
+     - host out
+     - write or read, byte offset inside the window, write data
+   * - ``unit_rsp_valid``, ``unit_rsp_err``, ``unit_rsp_rdata[31:0]``
+     - host in
+     - one-cycle answer within ``UNIT_RSP_MAX`` cycles, SLVERR, read data
+
+Partial writes to a unit window, and every access to the window of a unit that
+the build does not have, are answered by the host with SLVERR and never reach
+a unit. The blankers and notches share their windows by input, in slices of
+0x20 bytes.
+
+Handoff load port
+~~~~~~~~~~~~~~~~~
+
+The acquisition engine hands a found satellite to an idle channel through the
+host's context path, so a handoff and host traffic can never interleave words
+of one channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``acq_ho_valid``, ``acq_ho_ch[5:0]``, ``acq_ho_words[767:0]``
+     - acq out
+     - request, held until done: the target and its shadow words 0 to 23 (word ``w`` in ``[32w+:32]``)
+   * - ``host_ho_done``, ``host_ho_result[1:0]``
+     - host out
+     - one-cycle decision: 0 started, 1 target busy and left alone, 2 refused
+
+Acquisition ports
+~~~~~~~~~~~~~~~~~
+
+The acquisition engine reads the four conditioned inputs on the same tick grid
+as the engines, so its snapshot stamp is a sample index that a channel
+understands. It has its own request port on the memory-code RAM arbiter
+(``acq_mc_req_*`` and ``acq_mc_rsp_*``, as an engine's), takes
+``mc_host_write_event`` to invalidate its code-FFT cache, and pushes each
+4-word result record on ``acq_valid`` and ``acq_data[255:0]``, which the DMA
+takes or drops.
+
+Codeless tap and monitor records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every engine shows, once per slot and sample, the NCO state of the slot that it
+is processing on ``eng_tap_valid``, ``eng_tap_slot`` and ``eng_tap_data``
+(fields ``TAP_*`` in ``jnd_defs.vh``). The codeless monitor picks its aiding
+channel from these. It writes its records into the symbol queue as entries of
+two words, the size of a symbol record, through ``mon_sym_valid``,
+``mon_sym_data[127:0]`` and ``mon_sym_ready``. The loop's symbols have
+priority, so ``mon_sym_ready`` is low in a cycle in which the loop pushes.
+
+Events
+~~~~~~
+
+``eng_spacing`` (one per engine) reports a pilot dump closer to the previous
+one than the loop can serve, ``blank_ev_sat`` (one per input) a saturated
+blanker estimate or counter, and ``mon_ev_alarm`` a quality or spoofing flag of
+the codeless monitor. The host turns them into interrupt status bits 19, 20
+and 21.
 
 Unit designs
 ------------
