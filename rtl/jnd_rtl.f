@@ -9,7 +9,17 @@ code/jnd_code_gen.v
 code/jnd_code_ram_bank.v
 code/jnd_code_ram.v
 engine/jnd_engine_lo.v
+engine/jnd_engine_cmd.v
+engine/jnd_engine_intake.v
+engine/jnd_engine_slots.v
 engine/jnd_engine_ctl.v
+engine/jnd_engine_context.v
+engine/jnd_engine_carry.v
+engine/jnd_engine_nco.v
+engine/jnd_engine_wipe.v
+engine/jnd_engine_count.v
+engine/jnd_engine_acc.v
+engine/jnd_engine_dump.v
 engine/jnd_engine_pipe.v
 engine/jnd_engine_mbox.v
 engine/jnd_corr_engine.v

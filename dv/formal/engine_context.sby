@@ -10,7 +10,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . jnd_ram_sp.v jnd_ram_1r1w.v jnd_engine_lo.v jnd_engine_ctl.v jnd_engine_pipe.v jnd_engine_mbox.v jnd_corr_engine.v engine_context.sv --top engine_context
+read_slang -I . jnd_ram_sp.v jnd_ram_1r1w.v jnd_engine_lo.v jnd_engine_cmd.v jnd_engine_intake.v jnd_engine_slots.v jnd_engine_ctl.v jnd_engine_context.v jnd_engine_carry.v jnd_engine_nco.v jnd_engine_wipe.v jnd_engine_count.v jnd_engine_acc.v jnd_engine_dump.v jnd_engine_pipe.v jnd_engine_mbox.v jnd_corr_engine.v engine_context.sv --top engine_context
 prep -top engine_context
 flatten
 memory -nomap
@@ -28,7 +28,17 @@ setundef -anyseq
 ../../rtl/lib/jnd_ram_sp.v
 ../../rtl/lib/jnd_ram_1r1w.v
 ../../rtl/engine/jnd_engine_lo.v
+../../rtl/engine/jnd_engine_cmd.v
+../../rtl/engine/jnd_engine_intake.v
+../../rtl/engine/jnd_engine_slots.v
 ../../rtl/engine/jnd_engine_ctl.v
+../../rtl/engine/jnd_engine_context.v
+../../rtl/engine/jnd_engine_carry.v
+../../rtl/engine/jnd_engine_nco.v
+../../rtl/engine/jnd_engine_wipe.v
+../../rtl/engine/jnd_engine_count.v
+../../rtl/engine/jnd_engine_acc.v
+../../rtl/engine/jnd_engine_dump.v
 ../../rtl/engine/jnd_engine_pipe.v
 ../../rtl/engine/jnd_engine_mbox.v
 ../../rtl/engine/jnd_corr_engine.v

@@ -119,15 +119,15 @@ module engine_context (
 
   // The host serializes: no shadow access while a command is being decided
   always_comb begin
-    if (u_dut.u_ctl.cmd_state != 3'd0) assume (!ctx_wr_valid && !ctx_rd_valid);
+    if (u_dut.u_ctl.u_cmd.eng_cmd_state != 3'd0) assume (!ctx_wr_valid && !ctx_rd_valid);
   end
 
   // Slot rotation: every slot reaches stage 0 exactly eight cycles after its
   // last visit, with exactly one sample latch in between, so each slot sees
   // every sample once
-  wire [2:0] rd_slot = u_dut.rd_slot;
-  wire s0_read = u_dut.proc_valid;
-  wire s0_go = s0_read && u_dut.u_pipe.s0_active;
+  wire [2:0] rd_slot = u_dut.eng_slot_s0;
+  wire s0_read = u_dut.eng_valid_s0;
+  wire s0_go = s0_read && u_dut.u_pipe.eng_active_s0;
   logic [3:0] since_read[8];
   logic [1:0] latches[8];
   logic [7:0] seen = '0;
@@ -163,8 +163,8 @@ module engine_context (
       s0_go_q <= '0;
     end else begin
       s0_go_q <= {s0_go_q[3:0], s0_go};
-      assert (u_dut.u_pipe.s5_active == s0_go_q[4]);
-      if (u_dut.u_pipe.s5_active) assert (u_dut.u_pipe.s5_slot == s0_slot_q[14:12]);
+      assert (u_dut.u_pipe.eng_active_s5 == s0_go_q[4]);
+      if (u_dut.u_pipe.eng_active_s5) assert (u_dut.u_pipe.eng_slot_s5 == s0_slot_q[14:12]);
     end
     s0_slot_q <= {s0_slot_q[11:0], rd_slot};
   end
@@ -178,13 +178,13 @@ module engine_context (
       posted <= '0;
     end else begin
       if (s0_read) posted[rd_slot] <= 1'b0;
-      if (u_dut.mbox_wr_valid && u_dut.mbox_wr_data[DR_PILOT_DONE]) begin
-        posted[u_dut.mbox_wr_slot] <= 1'b1;
+      if (u_dut.eng_mbox_wr_valid && u_dut.eng_mbox_wr_data[DR_PILOT_DONE]) begin
+        posted[u_dut.eng_mbox_wr_slot] <= 1'b1;
       end
     end
   end
 
-  wire apply = u_dut.r_commit_apply || u_dut.r_restart_apply || u_dut.r_stage_apply;
+  wire apply = u_dut.eng_commit_apply_s0 || u_dut.eng_restart_apply_s0 || u_dut.eng_stage_apply_s0;
 
   always_comb begin
     if (rst_n && apply) assert (posted[rd_slot]);

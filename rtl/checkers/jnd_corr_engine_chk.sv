@@ -3,17 +3,17 @@ module jnd_corr_engine_chk (
     input logic clk,
     input logic rst_n,
     input logic [2:0] eng_phase,
-    input logic proc_valid,
-    input logic proc_epoch,
-    input logic [63:0] proc_sample,
-    input logic [2:0] rd_slot,
-    input logic [1:0] rd_state,
-    input logic s0_active,
-    input logic s0_start,
-    input logic s0_pilot_dump,
-    input logic r_commit_apply,
-    input logic r_restart_apply,
-    input logic r_stage_apply,
+    input logic eng_valid_s0,
+    input logic eng_proc_epoch,
+    input logic [63:0] eng_proc_sample,
+    input logic [2:0] eng_slot_s0,
+    input logic [1:0] eng_state_s0,
+    input logic eng_active_s0,
+    input logic eng_start_s0,
+    input logic eng_pilot_dump_s0,
+    input logic eng_commit_apply_s0,
+    input logic eng_restart_apply_s0,
+    input logic eng_stage_apply_s0,
     input logic cg_op_valid,
     input logic [2:0] cg_op_slot,
     input logic cg_op_first,
@@ -21,16 +21,16 @@ module jnd_corr_engine_chk (
     input logic cg_out_valid,
     input logic [2:0] cg_out_slot,
     input logic [24:0] cg_chip,
-    input logic s4_active,
-    input logic [2:0] s4_slot,
-    input logic s5_active,
-    input logic [2:0] s5_slot,
-    input logic s5_blank,
-    input logic s5_pilot_done,
-    input logic [20:0] s5_blank_count,
-    input logic [20:0] s5_blank_base,
-    input logic cap_wr_valid,
-    input logic [2:0] cap_wr_slot,
+    input logic eng_active_s4,
+    input logic [2:0] eng_slot_s4,
+    input logic eng_active_s5,
+    input logic [2:0] eng_slot_s5,
+    input logic eng_blank_s5,
+    input logic eng_pilot_done_s5,
+    input logic [20:0] eng_blank_count_s5,
+    input logic [20:0] eng_blank_base_s5,
+    input logic eng_cap_wr_valid,
+    input logic [2:0] eng_cap_wr_slot,
     input logic cg_load_valid,
     input logic [2:0] cg_load_slot,
     input logic [24:0] cg_load_code_len,
@@ -38,29 +38,29 @@ module jnd_corr_engine_chk (
     input logic eng_mbox_overrun,
     input logic ctx_wr_valid,
     input logic ctx_rd_valid,
-    input logic [2:0] cmd_state
+    input logic [2:0] eng_cmd_state
 );
 
   `include "jnd_defs.vh"
 
   // Slot rotation: one slot per cycle, slot 0 in phase 3
   property p_rotation;
-    @(posedge clk) disable iff (!rst_n) proc_valid |-> (rd_slot == eng_phase - 3'd3);
+    @(posedge clk) disable iff (!rst_n) eng_valid_s0 |-> (eng_slot_s0 == eng_phase - 3'd3);
   endproperty
   a_rotation :
   assert property (p_rotation)
-  else $error("engine: slot %0d read in phase %0d", rd_slot, eng_phase);
+  else $error("engine: slot %0d read in phase %0d", eng_slot_s0, eng_phase);
 
   // Slot state read in stage 0 is one of idle, armed and active
   a_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) proc_valid |-> rd_state inside {CH_IDLE, CH_ARMED, CH_ACTIVE})
-  else $error("engine: slot %0d read with state %b", rd_slot, rd_state);
+  assert property (@(posedge clk) disable iff (!rst_n) eng_valid_s0 |-> eng_state_s0 inside {CH_IDLE, CH_ARMED, CH_ACTIVE})
+  else $error("engine: slot %0d read with state %b", eng_slot_s0, eng_state_s0);
 
   // Every active slot issues one code generator operation per sample, two
   // cycles after its stage 0 read, and no other slot does
   property p_op_per_read;
-    @(posedge clk) disable iff (!rst_n) (proc_valid && s0_active) |-> ##2 (cg_op_valid && cg_op_slot == $past(
-        rd_slot, 2
+    @(posedge clk) disable iff (!rst_n) (eng_valid_s0 && eng_active_s0) |-> ##2 (cg_op_valid && cg_op_slot == $past(
+        eng_slot_s0, 2
     ));
   endproperty
   a_op_per_read :
@@ -69,7 +69,7 @@ module jnd_corr_engine_chk (
 
   property p_op_only_active;
     @(posedge clk) disable iff (!rst_n) cg_op_valid |-> $past(
-        proc_valid && s0_active, 2
+        eng_valid_s0 && eng_active_s0, 2
     );
   endproperty
   a_op_only_active :
@@ -79,8 +79,8 @@ module jnd_corr_engine_chk (
   // Every active slot is accumulated exactly once per sample: stage 5 follows
   // stage 0 by five cycles, for the same slot
   property p_once;
-    @(posedge clk) disable iff (!rst_n) (proc_valid && s0_active) |-> ##5 (s5_active && s5_slot == $past(
-        rd_slot, 5
+    @(posedge clk) disable iff (!rst_n) (eng_valid_s0 && eng_active_s0) |-> ##5 (eng_active_s5 && eng_slot_s5 == $past(
+        eng_slot_s0, 5
     ));
   endproperty
   a_once :
@@ -88,8 +88,8 @@ module jnd_corr_engine_chk (
   else $error("engine: an active slot lost its sample in the pipeline");
 
   property p_no_extra;
-    @(posedge clk) disable iff (!rst_n) s5_active |-> $past(
-        proc_valid && s0_active, 5
+    @(posedge clk) disable iff (!rst_n) eng_active_s5 |-> $past(
+        eng_valid_s0 && eng_active_s0, 5
     );
   endproperty
   a_no_extra :
@@ -107,9 +107,9 @@ module jnd_corr_engine_chk (
   logic [20:0] blank_count_expected;
 
   always_comb begin
-    blank_base_expected  = blank_carry[s5_slot] ? blank_model[s5_slot] : 21'd0;
+    blank_base_expected  = blank_carry[eng_slot_s5] ? blank_model[eng_slot_s5] : 21'd0;
     blank_count_expected = blank_base_expected;
-    if (s5_blank && blank_base_expected != 21'h1FFFFF) begin
+    if (eng_blank_s5 && blank_base_expected != 21'h1FFFFF) begin
       blank_count_expected = blank_base_expected + 21'd1;
     end
   end
@@ -119,51 +119,54 @@ module jnd_corr_engine_chk (
       for (int s = 0; s < 8; s++) blank_carry[s] <= 1'b0;
       for (int d = 0; d < 5; d++) visit_valid_q[d] <= 1'b0;
     end else begin
-      visit_valid_q[0] <= proc_valid;
-      visit_slot_q[0]  <= rd_slot;
+      visit_valid_q[0] <= eng_valid_s0;
+      visit_slot_q[0]  <= eng_slot_s0;
       for (int d = 1; d < 5; d++) begin
         visit_valid_q[d] <= visit_valid_q[d-1];
         visit_slot_q[d]  <= visit_slot_q[d-1];
       end
       if (visit_valid_q[4]) begin
-        blank_carry[visit_slot_q[4]] <= s5_active && !s5_pilot_done;
+        blank_carry[visit_slot_q[4]] <= eng_active_s5 && !eng_pilot_done_s5;
       end
-      if (s5_active) begin
-        blank_model[s5_slot] <= blank_count_expected;
+      if (eng_active_s5) begin
+        blank_model[eng_slot_s5] <= blank_count_expected;
       end
     end
   end
 
   property p_blank_base;
-    @(posedge clk) disable iff (!rst_n) s5_active |-> (s5_blank_base == blank_base_expected);
+    @(posedge clk) disable iff (!rst_n) eng_active_s5 |-> (eng_blank_base_s5 == blank_base_expected);
   endproperty
   a_blank_base :
   assert property (p_blank_base)
   else
     $error(
         "engine: slot %0d blank count starts from %0d, not %0d",
-        s5_slot,
-        s5_blank_base,
+        eng_slot_s5,
+        eng_blank_base_s5,
         blank_base_expected
     );
 
   property p_blank_counted;
-    @(posedge clk) disable iff (!rst_n) s5_active |-> (s5_blank_count == blank_count_expected);
+    @(posedge clk) disable iff (!rst_n) eng_active_s5 |-> (eng_blank_count_s5 == blank_count_expected);
   endproperty
   a_blank_counted :
   assert property (p_blank_counted)
   else
     $error(
-        "engine: slot %0d blank count %0d, not %0d", s5_slot, s5_blank_count, blank_count_expected
+        "engine: slot %0d blank count %0d, not %0d",
+        eng_slot_s5,
+        eng_blank_count_s5,
+        blank_count_expected
     );
 
   // The code generator answers for the slot of the operation
   property p_cg_echo;
-    @(posedge clk) disable iff (!rst_n) s4_active |-> (cg_out_valid && cg_out_slot == s4_slot);
+    @(posedge clk) disable iff (!rst_n) eng_active_s4 |-> (cg_out_valid && cg_out_slot == eng_slot_s4);
   endproperty
   a_cg_echo :
   assert property (p_cg_echo)
-  else $error("engine: code generator answered slot %0d for %0d", cg_out_slot, s4_slot);
+  else $error("engine: code generator answered slot %0d for %0d", cg_out_slot, eng_slot_s4);
 
   // Code phase is continuous: the prompt chip moves by exactly the advance,
   // wrapping at the code length, whatever the carrier and code NCOs do
@@ -177,8 +180,8 @@ module jnd_corr_engine_chk (
   logic op_first_q[2];
 
   always_comb begin
-    chip_sum = {1'b0, last_chip[s4_slot]} + 26'(last_advance[s4_slot]);
-    chip_expected = (chip_sum >= {1'b0, code_len[s4_slot]}) ? 25'(chip_sum - {1'b0, code_len[s4_slot]}) :
+    chip_sum = {1'b0, last_chip[eng_slot_s4]} + 26'(last_advance[eng_slot_s4]);
+    chip_expected = (chip_sum >= {1'b0, code_len[eng_slot_s4]}) ? 25'(chip_sum - {1'b0, code_len[eng_slot_s4]}) :
         chip_sum[24:0];
   end
 
@@ -194,24 +197,24 @@ module jnd_corr_engine_chk (
         code_len[cg_load_slot] <= (cg_load_code_len < 25'd2) ? 25'd2 : cg_load_code_len;
         seen[cg_load_slot] <= 1'b0;
       end
-      if (s4_active) begin
+      if (eng_active_s4) begin
         if (op_first_q[1]) begin
           assert (cg_chip == 25'd0)
-          else $error("engine: slot %0d started at chip %0d", s4_slot, cg_chip);
-        end else if (seen[s4_slot]) begin
+          else $error("engine: slot %0d started at chip %0d", eng_slot_s4, cg_chip);
+        end else if (seen[eng_slot_s4]) begin
           assert (cg_chip == chip_expected)
           else
             $error(
                 "engine: slot %0d chip %0d after %0d + %0d",
-                s4_slot,
+                eng_slot_s4,
                 cg_chip,
-                last_chip[s4_slot],
-                last_advance[s4_slot]
+                last_chip[eng_slot_s4],
+                last_advance[eng_slot_s4]
             );
         end
-        last_chip[s4_slot] <= cg_chip;
-        last_advance[s4_slot] <= op_advance_q[1];
-        seen[s4_slot] <= 1'b1;
+        last_chip[eng_slot_s4] <= cg_chip;
+        last_advance[eng_slot_s4] <= op_advance_q[1];
+        seen[eng_slot_s4] <= 1'b1;
       end
     end
   end
@@ -227,16 +230,16 @@ module jnd_corr_engine_chk (
   assign capture_sample = read_sample_q[4];
 
   always @(posedge clk) begin
-    read_sample_q[0] <= proc_sample;
+    read_sample_q[0] <= eng_proc_sample;
     for (int d = 1; d < 5; d++) read_sample_q[d] <= read_sample_q[d-1];
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_count <= 4'd0;
-    end else if (cap_wr_valid) begin
-      assert (cap_wr_slot == capture_count[2:0])
-      else $error("engine: capture of slot %0d out of order", cap_wr_slot);
+    end else if (eng_cap_wr_valid) begin
+      assert (eng_cap_wr_slot == capture_count[2:0])
+      else $error("engine: capture of slot %0d out of order", eng_cap_wr_slot);
       if (capture_count == 4'd0) begin
         epoch_sample_q <= capture_sample;
       end else begin
@@ -244,7 +247,7 @@ module jnd_corr_engine_chk (
         else
           $error(
               "engine: slot %0d captured sample %0d, slot 0 sample %0d",
-              cap_wr_slot,
+              eng_cap_wr_slot,
               capture_sample,
               epoch_sample_q
           );
@@ -254,8 +257,8 @@ module jnd_corr_engine_chk (
   end
 
   property p_capture_one_sample;
-    @(posedge clk) disable iff (!rst_n) (proc_valid && proc_epoch && rd_slot == 3'd0) |->
-        ##5 (cap_wr_valid && cap_wr_slot == 3'd0) ##1 (cap_wr_valid [* 7]);
+    @(posedge clk) disable iff (!rst_n) (eng_valid_s0 && eng_proc_epoch && eng_slot_s0 == 3'd0) |->
+        ##5 (eng_cap_wr_valid && eng_cap_wr_slot == 3'd0) ##1 (eng_cap_wr_valid [* 7]);
   endproperty
   a_capture_one_sample :
   assert property (p_capture_one_sample)
@@ -263,8 +266,8 @@ module jnd_corr_engine_chk (
 
   // Shadow contexts apply only on pilot dump samples
   property p_apply_at_dump;
-    @(posedge clk) disable iff (!rst_n) (r_commit_apply || r_restart_apply || r_stage_apply) |->
-        s0_pilot_dump;
+    @(posedge clk) disable iff (!rst_n) (eng_commit_apply_s0 || eng_restart_apply_s0 || eng_stage_apply_s0) |->
+        eng_pilot_dump_s0;
   endproperty
   a_apply_at_dump :
   assert property (p_apply_at_dump)
@@ -272,11 +275,11 @@ module jnd_corr_engine_chk (
 
   // A start finds its slot's code ready
   property p_ready_at_start;
-    @(posedge clk) disable iff (!rst_n) (proc_valid && s0_start) |-> cg_ready[rd_slot];
+    @(posedge clk) disable iff (!rst_n) (eng_valid_s0 && eng_start_s0) |-> cg_ready[eng_slot_s0];
   endproperty
   a_ready_at_start :
   assert property (p_ready_at_start)
-  else $error("engine: slot %0d started before its code was ready", rd_slot);
+  else $error("engine: slot %0d started before its code was ready", eng_slot_s0);
 
   // The loop reads a mailbox long before the next dump of its slot
   a_no_overrun :
@@ -285,19 +288,19 @@ module jnd_corr_engine_chk (
 
   // The host serializes its accesses, so they never meet a command's shadow reads
   a_host_serial :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctx_wr_valid || ctx_rd_valid) |-> (cmd_state == 3'd0))
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_wr_valid || ctx_rd_valid) |-> (eng_cmd_state == 3'd0))
   else $error("engine: shadow access during a command");
 
   // Cover points
   c_commit_apply :
-  cover property (@(posedge clk) r_commit_apply);
+  cover property (@(posedge clk) eng_commit_apply_s0);
   c_restart_apply :
-  cover property (@(posedge clk) r_restart_apply);
+  cover property (@(posedge clk) eng_restart_apply_s0);
   c_stage_apply :
-  cover property (@(posedge clk) r_stage_apply);
+  cover property (@(posedge clk) eng_stage_apply_s0);
   c_two_chip_advance :
   cover property (@(posedge clk) cg_op_valid && cg_op_advance == 2'd2);
   c_epoch_capture :
-  cover property (@(posedge clk) cap_wr_valid && cap_wr_slot == 3'd7);
+  cover property (@(posedge clk) eng_cap_wr_valid && eng_cap_wr_slot == 3'd7);
 
 endmodule

@@ -30,7 +30,7 @@ module jnd_top_chk #(
   logic [63:0] capture_sample[NUM_ENGINES];
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_capture
-    assign capture_valid[engine]  = g_engine[engine].u_engine.cap_wr_valid;
+    assign capture_valid[engine]  = g_engine[engine].u_engine.eng_cap_wr_valid;
     assign capture_sample[engine] = g_engine[engine].u_engine.u_engine_chk.capture_sample;
   end
 

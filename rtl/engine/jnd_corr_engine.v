@@ -42,6 +42,10 @@ module jnd_corr_engine (
     eng_stale,
     eng_sat,
     eng_mbox_overrun,
+    eng_spacing,
+    eng_tap_valid,
+    eng_tap_slot,
+    eng_tap_data,
     mc_req_valid,
     mc_req_addr,
     mc_req_tag,
@@ -105,6 +109,10 @@ module jnd_corr_engine (
   output wire eng_stale;
   output wire eng_sat;
   output wire eng_mbox_overrun;
+  output wire eng_spacing;
+  output wire eng_tap_valid;
+  output wire [SLOT_W-1:0] eng_tap_slot;
+  output wire [TAP_W-1:0] eng_tap_data;
   output wire mc_req_valid;
   output wire [MCODE_ADDR_W-1:0] mc_req_addr;
   output wire [4:0] mc_req_tag;
@@ -123,28 +131,28 @@ module jnd_corr_engine (
   // Sample phase, counted in a register and put back in step by every tick.
   // The tick itself only feeds the counter, since input ports arrive late in
   // the cycle.
-  reg [SAMPLE_PHASE_W-1:0] phase_q;
-  wire [SAMPLE_PHASE_W-1:0] eng_phase = phase_q;
+  reg [SAMPLE_PHASE_W-1:0] eng_phase_q;
+  wire [SAMPLE_PHASE_W-1:0] eng_phase = eng_phase_q;
   wire eng_latch = (eng_phase == LATCH_PHASE);
 
-  reg proc_valid;
-  reg [SAMPLE_COUNT_W-1:0] count_q;
-  reg [32:0] count_low_next;
-  reg [SAMPLE_COUNT_W-1:0] proc_sample;
-  reg [SAMPLE_COUNT_W-1:0] proc_sample_next;
-  reg proc_epoch;
-  reg [NUM_INPUTS*CS_W-1:0] proc_i;
-  reg [NUM_INPUTS*CS_W-1:0] proc_q;
-  reg [NUM_INPUTS-1:0] proc_blank;
+  reg eng_valid_s0;
+  reg [SAMPLE_COUNT_W-1:0] eng_count_q;
+  reg [32:0] eng_count_low_next;
+  reg [SAMPLE_COUNT_W-1:0] eng_proc_sample;
+  reg [SAMPLE_COUNT_W-1:0] eng_proc_sample_next;
+  reg eng_proc_epoch;
+  reg [NUM_INPUTS*CS_W-1:0] eng_proc_i;
+  reg [NUM_INPUTS*CS_W-1:0] eng_proc_q;
+  reg [NUM_INPUTS-1:0] eng_proc_blank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= {SAMPLE_PHASE_W{1'b0}};
-      proc_valid <= 1'b0;
+      eng_phase_q  <= {SAMPLE_PHASE_W{1'b0}};
+      eng_valid_s0 <= 1'b0;
     end else begin
-      phase_q <= tb_tick ? 3'd1 : phase_q + 1'b1;
+      eng_phase_q <= tb_tick ? 3'd1 : eng_phase_q + 1'b1;
       if (eng_latch) begin
-        proc_valid <= 1'b1;
+        eng_valid_s0 <= 1'b1;
       end
     end
   end
@@ -152,73 +160,76 @@ module jnd_corr_engine (
   // The next sample count is formed over phases 0 to 2, one 32-bit add a cycle
   always @(posedge clk) begin
     if (eng_phase == 3'd0) begin
-      count_q <= tb_sample_count;
+      eng_count_q <= tb_sample_count;
     end
     if (eng_phase == 3'd1) begin
-      count_low_next <= {1'b0, count_q[31:0]} + 33'd1;
+      eng_count_low_next <= {1'b0, eng_count_q[31:0]} + 33'd1;
     end
     if (eng_latch) begin
-      proc_sample <= count_q;
-      proc_sample_next <= {count_q[63:32] + {31'd0, count_low_next[32]}, count_low_next[31:0]};
-      proc_epoch <= tb_epoch;
-      proc_i <= cond_i;
-      proc_q <= cond_q;
-      proc_blank <= cond_blank;
+      eng_proc_sample <= eng_count_q;
+      eng_proc_sample_next <= {
+        eng_count_q[63:32] + {31'd0, eng_count_low_next[32]}, eng_count_low_next[31:0]
+      };
+      eng_proc_epoch <= tb_epoch;
+      eng_proc_i <= cond_i;
+      eng_proc_q <= cond_q;
+      eng_proc_blank <= cond_blank;
     end
   end
 
   // Stage 0 slot: phase 3 is slot 0, phase 2 of the next sample slot 7
-  wire [SLOT_W-1:0] rd_slot = eng_phase - FIRST_SLOT_PHASE;
+  wire [SLOT_W-1:0] eng_slot_s0 = eng_phase - FIRST_SLOT_PHASE;
 
   // Control and pipeline interface
-  wire [CH_STATE_W-1:0] rd_state;
-  wire [GEN_W-1:0] rd_gen;
-  wire rd_commit;
-  wire rd_restart;
-  wire rd_stage_pending;
-  wire rd_held_valid;
-  wire [DUE_W-1:0] rd_held_due_lo;
-  wire [CARR_RATE_W-1:0] rd_held_carr_rate;
-  wire [CODE_RATE_W-1:0] rd_held_code_rate;
-  wire [STATUS_W-1:0] rd_held_status;
-  wire rd_held_stage_valid;
-  wire [SEC_POS_W-1:0] rd_held_pilot_off;
-  wire [SEC_POS_W-1:0] rd_held_data_off;
-  wire [SEC_POS_W-1:0] rd_held_pilot_off_red;
-  wire [SEC_POS_W-1:0] rd_held_data_off_red;
-  wire rd_held_polarity;
-  wire rd_held_wipe;
-  wire rd_held_long;
-  wire [31:0] rd_stg_cfg;
-  wire [TAPS_W-1:0] rd_stg_taps;
-  wire [CARR_RATE_W-1:0] rd_stg_carr_rate;
-  wire [CODE_RATE_W-1:0] rd_stg_code_rate;
-  wire [CODE_FRAC_W-1:0] rd_stg_frac;
-  wire [CARR_START_W-1:0] rd_stg_phase;
-  wire [SAMPLE_COUNT_W-1:0] rd_stg_sample;
-  wire [WARM_W-1:0] rd_stg_warm;
-  wire [SEC_POS_W-1:0] rd_stg_pilot_off_red;
-  wire [SEC_POS_W-1:0] rd_stg_data_off_red;
-  wire [31:0] rd_stg_sec;
-  wire [SLOT_W-1:0] wb_slot;
-  wire [CH_STATE_W-1:0] wb_state;
-  wire wb_stop_pending;
-  wire [DUE_W-1:0] wb_stop_sample_lo;
-  wire wb_held_valid;
-  wire [DUE_W-1:0] wb_held_due_lo;
-  wire [CARR_RATE_W-1:0] wb_held_carr_rate;
-  wire [CODE_RATE_W-1:0] wb_held_code_rate;
-  wire r_activate;
-  wire r_restart_apply;
-  wire r_commit_apply;
-  wire r_held_apply;
-  wire r_stage_defer;
-  wire r_stage_apply;
-  wire [SLOTS_PER_ENGINE*STATUS_W-1:0] pipe_status_flat;
-  wire [SLOTS_PER_ENGINE*9-1:0] pipe_last_dump_flat;
-  wire pipe_post_valid;
-  wire [SLOT_W-1:0] pipe_post_slot;
-  wire [DUE_W-1:0] pipe_post_sample_lo;
+  wire [CH_STATE_W-1:0] eng_state_s0;
+  wire [GEN_W-1:0] eng_gen_s0;
+  wire eng_commit_pending_s0;
+  wire eng_restart_pending_s0;
+  wire eng_stage_pending_s0;
+  wire eng_held_valid_s0;
+  wire [DUE_W-1:0] eng_held_due_lo_s0;
+  wire [CARR_RATE_W-1:0] eng_held_carr_rate_s0;
+  wire [CODE_RATE_W-1:0] eng_held_code_rate_s0;
+  wire [STATUS_W-1:0] eng_held_status_s0;
+  wire eng_held_stage_valid_s0;
+  wire [SEC_POS_W-1:0] eng_held_pilot_off_s0;
+  wire [SEC_POS_W-1:0] eng_held_data_off_s0;
+  wire [SEC_POS_W-1:0] eng_held_pilot_red_s0;
+  wire [SEC_POS_W-1:0] eng_held_data_red_s0;
+  wire eng_held_polarity_s0;
+  wire eng_held_wipe_s0;
+  wire eng_held_long_s0;
+  wire [31:0] eng_staged_cfg_s0;
+  wire [TAPS_W-1:0] eng_staged_taps_s0;
+  wire [CARR_RATE_W-1:0] eng_staged_carr_rate_s0;
+  wire [CODE_RATE_W-1:0] eng_staged_code_rate_s0;
+  wire [CODE_FRAC_W-1:0] eng_staged_frac_s0;
+  wire [CARR_START_W-1:0] eng_staged_phase_s0;
+  wire [SAMPLE_COUNT_W-1:0] eng_staged_sample_s0;
+  wire [WARM_W-1:0] eng_staged_warm_s0;
+  wire [SEC_POS_W-1:0] eng_staged_pilot_red_s0;
+  wire [SEC_POS_W-1:0] eng_staged_data_red_s0;
+  wire [31:0] eng_staged_sec_s0;
+  wire [SLOT_W-1:0] eng_slot_s6;
+  wire [CH_STATE_W-1:0] eng_state_s6;
+  wire eng_stop_pending_s6;
+  wire [DUE_W-1:0] eng_stop_sample_lo_s6;
+  wire eng_held_valid_s6;
+  wire [DUE_W-1:0] eng_held_due_lo_s6;
+  wire [CARR_RATE_W-1:0] eng_held_carr_rate_s6;
+  wire [CODE_RATE_W-1:0] eng_held_code_rate_s6;
+  wire [STATUS_W-1:0] eng_held_status_s6;
+  wire eng_activate_s0;
+  wire eng_restart_apply_s0;
+  wire eng_commit_apply_s0;
+  wire eng_held_apply_s0;
+  wire eng_stage_defer_s0;
+  wire eng_stage_apply_s0;
+  wire [SLOTS_PER_ENGINE*STATUS_W-1:0] eng_status_flat;
+  wire [SLOTS_PER_ENGINE*9-1:0] eng_last_dump_flat;
+  wire eng_post_valid;
+  wire [SLOT_W-1:0] eng_post_slot;
+  wire [DUE_W-1:0] eng_post_sample_lo;
 
   // Code generator interface
   wire cg_load_valid;
@@ -257,213 +268,219 @@ module jnd_corr_engine (
   wire cg_epoch;
 
   // Mailbox and capture writes
-  wire mbox_wr_valid;
-  wire [SLOT_W-1:0] mbox_wr_slot;
-  wire [DR_W-1:0] mbox_wr_data;
-  wire cap_wr_valid;
-  wire [SLOT_W-1:0] cap_wr_slot;
-  wire [MC_W-1:0] cap_wr_data;
+  wire eng_mbox_wr_valid;
+  wire [SLOT_W-1:0] eng_mbox_wr_slot;
+  wire [DR_W-1:0] eng_mbox_wr_data;
+  wire eng_cap_wr_valid;
+  wire [SLOT_W-1:0] eng_cap_wr_slot;
+  wire [MC_W-1:0] eng_cap_wr_data;
 
   jnd_engine_ctl #(
       .ENGINE(ENGINE)
   ) u_ctl (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .eng_phase            (eng_phase),
-      .eng_latch            (eng_latch),
-      .tb_sample_lo         (tb_sample_count[DUE_W-1:0]),
-      .proc_sample          (proc_sample),
-      .ctx_wr_valid         (ctx_wr_valid),
-      .ctx_wr_ch            (ctx_wr_ch),
-      .ctx_wr_word          (ctx_wr_word),
-      .ctx_wr_data          (ctx_wr_data),
-      .eng_ctx_wr_done      (eng_ctx_wr_done),
-      .eng_ctx_wr_refused   (eng_ctx_wr_refused),
-      .ctx_rd_valid         (ctx_rd_valid),
-      .ctx_rd_ch            (ctx_rd_ch),
-      .ctx_rd_word          (ctx_rd_word),
-      .eng_ctx_rd_done      (eng_ctx_rd_done),
-      .eng_ctx_rd_data      (eng_ctx_rd_data),
-      .cmd_valid            (cmd_valid),
-      .cmd_ch               (cmd_ch),
-      .cmd_op               (cmd_op),
-      .eng_cmd_done         (eng_cmd_done),
-      .eng_cmd_refused      (eng_cmd_refused),
-      .upd_valid            (upd_valid),
-      .upd_data             (upd_data),
-      .eng_late             (eng_late),
-      .eng_stale            (eng_stale),
-      .cg_load_valid        (cg_load_valid),
-      .cg_load_slot         (cg_load_slot),
-      .cg_load_cfg          (cg_load_cfg),
-      .cg_load_code_len     (cg_load_code_len),
-      .cg_load_pilot_a_taps (cg_load_pilot_a_taps),
-      .cg_load_pilot_b_taps (cg_load_pilot_b_taps),
-      .cg_load_pilot_a_init (cg_load_pilot_a_init),
-      .cg_load_pilot_b_init (cg_load_pilot_b_init),
-      .cg_load_pilot_gen    (cg_load_pilot_gen),
-      .cg_load_data_a_taps  (cg_load_data_a_taps),
-      .cg_load_data_b_taps  (cg_load_data_b_taps),
-      .cg_load_data_a_init  (cg_load_data_a_init),
-      .cg_load_data_b_init  (cg_load_data_b_init),
-      .cg_load_data_gen     (cg_load_data_gen),
-      .cg_load_sec          (cg_load_sec),
-      .cg_load_a_short      (cg_load_a_short),
-      .pipe_status_flat     (pipe_status_flat),
-      .pipe_last_dump_flat  (pipe_last_dump_flat),
-      .pipe_post_valid      (pipe_post_valid),
-      .pipe_post_slot       (pipe_post_slot),
-      .pipe_post_sample_lo  (pipe_post_sample_lo),
-      .rd_slot              (rd_slot),
-      .rd_state             (rd_state),
-      .rd_gen               (rd_gen),
-      .rd_commit            (rd_commit),
-      .rd_restart           (rd_restart),
-      .rd_stage_pending     (rd_stage_pending),
-      .rd_held_valid        (rd_held_valid),
-      .rd_held_due_lo       (rd_held_due_lo),
-      .rd_held_carr_rate    (rd_held_carr_rate),
-      .rd_held_code_rate    (rd_held_code_rate),
-      .rd_held_status       (rd_held_status),
-      .rd_held_stage_valid  (rd_held_stage_valid),
-      .rd_held_pilot_off    (rd_held_pilot_off),
-      .rd_held_data_off     (rd_held_data_off),
-      .rd_held_pilot_off_red(rd_held_pilot_off_red),
-      .rd_held_data_off_red (rd_held_data_off_red),
-      .rd_held_polarity     (rd_held_polarity),
-      .rd_held_wipe         (rd_held_wipe),
-      .rd_held_long         (rd_held_long),
-      .rd_stg_cfg           (rd_stg_cfg),
-      .rd_stg_taps          (rd_stg_taps),
-      .rd_stg_carr_rate     (rd_stg_carr_rate),
-      .rd_stg_code_rate     (rd_stg_code_rate),
-      .rd_stg_frac          (rd_stg_frac),
-      .rd_stg_phase         (rd_stg_phase),
-      .rd_stg_sample        (rd_stg_sample),
-      .rd_stg_warm          (rd_stg_warm),
-      .rd_stg_pilot_off_red (rd_stg_pilot_off_red),
-      .rd_stg_data_off_red  (rd_stg_data_off_red),
-      .rd_stg_sec           (rd_stg_sec),
-      .wb_slot              (wb_slot),
-      .wb_state             (wb_state),
-      .wb_stop_pending      (wb_stop_pending),
-      .wb_stop_sample_lo    (wb_stop_sample_lo),
-      .wb_held_valid        (wb_held_valid),
-      .wb_held_due_lo       (wb_held_due_lo),
-      .wb_held_carr_rate    (wb_held_carr_rate),
-      .wb_held_code_rate    (wb_held_code_rate),
-      .r_valid              (proc_valid),
-      .r_activate           (r_activate),
-      .r_restart_apply      (r_restart_apply),
-      .r_commit_apply       (r_commit_apply),
-      .r_held_apply         (r_held_apply),
-      .r_stage_defer        (r_stage_defer),
-      .r_stage_apply        (r_stage_apply)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .eng_phase              (eng_phase),
+      .eng_latch              (eng_latch),
+      .tb_sample_lo           (tb_sample_count[DUE_W-1:0]),
+      .eng_proc_sample        (eng_proc_sample),
+      .ctx_wr_valid           (ctx_wr_valid),
+      .ctx_wr_ch              (ctx_wr_ch),
+      .ctx_wr_word            (ctx_wr_word),
+      .ctx_wr_data            (ctx_wr_data),
+      .eng_ctx_wr_done        (eng_ctx_wr_done),
+      .eng_ctx_wr_refused     (eng_ctx_wr_refused),
+      .ctx_rd_valid           (ctx_rd_valid),
+      .ctx_rd_ch              (ctx_rd_ch),
+      .ctx_rd_word            (ctx_rd_word),
+      .eng_ctx_rd_done        (eng_ctx_rd_done),
+      .eng_ctx_rd_data        (eng_ctx_rd_data),
+      .cmd_valid              (cmd_valid),
+      .cmd_ch                 (cmd_ch),
+      .cmd_op                 (cmd_op),
+      .eng_cmd_done           (eng_cmd_done),
+      .eng_cmd_refused        (eng_cmd_refused),
+      .upd_valid              (upd_valid),
+      .upd_data               (upd_data),
+      .eng_late               (eng_late),
+      .eng_stale              (eng_stale),
+      .cg_load_valid          (cg_load_valid),
+      .cg_load_slot           (cg_load_slot),
+      .cg_load_cfg            (cg_load_cfg),
+      .cg_load_code_len       (cg_load_code_len),
+      .cg_load_pilot_a_taps   (cg_load_pilot_a_taps),
+      .cg_load_pilot_b_taps   (cg_load_pilot_b_taps),
+      .cg_load_pilot_a_init   (cg_load_pilot_a_init),
+      .cg_load_pilot_b_init   (cg_load_pilot_b_init),
+      .cg_load_pilot_gen      (cg_load_pilot_gen),
+      .cg_load_data_a_taps    (cg_load_data_a_taps),
+      .cg_load_data_b_taps    (cg_load_data_b_taps),
+      .cg_load_data_a_init    (cg_load_data_a_init),
+      .cg_load_data_b_init    (cg_load_data_b_init),
+      .cg_load_data_gen       (cg_load_data_gen),
+      .cg_load_sec            (cg_load_sec),
+      .cg_load_a_short        (cg_load_a_short),
+      .eng_status_flat        (eng_status_flat),
+      .eng_last_dump_flat     (eng_last_dump_flat),
+      .eng_post_valid         (eng_post_valid),
+      .eng_post_slot          (eng_post_slot),
+      .eng_post_sample_lo     (eng_post_sample_lo),
+      .eng_slot_s0            (eng_slot_s0),
+      .eng_state_s0           (eng_state_s0),
+      .eng_gen_s0             (eng_gen_s0),
+      .eng_commit_pending_s0  (eng_commit_pending_s0),
+      .eng_restart_pending_s0 (eng_restart_pending_s0),
+      .eng_stage_pending_s0   (eng_stage_pending_s0),
+      .eng_held_valid_s0      (eng_held_valid_s0),
+      .eng_held_due_lo_s0     (eng_held_due_lo_s0),
+      .eng_held_carr_rate_s0  (eng_held_carr_rate_s0),
+      .eng_held_code_rate_s0  (eng_held_code_rate_s0),
+      .eng_held_status_s0     (eng_held_status_s0),
+      .eng_held_stage_valid_s0(eng_held_stage_valid_s0),
+      .eng_held_pilot_off_s0  (eng_held_pilot_off_s0),
+      .eng_held_data_off_s0   (eng_held_data_off_s0),
+      .eng_held_pilot_red_s0  (eng_held_pilot_red_s0),
+      .eng_held_data_red_s0   (eng_held_data_red_s0),
+      .eng_held_polarity_s0   (eng_held_polarity_s0),
+      .eng_held_wipe_s0       (eng_held_wipe_s0),
+      .eng_held_long_s0       (eng_held_long_s0),
+      .eng_staged_cfg_s0      (eng_staged_cfg_s0),
+      .eng_staged_taps_s0     (eng_staged_taps_s0),
+      .eng_staged_carr_rate_s0(eng_staged_carr_rate_s0),
+      .eng_staged_code_rate_s0(eng_staged_code_rate_s0),
+      .eng_staged_frac_s0     (eng_staged_frac_s0),
+      .eng_staged_phase_s0    (eng_staged_phase_s0),
+      .eng_staged_sample_s0   (eng_staged_sample_s0),
+      .eng_staged_warm_s0     (eng_staged_warm_s0),
+      .eng_staged_pilot_red_s0(eng_staged_pilot_red_s0),
+      .eng_staged_data_red_s0 (eng_staged_data_red_s0),
+      .eng_staged_sec_s0      (eng_staged_sec_s0),
+      .eng_slot_s6            (eng_slot_s6),
+      .eng_state_s6           (eng_state_s6),
+      .eng_stop_pending_s6    (eng_stop_pending_s6),
+      .eng_stop_sample_lo_s6  (eng_stop_sample_lo_s6),
+      .eng_held_valid_s6      (eng_held_valid_s6),
+      .eng_held_due_lo_s6     (eng_held_due_lo_s6),
+      .eng_held_carr_rate_s6  (eng_held_carr_rate_s6),
+      .eng_held_code_rate_s6  (eng_held_code_rate_s6),
+      .eng_held_status_s6     (eng_held_status_s6),
+      .eng_valid_s0           (eng_valid_s0),
+      .eng_activate_s0        (eng_activate_s0),
+      .eng_restart_apply_s0   (eng_restart_apply_s0),
+      .eng_commit_apply_s0    (eng_commit_apply_s0),
+      .eng_held_apply_s0      (eng_held_apply_s0),
+      .eng_stage_defer_s0     (eng_stage_defer_s0),
+      .eng_stage_apply_s0     (eng_stage_apply_s0)
   );
 
   jnd_engine_pipe #(
       .ENGINE(ENGINE)
   ) u_pipe (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .proc_sample          (proc_sample),
-      .proc_sample_next     (proc_sample_next),
-      .proc_epoch           (proc_epoch),
-      .proc_i               (proc_i),
-      .proc_q               (proc_q),
-      .proc_blank           (proc_blank),
-      .r_valid              (proc_valid),
-      .rd_slot              (rd_slot),
-      .rd_state             (rd_state),
-      .rd_gen               (rd_gen),
-      .rd_commit            (rd_commit),
-      .rd_restart           (rd_restart),
-      .rd_stage_pending     (rd_stage_pending),
-      .rd_held_valid        (rd_held_valid),
-      .rd_held_due_lo       (rd_held_due_lo),
-      .rd_held_carr_rate    (rd_held_carr_rate),
-      .rd_held_code_rate    (rd_held_code_rate),
-      .rd_held_status       (rd_held_status),
-      .rd_held_stage_valid  (rd_held_stage_valid),
-      .rd_held_pilot_off    (rd_held_pilot_off),
-      .rd_held_data_off     (rd_held_data_off),
-      .rd_held_pilot_off_red(rd_held_pilot_off_red),
-      .rd_held_data_off_red (rd_held_data_off_red),
-      .rd_held_polarity     (rd_held_polarity),
-      .rd_held_wipe         (rd_held_wipe),
-      .rd_held_long         (rd_held_long),
-      .rd_stg_cfg           (rd_stg_cfg),
-      .rd_stg_taps          (rd_stg_taps),
-      .rd_stg_carr_rate     (rd_stg_carr_rate),
-      .rd_stg_code_rate     (rd_stg_code_rate),
-      .rd_stg_frac          (rd_stg_frac),
-      .rd_stg_phase         (rd_stg_phase),
-      .rd_stg_sample        (rd_stg_sample),
-      .rd_stg_warm          (rd_stg_warm),
-      .rd_stg_pilot_off_red (rd_stg_pilot_off_red),
-      .rd_stg_data_off_red  (rd_stg_data_off_red),
-      .rd_stg_sec           (rd_stg_sec),
-      .wb_slot              (wb_slot),
-      .wb_state             (wb_state),
-      .wb_stop_pending      (wb_stop_pending),
-      .wb_stop_sample_lo    (wb_stop_sample_lo),
-      .wb_held_valid        (wb_held_valid),
-      .wb_held_due_lo       (wb_held_due_lo),
-      .wb_held_carr_rate    (wb_held_carr_rate),
-      .wb_held_code_rate    (wb_held_code_rate),
-      .r_activate           (r_activate),
-      .r_restart_apply      (r_restart_apply),
-      .r_commit_apply       (r_commit_apply),
-      .r_held_apply         (r_held_apply),
-      .r_stage_defer        (r_stage_defer),
-      .r_stage_apply        (r_stage_apply),
-      .cg_op_valid          (cg_op_valid),
-      .cg_op_slot           (cg_op_slot),
-      .cg_op_first          (cg_op_first),
-      .cg_op_advance        (cg_op_advance),
-      .cg_op_pilot_pos      (cg_op_pilot_pos),
-      .cg_op_data_pos       (cg_op_data_pos),
-      .cg_out_valid         (cg_out_valid),
-      .cg_out_slot          (cg_out_slot),
-      .cg_win_pilot         (cg_win_pilot),
-      .cg_win_pilot_valid   (cg_win_pilot_valid),
-      .cg_win_data          (cg_win_data),
-      .cg_win_data_valid    (cg_win_data_valid),
-      .cg_sec_pilot         (cg_sec_pilot),
-      .cg_sec_data          (cg_sec_data),
-      .cg_chip              (cg_chip),
-      .cg_epoch             (cg_epoch),
-      .mbox_wr_valid        (mbox_wr_valid),
-      .mbox_wr_slot         (mbox_wr_slot),
-      .mbox_wr_data         (mbox_wr_data),
-      .cap_wr_valid         (cap_wr_valid),
-      .cap_wr_slot          (cap_wr_slot),
-      .cap_wr_data          (cap_wr_data),
-      .pipe_post_valid      (pipe_post_valid),
-      .pipe_post_slot       (pipe_post_slot),
-      .pipe_post_sample_lo  (pipe_post_sample_lo),
-      .pipe_status_flat     (pipe_status_flat),
-      .pipe_last_dump_flat  (pipe_last_dump_flat),
-      .eng_sat              (eng_sat)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .eng_proc_sample        (eng_proc_sample),
+      .eng_proc_sample_next   (eng_proc_sample_next),
+      .eng_proc_epoch         (eng_proc_epoch),
+      .eng_proc_i             (eng_proc_i),
+      .eng_proc_q             (eng_proc_q),
+      .eng_proc_blank         (eng_proc_blank),
+      .eng_valid_s0           (eng_valid_s0),
+      .eng_slot_s0            (eng_slot_s0),
+      .eng_state_s0           (eng_state_s0),
+      .eng_gen_s0             (eng_gen_s0),
+      .eng_commit_pending_s0  (eng_commit_pending_s0),
+      .eng_restart_pending_s0 (eng_restart_pending_s0),
+      .eng_stage_pending_s0   (eng_stage_pending_s0),
+      .eng_held_valid_s0      (eng_held_valid_s0),
+      .eng_held_due_lo_s0     (eng_held_due_lo_s0),
+      .eng_held_carr_rate_s0  (eng_held_carr_rate_s0),
+      .eng_held_code_rate_s0  (eng_held_code_rate_s0),
+      .eng_held_status_s0     (eng_held_status_s0),
+      .eng_held_stage_valid_s0(eng_held_stage_valid_s0),
+      .eng_held_pilot_off_s0  (eng_held_pilot_off_s0),
+      .eng_held_data_off_s0   (eng_held_data_off_s0),
+      .eng_held_pilot_red_s0  (eng_held_pilot_red_s0),
+      .eng_held_data_red_s0   (eng_held_data_red_s0),
+      .eng_held_polarity_s0   (eng_held_polarity_s0),
+      .eng_held_wipe_s0       (eng_held_wipe_s0),
+      .eng_held_long_s0       (eng_held_long_s0),
+      .eng_staged_cfg_s0      (eng_staged_cfg_s0),
+      .eng_staged_taps_s0     (eng_staged_taps_s0),
+      .eng_staged_carr_rate_s0(eng_staged_carr_rate_s0),
+      .eng_staged_code_rate_s0(eng_staged_code_rate_s0),
+      .eng_staged_frac_s0     (eng_staged_frac_s0),
+      .eng_staged_phase_s0    (eng_staged_phase_s0),
+      .eng_staged_sample_s0   (eng_staged_sample_s0),
+      .eng_staged_warm_s0     (eng_staged_warm_s0),
+      .eng_staged_pilot_red_s0(eng_staged_pilot_red_s0),
+      .eng_staged_data_red_s0 (eng_staged_data_red_s0),
+      .eng_staged_sec_s0      (eng_staged_sec_s0),
+      .eng_slot_s6            (eng_slot_s6),
+      .eng_state_s6           (eng_state_s6),
+      .eng_stop_pending_s6    (eng_stop_pending_s6),
+      .eng_stop_sample_lo_s6  (eng_stop_sample_lo_s6),
+      .eng_held_valid_s6      (eng_held_valid_s6),
+      .eng_held_due_lo_s6     (eng_held_due_lo_s6),
+      .eng_held_carr_rate_s6  (eng_held_carr_rate_s6),
+      .eng_held_code_rate_s6  (eng_held_code_rate_s6),
+      .eng_held_status_s6     (eng_held_status_s6),
+      .eng_activate_s0        (eng_activate_s0),
+      .eng_restart_apply_s0   (eng_restart_apply_s0),
+      .eng_commit_apply_s0    (eng_commit_apply_s0),
+      .eng_held_apply_s0      (eng_held_apply_s0),
+      .eng_stage_defer_s0     (eng_stage_defer_s0),
+      .eng_stage_apply_s0     (eng_stage_apply_s0),
+      .cg_op_valid            (cg_op_valid),
+      .cg_op_slot             (cg_op_slot),
+      .cg_op_first            (cg_op_first),
+      .cg_op_advance          (cg_op_advance),
+      .cg_op_pilot_pos        (cg_op_pilot_pos),
+      .cg_op_data_pos         (cg_op_data_pos),
+      .cg_out_valid           (cg_out_valid),
+      .cg_out_slot            (cg_out_slot),
+      .cg_win_pilot           (cg_win_pilot),
+      .cg_win_pilot_valid     (cg_win_pilot_valid),
+      .cg_win_data            (cg_win_data),
+      .cg_win_data_valid      (cg_win_data_valid),
+      .cg_sec_pilot           (cg_sec_pilot),
+      .cg_sec_data            (cg_sec_data),
+      .cg_chip                (cg_chip),
+      .cg_epoch               (cg_epoch),
+      .eng_mbox_wr_valid      (eng_mbox_wr_valid),
+      .eng_mbox_wr_slot       (eng_mbox_wr_slot),
+      .eng_mbox_wr_data       (eng_mbox_wr_data),
+      .eng_cap_wr_valid       (eng_cap_wr_valid),
+      .eng_cap_wr_slot        (eng_cap_wr_slot),
+      .eng_cap_wr_data        (eng_cap_wr_data),
+      .eng_post_valid         (eng_post_valid),
+      .eng_post_slot          (eng_post_slot),
+      .eng_post_sample_lo     (eng_post_sample_lo),
+      .eng_status_flat        (eng_status_flat),
+      .eng_last_dump_flat     (eng_last_dump_flat),
+      .eng_sat                (eng_sat),
+      .eng_tap_valid          (eng_tap_valid),
+      .eng_tap_slot           (eng_tap_slot),
+      .eng_tap_data           (eng_tap_data),
+      .eng_spacing            (eng_spacing)
   );
 
   jnd_engine_mbox u_mbox (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mbox_wr_valid   (mbox_wr_valid),
-      .mbox_wr_slot    (mbox_wr_slot),
-      .mbox_wr_data    (mbox_wr_data),
-      .cap_wr_valid    (cap_wr_valid),
-      .cap_wr_slot     (cap_wr_slot),
-      .cap_wr_data     (cap_wr_data),
-      .eng_mbox_full   (eng_mbox_full),
-      .mbox_rd_valid   (mbox_rd_valid),
-      .mbox_rd_slot    (mbox_rd_slot),
-      .eng_mbox_rd_data(eng_mbox_rd_data),
-      .cap_rd_valid    (cap_rd_valid),
-      .cap_rd_slot     (cap_rd_slot),
-      .eng_cap_rd_data (eng_cap_rd_data),
-      .eng_mbox_overrun(eng_mbox_overrun)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .eng_mbox_wr_valid(eng_mbox_wr_valid),
+      .eng_mbox_wr_slot (eng_mbox_wr_slot),
+      .eng_mbox_wr_data (eng_mbox_wr_data),
+      .eng_cap_wr_valid (eng_cap_wr_valid),
+      .eng_cap_wr_slot  (eng_cap_wr_slot),
+      .eng_cap_wr_data  (eng_cap_wr_data),
+      .eng_mbox_full    (eng_mbox_full),
+      .mbox_rd_valid    (mbox_rd_valid),
+      .mbox_rd_slot     (mbox_rd_slot),
+      .eng_mbox_rd_data (eng_mbox_rd_data),
+      .cap_rd_valid     (cap_rd_valid),
+      .cap_rd_slot      (cap_rd_slot),
+      .eng_cap_rd_data  (eng_cap_rd_data),
+      .eng_mbox_overrun (eng_mbox_overrun)
   );
 
   jnd_code_gen u_code_gen (

@@ -86,6 +86,8 @@ localparam integer NUM_PROFILES = 8;
 localparam integer PROFILE_W = 3;
 localparam integer UPDATE_DELAY = 84;
 localparam integer START_LEAD = 64;
+localparam integer DUMP_SPACING_MIN = 100;
+localparam integer SYNC_SPACING_MIN = 2560;
 
 // Channel state
 localparam integer CH_STATE_W = 2;
@@ -241,6 +243,18 @@ localparam integer MC_CODE_RATE_LSB = MC_CYCLES_LSB + CARR_CYCLES_W;
 localparam integer MC_CARR_RATE_LSB = MC_CODE_RATE_LSB + CODE_RATE_W;
 localparam integer MC_STATUS_LSB = MC_CARR_RATE_LSB + CARR_RATE_W;
 localparam integer MC_W = MC_STATUS_LSB + STATUS_W;
+
+// Codeless tap (engine to codeless monitor), bit offsets in a flat vector
+localparam integer TAP_CARR_PHASE_LSB = 0;
+localparam integer TAP_CARR_RATE_LSB = TAP_CARR_PHASE_LSB + CARR_PHASE_W;
+localparam integer TAP_CHIP_LSB = TAP_CARR_RATE_LSB + CARR_RATE_W;
+localparam integer TAP_CODE_FRAC_LSB = TAP_CHIP_LSB + CHIP_W;
+localparam integer TAP_CODE_RATE_LSB = TAP_CODE_FRAC_LSB + CODE_FRAC_W;
+localparam integer TAP_EPOCH_LSB = TAP_CODE_RATE_LSB + CODE_RATE_W;
+localparam integer TAP_STATE_LSB = TAP_EPOCH_LSB + 1;
+localparam integer TAP_GEN_LSB = TAP_STATE_LSB + CH_STATE_W;
+localparam integer TAP_INPUT_LSB = TAP_GEN_LSB + GEN_W;
+localparam integer TAP_W = TAP_INPUT_LSB + INPUT_SEL_W;
 
 // Records in memory (64-bit words)
 localparam integer REC_WORD_W = 64;

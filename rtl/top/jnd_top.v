@@ -205,6 +205,15 @@ module jnd_top #(
   // issue bound, and the checker asserts that it never fires.
   wire [             NUM_ENGINES-1:0] eng_mbox_overrun;
 
+  // Codeless taps and dump spacing events, unused until the codeless monitor and
+  // the host's spacing counter are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NUM_ENGINES-1:0] eng_spacing;
+  wire [             NUM_ENGINES-1:0] eng_tap_valid;
+  wire [      SLOT_W*NUM_ENGINES-1:0] eng_tap_slot;
+  wire [       TAP_W*NUM_ENGINES-1:0] eng_tap_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Mailboxes, updates and captures
   wire [                  NUM_CH-1:0] eng_mbox_full;
   wire [            NUM_CHANNELS-1:0] mbox_full;
@@ -281,6 +290,10 @@ module jnd_top #(
           .eng_stale         (eng_stale[ge]),
           .eng_sat           (eng_sat[ge]),
           .eng_mbox_overrun  (eng_mbox_overrun[ge]),
+          .eng_spacing       (eng_spacing[ge]),
+          .eng_tap_valid     (eng_tap_valid[ge]),
+          .eng_tap_slot      (eng_tap_slot[SLOT_W*ge+:SLOT_W]),
+          .eng_tap_data      (eng_tap_data[TAP_W*ge+:TAP_W]),
           .mc_req_valid      (mc_req_valid[ge]),
           .mc_req_addr       (mc_req_addr[MCODE_ADDR_W*ge+:MCODE_ADDR_W]),
           .mc_req_tag        (mc_req_tag[5*ge+:5]),

@@ -345,7 +345,7 @@ module tb_engine;
           // Deposit an accumulator rail of a slot, between its write-back in
           // phase 0 and its next read in phase 3 + 4
           while (phase != 3'd3) @(negedge clk);
-          u_dut.u_pipe.p_acc[event_ch[e]%SLOTS_PER_ENGINE][ACC_W*event_word[e]+:ACC_W] = event_data[e];
+          u_dut.u_pipe.u_acc.eng_slot_acc[event_ch[e]%SLOTS_PER_ENGINE][ACC_W*event_word[e]+:ACC_W] = event_data[e];
           $fdisplay(log_fd, "DEPOSIT %0d %0d %h %0d", event_ch[e], event_word[e], event_data[e],
                     tb_sample_count);
         end
