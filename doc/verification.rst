@@ -402,7 +402,12 @@ the datapath. The units are the modules ``timebase`` and ``cond`` and the
 folders ``meas``, ``code``, ``engine``, ``loop`` and ``host`` (the last one
 holds the DMA as well). ``make mutants MUTANT_UNITS="..."`` runs the rows of
 the named units through ``dv/mutants/run.sh``. A row passes only when its test
-fails on the mutant and passes on the unchanged RTL.
+fails on the mutant and passes on the unchanged RTL. When a row's line has
+moved to another module of its unit or its signals were renamed, the row
+applies to the one line of the unit's folder that reads its old text with the
+names of ``dv/mutants/renames.tsv`` replaced.
+``python3 dv/mutants/mutants.py locate --elaborate UNIT`` shows where each row
+applies and that the RTL still elaborates with the fault in place.
 
 A survivor got a new test, was proved equivalent or, once, was waived. We proved a mutant
 equivalent with eqy where only combinational logic changed. For M023 the eqy

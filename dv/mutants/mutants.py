@@ -4,6 +4,12 @@
 The table dv/mutants/mutants.tsv has one row per mutant: id, unit, class
 (control or datapath), file (relative to the RTL root), line, old text, new
 text and the test that must catch it. Rows are only ever added by draw.sh.
+
+A row applies to the line of its file that still reads its old text, the one
+nearest its line number. When the file no longer has such a line, because the
+line moved to another module or its signals were renamed, the row applies to
+the one line of its unit's folder that reads the old text with the names of
+dv/mutants/renames.tsv replaced, and its new text gets the same renames.
 """
 
 import argparse
@@ -22,6 +28,7 @@ REPO = Path(__file__).resolve().parents[2]
 RTL = REPO / "rtl"
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 VERDICTS = REPO / "dv" / "mutants" / "verdicts.tsv"
+RENAMES = REPO / "dv" / "mutants" / "renames.tsv"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 BUILD_FAILED_MARK = "SIM BUILD FAILED"
 
@@ -258,7 +265,12 @@ def read_table():
 def command_candidates(args):
     if args.mutation_class not in ("control", "datapath"):
         raise SystemExit("error: class must be control or datapath")
-    taken = {(row["file"], row["line"]) for row in read_table()}
+    taken = set()
+    for row in read_table():
+        taken.add((row["file"], row["line"]))
+        found = find_row_line(RTL, row)
+        if found is not None:
+            taken.add((found[0], str(found[1] + 1)))
     for unit in args.units:
         for path in unit_files(unit):
             relative = path.relative_to(RTL).as_posix()
@@ -326,20 +338,120 @@ def read_verdicts():
     return verdicts
 
 
+def read_renames():
+    """Renamed identifiers per unit, from renames.tsv: unit, old name, new name."""
+    renames = {}
+    if RENAMES.exists():
+        for line in RENAMES.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 3 or not all(re.fullmatch(r"\w+", field) for field in fields):
+                raise SystemExit(f"error: {RENAMES}: bad line '{line}'")
+            renames.setdefault(fields[0], {})[fields[1]] = fields[2]
+    return renames
+
+
+def renamed(text, names):
+    return re.sub(r"\b[A-Za-z_]\w*\b", lambda match: names.get(match.group(0), match.group(0)), text)
+
+
+def reading_lines(path, old):
+    """Indexes of the lines of a file whose code reads old."""
+    lines = path.read_text().split("\n")
+    return [number for number, text in enumerate(lines) if split_comment(text)[0].strip() == old]
+
+
+def find_row_line(rtl_root, row):
+    """(file, index, old text, new text) of the line a row applies to, or None.
+
+    The row's own file comes first. Otherwise exactly one line of the unit's
+    folder must read the old text, as written or with the unit's renames."""
+    rtl_root = Path(rtl_root)
+    path = rtl_root / row["file"]
+    if path.exists():
+        lines = path.read_text().split("\n")
+        index = locate_line(lines, int(row["line"]) - 1, row["old"])
+        if index is not None:
+            return row["file"], index, row["old"], row["new"]
+    names = read_renames().get(row["unit"], {})
+    folder = (rtl_root / row["file"]).parent
+    matches = []
+    for old, new in {(row["old"], row["new"]), (renamed(row["old"], names), renamed(row["new"], names))}:
+        for candidate in sorted(folder.glob("*.v")):
+            for index in reading_lines(candidate, old):
+                matches.append((candidate.relative_to(rtl_root).as_posix(), index, old, new))
+    return matches[0] if len(matches) == 1 else None
+
+
+def folder_matches(rtl_root, row, old):
+    """How many lines of the row's folder read old."""
+    folder = (Path(rtl_root) / row["file"]).parent
+    return sum(len(reading_lines(candidate, old)) for candidate in folder.glob("*.v"))
+
+
 def apply_row(rtl_root, row):
     """Writes the row's fault into a copy of the RTL; False if the line is gone."""
-    path = Path(rtl_root) / row["file"]
-    if not path.exists():
+    found = find_row_line(rtl_root, row)
+    if found is None:
         return False
+    relative, index, _, new = found
+    path = Path(rtl_root) / relative
     lines = path.read_text().split("\n")
-    index = locate_line(lines, int(row["line"]) - 1, row["old"])
-    if index is None:
-        return False
     code, comment = split_comment(lines[index])
     indent = code[: len(code) - len(code.lstrip())]
-    lines[index] = indent + row["new"] + (" " + comment if comment else "")
+    lines[index] = indent + new + (" " + comment if comment else "")
     path.write_text("\n".join(lines))
     return True
+
+
+def command_locate(args):
+    """Prints where each row applies now, and with --build elaborates each mutant."""
+    rows = read_table()
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    if not rows:
+        print(f"error: no mutants in the table for units: {' '.join(args.units) or '(all)'}")
+        return 1
+    work = Path(args.build).resolve() / "mutants_locate"
+    failed = 0
+    for row in rows:
+        found = find_row_line(RTL, row)
+        if found is None:
+            print(f"GONE {row['id']} {row['file']}:{row['line']} '{row['old']}' reads on no single line")
+            failed += 1
+            continue
+        relative, index, old, new = found
+        place = f"{row['file']}:{row['line']}"
+        if relative == row["file"] and index == int(row["line"]) - 1:
+            count, how = 1, "its own line"
+        else:
+            if relative == row["file"]:
+                count, scope = len(reading_lines(RTL / relative, old)), relative
+            else:
+                count, scope = folder_matches(RTL, row, old), f"{Path(relative).parent}/"
+            how = f"{count} line{'s' * (count != 1)} of {scope} read{'s' * (count == 1)} it"
+        status = "OK" if count == 1 else "AMBIGUOUS"
+        print(f"{status} {row['id']} {place} -> {relative}:{index + 1} ({how}): {old}  ->  {new}")
+        if count != 1:
+            failed += 1
+            continue
+        if args.elaborate:
+            copy = work / row["id"] / "rtl"
+            shutil.rmtree(copy.parent, ignore_errors=True)
+            shutil.copytree(RTL, copy)
+            apply_row(copy, row)
+            result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                                     "--top-module", "jnd_top", "-F", str(copy / "jnd_default.f"),
+                                     "-F", str(copy / "jnd_macros.f")],
+                                    capture_output=True, text=True)
+            if result.returncode != 0:
+                print(f"  BUILD_ERROR {row['id']}:\n" + result.stderr[-2000:])
+                failed += 1
+            else:
+                print(f"  builds: {row['id']} elaborates with the fault in place")
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def run_test(command, timeout, rtl_dir, build, log_path):
@@ -460,6 +572,11 @@ def main():
     add.add_argument("--class", dest="mutation_class", required=True)
     add.add_argument("--test", required=True)
     add.add_argument("--seed", required=True)
+    locate = commands.add_parser("locate", help="show the line each row of some units applies to")
+    locate.add_argument("--elaborate", action="store_true",
+                        help="also elaborate the default build with each fault in place")
+    locate.add_argument("--build", default=os.environ.get("BUILD", "build"))
+    locate.add_argument("units", nargs="*")
     run = commands.add_parser("run", help="apply and run the rows of some units")
     run.add_argument("--build", default=os.environ.get("BUILD", "build"))
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -471,6 +588,8 @@ def main():
     if args.command == "add":
         command_add(args)
         return 0
+    if args.command == "locate":
+        return command_locate(args)
     return command_run(args)
 
 
