@@ -129,9 +129,11 @@ module jnd_corr_engine (
   input wire [SCODE_WORD_W-1:0] sc_rsp_data;
 
   // Sample phase, counted in a register and put back in step by every tick.
-  // The tick itself only feeds the counter, since input ports arrive late in
-  // the cycle.
+  // The tick itself only feeds registers, since input ports arrive late in
+  // the cycle. Samples are latched only once a tick has set the phase, so after
+  // a reset of the engine alone no slot runs out of step with the sample grid.
   reg [SAMPLE_PHASE_W-1:0] eng_phase_q;
+  reg eng_ticked;
   wire [SAMPLE_PHASE_W-1:0] eng_phase = eng_phase_q;
   wire eng_latch = (eng_phase == LATCH_PHASE);
 
@@ -148,10 +150,14 @@ module jnd_corr_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_phase_q  <= {SAMPLE_PHASE_W{1'b0}};
+      eng_ticked   <= 1'b0;
       eng_valid_s0 <= 1'b0;
     end else begin
       eng_phase_q <= tb_tick ? 3'd1 : eng_phase_q + 1'b1;
-      if (eng_latch) begin
+      if (tb_tick) begin
+        eng_ticked <= 1'b1;
+      end
+      if (eng_latch && eng_ticked) begin
         eng_valid_s0 <= 1'b1;
       end
     end
