@@ -3,7 +3,8 @@
 
     engine_bench.py gen CASE DIR     samples.txt, scode.txt and script.txt for tb_engine
     engine_bench.py check CASE DIR   replay the logged command and update timing through
-                                     jndmodel and compare every dump, capture and refusal
+                                     jndmodel and compare every dump, capture, refusal,
+                                     dump spacing event and codeless tap
 
 Expected values come from the reference model (dv/model/jndmodel), never from the RTL.
 """
@@ -20,7 +21,7 @@ from jndmodel import defs  # noqa: E402
 from jndmodel.codes import CodeDef, CodeMemory, e5b_like  # noqa: E402
 from jndmodel.cond import CondSamples  # noqa: E402
 from jndmodel.context import make_words, warm_word  # noqa: E402
-from jndmodel.engine import ChannelSim, Command, UpdateEvent  # noqa: E402
+from jndmodel.engine import ChannelSim, Command, UpdateEvent, code_rate_in_force  # noqa: E402
 from jndmodel.records import Capture, DumpRecord, Update  # noqa: E402
 
 CMD = {"START": defs.CMD_START, "STOP": defs.CMD_STOP, "COMMIT": defs.CMD_COMMIT, "RESTART": defs.CMD_RESTART}
@@ -40,6 +41,8 @@ class Case:
         self.epochs = []
         self.end = samples - 8
         self.memory = CodeMemory()
+        self.tap_window = None
+        self.spacing_checked_min = 0
 
     # stimulus
     def noise(self, amplitude=20, blank_rate=0.02):
@@ -107,9 +110,30 @@ class Case:
                 handle.write("%s %d %d %d %x\n" % (kind, sample, channel, word, data))
             for sample in self.epochs:
                 handle.write("E %d\n" % sample)
+            if self.tap_window:
+                handle.write("T %d %d\n" % self.tap_window)
             for channel, nth, delay, gen_delta, update in self.updates:
                 handle.write("U %d %d %d %d %x\n" % (channel, nth, delay, gen_delta, update.pack()))
             handle.write("END %d\n" % self.end)
+
+
+class ReferenceSim(ChannelSim):
+    """The model's channel, noting the status word at each epoch edge and the input
+    select and code length at each capture, which the spacing and tap checks need."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.edge_status = {}
+        self.capture_extra = {}
+
+    def _epoch_edge(self, n, loop, applied_now=()):
+        self.edge_status[n] = self.status
+        return super()._epoch_edge(n, loop, applied_now)
+
+    def _capture(self, n):
+        if self.state == defs.CH_ACTIVE:
+            self.capture_extra[n] = (self.ctx.input, self.code_len)
+        return super()._capture(n)
 
 
 def lfsr_code(init_a, init_b, code_len, **extra):
@@ -464,6 +488,135 @@ def case_saturation():
     return case
 
 
+def case_tap():
+    """Codeless tap of every slot on every sample of a short run: starts, rate and
+    status updates, a restart, a stop and a new start, a code rate held at 0 and one
+    above the code NCO's limit, an idle and an armed slot."""
+    case = Case("tap", 1700, 24)
+    case.noise()
+    case.memory.set_memory_code(300, case.rng.integers(0, 2, 200))
+    # Each slot's context takes about 9 samples to write, so the slots are 12 apart.
+    # slot 0: updates of both rates and the status word, on epochs of about 150
+    # samples, longer than the update delay as the engine needs
+    code = lfsr_code(0x1357, 0x0246, 151)
+    case.write(4, 0, context(code, cfg=cfg_word(0), carr_rate=0x0123456789A, code_rate=RATE_ONE + 0x1234567,
+                             start_frac=0x40000000, start_phase=0x89AB, start_sample=200))
+    case.command(14, 0, "START")
+    case.update(0, 2, 60, 0x0123456789A + 0x777, RATE_ONE + 0x2345678, status=0x0142)
+    case.update(0, 5, 83, -0x0123456789A, RATE_ONE - 0x100, status=0x0203)
+    # slot 1: BOC code on input 1, negative carrier, update in a long stage
+    case.secondary(9, 4)
+    boc = lfsr_code(0x0ACE, 0x1BDF, 97, boc=True, sec_entry=9, sec_len=4)
+    case.write(16, 1, context(boc, cfg=cfg_word(1, 0, 2, 2), carr_rate=-0x5555555555, code_rate=RATE_ONE - 0x3000000,
+                             start_frac=0xC0000000, start_sample=210, warm=warm_word(long=1)))
+    case.command(26, 1, "START")
+    case.update(1, 1, 70, -0x5555555000, RATE_ONE - 0x2000000, status=0x0001)
+    # slot 2: memory code on input 2, restarted with new rates and warm fields
+    memory = CodeDef(code_len=200, a_taps=300, memory=True)
+    case.write(28, 2, context(memory, cfg=cfg_word(2), carr_rate=0x3000000000, code_rate=RATE_ONE + 0x8000000,
+                              start_sample=220))
+    case.command(38, 2, "START")
+    case.write_word(600, 2, defs.CTX_CARR_RATE_LO, 0x76543210)
+    case.write_word(601, 2, defs.CTX_CODE_RATE, RATE_ONE + 0x10000000)
+    case.write_word(602, 2, defs.CTX_WARM, warm_word(ladder=1, pilot_off=5))
+    case.command(610, 2, "RESTART")
+    # slot 3: stopped, then started on another code and input 3
+    case.write(40, 3, context(lfsr_code(0x0F0F, 0x3C3C, 75), cfg=cfg_word(0), carr_rate=0x100000,
+                              code_rate=RATE_ONE, start_sample=230))
+    case.command(50, 3, "START")
+    case.command(700, 3, "STOP")
+    case.write(710, 3, context(lfsr_code(0x1111, 0x0777, 131), cfg=cfg_word(3), carr_rate=-0x100000,
+                               code_rate=RATE_ONE + 0x40000000, start_frac=0x12345678, start_sample=900))
+    case.command(730, 3, "START")
+    # slot 4: code rate 0, so only the start begins an epoch
+    case.write(52, 4, context(lfsr_code(0x0101, 0x0202, 50), cfg=cfg_word(1), carr_rate=0x4000000000, code_rate=0,
+                              start_frac=0xFFFFFFF0, start_sample=240))
+    case.command(62, 4, "START")
+    # slot 6: armed past the window; slot 5 stays idle
+    case.write(64, 6, context(code, cfg=cfg_word(2), code_rate=RATE_ONE, start_sample=1660))
+    case.command(74, 6, "START")
+    # slot 7: a code rate above the limit runs at the limit, up to two chips a sample
+    case.write(76, 7, context(lfsr_code(0x2222, 0x0999, 1023), cfg=cfg_word(3), carr_rate=0x1, code_rate=0x90000000,
+                              start_frac=0xFFFFFFFF, start_sample=250))
+    case.command(86, 7, "START")
+    case.epoch_every(160, 211)
+    case.tap_window = (90, 1600)
+    return case
+
+
+def case_spacing_short():
+    """Pilot dumps closer than the spacing limits: a 64-chip memory code at 1.9 chips per
+    sample (dumps 33 or 34 samples apart), 99 and 100 samples apart, and 200, 2,559 and
+    2,560 samples apart with the ladder state at sync, and the ladder state set by late
+    updates on dump samples. A restart and a new start show that the first pilot dump
+    after either never counts."""
+    case = Case("spacing_short", 11200, 25)
+    case.noise()
+    case.memory.set_memory_code(500, case.rng.integers(0, 2, 64))
+    short = CodeDef(code_len=64, a_taps=500, memory=True)
+    fast = int(1.9 * RATE_ONE)
+    case.write(4, 0, context(short, cfg=cfg_word(0), carr_rate=0x2000000, code_rate=fast, start_sample=200))
+    case.command(14, 0, "START")
+    case.command(3000, 0, "RESTART")
+    case.command(6000, 0, "STOP")
+    case.write_word(6050, 0, defs.CTX_START_SAMPLE_LO, 6300)
+    case.command(6100, 0, "START")
+    case.write(16, 1, context(lfsr_code(0x0123, 0x0321, 99), cfg=cfg_word(1), code_rate=RATE_ONE, start_sample=210))
+    case.command(26, 1, "START")
+    case.write(28, 2, context(lfsr_code(0x0456, 0x0654, 100), cfg=cfg_word(2), code_rate=RATE_ONE, start_sample=220))
+    case.command(38, 2, "START")
+    for slot, length in ((3, 200), (4, 2559), (5, 2560)):
+        code = lfsr_code(0x0789 + slot, 0x0987 + slot, length)
+        case.write(4 + 12 * slot, slot, context(code, cfg=cfg_word(slot % 4), carr_rate=0x345 * slot,
+                                                code_rate=RATE_ONE, start_sample=200 + 10 * slot))
+        case.command(14 + 12 * slot, slot, "START")
+        case.update(slot, 1, 60, 0x345 * slot, RATE_ONE, status=defs.LADDER_SYNC)
+    # slot 3 leaves sync after its sixth dump
+    case.update(3, 6, 60, 0x345 * 3, RATE_ONE, status=defs.LADDER_LOCKED)
+    # slot 6: three epochs of the short code, close to the dump spacing limit
+    case.secondary(10, 12)
+    short_sec = CodeDef(code_len=64, a_taps=500, memory=True, sec_entry=10, sec_len=12)
+    case.write(76, 6, context(short_sec, cfg=cfg_word(2, 0, 3, 3), carr_rate=-0x2000000, code_rate=fast,
+                              start_sample=260, warm=warm_word(long=1)))
+    case.command(86, 6, "START")
+    # slot 7: late updates that take effect on a dump sample, where the status word
+    # in force on that sample decides (sync on the third dump, locked on the sixth)
+    code = lfsr_code(0x0ABC, 0x0CBA, 200)
+    case.write(88, 7, context(code, cfg=cfg_word(3), carr_rate=0x777, code_rate=RATE_ONE, start_sample=270))
+    case.command(98, 7, "START")
+    case.update(7, 2, 199, 0x777, RATE_ONE, status=defs.LADDER_SYNC)
+    case.update(7, 5, 199, 0x777, RATE_ONE, status=defs.LADDER_LOCKED)
+    case.epoch_every(500, 1000)
+    case.spacing_checked_min = 300
+    return case
+
+
+def case_spacing_long():
+    """1,023-chip codes near one chip per sample: no spacing event, also at sync in
+    the long stage, through a restart and a stop and start."""
+    case = Case("spacing_long", 12400, 26)
+    case.noise()
+    case.secondary(11, 12)
+    for slot in range(8):
+        code = lfsr_code(0x1001 + 97 * slot, 0x0203 + 31 * slot, 1023, sec_entry=11, sec_len=12)
+        long = slot >= 4
+        rate = RATE_ONE + (slot - 4) * 0x200000
+        case.write(4 + 12 * slot, slot, context(code, cfg=cfg_word(slot % 4, 0, 3, 3), carr_rate=0x10000 * slot,
+                                                code_rate=rate, start_sample=200 + 7 * slot,
+                                                warm=warm_word(long=int(long))))
+        case.command(14 + 12 * slot, slot, "START")
+        status = defs.LADDER_SYNC if long else defs.LADDER_PHASE_LOCK
+        case.update(slot, 1, 70, 0x10000 * slot, rate, status=status)
+    case.command(5000, 1, "RESTART")
+    case.command(5200, 5, "RESTART")
+    case.command(7000, 2, "STOP")
+    case.write_word(7050, 2, defs.CTX_START_SAMPLE_LO, 7300)
+    case.command(7100, 2, "START")
+    case.epoch_every(400, 1500)
+    case.spacing_checked_min = 40
+    return case
+
+
 CASES = {
     "basic": case_basic,
     "doppler_wrap": case_doppler_wrap,
@@ -478,6 +631,9 @@ CASES = {
     "update_at_due": case_update_at_due,
     "reset_traffic": case_reset_traffic,
     "saturation": case_saturation,
+    "tap": case_tap,
+    "spacing_short": case_spacing_short,
+    "spacing_long": case_spacing_long,
 }
 
 
@@ -486,7 +642,7 @@ CASES = {
 
 def read_log(directory):
     log = {"cmd": [], "wr": [], "rd": [], "reset": [], "dump": {}, "cap": {}, "upd_dump": {}, "upd": [], "counts": None,
-           "end": None}
+           "end": None, "tap": {}, "spacing": []}
     with open(os.path.join(directory, "log.txt")) as handle:
         for line in handle:
             parts = line.split()
@@ -509,6 +665,10 @@ def read_log(directory):
                 log["upd"].append((int(parts[1]), int(parts[2]), int(parts[3], 16)))
             elif kind == "DEPOSIT":
                 pass
+            elif kind == "TAP":
+                log["tap"].setdefault((int(parts[1]), int(parts[2])), []).append(int(parts[3], 16))
+            elif kind == "SPACING":
+                log["spacing"].append((int(parts[1]), int(parts[2])))
             elif kind == "RESET":
                 log["reset"].append(int(parts[1]))
             elif kind == "COUNTS":
@@ -554,6 +714,63 @@ def check_deposited(expected, seen, rails):
         if getattr(expected, name) != getattr(seen, name):
             failures.append("dump %d %s differs" % (expected.sample, name))
     return failures
+
+
+def spacing_events(channel, dumps, edge_status):
+    """Pilot dumps that break the spacing rule, as (channel, dump sample), and the
+    number of pilot dumps the rule was applied to. The first pilot dump after a
+    start or restart never counts; the others count below DUMP_SPACING_MIN samples
+    after the previous pilot dump, or below SYNC_SPACING_MIN while the status word
+    in force on the dump sample shows ladder state sync."""
+    events = []
+    checked = 0
+    previous = None
+    for record in dumps:
+        if not record.pilot_done:
+            continue
+        if not record.first and previous is not None:
+            checked += 1
+            spacing = record.sample - previous
+            ladder = (edge_status[record.sample] >> defs.ST_LADDER_LSB) & ((1 << defs.LADDER_W) - 1)
+            if spacing < defs.DUMP_SPACING_MIN or (spacing < defs.SYNC_SPACING_MIN and ladder == defs.LADDER_SYNC):
+                events.append((channel, record.sample))
+        previous = record.sample
+    return events, checked
+
+
+def tap_fields(vector):
+    def get(lsb, width):
+        return (vector >> lsb) & ((1 << width) - 1)
+
+    return {"carr_phase": get(defs.TAP_CARR_PHASE_LSB, defs.CARR_PHASE_W),
+            "carr_rate": get(defs.TAP_CARR_RATE_LSB, defs.CARR_RATE_W), "chip": get(defs.TAP_CHIP_LSB, defs.CHIP_W),
+            "code_frac": get(defs.TAP_CODE_FRAC_LSB, defs.CODE_FRAC_W),
+            "code_rate": get(defs.TAP_CODE_RATE_LSB, defs.CODE_RATE_W), "epoch": get(defs.TAP_EPOCH_LSB, 1),
+            "state": get(defs.TAP_STATE_LSB, defs.CH_STATE_W), "gen": get(defs.TAP_GEN_LSB, defs.GEN_W),
+            "input": get(defs.TAP_INPUT_LSB, defs.INPUT_SEL_W), "rest": vector >> defs.TAP_W}
+
+
+def expected_taps(sim, captures, first, last):
+    """Tap fields of samples first to last - 1 from the model's state at the start of
+    each sample. A sample begins a primary epoch on a start, or when the advance of
+    the sample before it reached the code length."""
+    expected = {}
+    for n in range(first, last):
+        capture = captures[n]
+        fields = {"carr_phase": 0, "carr_rate": 0, "chip": 0, "code_frac": 0, "code_rate": 0, "epoch": 0,
+                  "state": capture.state, "gen": capture.gen, "input": 0, "rest": 0}
+        if capture.state == defs.CH_ACTIVE:
+            before = captures[n - 1]
+            if before.state != defs.CH_ACTIVE:
+                epoch = 1
+            else:
+                advance = (before.frac + 4 * code_rate_in_force(before.code_rate)) >> 32
+                epoch = int(before.chip + advance >= sim.capture_extra[n - 1][1])
+            fields.update(carr_phase=capture.phase, carr_rate=capture.carr_rate, chip=capture.chip,
+                          code_frac=capture.frac, code_rate=code_rate_in_force(capture.code_rate), epoch=epoch,
+                          input=sim.capture_extra[n][0])
+        expected[n] = fields
+    return expected
 
 
 def field_diff(expected, seen, kind):
@@ -627,13 +844,13 @@ def check(case, directory):
 
     # the model runs from reset to reset; dumps and captures near a reset are not compared
     samples = CondSamples(case.i.astype(np.int64), case.q.astype(np.int64), case.blank.copy())
-    total = {"dumps": 0, "captures": 0, "late": 0, "stale": 0, "sat": 0}
+    total = {"dumps": 0, "captures": 0, "late": 0, "stale": 0, "sat": 0, "spacing": 0, "spacing_checked": 0}
     end = log["end"] - 2
     bounds = [0] + [sample + 1 for sample in log["reset"]] + [end]
     for begin, stop in zip(bounds[:-1], bounds[1:]):
         margin = 4 if stop != end else 1
         for channel in range(8):
-            sim = ChannelSim(channel, samples, case.memory)
+            sim = ReferenceSim(channel, samples, case.memory)
             plan = [(command, refused) for command, refused in commands[channel] if begin <= command.sample < stop]
             result = sim.run(stop, commands=[command for command, _ in plan],
                              updates=[event for event in updates[channel] if begin <= event.dump_sample < stop],
@@ -660,6 +877,15 @@ def check(case, directory):
                                     % (channel, index, record.sample,
                                        field_diff(record, DumpRecord.unpack(vector), "dump")))
             total["dumps"] += len(seen_dumps)
+            events, checked = spacing_events(channel, result.dumps, sim.edge_status)
+            expected_events = sorted(event for event in events if event[1] < stop - margin)
+            seen_events = sorted(event for event in log["spacing"]
+                                 if event[0] == channel and begin < event[1] < stop - margin)
+            if expected_events != seen_events:
+                failures.append("ch %d from sample %d: spacing events at %s, the rule gives %s"
+                                % (channel, begin, [s for _, s in seen_events], [s for _, s in expected_events]))
+            total["spacing"] += len(seen_events)
+            total["spacing_checked"] += checked
             captures = {capture.sample: capture for capture in result.captures}
             for epoch, vector in log["cap"].get(channel, []):
                 if not begin <= epoch < stop - margin:
@@ -676,6 +902,32 @@ def check(case, directory):
             total["late"] += result.late
             total["stale"] += result.stale
             total["sat"] += result.saturation_events
+    # codeless taps, every slot and sample of the case's window
+    if case.tap_window:
+        first, last = case.tap_window
+        if log["reset"]:
+            failures.append("case error: the tap check runs without resets")
+        compared = 0
+        for channel in range(8):
+            sim = ReferenceSim(channel, samples, case.memory)
+            result = sim.run(end, commands=[command for command, _ in commands[channel]],
+                             updates=list(updates[channel]), captures=range(first - 1, last))
+            captures = {capture.sample: capture for capture in result.captures}
+            for n, fields in expected_taps(sim, captures, first, last).items():
+                seen = log["tap"].get((channel, n), [])
+                if len(seen) != 1:
+                    failures.append("ch %d sample %d: %d taps" % (channel, n, len(seen)))
+                    continue
+                got = tap_fields(seen[0])
+                wrong = ["%s %x, expected %x" % (name, got[name], value) for name, value in fields.items()
+                         if got[name] != value]
+                if wrong:
+                    failures.append("ch %d tap of sample %d: %s" % (channel, n, "; ".join(wrong)))
+                compared += 1
+        if len(log["tap"]) != 8 * (last - first):
+            failures.append("%d taps logged in the window, %d expected" % (len(log["tap"]), 8 * (last - first)))
+        print("%s: %d taps compared" % (case.name, compared))
+
     late, stale, sat, overrun = log["counts"]
     if (late, stale) != (total["late"], total["stale"]):
         failures.append("late/stale events %d/%d, model %d/%d" % (late, stale, total["late"], total["stale"]))
@@ -685,6 +937,11 @@ def check(case, directory):
         failures.append("%d mailbox overruns" % overrun)
     if total["dumps"] == 0 or total["captures"] == 0:
         failures.append("nothing compared: %d dumps, %d captures" % (total["dumps"], total["captures"]))
+    if total["spacing_checked"] < case.spacing_checked_min:
+        failures.append("the spacing rule met %d pilot dumps, the case needs %d"
+                        % (total["spacing_checked"], case.spacing_checked_min))
+    print("%s: spacing rule applied to %d pilot dumps, %d events"
+          % (case.name, total["spacing_checked"], total["spacing"]))
     print("%s: %d dumps, %d captures, %d commands, %d reads compared; late %d stale %d"
           % (case.name, total["dumps"], total["captures"], len(log["cmd"]), len(log["rd"]), late, stale))
     return failures

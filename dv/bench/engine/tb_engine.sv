@@ -55,6 +55,10 @@ module tb_engine;
   int upd_count;
   int pilot_dumps[NUM_CHANNELS];
 
+  // Taps are logged for the samples in [tap_first, tap_last)
+  int tap_first = 0;
+  int tap_last = 0;
+
   string case_dir;
   int log_fd;
   int errors = 0;
@@ -103,6 +107,10 @@ module tb_engine;
   wire eng_stale;
   wire eng_sat;
   wire eng_mbox_overrun;
+  wire eng_spacing;
+  wire eng_tap_valid;
+  wire [SLOT_W-1:0] eng_tap_slot;
+  wire [TAP_W-1:0] eng_tap_data;
   wire mc_req_valid;
   wire [MCODE_ADDR_W-1:0] mc_req_addr;
   wire [4:0] mc_req_tag;
@@ -156,6 +164,10 @@ module tb_engine;
       .eng_stale         (eng_stale),
       .eng_sat           (eng_sat),
       .eng_mbox_overrun  (eng_mbox_overrun),
+      .eng_spacing       (eng_spacing),
+      .eng_tap_valid     (eng_tap_valid),
+      .eng_tap_slot      (eng_tap_slot),
+      .eng_tap_data      (eng_tap_data),
       .mc_req_valid      (mc_req_valid),
       .mc_req_addr       (mc_req_addr),
       .mc_req_tag        (mc_req_tag),
@@ -297,6 +309,10 @@ module tb_engine;
         "E": begin
           count = $fscanf(fd, "%d\n", values[0]);
           epoch_flag[values[0]] = 1'b1;
+        end
+        "T": begin
+          count = $fscanf(fd, "%d %d\n", tap_first, tap_last);
+          if (count != 2) $fatal(1, "tb_engine: bad T line");
         end
         "U": begin
           count = $fscanf(
@@ -475,6 +491,31 @@ module tb_engine;
       cap_epoch = tb_sample_count - 2;
       cap_read_pending = 1'b1;
       cap_read_slot = phase;
+    end
+  end
+
+  // Codeless taps: slot s of sample n comes in phase s of sample n + 1
+  always @(negedge clk) begin
+    if (eng_tap_valid) begin
+      if (eng_tap_slot != phase) begin
+        $error("tb_engine: tap of slot %0d in phase %0d", eng_tap_slot, phase);
+        errors++;
+      end
+      if (tb_sample_count >= tap_first + 1 && tb_sample_count < tap_last + 1) begin
+        $fdisplay(log_fd, "TAP %0d %0d %h", eng_tap_slot, tb_sample_count - 1, eng_tap_data);
+      end
+    end
+  end
+
+  // Dump spacing events, labelled with the dump that the engine posts with them
+  always @(negedge clk) begin
+    if (eng_spacing) begin
+      if (!u_dut.eng_mbox_wr_valid || !u_dut.eng_mbox_wr_data[DR_PILOT_DONE]) begin
+        $error("tb_engine: spacing event without a posted pilot dump");
+        errors++;
+      end
+      $fdisplay(log_fd, "SPACING %0d %0d", u_dut.eng_mbox_wr_data[DR_CHANNEL_LSB+:CHANNEL_W],
+                u_dut.eng_mbox_wr_data[DR_SAMPLE_LSB+:SAMPLE_COUNT_W]);
     end
   end
 
