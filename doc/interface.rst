@@ -346,11 +346,25 @@ that sample. So the change of stage and the wipe-on or wipe-off always begin an
 integration, whatever the secondary position, and a channel that falls back to
 pull-in returns to one-epoch integration at its next pilot dump.
 
-Each channel holds one update, so a channel's pilot dumps must be more than
-``UPDATE_DELAY`` samples plus the loop latency apart (about 100 samples), and
-the loop's sync result needs them 2,560 samples apart (``doc/loop.rst``).
+Each channel holds one update and uses the loop's sync result at its next
+pilot dump, so its pilot dumps must not come too close together. A pilot dump
+breaks the spacing rule when it comes less than ``DUMP_SPACING_MIN`` (100)
+samples after the channel's previous pilot dump, a limit that covers
+``UPDATE_DELAY`` and the loop latency. It also breaks it when it comes less than
+``SYNC_SPACING_MIN`` (2,560) samples after the previous one while the status
+word in force on the dump sample shows ladder state sync (2), because the loop's
+sync needs that long (``doc/loop.rst``). The spacing is the difference of the
+two dump samples, and the status word is the one in force with the rates of the
+dump record, before a restart on that sample applies. The first pilot dump
+after a start or a restart apply never counts. Each such dump sets
+``DUMP_SPACING`` in ``INT_STATUS`` and adds one to ``SPACING_COUNT``. The dump
+itself is posted as usual, but an update may then slip into the next
+integration or be replaced by the next one.
+
 Every primary code in use gives far more (1 ms is 56,250 samples, and a
-1,023-chip test code at 10.23 Mcps gives 5,625).
+1,023-chip test code at 10.23 Mcps gives 5,625). A 64-chip memory code at 1.9
+chips per sample, on the other hand, dumps every 33 or 34 samples and breaks
+the rule at every pilot dump after the first.
 
 An update whose generation differs from the channel's is dropped and counted
 as stale. An update that arrives in or after its apply sample is applied from
@@ -443,6 +457,10 @@ Global registers
      - ``LOCK_LOSS_CHANNEL``
      - RO
      - [5:0] channel of the last loss of lock
+   * - 0x0048
+     - ``SPACING_COUNT``
+     - RO
+     - pilot dumps that break the spacing rule (see Loop updates)
    * - 0x0080
      - ``CH_CMD``
      - WO
@@ -517,6 +535,10 @@ the enabled status bits of its group.
      - ``SATURATION``
      - 3
      - a dump carries a saturation flag
+   * - 19
+     - ``DUMP_SPACING``
+     - 3
+     - a pilot dump breaks the spacing rule (see Loop updates)
 
 Time base (0x0100)
 ~~~~~~~~~~~~~~~~~~

@@ -7,17 +7,45 @@ conditioned samples, and then the slots enter the pipeline one per cycle, so
 every slot correlates the same sample and comes back exactly eight cycles
 later. The per-slot state (NCOs, positions, counters, accumulators) lives in
 eight-entry arrays, and each slot's read-modify-write loop closes inside those
-eight cycles. The engine has four parts:
+eight cycles. The control (``jnd_engine_ctl``) and the slot pipeline
+(``jnd_engine_pipe``) only connect the modules below them.
 
-* ``jnd_engine_ctl`` holds the channel shadows, decides commands, keeps the
-  channel states, generations and staged contexts, and holds loop updates
-  until they are due.
-* ``jnd_engine_pipe`` is the slot pipeline: NCOs, wipe-off, the seven
-  accumulators, integration counting, and the dump and capture records.
-* ``jnd_engine_mbox`` holds one dump mailbox and one measurement capture per
-  slot.
-* ``jnd_code_gen`` produces the chip windows and secondary chips (see the code
-  generator section).
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Work
+   * - ``jnd_engine_cmd``
+     - shadow RAM, host reads and writes, the command sequencer and the hold
+       register of a decided command
+   * - ``jnd_engine_intake``
+     - the three-stage intake of loop updates, late and stale events
+   * - ``jnd_engine_slots``
+     - per-slot channel state, generation, pending commit, restart and stage
+       change, held update and staged context
+   * - ``jnd_engine_context``
+     - stage 0: per-slot context and the applies of a sample
+   * - ``jnd_engine_carry``
+     - slot, channel state, generation, sample and status word of each stage
+   * - ``jnd_engine_nco``
+     - carrier and code NCOs
+   * - ``jnd_engine_wipe``
+     - local oscillator, wipe-off products and chip values
+   * - ``jnd_engine_count``
+     - secondary positions, integration counts and ends, dump spacing
+   * - ``jnd_engine_acc``
+     - the seven accumulators, saturation flags and blank count
+   * - ``jnd_engine_dump``
+     - dump record, measurement capture and codeless tap
+   * - ``jnd_engine_mbox``
+     - one dump mailbox and one measurement capture per slot
+   * - ``jnd_code_gen``
+     - chip windows and secondary chips (see the code generator section)
+
+Signals carry the ``eng_`` prefix, and a signal that belongs to a pipeline
+stage ends in its stage (``eng_phase_s1``). Per-slot arrays are named
+``eng_slot_*``.
 
 Sample timing
 -------------
@@ -28,7 +56,8 @@ conditioned samples, and slot ``s`` enters stage 0 in phase ``3 + s`` (slots 5
 to 7 in phases 0 to 2 of the next sample). The latch is also where a decided
 command takes effect, so an event that the interface specification places on
 a sample boundary happens between the last slot of one sample and the first
-slot of the next.
+slot of the next. After a reset the engine latches no sample until a tick has
+set its phase, because a reset of the engine alone can end anywhere in a sample.
 
 .. list-table::
    :header-rows: 1
@@ -55,13 +84,15 @@ slot of the next.
    * - 4
      - Code generator answer: chip values of the five taps and two prompts,
        wipe-off products with their signs, epoch end, integration ends,
-       ``DATA_FULL``. Capture written on an epoch sample. Cycles, positions
-       and counts written back. The slot's accumulators are read, with
-       those of a completed integration taken as zero.
+       ``DATA_FULL``. Capture written on an epoch sample and codeless tap on
+       every sample. Cycles, positions, counts and the dump spacing count
+       written back. The slot's accumulators are read, with those of a
+       completed integration taken as zero.
    * - 5
-     - Fourteen saturating adds, written back.
+     - Fourteen saturating adds, written back. Spacing compares.
    * - 6
-     - Dump record, which reaches the mailbox a cycle later.
+     - Dump record, which reaches the mailbox a cycle later, and the spacing
+       event.
 
 Stage 0 holds no adder wider than 16 bits, and every later stage holds at most
 one 32-bit add or a 6 by 5 bit multiply. The 48-bit carrier add is split over
@@ -94,6 +125,69 @@ A dump that finds its mailbox still full overwrites it and pulses
 ``eng_mbox_overrun``, which the checker flags as an error. A mailbox read in
 the same cycle as a new dump empties the mailbox first.
 
+Each slot counts the samples since its last pilot dump in 12 bits, which
+saturate above ``SYNC_SPACING_MIN``. Stage 4 adds the sample, and a pilot dump
+takes the count and restarts it at 0. Stage 5 compares the count with
+``DUMP_SPACING_MIN`` and ``SYNC_SPACING_MIN``, and stage 6 picks the ladder
+state of the status word in the same way as the record's rates, from an update
+due on the dump sample or else from the context. ``eng_spacing`` then pulses
+with the mailbox write of a posted pilot dump that is not the first after a
+start or restart and breaks the spacing rule of the interface specification.
+A start or restart apply clears the count as well.
+
+Codeless tap
+------------
+
+The codeless monitor follows an aiding channel through ``eng_tap_*``. Stage 4
+registers the tap of every slot on every sample, whether the slot is active or
+not, so the tap of slot ``s`` for sample ``n`` is valid 8 + ``s`` cycles after
+the tick of sample ``n``. The fields hold the slot's state at the start of the
+sample, after the applies of stage 0 and before the sample's advance, the same
+moment as a measurement capture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``TAP_CARR_PHASE``
+     - 48
+     - carrier phase
+   * - ``TAP_CARR_RATE``
+     - 48
+     - carrier rate in force
+   * - ``TAP_CHIP``
+     - 25
+     - prompt chip
+   * - ``TAP_CODE_FRAC``
+     - 32
+     - code phase fraction
+   * - ``TAP_CODE_RATE``
+     - 32
+     - code rate in force, held at ``CODE_RATE_MAX`` as the code NCO uses it
+   * - ``TAP_EPOCH``
+     - 1
+     - the sample begins a primary epoch: the channel starts on it, or the
+       advance of the sample before it reached the code length
+   * - ``TAP_STATE``
+     - 2
+     - channel state
+   * - ``TAP_GEN``
+     - 8
+     - generation
+   * - ``TAP_INPUT``
+     - 2
+     - input select of ``CFG``
+
+The fields lie in this order from bit 0, at the offsets ``TAP_*_LSB`` of
+``jnd_defs.vh``, in ``TAP_W`` (198) bits. A slot that is not active shows only
+its state and generation, and zero elsewhere. For example, a channel that
+starts at fraction 0 on a 100-chip code at exactly one chip per sample shows
+``TAP_EPOCH`` on its start sample and then on every 100th sample, each time
+with the prompt chip at 0.
+
 Commands
 --------
 
@@ -124,9 +218,10 @@ not active. The intake ends in time for the first slot of sample ``m + 1``
 even for an update that arrives in phase 7.
 
 The engine keeps only the last pilot dump sample of each slot, so this needs
-integrations longer than ``UPDATE_DELAY`` plus the loop's latency. Every real
-code (1 ms epochs and more) meets that by far, and the benches use epochs of
-84 samples or more.
+pilot dumps at least ``DUMP_SPACING_MIN`` samples apart, and ``eng_spacing``
+flags a dump that comes closer. Every real code (1 ms epochs and more) meets
+that by far. The bench cases that send updates use epochs of 84 samples or
+more.
 
 A held update is overtaken by a restart apply of its slot and then counts as
 stale. A stop discards it without counting.
@@ -147,7 +242,12 @@ Verification
 The engine bench (``dv/bench/engine``) drives one engine with random
 conditioned samples, shadow writes, commands, scripted loop updates and
 epochs, and compares every dump, capture, command refusal, shadow read and
-late or stale count with the reference model. The bound checker
+late or stale count with the reference model. In every case it also applies
+the spacing rule to the pilot dumps of the model, with the model's status word
+at each dump, and compares the result with the dumps that ``eng_spacing``
+marked. Where a case sets a tap window, it compares every tap of the window
+with the model's state of that slot and sample, and checks that slot ``s``
+comes in phase ``s``. The bound checker
 ``jnd_corr_engine_chk`` asserts the slot rotation, one accumulation per active
 slot and sample, the blanked-sample count, a continuous prompt chip through
 every advance, one sample for all captures of an epoch, applies only on pilot
@@ -194,9 +294,24 @@ dump samples, readiness of the code at a start, and no mailbox overrun.
    * - ``saturation``
      - accumulators driven to both 32-bit limits through a deposited value,
        sticky flags in the dump, a clean restart after it
+   * - ``tap``
+     - every tap of all eight slots over 1,510 samples, through starts, rate
+       and status updates, a restart, a stop and a new start, a code rate of 0
+       and one above ``CODE_RATE_MAX``, an idle and an armed slot
+   * - ``spacing_short``
+     - a 64-chip memory code at 1.9 chips per sample, pilot dumps 99, 100,
+       200, 2,559 and 2,560 samples apart with and without sync, sync set by
+       late updates on dump samples, a restart and a new start
+   * - ``spacing_long``
+     - 1,023-chip codes near one chip per sample, in sync in the long stage,
+       through a restart and a stop and start, with no spacing event
 
 Expected values come from the reference model, except in ``saturation``, where
-the deposited accumulators must read exactly the limits. The bench runs under
+the deposited accumulators must read exactly the limits. The tap and spacing
+checks read the model's status word at each epoch edge and its input select
+and code length at each capture, through a subclass of the model's channel in
+the bench script. The epoch flag is worked out from the model's chip, fraction
+and rate of the sample before. The bench runs under
 both simulators and with a random initial state of the engine.
 
 The SymbiYosys job ``dv/formal/engine_context.sby`` proves two properties on
@@ -220,8 +335,12 @@ that same cycle, with the high half of ``m``. The engine has not been laid out.
 Known limits
 ------------
 
-* Integrations must be longer than ``UPDATE_DELAY`` plus the loop latency,
-  because a slot keeps only its last pilot dump sample.
+* Pilot dumps must be at least ``DUMP_SPACING_MIN`` samples apart, because a
+  slot keeps only its last pilot dump sample. The engine flags a closer dump
+  with ``eng_spacing`` but handles its update no differently.
+* The clear of the spacing count at a start or restart apply cannot be seen
+  at ``eng_spacing``, because the first pilot dump after either never counts
+  and restarts the count. A fault there would go unnoticed by any test.
 * Only one loop update is held per slot. A second one for the same slot
   before the first applies replaces it, which the loop never does.
 * A mailbox overrun is only flagged by the checker and by
