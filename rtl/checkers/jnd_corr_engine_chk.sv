@@ -38,7 +38,14 @@ module jnd_corr_engine_chk (
     input logic eng_mbox_overrun,
     input logic ctx_wr_valid,
     input logic ctx_rd_valid,
-    input logic [2:0] eng_cmd_state
+    input logic [2:0] eng_cmd_state,
+    input logic eng_tap_valid,
+    input logic [2:0] eng_tap_slot,
+    input logic [197:0] eng_tap_data,
+    input logic eng_spacing,
+    input logic eng_mbox_wr_valid,
+    input logic eng_mbox_wr_pilot_done,
+    input logic eng_mbox_wr_first
 );
 
   `include "jnd_defs.vh"
@@ -291,6 +298,50 @@ module jnd_corr_engine_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_wr_valid || ctx_rd_valid) |-> (eng_cmd_state == 3'd0))
   else $error("engine: shadow access during a command");
 
+  // Codeless tap: every slot of every latched sample, five cycles after its
+  // stage 0 read, so slot s comes in phase s
+  property p_tap_per_read;
+    @(posedge clk) disable iff (!rst_n) eng_valid_s0 |-> ##5 (eng_tap_valid && eng_tap_slot == $past(
+        eng_slot_s0, 5
+    ));
+  endproperty
+  a_tap_per_read :
+  assert property (p_tap_per_read)
+  else $error("engine: slot read without its tap");
+
+  a_tap_only_read :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_tap_valid |-> $past(eng_valid_s0, 5))
+  else $error("engine: tap of slot %0d without a stage 0 read", eng_tap_slot);
+
+  a_tap_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_tap_valid |-> eng_tap_slot == eng_phase)
+  else $error("engine: tap of slot %0d in phase %0d", eng_tap_slot, eng_phase);
+
+  // A slot that is not active shows only state and generation, and an active
+  // slot begins an epoch at chip 0 or 1, since one sample advances at most two chips
+  wire tap_active = (eng_tap_data[TAP_STATE_LSB+:CH_STATE_W] == CH_ACTIVE);
+
+  a_tap_inactive_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_tap_valid && !tap_active) |->
+      (eng_tap_data[TAP_STATE_LSB-1:0] == '0) && (eng_tap_data[TAP_W-1:TAP_INPUT_LSB] == '0))
+  else $error("engine: tap of inactive slot %0d carries NCO fields", eng_tap_slot);
+
+  a_tap_epoch_chip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eng_tap_valid && tap_active && eng_tap_data[TAP_EPOCH_LSB]) |-> (eng_tap_data[TAP_CHIP_LSB+:CHIP_W] < 25'd2))
+  else
+    $error(
+        "engine: slot %0d begins an epoch at chip %0d",
+        eng_tap_slot,
+        eng_tap_data[TAP_CHIP_LSB+:CHIP_W]
+    );
+
+  // A spacing event comes with a posted pilot dump that is not the first
+  a_spacing_posted :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_spacing |->
+      (eng_mbox_wr_valid && eng_mbox_wr_pilot_done && !eng_mbox_wr_first))
+  else $error("engine: spacing event without a counted pilot dump");
+
   // Cover points
   c_commit_apply :
   cover property (@(posedge clk) eng_commit_apply_s0);
@@ -302,5 +353,9 @@ module jnd_corr_engine_chk (
   cover property (@(posedge clk) cg_op_valid && cg_op_advance == 2'd2);
   c_epoch_capture :
   cover property (@(posedge clk) eng_cap_wr_valid && eng_cap_wr_slot == 3'd7);
+  c_spacing :
+  cover property (@(posedge clk) eng_spacing);
+  c_tap_epoch :
+  cover property (@(posedge clk) eng_tap_valid && tap_active && eng_tap_data[TAP_EPOCH_LSB]);
 
 endmodule
