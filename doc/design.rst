@@ -238,7 +238,7 @@ Parameter ``ENGINE`` (0 to 7) sets the channel numbers ``8*ENGINE + slot``.
      - one cycle for each pilot dump that breaks the spacing rule of the interface specification, in the cycle in which the dump enters the mailbox
    * - ``eng_tap_valid``, ``eng_tap_slot[2:0]``, ``eng_tap_data[TAP_W-1:0]``
      - out
-     - codeless tap, one per slot and sample. The tap of slot ``s`` for sample ``n`` is valid 8 + ``s`` cycles after the tick of sample ``n`` (phase ``s`` of sample ``n + 1``). It holds the slot's state at the start of the sample, before its advance, in the fields ``TAP_*`` of ``jnd_defs.vh``. A slot that is not active shows only its state and generation.
+     - codeless tap, one per slot and sample. The tap of slot ``s`` for sample ``n`` is valid 8 + ``s`` cycles after the tick of sample ``n`` (phase ``s`` of sample ``n + 1``). It holds the slot's state at the start of the sample, before its advance, in the fields listed under Codeless tap in ``doc/units/engine.rst``.
    * - ``mc_*``, ``sc_*``
      - 
      - code RAM ports of its code generator

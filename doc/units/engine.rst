@@ -251,7 +251,10 @@ comes in phase ``s``. The bound checker
 ``jnd_corr_engine_chk`` asserts the slot rotation, one accumulation per active
 slot and sample, the blanked-sample count, a continuous prompt chip through
 every advance, one sample for all captures of an epoch, applies only on pilot
-dump samples, readiness of the code at a start, and no mailbox overrun.
+dump samples, readiness of the code at a start, no mailbox overrun, one tap
+per slot read five cycles after it with only state and generation for a slot
+that is not active, and a spacing event only with a posted pilot dump that is
+not the first.
 
 .. list-table::
    :header-rows: 1
@@ -323,14 +326,17 @@ a commit, restart or stage change applies only at the first stage 0 after the
 channel posted a pilot dump (shadow contexts apply only at dump boundaries).
 The proof is unbounded and takes about a minute.
 
-The engine was synthesized within the full-size top at the slow corner for
-450 MHz. Before layout its tightest endpoints have +73 ps of setup slack, in
-the code generator's write-back of a slot. The carrier cycle count plus and
-minus one are both registered in stage 2, and stage 3 only selects one by the
-sign of the rate. The start-lead check works on a copy of ``m`` taken in the
-cycle before phase 4, because synthesis merges the engines' equal sample
-count registers into one that drives all eight, and it compares the high half of ``START_SAMPLE`` minus one, formed in
-that same cycle, with the high half of ``m``. The engine has not been laid out.
+The engine was synthesized within the full-size top (``make synth``, one run)
+at the slow corner for 450 MHz. Before layout its tightest endpoints have +75
+ps of setup slack, in the code generator's window write-back, and the tightest
+in the engine's own modules +138 ps, at the start-lead check. The tap and the
+spacing logic are not among the 100 worst endpoints of the block. The carrier
+cycle count plus and minus one are both registered in stage 2, and stage 3 only
+selects one by the sign of the rate. The start-lead check works on a copy of
+``m`` taken in the cycle before phase 4, because synthesis merges the engines'
+equal sample count registers into one that drives all eight, and it compares
+the high half of ``START_SAMPLE`` minus one, formed in that same cycle, with
+the high half of ``m``. The engine has not been laid out.
 
 Known limits
 ------------
