@@ -552,6 +552,9 @@ def command_run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, verdict, detail, seconds in pool.map(run_row, rows):
             place = f"{row['file']}:{row['line']}"
+            found = find_row_line(RTL, row)
+            if found is not None and (found[0], found[1] + 1) != (row["file"], int(row["line"])):
+                place += f" (now {found[0]}:{found[1] + 1})"
             line = f"{verdict} {row['id']} {row['unit']} {row['class']} {place} {row['test']} {seconds:.1f}s"
             print(line + (f" ({detail})" if detail else ""), flush=True)
             if verdict == "KILLED":
