@@ -324,8 +324,8 @@ after its last visit with one sample latch in between, and an active slot
 accumulates five cycles later (context swaps lose or duplicate no sample), and
 a commit, restart or stage change applies only at the first stage 0 after the
 channel posted a pilot dump (shadow contexts apply only at dump boundaries).
-The proof is unbounded. After the split into modules it passed in 7 minutes
-47 seconds of processor time (``make formal``).
+The proof is unbounded. After the split into modules the job passed in 7
+minutes 47 seconds of processor time, run alone as ``make formal`` runs it.
 
 The engine was synthesized within the full-size top (``make synth``, one run)
 at the slow corner for 450 MHz. Before layout its tightest endpoints have +75
