@@ -268,4 +268,15 @@ localparam integer AXIL_DATA_W = 32;
 localparam [1:0] RESP_OKAY = 2'b00;
 localparam [1:0] RESP_SLVERR = 2'b10;
 
+// Unit register bus: window select width, and cycles from a request to its
+// answer, at most
+localparam integer UNIT_SEL_W = 2;
+localparam integer UNIT_RSP_MAX = 16;
+
+// Handoff load results
+localparam integer HO_RESULT_W = 2;
+localparam [HO_RESULT_W-1:0] HO_STARTED = 2'd0;
+localparam [HO_RESULT_W-1:0] HO_BUSY = 2'd1;
+localparam [HO_RESULT_W-1:0] HO_REFUSED = 2'd2;
+
 /* verilator lint_on UNUSEDPARAM */

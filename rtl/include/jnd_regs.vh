@@ -17,6 +17,7 @@ localparam [15:0] REG_REFUSED_COUNT = 16'h0038;
 localparam [15:0] REG_EPOCH_DROP_COUNT = 16'h003C;
 localparam [15:0] REG_LOCK_LOSS_COUNT = 16'h0040;
 localparam [15:0] REG_LOCK_LOSS_CHANNEL = 16'h0044;
+localparam [15:0] REG_SPACING_COUNT = 16'h0048;
 localparam [15:0] REG_CH_CMD = 16'h0080;
 
 localparam [31:0] ID_VALUE = 32'h4A4E_4447;
@@ -43,7 +44,7 @@ localparam integer CMD_CH_LSB = 0;
 localparam integer CMD_OP_LSB = 8;
 
 // Interrupt status bits and lines
-localparam integer INT_BITS = 19;
+localparam integer INT_BITS = 22;
 localparam integer INT_MEAS = 0;
 localparam integer INT_SYMBOL = 1;
 localparam integer INT_ACQ = 2;
@@ -58,8 +59,11 @@ localparam integer INT_AXI_ERROR = 15;
 localparam integer INT_LOCK_LOSS = 16;
 localparam integer INT_TIME_MARK = 17;
 localparam integer INT_SATURATION = 18;
-localparam [INT_BITS-1:0] INT_MASK = 19'h7_FF07;
-localparam [INT_BITS-1:0] INT_EVENT_MASK = 19'h7_FF00;
+localparam integer INT_DUMP_SPACING = 19;
+localparam integer INT_BLANK_SATURATION = 20;
+localparam integer INT_MONITOR_ALARM = 21;
+localparam [INT_BITS-1:0] INT_MASK = 22'h3F_FF07;
+localparam [INT_BITS-1:0] INT_EVENT_MASK = 22'h3F_FF00;
 localparam integer NUM_IRQ = 4;
 localparam integer IRQ_EVENT = 3;
 
@@ -135,11 +139,16 @@ localparam integer QSTAT_BRESP_LSB = 1;
 localparam integer RING_IDX_W = 25;
 localparam [31:0] RING_SIZE_MAX = 32'h0100_0000;
 
-// Windows of units that are specified with those units
+// Windows of units that are specified with those units, one 256-byte page
+// each, reached through the unit register bus
 localparam [15:0] ACQ_WINDOW = 16'h0600;
 localparam [15:0] BLANKER_WINDOW = 16'h0700;
 localparam [15:0] NOTCH_WINDOW = 16'h0800;
 localparam [15:0] CODELESS_WINDOW = 16'h0900;
+localparam [UNIT_SEL_W-1:0] UNIT_SEL_ACQ = 2'd0;
+localparam [UNIT_SEL_W-1:0] UNIT_SEL_BLANKER = 2'd1;
+localparam [UNIT_SEL_W-1:0] UNIT_SEL_NOTCH = 2'd2;
+localparam [UNIT_SEL_W-1:0] UNIT_SEL_CODELESS = 2'd3;
 
 // Loop profiles
 localparam [15:0] PROF_BASE = 16'h0C00;
@@ -148,8 +157,23 @@ localparam integer PROF_WORDS = 16;
 localparam integer PROF_ADDR_W = 7;
 
 // Channel windows
+localparam integer STATE_HO_LOADING = 4;
 localparam [15:0] CH_BASE = 16'h2000;
 localparam [15:0] CH_STRIDE = 16'h0080;
 localparam [15:0] CH_WINDOW_END = 16'h4000;
+
+// Host access kinds, decided when an access starts
+localparam integer HOST_KIND_W = 4;
+localparam [HOST_KIND_W-1:0] HOST_KIND_REG = 4'd0;
+localparam [HOST_KIND_W-1:0] HOST_KIND_ERR = 4'd1;
+localparam [HOST_KIND_W-1:0] HOST_KIND_CTX_WR = 4'd2;
+localparam [HOST_KIND_W-1:0] HOST_KIND_CTX_RD = 4'd3;
+localparam [HOST_KIND_W-1:0] HOST_KIND_CMD = 4'd4;
+localparam [HOST_KIND_W-1:0] HOST_KIND_CMD_BAD = 4'd5;
+localparam [HOST_KIND_W-1:0] HOST_KIND_MC = 4'd6;
+localparam [HOST_KIND_W-1:0] HOST_KIND_SC = 4'd7;
+localparam [HOST_KIND_W-1:0] HOST_KIND_PROF = 4'd8;
+localparam [HOST_KIND_W-1:0] HOST_KIND_DBG = 4'd9;
+localparam [HOST_KIND_W-1:0] HOST_KIND_UNIT = 4'd10;
 
 /* verilator lint_on UNUSEDPARAM */
