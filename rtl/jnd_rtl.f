@@ -25,6 +25,9 @@ meas/jnd_meas.v
 host/jnd_host_counter.v
 host/jnd_host_events.v
 host/jnd_host_axil.v
+host/jnd_host_regs.v
+host/jnd_host_seq.v
+host/jnd_host_ctx.v
 host/jnd_host.v
 host/jnd_dma_queue.v
 host/jnd_dma.v

@@ -501,10 +501,29 @@ module jnd_top #(
   wire                     dma_q_full_event;
   wire                     dma_axi_error;
 
+  // Units that join the host's register bus, handoff port and events, tied
+  // off until they land. The notch and the codeless monitor are reported absent
+  // whatever the build parameters ask for until then.
+  localparam integer NOTCH_BUILT = 0;
+  localparam integer CODELESS_BUILT = 0;
+
+  // Outputs toward those units, read by nobody yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   unit_req_valid;
+  wire [ UNIT_SEL_W-1:0] unit_req_sel;
+  wire                   unit_req_write;
+  wire [            7:0] unit_req_addr;
+  wire [           31:0] unit_req_wdata;
+  wire                   host_ho_done;
+  wire [HO_RESULT_W-1:0] host_ho_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
-      .NOTCH_EN     (NOTCH_EN),
-      .CODELESS_EN  (CODELESS_EN),
+      .ACQ_EN       (0),
+      .BLANKER_EN   (0),
+      .NOTCH_EN     ((NOTCH_EN != 0 && NOTCH_BUILT != 0) ? 1 : 0),
+      .CODELESS_EN  ((CODELESS_EN != 0 && CODELESS_BUILT != 0) ? 1 : 0),
       .ACQ_LOG2N_MAX(ACQ_LOG2N_MAX)
   ) u_host (
       .clk               (clk),
@@ -580,6 +599,7 @@ module jnd_top #(
       .eng_late          (eng_late),
       .eng_stale         (eng_stale),
       .eng_sat           (eng_sat),
+      .eng_spacing       ({NUM_ENGINES{1'b0}}),
       .host_mc_valid     (host_mc_valid),
       .host_mc_write     (host_mc_write),
       .host_mc_addr      (host_mc_addr),
@@ -605,7 +625,22 @@ module jnd_top #(
       .dbg_rd_data       (dbg_rd_data),
       .loop_lock_loss    (loop_lock_loss),
       .loop_lock_loss_ch (loop_lock_loss_ch),
+      .unit_req_valid    (unit_req_valid),
+      .unit_req_sel      (unit_req_sel),
+      .unit_req_write    (unit_req_write),
+      .unit_req_addr     (unit_req_addr),
+      .unit_req_wdata    (unit_req_wdata),
+      .unit_rsp_valid    (1'b0),
+      .unit_rsp_err      (1'b0),
+      .unit_rsp_rdata    (32'd0),
+      .acq_ho_valid      (1'b0),
+      .acq_ho_ch         ({CHANNEL_W{1'b0}}),
+      .acq_ho_words      (768'd0),
+      .host_ho_done      (host_ho_done),
+      .host_ho_result    (host_ho_result),
       .meas_drop         (meas_drop),
+      .blank_ev_sat      (4'd0),
+      .mon_ev_alarm      (1'b0),
       .host_q_base       (host_q_base),
       .host_q_size       (host_q_size),
       .host_q_read_idx   (host_q_read_idx),
@@ -620,9 +655,9 @@ module jnd_top #(
       .dma_axi_error     (dma_axi_error)
   );
 
-  // DMA; the acquisition queue has no producer in this build
+  // DMA; the acquisition queue has its FIFO, and no producer until acquisition lands
   jnd_dma #(
-      .ACQ_STORAGE(0)
+      .ACQ_STORAGE(1)
   ) u_dma (
       .clk             (clk),
       .rst_n           (rst_sync_n),
