@@ -9,6 +9,7 @@ checkers/jnd_code_ram_chk.sv
 checkers/jnd_corr_engine_chk.sv
 checkers/jnd_loop_chk.sv
 checkers/jnd_axil_chk.sv
+checkers/jnd_host_chk.sv
 checkers/jnd_axi_wr_chk.sv
 checkers/jnd_dma_chk.sv
 checkers/jnd_top_chk.sv

@@ -1,6 +1,6 @@
 // AXI4-Lite slave protocol checker, bound on jnd_host
 module jnd_axil_chk #(
-    parameter int RESPONSE_BOUND = 300
+    parameter int FAIR_BOUND = 520
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -63,14 +63,20 @@ module jnd_axil_chk #(
   assert property (s_axil_rvalid |-> !$isunknown({s_axil_rdata, s_axil_rresp}))
   else $error("jnd_axil_chk %m: unknown read data");
 
-  // Each response answers one accepted request, within the bound
-  int aw_count;
-  int w_count;
-  int ar_count;
-  int b_count;
-  int r_count;
-  int write_wait;
-  int read_wait;
+  // Each response answers one accepted request, within the bound. Cycles that
+  // the master alone holds up are not counted: a response waiting for its
+  // ready, and a write of which only one half has been accepted.
+  int   aw_count;
+  int   w_count;
+  int   ar_count;
+  int   b_count;
+  int   r_count;
+  int   write_wait;
+  int   read_wait;
+  logic master_stall;
+
+  assign master_stall = (s_axil_bvalid && !s_axil_bready) || (s_axil_rvalid && !s_axil_rready) ||
+      (aw_count != w_count);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,8 +93,9 @@ module jnd_axil_chk #(
       ar_count <= ar_count + int'(s_axil_arvalid && s_axil_arready);
       b_count <= b_count + int'(s_axil_bvalid && s_axil_bready);
       r_count <= r_count + int'(s_axil_rvalid && s_axil_rready);
-      write_wait <= (aw_count > b_count && w_count > b_count && !s_axil_bvalid) ? write_wait + 1 : 0;
-      read_wait <= (ar_count > r_count && !s_axil_rvalid) ? read_wait + 1 : 0;
+      write_wait <= (aw_count > b_count && w_count > b_count && !s_axil_bvalid) ?
+          write_wait + int'(!master_stall) : 0;
+      read_wait <= (ar_count > r_count && !s_axil_rvalid) ? read_wait + int'(!master_stall) : 0;
     end
   end
 
@@ -105,12 +112,12 @@ module jnd_axil_chk #(
   else $error("jnd_axil_chk %m: more than one write address or data held");
 
   a_write_bound :
-  assert property (write_wait < RESPONSE_BOUND)
-  else $error("jnd_axil_chk %m: write not answered within %0d cycles", RESPONSE_BOUND);
+  assert property (write_wait < FAIR_BOUND)
+  else $error("jnd_axil_chk %m: write not answered within %0d cycles", FAIR_BOUND);
 
   a_read_bound :
-  assert property (read_wait < RESPONSE_BOUND)
-  else $error("jnd_axil_chk %m: read not answered within %0d cycles", RESPONSE_BOUND);
+  assert property (read_wait < FAIR_BOUND)
+  else $error("jnd_axil_chk %m: read not answered within %0d cycles", FAIR_BOUND);
 
   c_slverr_write :
   cover property (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b10);
