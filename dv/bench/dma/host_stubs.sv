@@ -1,6 +1,19 @@
 // Stub models of the units around jnd_host, for the host register bench.
 // Every stub answers as doc/design.rst gives the unit's side of its port.
-module host_stubs #(
+package host_bench_pkg;
+  // One operation on the context port
+  typedef struct {
+    longint cycle;
+    int kind;  // 0 shadow write, 1 read, 2 command
+    int ch;
+    int word;
+    logic [31:0] data;
+  } port_op_t;
+endpackage
+
+module host_stubs
+  import host_bench_pkg::*;
+#(
     parameter int NUM_ENGINES = 8
 ) (
     input logic clk,
@@ -71,7 +84,17 @@ module host_stubs #(
     input  logic [ 5:0] dbg_rd_ch,
     input  logic [ 7:0] dbg_rd_word,
     output logic        dbg_rd_done,
-    output logic [31:0] dbg_rd_data
+    output logic [31:0] dbg_rd_data,
+
+    // Unit register bus
+    input  logic        unit_req_valid,
+    input  logic [ 1:0] unit_req_sel,
+    input  logic        unit_req_write,
+    input  logic [ 7:0] unit_req_addr,
+    input  logic [31:0] unit_req_wdata,
+    output logic        unit_rsp_valid,
+    output logic        unit_rsp_err,
+    output logic [31:0] unit_rsp_rdata
 );
 
   // Knobs and records the bench reads
@@ -147,11 +170,62 @@ module host_stubs #(
     end
   end
 
-  // Engines: shadows, status words, commands
+  // Engines: shadows, status words, commands. With state_model set, the
+  // engines keep each channel's state as the interface specification gives it:
+  // word 28 reads it, START needs idle, STOP armed or active, COMMIT and
+  // RESTART active, and shadow writes are refused with a commit or restart
+  // pending. refuse_start stands for a start inside the lead.
   logic [31:0] shadow[64][24];
   int cmd_wait;
   bit cmd_busy;
   bit cmd_refuse_pending;
+  bit state_model = 1'b0;
+  int ch_state[64];
+  bit ch_commit[64];
+  bit ch_restart[64];
+  logic [7:0] ch_gen[64];
+  bit refuse_start[64];
+  logic [5:0] cmd_ch_held;
+  logic [2:0] cmd_op_held;
+
+  // Every operation on the context port, in order
+  port_op_t port_log[$];
+
+  function automatic logic [31:0] state_word(int channel);
+    return {16'd0, ch_gen[channel], 3'd0, 1'b0, ch_restart[channel], ch_commit[channel], 2'(ch_state[channel])};
+  endfunction
+
+  function automatic bit model_refusal(int channel, int op);
+    case (op)
+      1: return ch_state[channel] != 0 || refuse_start[channel];
+      2: return ch_state[channel] == 0;
+      3, 4: return ch_state[channel] != 2;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic model_apply(int channel, int op);
+    case (op)
+      1: begin
+        ch_state[channel] = 1;
+        ch_gen[channel]++;
+      end
+      2: begin
+        ch_state[channel] = 0;
+        ch_commit[channel] = 1'b0;
+        ch_restart[channel] = 1'b0;
+      end
+      3: ch_commit[channel] = 1'b1;
+      4: ch_restart[channel] = 1'b1;
+      default: ;
+    endcase
+  endtask
+
+  function automatic bit write_refused(int channel);
+    if (state_model) return ch_commit[channel] || ch_restart[channel];
+    return refuse_wr[channel];
+  endfunction
+
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,26 +243,47 @@ module host_stubs #(
       eng_ctx_rd_data <= 32'd0;
       eng_cmd_done <= 1'b0;
       eng_cmd_refused <= 1'b0;
+      // The host keeps one operation on the port at a time
+      if ((ctx_wr_valid || ctx_rd_valid || cmd_valid) && cmd_busy) begin
+        $error("host_stubs: context port request while a command is in progress");
+      end
+      if ($countones({ctx_wr_valid, ctx_rd_valid, cmd_valid}) > 1) begin
+        $error("host_stubs: two context port requests in one cycle");
+      end
       if (ctx_wr_valid) begin
         ctx_wr_count++;
+        port_log.push_back('{cycle, 0, int'(ctx_wr_ch), int'(ctx_wr_word), ctx_wr_data});
         eng_ctx_wr_done <= 1'b1;
-        eng_ctx_wr_refused <= refuse_wr[ctx_wr_ch];
-        if (!refuse_wr[ctx_wr_ch]) shadow[ctx_wr_ch][ctx_wr_word] = ctx_wr_data;
+        eng_ctx_wr_refused <= write_refused(ctx_wr_ch);
+        if (!write_refused(ctx_wr_ch)) shadow[ctx_wr_ch][ctx_wr_word] = ctx_wr_data;
       end
       if (ctx_rd_valid) begin
         ctx_rd_count++;
+        port_log.push_back('{cycle, 1, int'(ctx_rd_ch), int'(ctx_rd_word), 32'd0});
         eng_ctx_rd_done <= 1'b1;
-        eng_ctx_rd_data <= (ctx_rd_word < 24) ? shadow[ctx_rd_ch][ctx_rd_word] : status_word(
-            ctx_rd_ch, ctx_rd_word
-        );
+        if (ctx_rd_word < 24) begin
+          eng_ctx_rd_data <= shadow[ctx_rd_ch][ctx_rd_word];
+        end else if (state_model && ctx_rd_word == 28) begin
+          eng_ctx_rd_data <= state_word(ctx_rd_ch);
+        end else begin
+          eng_ctx_rd_data <= status_word(ctx_rd_ch, ctx_rd_word);
+        end
       end
       if (cmd_valid) begin
+        port_log.push_back('{cycle, 2, int'(cmd_ch), int'(cmd_op), 32'd0});
         cmd_busy = 1'b1;
         cmd_wait = $urandom_range(cmd_latency_max - 1);
         cmd_refuse_pending = cmd_refusal(cmd_count, cmd_ch, cmd_op);
+        cmd_ch_held = cmd_ch;
+        cmd_op_held = cmd_op;
         cmd_count++;
       end else if (cmd_busy) begin
         if (cmd_wait == 0) begin
+          // The state model decides on the state in force when it answers
+          if (state_model) begin
+            cmd_refuse_pending = model_refusal(cmd_ch_held, cmd_op_held);
+            if (!cmd_refuse_pending) model_apply(cmd_ch_held, cmd_op_held);
+          end
           eng_cmd_done <= 1'b1;
           eng_cmd_refused <= cmd_refuse_pending;
           cmd_done_cycle = cycle + 1;
@@ -285,6 +380,71 @@ module host_stubs #(
 
   initial begin
     for (int word = 0; word < 128; word++) profile[word] = 32'hC0DE_0000 + word;
+  end
+
+  // Unit register bus: every window is a file of 64 words, answered after
+  // unit_latency cycles (1 to UNIT_RSP_MAX). Offsets from 0xE0 up, and 0x44 of
+  // the blankers, answer with an error and a nonzero word that the host must
+  // not pass on.
+  int unit_latency = 1;
+  int unit_req_count[4];
+  logic [31:0] unit_regs[4][64];
+  int unit_wait;
+  bit unit_busy;
+  bit unit_err_held;
+  logic [31:0] unit_data_held;
+
+  function automatic bit unit_error(int sel, int offset);
+    return offset >= 32'hE0 || (sel == 1 && offset == 32'h44);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_rsp_valid <= 1'b0;
+      unit_rsp_err <= 1'b0;
+      unit_rsp_rdata <= 32'd0;
+      unit_busy = 1'b0;
+    end else begin
+      unit_rsp_valid <= 1'b0;
+      unit_rsp_err   <= 1'b0;
+      unit_rsp_rdata <= 32'd0;
+      if (unit_req_valid) begin
+        if (unit_busy) $error("host_stubs: unit request while one is outstanding");
+        unit_req_count[unit_req_sel]++;
+        unit_err_held = unit_error(unit_req_sel, unit_req_addr);
+        unit_data_held = unit_err_held ? 32'hBAD0_0000 | unit_req_addr :
+            unit_regs[unit_req_sel][unit_req_addr[7:2]];
+        if (unit_req_write && !unit_err_held) begin
+          unit_regs[unit_req_sel][unit_req_addr[7:2]] = unit_req_wdata;
+        end
+        unit_busy = 1'b1;
+        unit_wait = unit_latency - 1;
+      end
+      if (unit_busy) begin
+        if (unit_wait == 0) begin
+          unit_rsp_valid <= 1'b1;
+          unit_rsp_err   <= unit_err_held;
+          unit_rsp_rdata <= unit_data_held;
+          unit_busy = 1'b0;
+        end else begin
+          unit_wait--;
+        end
+      end
+    end
+  end
+
+  initial begin
+    for (int sel = 0; sel < 4; sel++) begin
+      unit_req_count[sel] = 0;
+      for (int word = 0; word < 64; word++) unit_regs[sel][word] = 32'h5100_0000 + sel * 32'h100 + word;
+    end
+    for (int ch = 0; ch < 64; ch++) begin
+      ch_state[ch] = 0;
+      ch_commit[ch] = 1'b0;
+      ch_restart[ch] = 1'b0;
+      ch_gen[ch] = 8'd0;
+      refuse_start[ch] = 1'b0;
+    end
   end
 
 endmodule

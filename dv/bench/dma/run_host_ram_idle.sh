@@ -11,8 +11,9 @@ mkdir -p "$work"
 
 files=(-GNUM_ENGINES="$engines" +incdir+"$rtl"/include -F "$rtl"/jnd_lib.f -F "$rtl"/jnd_macros.f
   "$rtl"/checkers/jnd_ram_sp_chk.sv "$rtl"/checkers/jnd_ram_1r1w_chk.sv "$rtl"/checkers/jnd_lib_binds.sv
-  "$rtl"/host/jnd_host_counter.v "$rtl"/host/jnd_host_events.v "$rtl"/host/jnd_host_axil.v "$rtl"/host/jnd_host.v
-  "$rtl"/checkers/jnd_axil_chk.sv "$here"/host_binds.sv "$here"/host_ram_idle_chk.sv
+  "$rtl"/host/jnd_host_counter.v "$rtl"/host/jnd_host_events.v "$rtl"/host/jnd_host_axil.v
+  "$rtl"/host/jnd_host_regs.v "$rtl"/host/jnd_host_seq.v "$rtl"/host/jnd_host_ctx.v "$rtl"/host/jnd_host.v
+  "$rtl"/checkers/jnd_axil_chk.sv "$rtl"/checkers/jnd_host_chk.sv "$here"/host_binds.sv "$here"/host_ram_idle_chk.sv
   "$here"/host_stubs.sv "$here"/tb_host.sv)
 
 log="$work/run_s${seed}_e${engines}.log"

@@ -1,11 +1,21 @@
 // Host register bench: AXI4-Lite accesses of every register class against a
 // reference of the register map, with stub models of the units behind it.
-module tb_host #(
-    parameter int NUM_ENGINES = 8
+// UNIT_MASK gives the units present (bit 0 acquisition, 1 blankers, 2 notches,
+// 3 codeless monitor).
+module tb_host
+  import host_bench_pkg::*;
+#(
+    parameter int NUM_ENGINES = 8,
+    parameter int UNIT_MASK   = 4'b0101
 ) ();
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RESPONSE_BOUND = 300;
+  // Bounds of the interface specification: a read or write offered into a
+  // stream of the other kind, and a handoff load
+  localparam int FAIR_BOUND = 520;
+  localparam int HO_LOAD_BOUND = 300;
+  localparam int UNIT_RSP_MAX = 16;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -98,6 +108,22 @@ module tb_host #(
   logic [NUM_ENGINES-1:0] eng_late = '0;
   logic [NUM_ENGINES-1:0] eng_stale = '0;
   logic [NUM_ENGINES-1:0] eng_sat = '0;
+  logic [NUM_ENGINES-1:0] eng_spacing = '0;
+  logic [3:0] blank_ev_sat = '0;
+  logic mon_ev_alarm = 1'b0;
+  logic unit_req_valid;
+  logic [1:0] unit_req_sel;
+  logic unit_req_write;
+  logic [7:0] unit_req_addr;
+  logic [31:0] unit_req_wdata;
+  logic unit_rsp_valid;
+  logic unit_rsp_err;
+  logic [31:0] unit_rsp_rdata;
+  logic acq_ho_valid = 1'b0;
+  logic [5:0] acq_ho_ch = '0;
+  logic [767:0] acq_ho_words = '0;
+  logic host_ho_done;
+  logic [1:0] host_ho_result;
   logic host_mc_valid;
   logic host_mc_write;
   logic [9:0] host_mc_addr;
@@ -144,8 +170,10 @@ module tb_host #(
 
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
-      .NOTCH_EN     (1),
-      .CODELESS_EN  (0),
+      .ACQ_EN       (UNIT_MASK[0]),
+      .BLANKER_EN   (UNIT_MASK[1]),
+      .NOTCH_EN     (UNIT_MASK[2]),
+      .CODELESS_EN  (UNIT_MASK[3]),
       .ACQ_LOG2N_MAX(15)
   ) u_host (
       .*
@@ -212,7 +240,15 @@ module tb_host #(
       .dbg_rd_ch         (dbg_rd_ch),
       .dbg_rd_word       (dbg_rd_word),
       .dbg_rd_done       (dbg_rd_done),
-      .dbg_rd_data       (dbg_rd_data)
+      .dbg_rd_data       (dbg_rd_data),
+      .unit_req_valid    (unit_req_valid),
+      .unit_req_sel      (unit_req_sel),
+      .unit_req_write    (unit_req_write),
+      .unit_req_addr     (unit_req_addr),
+      .unit_req_wdata    (unit_req_wdata),
+      .unit_rsp_valid    (unit_rsp_valid),
+      .unit_rsp_err      (unit_rsp_err),
+      .unit_rsp_rdata    (unit_rsp_rdata)
   );
 
   // ---------------------------------------------------------------------
@@ -233,6 +269,8 @@ module tb_host #(
   logic [31:0] ref_tmark_hi;
   logic [63:0] ref_pps_next;
   logic [31:0] ref_int_status;
+  logic [31:0] ref_unit[4][64];
+  longint ref_spacing;
   longint ref_late;
   longint ref_stale;
   longint ref_refused;
@@ -258,7 +296,7 @@ module tb_host #(
     ref_rw.delete();
     ref_mask.delete();
     add_rw(32'h000C, 32'hFFFF_FFFF);
-    add_rw(32'h0024, 32'h0007_FF07);
+    add_rw(32'h0024, 32'h003F_FF07);
     add_rw(32'h0110, 32'hFFFF_FFFF);
     add_rw(32'h0114, 32'hFFFF_FFFF);
     add_rw(32'h0118, 32'hFFFF_FFFF);
@@ -293,6 +331,7 @@ module tb_host #(
     ref_epoch_drop = 0;
     ref_lock_loss = 0;
     ref_lock_ch = 0;
+    ref_spacing = 0;
   endfunction
 
   // Values the stub units present, in register form
@@ -355,6 +394,20 @@ module tb_host #(
       return '{OKAY, ref_prof[word], 1'b1};
     end
 
+    // Unit windows: SLVERR without a request for an absent unit or a partial
+    // write, otherwise the unit's own answer
+    if (addr >= 32'h0600 && addr < 32'h0A00) begin
+      int sel = (addr - 32'h0600) / 32'h100;
+      int offset = addr % 32'h100;
+      if (!UNIT_MASK[sel] || (write && !full)) return '{SLVERR, 32'd0, 1'b1};
+      if (u_stubs.unit_error(sel, offset)) return '{SLVERR, 32'd0, 1'b1};
+      if (write) begin
+        ref_unit[sel][offset/4] = wdata;
+        return result;
+      end
+      return '{OKAY, ref_unit[sel][offset/4], 1'b1};
+    end
+
     // Plain read-write registers
     if (ref_mask.exists(addr)) begin
       bit queue_locked = 1'b0;
@@ -396,7 +449,15 @@ module tb_host #(
     case (addr)
       32'h0000: if (!write) return '{OKAY, 32'h4A4E_4447, 1'b1};
       32'h0004: if (!write) return '{OKAY, 32'h0001_0000, 1'b1};
-      32'h0008: if (!write) return '{OKAY, 32'(NUM_ENGINES) | 32'h0000_5300, 1'b1};
+      32'h0008:
+      if (!write) begin
+        logic [31:0] caps = 32'(NUM_ENGINES) | 32'h0000_5300;
+        caps[4] = UNIT_MASK[2];
+        caps[5] = UNIT_MASK[3];
+        caps[6] = UNIT_MASK[0];
+        caps[7] = UNIT_MASK[1];
+        return '{OKAY, caps, 1'b1};
+      end
       32'h0010: if (!write) return '{OKAY, 32'h0040_5404, 1'b1};
       32'h0020: begin
         if (write) begin
@@ -411,6 +472,7 @@ module tb_host #(
       32'h003C: if (!write) return '{OKAY, sat32(ref_epoch_drop), 1'b1};
       32'h0040: if (!write) return '{OKAY, sat32(ref_lock_loss), 1'b1};
       32'h0044: if (!write) return '{OKAY, {26'd0, ref_lock_ch}, 1'b1};
+      32'h0048: if (!write) return '{OKAY, sat32(ref_spacing), 1'b1};
       32'h0080: begin
         int channel = wdata[5:0];
         int op = wdata[10:8];
@@ -597,7 +659,7 @@ module tb_host #(
     repeat (3) @(negedge clk);
     pending = ref_int_status & ref_rw[32'h0024];
     checks++;
-    if (irq !== {|pending[18:8], pending[2], pending[1], pending[0]}) begin
+    if (irq !== {|pending[21:8], pending[2], pending[1], pending[0]}) begin
       errors++;
       $error("irq %b with status %h and enable %h", irq, ref_int_status, ref_rw[32'h0024]);
     end
@@ -624,6 +686,7 @@ module tb_host #(
         32'h003C,
         32'h0040,
         32'h0044,
+        32'h0048,
         32'h0080,
         32'h0110,
         32'h0114,
@@ -671,7 +734,8 @@ module tb_host #(
     unmapped.push_back(32'h040C);
     unmapped.push_back(32'h0428);
     unmapped.push_back(32'h04FC);
-    for (int addr = 32'h0600; addr < 32'h0C00; addr += 32'h7C) unmapped.push_back(addr);
+    for (int addr = 32'h0A00; addr < 32'h0C00; addr += 32'h7C) unmapped.push_back(addr);
+    unmapped.push_back(32'h004C);
     unmapped.push_back(32'h0E00);
     unmapped.push_back(32'h1FFC);
     unmapped.push_back(32'h4000);
@@ -723,7 +787,7 @@ module tb_host #(
     end
   endtask
 
-  task automatic pulse_events(logic [18:0] which);
+  task automatic pulse_events(logic [21:0] which);
     @(negedge clk);
     dma_q_done = which[2:0];
     cond_ev_phase = {3'd0, which[8]};
@@ -738,10 +802,15 @@ module tb_host #(
     tb_tmark_event = which[17];
     eng_sat = which[18] ? NUM_ENGINES'(2) : '0;
     eng_stale = which[12] ? NUM_ENGINES'(3) : '0;
+    eng_spacing = which[19] ? NUM_ENGINES'(6) : '0;
+    blank_ev_sat = which[20] ? 4'b0100 : 4'b0000;
+    mon_ev_alarm = which[21];
     @(negedge clk);
     {dma_q_done, cond_ev_phase, cond_ev_miss, cond_ev_double, eng_late, eng_stale, eng_sat} = '0;
     {meas_drop, dma_q_full_event, dma_axi_error, loop_lock_loss, tb_tmark_event} = '0;
-    ref_int_status |= {13'd0, which & 19'h7_F707};
+    {eng_spacing, blank_ev_sat, mon_ev_alarm} = '0;
+    ref_int_status |= {10'd0, which & 22'h3F_F707};
+    if (which[19]) ref_spacing += 2;
     if (which[12]) begin
       ref_late += 2;
       ref_stale += 2;
@@ -757,22 +826,22 @@ module tb_host #(
   task automatic test_interrupts();
     write(32'h0024, 32'hFFFF_FFFF);
     check_irq();
-    for (int bit_index = 0; bit_index < 19; bit_index++) begin
-      if (!(bit_index inside {0, 1, 2, 8, 9, 10, 12, 13, 14, 15, 16, 17, 18})) continue;
-      pulse_events(19'(1) << bit_index);
+    for (int bit_index = 0; bit_index < 22; bit_index++) begin
+      if (!(bit_index inside {0, 1, 2, 8, 9, 10, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21})) continue;
+      pulse_events(22'(1) << bit_index);
       check_read(32'h0020);
       check_irq();
-      write(32'h0020, 32'h0007_FF07 & ~(32'(1) << bit_index));
+      write(32'h0020, 32'h003F_FF07 & ~(32'(1) << bit_index));
       check_read(32'h0020);
       check_irq();
-      write(32'h0024, 32'h0007_FF07 & ~(32'(1) << bit_index));
+      write(32'h0024, 32'h003F_FF07 & ~(32'(1) << bit_index));
       check_irq();
       write(32'h0020, 32'(1) << bit_index, 4'(1) << (bit_index / 8));
       check_read(32'h0020);
       check_irq();
-      write(32'h0024, 32'h0007_FFFF);
+      write(32'h0024, 32'h003F_FFFF);
     end
-    pulse_events(19'h7_F707);
+    pulse_events(22'h3F_F707);
     check_irq();
     write(32'h0020, 32'h0000_0F00, 4'b0010);
     check_read(32'h0020);
@@ -780,10 +849,10 @@ module tb_host #(
     write(32'h0020, 32'hFFFF_FFFF);
     check_read(32'h0020);
     check_irq();
-    for (int addr = 32'h0030; addr <= 32'h0044; addr += 4) check_read(addr);
+    for (int addr = 32'h0030; addr <= 32'h0048; addr += 4) check_read(addr);
 
     // An event in the cycle of the clear keeps its bit
-    pulse_events(19'h0_0002);
+    pulse_events(22'h00_0002);
     fork
       write(32'h0020, 32'h0000_0002);
       begin
@@ -804,11 +873,14 @@ module tb_host #(
   task automatic test_counters_saturate();
     u_host.u_events.u_late_count.count_q = 32'hFFFF_FFFE;
     u_host.u_events.u_lock_loss_count.count_q = 32'hFFFF_FFFF;
+    u_host.u_events.u_spacing_count.count_q = 32'hFFFF_FFFE;
     ref_late = 64'hFFFF_FFFE;
     ref_lock_loss = 64'hFFFF_FFFF;
-    pulse_events(19'h1_1000);
+    ref_spacing = 64'hFFFF_FFFE;
+    pulse_events(22'h09_1000);
     check_read(32'h0030);
     check_read(32'h0040);
+    check_read(32'h0048);
     write(32'h0020, 32'hFFFF_FFFF);
   endtask
 
@@ -1098,11 +1170,12 @@ module tb_host #(
     for (int round = 0; round < count; round++) begin
       int addr;
       case ($urandom_range(
-          3
+          4
       ))
         0: addr = mapped[$urandom_range(mapped.size()-1)];
         1: addr = unmapped[$urandom_range(unmapped.size()-1)];
         2: addr = 32'h2000 + 4 * $urandom_range(2047);
+        3: addr = 32'h0600 + 4 * $urandom_range(255);
         default: addr = 32'h0C00 + 4 * $urandom_range(127);
       endcase
       if (addr inside {32'h0100, 32'h0104, 32'h0108, 32'h010C}) continue;
@@ -1110,6 +1183,547 @@ module tb_host #(
         write(addr, $urandom, ($urandom_range(3) == 0) ? 4'($urandom_range(15)) : 4'hF);
       else check_read(addr);
     end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Unit register bus
+  // ---------------------------------------------------------------------
+  task automatic test_unit_bus();
+    int requests_before[4];
+    logic [1:0] resp;
+    logic [31:0] data;
+    longint start;
+    // Every latency the bus allows, on every window, with the time of a read
+    for (int latency = 1; latency <= UNIT_RSP_MAX; latency++) begin
+      u_stubs.unit_latency = latency;
+      for (int sel = 0; sel < 4; sel++) begin
+        int addr = 32'h0600 + 32'h100 * sel + 4 * $urandom_range(55);
+        outcome_t want;
+        foreach (requests_before[i]) requests_before[i] = u_stubs.unit_req_count[i];
+        write(addr, $urandom);
+        want = predict(addr, 1'b0, 32'd0, 4'h0);
+        @(negedge clk);
+        start = cycle;
+        raw_read(addr, resp, data);
+        expect_outcome("unit read", addr, want, resp, data);
+        checks++;
+        if (cycle - start > 8 + latency + ready_delay_max) begin
+          errors++;
+          $error("unit read at latency %0d took %0d cycles", latency, cycle - start);
+        end
+        checks++;
+        for (int other = 0; other < 4; other++) begin
+          int requests = u_stubs.unit_req_count[other] - requests_before[other];
+          if (requests != ((other == sel && UNIT_MASK[sel]) ? 2 : 0)) begin
+            errors++;
+            $error("window %0d: %0d unit requests after two accesses to window %0d", other,
+                   requests, sel);
+          end
+        end
+      end
+    end
+
+    // Error answers, partial writes and absent windows
+    u_stubs.unit_latency = 3;
+    for (int sel = 0; sel < 4; sel++) begin
+      int base = 32'h0600 + 32'h100 * sel;
+      requests_before[sel] = u_stubs.unit_req_count[sel];
+      write(base + 32'hE0 + 4 * $urandom_range(7), $urandom);
+      check_read(base + 32'hFC);
+      if (sel == 1) check_read(base + 32'h44);
+      write(base + 32'h10, $urandom, 4'b0011);
+      write(base + 32'h14, $urandom, 4'b1000);
+      check_read(base + 32'h10);
+      check_read(base + 32'h14);
+      checks++;
+      if (u_stubs.unit_req_count[sel] - requests_before[sel] != (UNIT_MASK[sel] ? (sel == 1 ? 5 : 4) : 0)) begin
+        errors++;
+        $error("window %0d: partial writes or an absent unit reached the bus", sel);
+      end
+    end
+    u_stubs.unit_latency = 1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Fairness between reads and writes
+  // ---------------------------------------------------------------------
+  typedef struct {
+    int addr;
+    logic [31:0] data;
+    bit check_resp;
+    logic [1:0] resp;
+  } stream_item_t;
+
+  longint stream_take_cycle[$];
+  longint stream_answer_cycle[$];
+
+  // Writes with AW, W and bready held high from one write to the next
+  task automatic write_stream(stream_item_t items[$]);
+    stream_take_cycle.delete();
+    stream_answer_cycle.delete();
+    s_axil_bready = 1'b1;
+    fork
+      begin
+        foreach (items[i]) begin
+          s_axil_awaddr  = items[i].addr[15:0];
+          s_axil_awvalid = 1'b1;
+          do @(posedge clk); while (!s_axil_awready);
+          stream_take_cycle.push_back(cycle);
+          @(negedge clk);
+        end
+        s_axil_awvalid = 1'b0;
+      end
+      begin
+        foreach (items[i]) begin
+          s_axil_wdata  = items[i].data;
+          s_axil_wstrb  = 4'hF;
+          s_axil_wvalid = 1'b1;
+          do @(posedge clk); while (!s_axil_wready);
+          @(negedge clk);
+        end
+        s_axil_wvalid = 1'b0;
+      end
+      begin
+        foreach (items[i]) begin
+          do @(posedge clk); while (!s_axil_bvalid);
+          stream_answer_cycle.push_back(cycle);
+          checks++;
+          if (items[i].check_resp && s_axil_bresp !== items[i].resp) begin
+            errors++;
+            $error("stream write %0d to %h answered %b, expected %b", i, items[i].addr,
+                   s_axil_bresp, items[i].resp);
+          end
+        end
+      end
+    join
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  // Reads with AR and rready held high from one read to the next
+  task automatic read_stream(stream_item_t items[$]);
+    stream_take_cycle.delete();
+    stream_answer_cycle.delete();
+    s_axil_rready = 1'b1;
+    fork
+      begin
+        foreach (items[i]) begin
+          s_axil_araddr  = items[i].addr[15:0];
+          s_axil_arvalid = 1'b1;
+          do @(posedge clk); while (!s_axil_arready);
+          stream_take_cycle.push_back(cycle);
+          @(negedge clk);
+        end
+        s_axil_arvalid = 1'b0;
+      end
+      begin
+        foreach (items[i]) begin
+          do @(posedge clk); while (!s_axil_rvalid);
+          stream_answer_cycle.push_back(cycle);
+          checks++;
+          if (items[i].check_resp && (s_axil_rresp !== items[i].resp ||
+                                      (s_axil_rresp === OKAY && s_axil_rdata !== items[i].data))) begin
+            errors++;
+            $error("stream read %0d of %h gave %h (%b), expected %h (%b)", i, items[i].addr,
+                   s_axil_rdata, s_axil_rresp, items[i].data, items[i].resp);
+          end
+        end
+      end
+    join
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  // One access of the other kind, offered after `after` stream answers
+  task automatic offered_access(bit write, stream_item_t item, int after, output longint taken,
+                                output longint answered);
+    while (stream_answer_cycle.size() < after) @(negedge clk);
+    repeat ($urandom_range(3)) @(negedge clk);
+    if (write) begin
+      s_axil_awaddr = item.addr[15:0];
+      s_axil_wdata  = item.data;
+      s_axil_wstrb  = 4'hF;
+      wait (s_axil_awvalid == 1'b0 || s_axil_awready == 1'b0);
+      @(negedge clk);
+    end else begin
+      s_axil_araddr  = item.addr[15:0];
+      s_axil_arvalid = 1'b1;
+      do @(posedge clk); while (!s_axil_arready);
+      taken = cycle;
+      @(negedge clk);
+      s_axil_arvalid = 1'b0;
+      while (!s_axil_rvalid) @(negedge clk);
+      answered = cycle;
+      @(posedge clk);
+      checks++;
+      if (s_axil_rresp !== item.resp || (item.resp === OKAY && s_axil_rdata !== item.data)) begin
+        errors++;
+        $error("read of %h offered into writes gave %h (%b), expected %h (%b)", item.addr,
+               s_axil_rdata, s_axil_rresp, item.data, item.resp);
+      end
+    end
+  endtask
+
+  // A read offered into a stream of writes is served within the bound, and no
+  // write taken after the read is answered before it
+  task automatic read_into_writes(string what, stream_item_t writes[$], stream_item_t read_item,
+                                  int after, int min_wait);
+    longint taken;
+    longint answered;
+    int overtaken;
+    s_axil_rready = 1'b1;
+    fork
+      write_stream(writes);
+      offered_access(1'b0, read_item, after, taken, answered);
+    join
+    s_axil_rready = 1'b0;
+    overtaken = 0;
+    foreach (stream_answer_cycle[i]) begin
+      if (stream_take_cycle[i] > taken && stream_answer_cycle[i] < answered) overtaken++;
+    end
+    checks++;
+    if (answered - taken > FAIR_BOUND || answered - taken < min_wait || overtaken != 0) begin
+      errors++;
+      $error("%s: read answered %0d cycles after its address (bound %0d, at least %0d), %0d later writes went first",
+             what, answered - taken, FAIR_BOUND, min_wait, overtaken);
+    end
+    $display("fairness %s: read answered %0d cycles after its address", what, answered - taken);
+  endtask
+
+  task automatic test_fairness();
+    stream_item_t writes[$];
+    stream_item_t reads[$];
+    stream_item_t item;
+    longint write_taken;
+    longint write_answered;
+    int overtaken;
+    int channel;
+    logic [31:0] period;
+
+    period = $urandom;
+    write(32'h0118, period);
+    valid_delay_max = 0;
+
+    // Local writes
+    writes.delete();
+    for (int i = 0; i < 40; i++) begin
+      item = '{32'h000C, $urandom, 1'b1, OKAY};
+      void'(predict(item.addr, 1'b1, item.data, 4'hF));
+      writes.push_back(item);
+    end
+    read_into_writes("scratch writes", writes, '{32'h0118, period, 1'b1, OKAY}, 5, 0);
+
+    // Channel commands, up to 64 cycles each in the engines
+    writes.delete();
+    for (int i = 0; i < 24; i++) begin
+      channel = $urandom_range(CH_LIMIT - 1);
+      item = '{32'h0080, {21'd0, 3'($urandom_range(1, 4)), 2'd0, 6'(channel)}, 1'b1, OKAY};
+      item.resp = predict(item.addr, 1'b1, item.data, 4'hF).resp;
+      writes.push_back(item);
+    end
+    read_into_writes("channel commands", writes, '{32'h0118, period, 1'b1, OKAY}, 3, 0);
+
+    // Unit window writes at the longest unit latency, and a unit read
+    if (UNIT_MASK[0]) begin
+      u_stubs.unit_latency = UNIT_RSP_MAX;
+      writes.delete();
+      for (int i = 0; i < 30; i++) begin
+        item = '{32'h0600 + 4 * $urandom_range(40), $urandom, 1'b1, OKAY};
+        void'(predict(item.addr, 1'b1, item.data, 4'hF));
+        writes.push_back(item);
+      end
+      item = '{32'h0600 + 4 * 50, 32'd0, 1'b1, OKAY};
+      item.data = predict(item.addr, 1'b0, 32'd0, 4'h0).data;
+      read_into_writes("unit writes", writes, item, 4, 0);
+      u_stubs.unit_latency = 1;
+    end
+
+    // The slowest accesses: memory-code writes that time out behind a stalled
+    // RAM, and a debug read that times out. The read waits for one of them.
+    u_stubs.ram_stall_pct = 100;
+    u_stubs.dbg_mute = 1'b1;
+    writes.delete();
+    for (int i = 0; i < 4; i++) writes.push_back('{32'h0404, $urandom, 1'b1, SLVERR});
+    read_into_writes("time-outs", writes, '{32'h0424, 32'd0, 1'b1, SLVERR}, 1, 256);
+    u_stubs.ram_stall_pct = 50;
+    u_stubs.dbg_mute = 1'b0;
+    repeat (40) @(negedge clk);
+
+    // A write offered into a stream of reads
+    reads.delete();
+    for (int i = 0; i < 40; i++) begin
+      item = ($urandom_range(3) == 0) ? '{32'h0424, 32'd0, 1'b1, OKAY} :
+          '{32'h0118, period, 1'b1, OKAY};
+      item.data = predict(item.addr, 1'b0, 32'd0, 4'h0).data;
+      reads.push_back(item);
+    end
+    item = '{32'h000C, $urandom, 1'b1, OKAY};
+    void'(predict(item.addr, 1'b1, item.data, 4'hF));
+    s_axil_bready = 1'b1;
+    fork
+      read_stream(reads);
+      begin
+        while (stream_answer_cycle.size() < 6) @(negedge clk);
+        s_axil_awaddr  = item.addr[15:0];
+        s_axil_awvalid = 1'b1;
+        s_axil_wdata   = item.data;
+        s_axil_wstrb   = 4'hF;
+        s_axil_wvalid  = 1'b1;
+        do @(posedge clk); while (!(s_axil_awready && s_axil_wready));
+        write_taken = cycle;
+        @(negedge clk);
+        s_axil_awvalid = 1'b0;
+        s_axil_wvalid  = 1'b0;
+        while (!s_axil_bvalid) @(negedge clk);
+        write_answered = cycle;
+        checks++;
+        if (s_axil_bresp !== OKAY) begin
+          errors++;
+          $error("write offered into reads answered %b", s_axil_bresp);
+        end
+      end
+    join
+    s_axil_bready = 1'b0;
+    overtaken = 0;
+    foreach (stream_answer_cycle[i]) begin
+      if (stream_take_cycle[i] > write_taken && stream_answer_cycle[i] < write_answered) overtaken++;
+    end
+    checks++;
+    if (write_answered - write_taken > FAIR_BOUND || overtaken != 0) begin
+      errors++;
+      $error("write offered into reads answered after %0d cycles, %0d later reads went first",
+             write_answered - write_taken, overtaken);
+    end
+    $display("fairness read stream: write answered %0d cycles after its data",
+             write_answered - write_taken);
+    check_read(32'h000C);
+    valid_delay_max = 3;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Handoff loads
+  // ---------------------------------------------------------------------
+  logic [31:0] ho_words[64][24];
+
+  task automatic fill_words(int channel);
+    for (int word = 0; word < 24; word++) ho_words[channel][word] = $urandom;
+  endtask
+
+  task automatic handoff(int channel, output logic [1:0] result, output int cycles);
+    longint start;
+    @(negedge clk);
+    acq_ho_ch = 6'(channel);
+    for (int word = 0; word < 24; word++) acq_ho_words[32*word+:32] = ho_words[channel][word];
+    acq_ho_valid = 1'b1;
+    start = cycle;
+    do @(posedge clk); while (!host_ho_done);
+    result = host_ho_result;
+    cycles = int'(cycle - start);
+    @(negedge clk);
+    acq_ho_valid = 1'b0;
+    acq_ho_words = {24{$urandom}};
+  endtask
+
+  // The port operations on one channel since a log position
+  function automatic void channel_ops(int channel, int from, ref port_op_t ops[$]);
+    ops.delete();
+    for (int i = from; i < u_stubs.port_log.size(); i++) begin
+      if (u_stubs.port_log[i].ch == channel) ops.push_back(u_stubs.port_log[i]);
+    end
+  endfunction
+
+  task automatic expect_handoff(string what, int channel, logic [1:0] result, int cycles,
+                                logic [1:0] want, int from);
+    port_op_t ops[$];
+    int want_ops;
+    channel_ops(channel, from, ops);
+    checks++;
+    if (result !== want || cycles > HO_LOAD_BOUND) begin
+      errors++;
+      $error("%s: handoff to %0d gave %0d after %0d cycles, expected %0d within %0d", what, channel,
+             result, cycles, want, HO_LOAD_BOUND);
+    end
+    // Read of STATE, then the 24 shadow words in order, then START. Host reads
+    // of the channel may come in between and are left out here.
+    for (int i = ops.size() - 1; i > 0; i--) begin
+      if (ops[i].kind == 1) ops.delete(i);
+    end
+    want_ops = (want == 2'd1) ? 1 : (channel >= CH_LIMIT) ? 0 : 26;
+    checks++;
+    if (ops.size() != want_ops) begin
+      errors++;
+      $error("%s: %0d port operations on channel %0d, expected %0d", what, ops.size(), channel,
+             want_ops);
+    end else if (want_ops != 0) begin
+      if (ops[0].kind != 1 || ops[0].word != 28) begin
+        errors++;
+        $error("%s: the load did not begin with a read of STATE", what);
+      end
+      for (int word = 0; word < 24 && want_ops == 26; word++) begin
+        if (ops[1+word].kind != 0 || ops[1+word].word != word ||
+            ops[1+word].data !== ho_words[channel][word]) begin
+          errors++;
+          $error("%s: load step %0d wrote word %0d with %h", what, word, ops[1+word].word,
+                 ops[1+word].data);
+        end
+      end
+      if (want_ops == 26 && (ops[25].kind != 2 || ops[25].word != 1)) begin
+        errors++;
+        $error("%s: the load did not end with START", what);
+      end
+    end
+    $display("handoff %s: result %0d after %0d cycles", what, result, cycles);
+  endtask
+
+  task automatic test_handoff();
+    logic [1:0] result;
+    logic [1:0] resp;
+    logic [31:0] data;
+    int cycles;
+    int from;
+    int refused_before;
+    int busy_ch;
+    int other;
+
+    u_stubs.state_model = 1'b1;
+    for (int ch = 0; ch < 64; ch++) fill_words(ch);
+
+    // Idle, armed and active targets
+    from = u_stubs.port_log.size();
+    handoff(3, result, cycles);
+    expect_handoff("idle target", 3, result, cycles, 2'd0, from);
+    checks++;
+    if (u_stubs.ch_state[3] != 1 || u_stubs.shadow[3] != ho_words[3]) begin
+      errors++;
+      $error("idle target: channel 3 not armed with the handed words");
+    end
+    from = u_stubs.port_log.size();
+    handoff(3, result, cycles);
+    expect_handoff("armed target", 3, result, cycles, 2'd1, from);
+    u_stubs.ch_state[5] = 2;
+    from = u_stubs.port_log.size();
+    handoff(5, result, cycles);
+    expect_handoff("active target", 5, result, cycles, 2'd1, from);
+    checks++;
+    if (u_stubs.shadow[5] == ho_words[5]) begin
+      errors++;
+      $error("busy target: shadow of channel 5 written");
+    end
+
+    // A start that the engine refuses, as inside the lead
+    u_stubs.refuse_start[7] = 1'b1;
+    from = u_stubs.port_log.size();
+    handoff(7, result, cycles);
+    expect_handoff("start refused", 7, result, cycles, 2'd2, from);
+    u_stubs.refuse_start[7] = 1'b0;
+
+    // A channel that the build does not have
+    if (CH_LIMIT < 64) begin
+      from = u_stubs.port_log.size();
+      handoff(CH_LIMIT, result, cycles);
+      expect_handoff("absent channel", CH_LIMIT, result, cycles, 2'd2, from);
+    end
+
+    // Host shadow write, command and STATE read on the loading channel
+    busy_ch = 8;
+    from = u_stubs.port_log.size();
+    refused_before = ref_refused;
+    fork
+      begin
+        handoff(busy_ch, result, cycles);
+      end
+      begin
+        while (u_stubs.port_log.size() == from) @(negedge clk);
+        raw_write(32'h2000 + 32'h80 * busy_ch + 4 * 5, 32'h1234_5678, 4'hF, resp);
+        checks++;
+        if (resp !== SLVERR) begin
+          errors++;
+          $error("shadow write during a load answered %b", resp);
+        end
+        raw_write(32'h0080, {21'd0, 3'd2, 2'd0, 6'(busy_ch)}, 4'hF, resp);
+        checks++;
+        if (resp !== SLVERR) begin
+          errors++;
+          $error("command during a load answered %b", resp);
+        end
+        ref_refused++;
+        ref_int_status[11] = 1'b1;
+        raw_read(32'h2000 + 32'h80 * busy_ch + 4 * 28, resp, data);
+        checks++;
+        if (resp !== OKAY || data[4] !== 1'b1 || host_ho_done) begin
+          errors++;
+          $error("STATE during a load read %h (%b)", data, resp);
+        end
+      end
+    join
+    expect_handoff("host accesses to the loading channel", busy_ch, result, cycles, 2'd0, from);
+    raw_read(32'h2000 + 32'h80 * busy_ch + 4 * 28, resp, data);
+    checks++;
+    if (resp !== OKAY || data[4] !== 1'b0 || data[1:0] !== 2'd1) begin
+      errors++;
+      $error("STATE after a load read %h (%b)", data, resp);
+    end
+    check_read(32'h0038);
+    check_read(32'h0020);
+
+    // Host traffic to another channel keeps going during a load
+    busy_ch = 9;
+    other = 10;
+    from = u_stubs.port_log.size();
+    fork
+      begin
+        handoff(busy_ch, result, cycles);
+      end
+      begin
+        longint start;
+        while (u_stubs.port_log.size() == from) @(negedge clk);
+        for (int word = 0; word < 6; word++) begin
+          start = cycle;
+          raw_write(32'h2000 + 32'h80 * other + 4 * word, 32'hA000_0000 + word, 4'hF, resp);
+          checks++;
+          if (resp !== OKAY || cycle - start > FAIR_BOUND) begin
+            errors++;
+            $error("shadow write to channel %0d during a load: %b after %0d cycles", other, resp,
+                   cycle - start);
+          end
+          raw_read(32'h2000 + 32'h80 * other + 4 * word, resp, data);
+          checks++;
+          if (resp !== OKAY || data !== 32'hA000_0000 + word) begin
+            errors++;
+            $error("shadow read of channel %0d during a load: %h (%b)", other, data, resp);
+          end
+        end
+        raw_read(32'h2000 + 32'h80 * other + 4 * 28, resp, data);
+        checks++;
+        if (resp !== OKAY || data[4] !== 1'b0) begin
+          errors++;
+          $error("STATE of another channel during a load read %h (%b)", data, resp);
+        end
+        start = cycle;
+        raw_write(32'h0080, {21'd0, 3'd1, 2'd0, 6'(other)}, 4'hF, resp);
+        checks++;
+        if (resp !== OKAY || cycle - start > FAIR_BOUND) begin
+          errors++;
+          $error("command to channel %0d during a load: %b after %0d cycles", other, resp,
+                 cycle - start);
+        end
+        check_read(32'h0118);
+      end
+    join
+    expect_handoff("host traffic to another channel", busy_ch, result, cycles, 2'd0, from);
+    checks++;
+    if (u_stubs.ch_state[other] != 1) begin
+      errors++;
+      $error("command to channel %0d during a load did not start it", other);
+    end
+
+    // Back to the plain engine stubs
+    u_stubs.state_model = 1'b0;
+    for (int ch = 0; ch < 64; ch++) begin
+      ref_shadow[ch] = u_stubs.shadow[ch];
+      u_stubs.ch_state[ch] = 0;
+    end
+    ref_cmd_index = u_stubs.cmd_count;
   endtask
 
   task automatic test_reset_in_traffic();
@@ -1191,6 +1805,7 @@ module tb_host #(
     ref_cmd_index = 0;
     list_addresses();
     repeat (4) @(negedge clk);
+    ref_unit = u_stubs.unit_regs;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
@@ -1207,6 +1822,9 @@ module tb_host #(
     test_unit_pulses();
     test_read_with_write();
     test_timeout();
+    test_unit_bus();
+    test_fairness();
+    test_handoff();
     test_random(600);
     test_reset_in_traffic();
     test_random(200);
