@@ -18,6 +18,9 @@ loop/jnd_divider.v
 loop/jnd_loop_sched.v
 loop/jnd_loop_lock.v
 loop/jnd_loop_filter.v
+loop/jnd_loop_disc.v
+loop/jnd_loop_ladder.v
+loop/jnd_loop_wb.v
 loop/jnd_loop_dp.v
 loop/jnd_sync_engine.v
 loop/jnd_loop.v

@@ -6,8 +6,8 @@ module jnd_loop_filter (
     input  wire         clk,
     // Issue valid and tag of every cycle, of which each unit reads its own
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 91:0] pv,
-    input  wire [367:0] tag_flat,
+    input  wire [ 91:0] flt_valid,
+    input  wire [367:0] flt_tag_flat,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 63:0] flt_f1,
     input  wire [ 63:0] flt_f2,
@@ -28,13 +28,13 @@ module jnd_loop_filter (
 
   // Arrays read more than 64 cycles after their write have 16 entries and take
   // the whole four-bit tag, the others take its low three bits
-  wire [3:0] ltag_d[0:91];
-  wire [2:0] tag_d [0:91];
+  wire [3:0] flt_tag16[0:91];
+  wire [2:0] flt_tag8 [0:91];
   genvar tag_index;
   generate
     for (tag_index = 0; tag_index < 92; tag_index = tag_index + 1) begin : g_tag
-      assign ltag_d[tag_index] = tag_flat[tag_index*4+:4];
-      assign tag_d[tag_index]  = tag_flat[tag_index*4+:3];
+      assign flt_tag16[tag_index] = flt_tag_flat[tag_index*4+:4];
+      assign flt_tag8[tag_index]  = flt_tag_flat[tag_index*4+:3];
     end
   endgenerate
 
@@ -72,17 +72,17 @@ module jnd_loop_filter (
   reg [15:0] lp_ef16_s43;
 
   always @(posedge clk) begin
-    if (pv[3]) begin
+    if (flt_valid[3]) begin
       lp_f1_s4   <= flt_f1;
       lp_f2_s4   <= flt_f2;
       lp_c_s4    <= flt_c;
       lp_seed_s4 <= flt_seed;
       lp_pf_s4   <= flt_gains;
     end
-    if (pv[36]) begin
+    if (flt_valid[36]) begin
       lp_ep16_s37 <= flt_ep16;
     end
-    if (pv[42]) begin
+    if (flt_valid[42]) begin
       lp_ef16_s43 <= flt_ef16;
     end
   end
@@ -207,12 +207,12 @@ module jnd_loop_filter (
   wire [ 4:0] sf2 = lp_pf_s43[144+:5];
 
   always @(posedge clk) begin
-    if (pv[37]) begin
+    if (flt_valid[37]) begin
       lp_mp1_nib_s38 <= part_nibbles(lp_ep16_s37, kp1);
       lp_mp2_nib_s38 <= part_nibbles(lp_ep16_s37, kp2);
       lp_mp3_nib_s38 <= part_nibbles(lp_ep16_s37, kp3);
     end
-    if (pv[38]) begin
+    if (flt_valid[38]) begin
       lp_mp1_lo_s39 <= nibble_sum(lp_mp1_nib_s38[39:0]);
       lp_mp1_hi_s39 <= nibble_sum(lp_mp1_nib_s38[79:40]);
       lp_mp2_lo_s39 <= nibble_sum(lp_mp2_nib_s38[39:0]);
@@ -220,21 +220,21 @@ module jnd_loop_filter (
       lp_mp3_lo_s39 <= nibble_sum(lp_mp3_nib_s38[39:0]);
       lp_mp3_hi_s39 <= nibble_sum(lp_mp3_nib_s38[79:40]);
     end
-    if (pv[39]) begin
+    if (flt_valid[39]) begin
       lp_mp1_s40 <= part_sum(lp_mp1_lo_s39, lp_mp1_hi_s39);
       lp_mp2_s40 <= part_sum(lp_mp2_lo_s39, lp_mp2_hi_s39);
       lp_mp3_s40 <= part_sum(lp_mp3_lo_s39, lp_mp3_hi_s39);
     end
-    if (pv[40]) begin
+    if (flt_valid[40]) begin
       lp_gp1_s41 <= gain_term(lp_mp1_s40, sp1);
       lp_gp2_s41 <= gain_term(lp_mp2_s40, sp2);
       lp_gp3_s41 <= gain_term(lp_mp3_s40, sp3);
     end
-    if (pv[41]) begin
+    if (flt_valid[41]) begin
       lp_f1a_lo_s42 <= {1'b0, lp_f1_s41[31:0]} + {1'b0, lp_gp3_s41[31:0]};
       lp_x_lo_s42   <= {1'b0, lp_f2_s41[31:0]} + {1'b0, lp_gp2_s41[31:0]};
     end
-    if (pv[42]) begin
+    if (flt_valid[42]) begin
       lp_f1a_s43 <= {
         lp_f1_s41[63:32] + lp_gp3_s41[63:32] + {31'd0, lp_f1a_lo_s42[32]}, lp_f1a_lo_s42[31:0]
       };
@@ -242,29 +242,29 @@ module jnd_loop_filter (
         lp_f2_s41[63:32] + lp_gp2_s41[63:32] + {31'd0, lp_x_lo_s42[32]}, lp_x_lo_s42[31:0]
       };
     end
-    if (pv[43]) begin
+    if (flt_valid[43]) begin
       lp_mf1_nib_s44 <= part_nibbles(lp_ef16_s43, kf1);
       lp_mf2_nib_s44 <= part_nibbles(lp_ef16_s43, kf2);
     end
-    if (pv[44]) begin
+    if (flt_valid[44]) begin
       lp_mf1_lo_s45 <= nibble_sum(lp_mf1_nib_s44[39:0]);
       lp_mf1_hi_s45 <= nibble_sum(lp_mf1_nib_s44[79:40]);
       lp_mf2_lo_s45 <= nibble_sum(lp_mf2_nib_s44[39:0]);
       lp_mf2_hi_s45 <= nibble_sum(lp_mf2_nib_s44[79:40]);
     end
-    if (pv[45]) begin
+    if (flt_valid[45]) begin
       lp_mf1_s46 <= part_sum(lp_mf1_lo_s45, lp_mf1_hi_s45);
       lp_mf2_s46 <= part_sum(lp_mf2_lo_s45, lp_mf2_hi_s45);
     end
-    if (pv[46]) begin
+    if (flt_valid[46]) begin
       lp_gf1_s47 <= gain_term(lp_mf1_s46, sf1);
       lp_gf2_s47 <= gain_term(lp_mf2_s46, sf2);
     end
-    if (pv[47]) begin
+    if (flt_valid[47]) begin
       lp_f1n_lo_s48 <= {1'b0, lp_f1a_s43[31:0]} + {1'b0, lp_gf2_s47[31:0]};
       lp_y_lo_s48   <= {1'b0, lp_x_s43[31:0]} + {1'b0, lp_gf1_s47[31:0]};
     end
-    if (pv[48]) begin
+    if (flt_valid[48]) begin
       lp_f1n_s49 <= {
         lp_f1a_s43[63:32] + lp_gf2_s47[63:32] + {31'd0, lp_f1n_lo_s48[32]}, lp_f1n_lo_s48[31:0]
       };
@@ -272,18 +272,18 @@ module jnd_loop_filter (
         lp_x_s43[63:32] + lp_gf1_s47[63:32] + {31'd0, lp_y_lo_s48[32]}, lp_y_lo_s48[31:0]
       };
     end
-    if (pv[49]) begin
+    if (flt_valid[49]) begin
       lp_f2n_lo_s50 <= {1'b0, lp_y_s49[31:0]} + {1'b0, lp_f1n_s49[31:0]};
     end
-    if (pv[50]) begin
+    if (flt_valid[50]) begin
       lp_f2n_s51 <= {
         lp_y_s49[63:32] + lp_f1n_s49[63:32] + {31'd0, lp_f2n_lo_s50[32]}, lp_f2n_lo_s50[31:0]
       };
     end
-    if (pv[51]) begin
+    if (flt_valid[51]) begin
       lp_cs_lo_s52 <= {1'b0, lp_f2n_s51[31:0]} + {1'b0, lp_gp1_s50[31:0]};
     end
-    if (pv[52]) begin
+    if (flt_valid[52]) begin
       lp_cs_s53 <= {
         lp_f2n_s51[63:32] + lp_gp1_s50[63:32] + {31'd0, lp_cs_lo_s52[32]}, lp_cs_lo_s52[31:0]
       };
@@ -327,41 +327,41 @@ module jnd_loop_filter (
   wire [15:0] mlo_high = {16{lp_mlo_s59[32]}};
 
   always @(posedge clk) begin
-    if (pv[53]) begin
+    if (flt_valid[53]) begin
       lp_dc_lo_s54 <= {1'b0, carr_out_lo} + {1'b0, ~lp_seed_s53[31:0]} + 33'd1;
     end
-    if (pv[54]) begin
+    if (flt_valid[54]) begin
       lp_dc_s55 <= {
         {carr_out_hi[15], carr_out_hi} + ~{lp_seed_s53[47], lp_seed_s53[47:32]}
             + {16'd0, lp_dc_lo_s54[32]},
         lp_dc_lo_s54[31:0]
       };
     end
-    if (pv[55]) begin
+    if (flt_valid[55]) begin
       lp_dcarr_s56 <= (dc_shift > 41'sh0_7FFF_FFFF) ? 32'h7FFF_FFFF :
           (dc_shift < -41'sh0_8000_0000) ? 32'h8000_0000 : dc_shift[31:0];
     end
-    if (pv[56]) begin
+    if (flt_valid[56]) begin
       lp_m0_nib_s57 <= wide_nibbles({1'b0, dcarr_low}, aid_ratio);
       lp_m1_nib_s57 <= part_nibbles(dcarr_high, aid_ratio);
     end
-    if (pv[57]) begin
+    if (flt_valid[57]) begin
       lp_m0_lo_s58 <= wide_nibble_sum(lp_m0_nib_s57[41:0]);
       lp_m0_hi_s58 <= wide_nibble_sum(lp_m0_nib_s57[83:42]);
       lp_m1_lo_s58 <= nibble_sum(lp_m1_nib_s57[39:0]);
       lp_m1_hi_s58 <= nibble_sum(lp_m1_nib_s57[79:40]);
     end
-    if (pv[58]) begin
+    if (flt_valid[58]) begin
       lp_mlo_s59 <= {{8{lp_m0_lo_s58[24]}}, lp_m0_lo_s58} + {lp_m0_hi_s58, 8'd0};
       lp_mhi_s59 <= part_sum(lp_m1_lo_s58, lp_m1_hi_s58);
     end
-    if (pv[59]) begin
+    if (flt_valid[59]) begin
       lp_prod_lo_s60 <= {1'b0, mhi_low} + {1'b0, lp_mlo_s59[31:0]};
     end
-    if (pv[60]) begin
+    if (flt_valid[60]) begin
       lp_prod_s61 <= {mhi_high + mlo_high + {15'd0, lp_prod_lo_s60[32]}, lp_prod_lo_s60[31:0]};
     end
-    if (pv[61]) begin
+    if (flt_valid[61]) begin
       lp_aid_s62 <= $signed(lp_prod_s61) >>> aid_shift;
     end
   end
@@ -404,50 +404,50 @@ module jnd_loop_filter (
   wire signed [48:0] code_sum = lp_code_s85;
 
   always @(posedge clk) begin
-    if (pv[74]) begin
+    if (flt_valid[74]) begin
       lp_ec_s75 <= flt_ec;
     end
-    if (pv[75]) begin
+    if (flt_valid[75]) begin
       lp_md1_nib_s76 <= part_nibbles(lp_ec_s75, kd1);
       lp_md2_nib_s76 <= part_nibbles(lp_ec_s75, kd2);
     end
-    if (pv[76]) begin
+    if (flt_valid[76]) begin
       lp_md1_lo_s77 <= nibble_sum(lp_md1_nib_s76[39:0]);
       lp_md1_hi_s77 <= nibble_sum(lp_md1_nib_s76[79:40]);
       lp_md2_lo_s77 <= nibble_sum(lp_md2_nib_s76[39:0]);
       lp_md2_hi_s77 <= nibble_sum(lp_md2_nib_s76[79:40]);
     end
-    if (pv[77]) begin
+    if (flt_valid[77]) begin
       lp_md1_s78 <= part_sum(lp_md1_lo_s77, lp_md1_hi_s77);
       lp_md2_s78 <= part_sum(lp_md2_lo_s77, lp_md2_hi_s77);
     end
-    if (pv[78]) begin
+    if (flt_valid[78]) begin
       lp_gd1_s79 <= gain_term(lp_md1_s78, sd1);
       lp_gd2_s79 <= gain_term(lp_md2_s78, sd2);
     end
-    if (pv[79]) begin
+    if (flt_valid[79]) begin
       lp_cn_lo_s80 <= {1'b0, lp_c_s79[31:0]} + {1'b0, lp_gd2_s79[31:0]};
     end
-    if (pv[80]) begin
+    if (flt_valid[80]) begin
       lp_cn_s81 <= {
         lp_c_s79[63:32] + lp_gd2_s79[63:32] + {31'd0, lp_cn_lo_s80[32]}, lp_cn_lo_s80[31:0]
       };
     end
-    if (pv[81]) begin
+    if (flt_valid[81]) begin
       lp_cd_lo_s82 <= {1'b0, lp_cn_s81[31:0]} + {1'b0, lp_gd1_s79[31:0]};
     end
-    if (pv[82]) begin
+    if (flt_valid[82]) begin
       lp_cd_s83 <= {
         lp_cn_s81[63:32] + lp_gd1_s79[63:32] + {31'd0, lp_cd_lo_s82[32]}, lp_cd_lo_s82[31:0]
       };
     end
-    if (pv[83]) begin
+    if (flt_valid[83]) begin
       lp_code_lo_s84 <= {1'b0, cd_rate_lo} + {1'b0, aid_lo};
     end
-    if (pv[84]) begin
+    if (flt_valid[84]) begin
       lp_code_s85 <= {cd_rate_hi + aid_hi + {16'd0, lp_code_lo_s84[32]}, lp_code_lo_s84[31:0]};
     end
-    if (pv[85]) begin
+    if (flt_valid[85]) begin
       lp_code_out_s86 <= (code_sum < 0) ? 32'd0 :
           (code_sum > 49'sh0_0000_7FFF_FFFF) ? CODE_RATE_MAX : code_sum[31:0];
     end
@@ -461,80 +461,80 @@ module jnd_loop_filter (
 
   // Values read more than eight cycles on: tag arrays, and fetches a cycle ahead of use
   always @(posedge clk) begin
-    if (pv[4]) begin
-      lp_f1_tag_s4[tag_d[4]] <= lp_f1_s4;
+    if (flt_valid[4]) begin
+      lp_f1_tag_s4[flt_tag8[4]] <= lp_f1_s4;
     end
-    if (pv[40]) begin
-      lp_f1_s41 <= lp_f1_tag_s4[tag_d[40]];
+    if (flt_valid[40]) begin
+      lp_f1_s41 <= lp_f1_tag_s4[flt_tag8[40]];
     end
-    if (pv[4]) begin
-      lp_f2_tag_s4[tag_d[4]] <= lp_f2_s4;
+    if (flt_valid[4]) begin
+      lp_f2_tag_s4[flt_tag8[4]] <= lp_f2_s4;
     end
-    if (pv[40]) begin
-      lp_f2_s41 <= lp_f2_tag_s4[tag_d[40]];
+    if (flt_valid[40]) begin
+      lp_f2_s41 <= lp_f2_tag_s4[flt_tag8[40]];
     end
-    if (pv[4]) begin
-      lp_c_tag_s4[ltag_d[4]] <= lp_c_s4;
+    if (flt_valid[4]) begin
+      lp_c_tag_s4[flt_tag16[4]] <= lp_c_s4;
     end
-    if (pv[78]) begin
-      lp_c_s79 <= lp_c_tag_s4[ltag_d[78]];
+    if (flt_valid[78]) begin
+      lp_c_s79 <= lp_c_tag_s4[flt_tag16[78]];
     end
-    if (pv[4]) begin
-      lp_seed_tag_s4[tag_d[4]] <= lp_seed_s4;
+    if (flt_valid[4]) begin
+      lp_seed_tag_s4[flt_tag8[4]] <= lp_seed_s4;
     end
-    if (pv[52]) begin
-      lp_seed_s53 <= lp_seed_tag_s4[tag_d[52]];
+    if (flt_valid[52]) begin
+      lp_seed_s53 <= lp_seed_tag_s4[flt_tag8[52]];
     end
-    if (pv[4]) begin
-      lp_pf_tag_s4[ltag_d[4]] <= lp_pf_s4;
+    if (flt_valid[4]) begin
+      lp_pf_tag_s4[flt_tag16[4]] <= lp_pf_s4;
     end
-    if (pv[36]) begin
-      lp_pf_s37 <= lp_pf_tag_s4[ltag_d[36]];
+    if (flt_valid[36]) begin
+      lp_pf_s37 <= lp_pf_tag_s4[flt_tag16[36]];
     end
-    if (pv[42]) begin
-      lp_pf_s43 <= lp_pf_tag_s4[ltag_d[42]];
+    if (flt_valid[42]) begin
+      lp_pf_s43 <= lp_pf_tag_s4[flt_tag16[42]];
     end
-    if (pv[55]) begin
-      lp_pf_s56 <= lp_pf_tag_s4[ltag_d[55]];
+    if (flt_valid[55]) begin
+      lp_pf_s56 <= lp_pf_tag_s4[flt_tag16[55]];
     end
-    if (pv[74]) begin
-      lp_pf_s75 <= lp_pf_tag_s4[ltag_d[74]];
+    if (flt_valid[74]) begin
+      lp_pf_s75 <= lp_pf_tag_s4[flt_tag16[74]];
     end
-    if (pv[41]) begin
-      lp_gp1_tag_s41[tag_d[41]] <= lp_gp1_s41;
+    if (flt_valid[41]) begin
+      lp_gp1_tag_s41[flt_tag8[41]] <= lp_gp1_s41;
     end
-    if (pv[49]) begin
-      lp_gp1_s50 <= lp_gp1_tag_s41[tag_d[49]];
+    if (flt_valid[49]) begin
+      lp_gp1_s50 <= lp_gp1_tag_s41[flt_tag8[49]];
     end
-    if (pv[49]) begin
-      lp_f1n_tag_s49[tag_d[49]] <= lp_f1n_s49;
+    if (flt_valid[49]) begin
+      lp_f1n_tag_s49[flt_tag8[49]] <= lp_f1n_s49;
     end
-    if (pv[90]) begin
-      lp_f1n_s91 <= lp_f1n_tag_s49[tag_d[90]];
+    if (flt_valid[90]) begin
+      lp_f1n_s91 <= lp_f1n_tag_s49[flt_tag8[90]];
     end
-    if (pv[51]) begin
-      lp_f2n_tag_s51[tag_d[51]] <= lp_f2n_s51;
+    if (flt_valid[51]) begin
+      lp_f2n_tag_s51[flt_tag8[51]] <= lp_f2n_s51;
     end
-    if (pv[90]) begin
-      lp_f2n_s91 <= lp_f2n_tag_s51[tag_d[90]];
+    if (flt_valid[90]) begin
+      lp_f2n_s91 <= lp_f2n_tag_s51[flt_tag8[90]];
     end
-    if (pv[53]) begin
-      lp_cs_tag_s53[tag_d[53]] <= lp_cs_s53;
+    if (flt_valid[53]) begin
+      lp_cs_tag_s53[flt_tag8[53]] <= lp_cs_s53;
     end
-    if (pv[90]) begin
-      lp_cs_s91 <= lp_cs_tag_s53[tag_d[90]];
+    if (flt_valid[90]) begin
+      lp_cs_s91 <= lp_cs_tag_s53[flt_tag8[90]];
     end
-    if (pv[62]) begin
-      lp_aid_tag_s62[tag_d[62]] <= lp_aid_s62;
+    if (flt_valid[62]) begin
+      lp_aid_tag_s62[flt_tag8[62]] <= lp_aid_s62;
     end
-    if (pv[82]) begin
-      lp_aid_s83 <= lp_aid_tag_s62[tag_d[82]];
+    if (flt_valid[82]) begin
+      lp_aid_s83 <= lp_aid_tag_s62[flt_tag8[82]];
     end
-    if (pv[81]) begin
-      lp_cn_tag_s81[tag_d[81]] <= lp_cn_s81;
+    if (flt_valid[81]) begin
+      lp_cn_tag_s81[flt_tag8[81]] <= lp_cn_s81;
     end
-    if (pv[90]) begin
-      lp_cn_s91 <= lp_cn_tag_s81[tag_d[90]];
+    if (flt_valid[90]) begin
+      lp_cn_s91 <= lp_cn_tag_s81[flt_tag8[90]];
     end
   end
 

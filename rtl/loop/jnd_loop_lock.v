@@ -7,8 +7,8 @@ module jnd_loop_lock (
     input  wire         clk,
     // Issue valid and tag of every cycle, of which each unit reads its own
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 91:0] pv,
-    input  wire [367:0] tag_flat,
+    input  wire [ 91:0] lock_valid,
+    input  wire [367:0] lock_tag_flat,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 31:0] lock_ld,
     input  wire [ 31:0] lock_lp,
@@ -29,17 +29,15 @@ module jnd_loop_lock (
 
   // Arrays read more than 64 cycles after their write have 16 entries and take
   // the whole four-bit tag, the others take its low three bits
-  wire [3:0] ltag_d[0:91];
-  wire [2:0] tag_d [0:91];
+  wire [3:0] lock_tag16[0:91];
+  wire [2:0] lock_tag8 [0:91];
   genvar tag_index;
   generate
     for (tag_index = 0; tag_index < 92; tag_index = tag_index + 1) begin : g_tag
-      assign ltag_d[tag_index] = tag_flat[tag_index*4+:4];
-      assign tag_d[tag_index]  = tag_flat[tag_index*4+:3];
+      assign lock_tag16[tag_index] = lock_tag_flat[tag_index*4+:4];
+      assign lock_tag8[tag_index]  = lock_tag_flat[tag_index*4+:3];
     end
   endgenerate
-
-  // Tag of the issue in each cycle
 
   function [4:0] top_bit;
     input [31:0] value;
@@ -211,7 +209,7 @@ module jnd_loop_lock (
   reg [31:0] lp_nbp_s9;
 
   always @(posedge clk) begin
-    if (pv[3]) begin
+    if (lock_valid[3]) begin
       lp_ld_s4       <= lock_ld;
       lp_lpw_s4      <= lock_lp;
       lp_ca_s4       <= lock_ca;
@@ -220,22 +218,22 @@ module jnd_loop_lock (
       lp_cn0_word_s4 <= lock_cn0_word;
       lp_len_s4      <= lock_len;
     end
-    if (pv[5]) begin
+    if (lock_valid[5]) begin
       lp_i16_s6    <= lock_i16;
       lp_ii_nib_s6 <= part_nibbles(lock_i16, lock_i16);
       lp_qq_nib_s6 <= part_nibbles(lock_q16, lock_q16);
     end
-    if (pv[6]) begin
+    if (lock_valid[6]) begin
       lp_ii_lo_s7 <= nibble_sum(lp_ii_nib_s6[39:0]);
       lp_ii_hi_s7 <= nibble_sum(lp_ii_nib_s6[79:40]);
       lp_qq_lo_s7 <= nibble_sum(lp_qq_nib_s6[39:0]);
       lp_qq_hi_s7 <= nibble_sum(lp_qq_nib_s6[79:40]);
     end
-    if (pv[7]) begin
+    if (lock_valid[7]) begin
       lp_ii_s8 <= part_sum(lp_ii_lo_s7, lp_ii_hi_s7);
       lp_qq_s8 <= part_sum(lp_qq_lo_s7, lp_qq_hi_s7);
     end
-    if (pv[8]) begin
+    if (lock_valid[8]) begin
       lp_nbd_s9 <= lp_ii_s8 - lp_qq_s8;
       lp_nbp_s9 <= lp_ii_s8 + lp_qq_s8;
     end
@@ -269,19 +267,19 @@ module jnd_loop_lock (
   wire [3:0] lock_k = lp_pll_word_s4[16+:4];
   wire [3:0] cn0_k = lp_cn0_word_s4[16+:4];
   always @(posedge clk) begin
-    if (pv[9]) begin
+    if (lock_valid[9]) begin
       lp_dld_s10 <= lp_nbd_s9 - lp_ld_s4;
       lp_dlp_s10 <= lp_nbp_s9 - lp_lpw_s4;
       lp_dca_s10 <= {8'd0, abs_i16, 8'd0} - lp_ca_s4;
       lp_dcw_s10 <= lp_nbp_s9 - lp_cw_s4;
     end
-    if (pv[10]) begin
+    if (lock_valid[10]) begin
       lp_sld_s11 <= $signed(lp_dld_s10) >>> lock_k;
       lp_slp_s11 <= $signed(lp_dlp_s10) >>> lock_k;
       lp_sca_s11 <= $signed(lp_dca_s10) >>> cn0_k;
       lp_scw_s11 <= $signed(lp_dcw_s10) >>> cn0_k;
     end
-    if (pv[11]) begin
+    if (lock_valid[11]) begin
       lp_ldn_s12 <= lp_ld_s4 + lp_sld_s11;
       lp_lpn_s12 <= lp_lpw_s4 + lp_slp_s11;
       lp_can_s12 <= lp_ca_s4 + lp_sca_s11;
@@ -334,7 +332,7 @@ module jnd_loop_lock (
   wire signed [19:0] cround_shift = $signed(lp_cround_s25) >>> 6;
 
   always @(posedge clk) begin
-    if (pv[12]) begin
+    if (lock_valid[12]) begin
       lp_thr_nib_s13 <= {
         nibble_product(pll_thr, lp_scaled[15:12]),
         nibble_product(pll_thr, lp_scaled[11:8]),
@@ -348,57 +346,57 @@ module jnd_loop_lock (
         nibble_product(ca_amp, ca_amp[3:0])
       };
     end
-    if (pv[13]) begin
+    if (lock_valid[13]) begin
       lp_thr_lo_s14 <= {4'd0, lp_thr_nib_s13[19:0]} + {lp_thr_nib_s13[39:20], 4'd0};
       lp_thr_hi_s14 <= {4'd0, lp_thr_nib_s13[59:40]} + {lp_thr_nib_s13[79:60], 4'd0};
       lp_ps_lo_s14  <= {4'd0, lp_ps_nib_s13[19:0]} + {lp_ps_nib_s13[39:20], 4'd0};
       lp_ps_hi_s14  <= {4'd0, lp_ps_nib_s13[59:40]} + {lp_ps_nib_s13[79:60], 4'd0};
     end
-    if (pv[14]) begin
+    if (lock_valid[14]) begin
       lp_thr_s15 <= {8'd0, lp_thr_lo_s14} + {lp_thr_hi_s14, 8'd0};
       lp_ps_s15  <= {8'd0, lp_ps_lo_s14} + {lp_ps_hi_s14, 8'd0};
     end
-    if (pv[15]) begin
+    if (lock_valid[15]) begin
       lp_pll_ind_s16 <= ld_scaled > $signed({2'b00, lp_thr_s15});
       lp_pn_lo_s16   <= {1'b0, lp_cwn_s12[16:0]} + {1'b0, ~lp_ps_s15[16:0]} + 18'd1;
     end
-    if (pv[16]) begin
+    if (lock_valid[16]) begin
       lp_pn_raw_s17 <= {
         {lp_cwn_s12[31], lp_cwn_s12[31:17]} + {1'b1, ~lp_ps_s15[31:17]} + {15'd0, lp_pn_lo_s16[17]},
         lp_pn_lo_s16[16:0]
       };
     end
-    if (pv[17]) begin
+    if (lock_valid[17]) begin
       lp_pn_s18  <= ($signed(lp_pn_raw_s17) < 33'sd1) ? 32'd1 : lp_pn_raw_s17[31:0];
       lp_psm_s18 <= (lp_ps_s15 == 32'd0) ? 32'd1 : lp_ps_s15;
     end
-    if (pv[18]) begin
+    if (lock_valid[18]) begin
       lp_e_ps_s19 <= top_bit(ps_in);
       lp_e_pn_s19 <= top_bit(pn_in);
     end
-    if (pv[19]) begin
+    if (lock_valid[19]) begin
       lp_m_ps_s20    <= mantissa(lp_psm_s18, lp_e_ps_s19);
       lp_m_pn_s20    <= mantissa(lp_pn_s18, lp_e_pn_s19);
       lp_e771_ps_s20 <= lp_e_ps_s19 * 10'd771;
       lp_e771_pn_s20 <= lp_e_pn_s19 * 10'd771;
     end
-    if (pv[20]) begin
+    if (lock_valid[20]) begin
       lp_db_ps_s21 <= {1'b0, lp_e771_ps_s20} + {6'd0, db_table(lp_m_ps_s20)};
       lp_db_pn_s21 <= {1'b0, lp_e771_pn_s20} + {6'd0, db_table(lp_m_pn_s20)};
     end
-    if (pv[21]) begin
+    if (lock_valid[21]) begin
       lp_cdiff_s22 <= {4'd0, lp_db_ps_s21} - {4'd0, lp_db_pn_s21};
     end
-    if (pv[22]) begin
+    if (lock_valid[22]) begin
       lp_coff_s23 <= lp_cdiff_s22 + {{4{cn0_offset[15]}}, cn0_offset};
     end
-    if (pv[23]) begin
+    if (lock_valid[23]) begin
       lp_clen_s24 <= lp_coff_s23 - {8'd0, len_db(lp_len_s23)};
     end
-    if (pv[24]) begin
+    if (lock_valid[24]) begin
       lp_cround_s25 <= lp_clen_s24 + 20'd32;
     end
-    if (pv[25]) begin
+    if (lock_valid[25]) begin
       lp_cn0_s26 <= (cround_shift < 0) ? 8'd0 : (cround_shift > 20'sd255) ? 8'd255 : cround_shift[7:0];
     end
   end
@@ -412,53 +410,53 @@ module jnd_loop_lock (
 
   // Values read more than eight cycles on: tag arrays, and fetches a cycle ahead of use
   always @(posedge clk) begin
-    if (pv[4]) begin
-      lp_cn0_word_tag_s4[tag_d[4]] <= lp_cn0_word_s4;
+    if (lock_valid[4]) begin
+      lp_cn0_word_tag_s4[lock_tag8[4]] <= lp_cn0_word_s4;
     end
-    if (pv[21]) begin
-      lp_cn0_word_s22 <= lp_cn0_word_tag_s4[tag_d[21]];
+    if (lock_valid[21]) begin
+      lp_cn0_word_s22 <= lp_cn0_word_tag_s4[lock_tag8[21]];
     end
-    if (pv[4]) begin
-      lp_len_tag_s4[tag_d[4]] <= lp_len_s4;
+    if (lock_valid[4]) begin
+      lp_len_tag_s4[lock_tag8[4]] <= lp_len_s4;
     end
-    if (pv[22]) begin
-      lp_len_s23 <= lp_len_tag_s4[tag_d[22]];
+    if (lock_valid[22]) begin
+      lp_len_s23 <= lp_len_tag_s4[lock_tag8[22]];
     end
-    if (pv[12]) begin
-      lp_ldn_tag_s12[ltag_d[12]] <= lp_ldn_s12;
+    if (lock_valid[12]) begin
+      lp_ldn_tag_s12[lock_tag16[12]] <= lp_ldn_s12;
     end
-    if (pv[90]) begin
-      lp_ldn_s91 <= lp_ldn_tag_s12[ltag_d[90]];
+    if (lock_valid[90]) begin
+      lp_ldn_s91 <= lp_ldn_tag_s12[lock_tag16[90]];
     end
-    if (pv[12]) begin
-      lp_lpn_tag_s12[ltag_d[12]] <= lp_lpn_s12;
+    if (lock_valid[12]) begin
+      lp_lpn_tag_s12[lock_tag16[12]] <= lp_lpn_s12;
     end
-    if (pv[90]) begin
-      lp_lpn_s91 <= lp_lpn_tag_s12[ltag_d[90]];
+    if (lock_valid[90]) begin
+      lp_lpn_s91 <= lp_lpn_tag_s12[lock_tag16[90]];
     end
-    if (pv[12]) begin
-      lp_can_tag_s12[ltag_d[12]] <= lp_can_s12;
+    if (lock_valid[12]) begin
+      lp_can_tag_s12[lock_tag16[12]] <= lp_can_s12;
     end
-    if (pv[90]) begin
-      lp_can_s91 <= lp_can_tag_s12[ltag_d[90]];
+    if (lock_valid[90]) begin
+      lp_can_s91 <= lp_can_tag_s12[lock_tag16[90]];
     end
-    if (pv[12]) begin
-      lp_cwn_tag_s12[ltag_d[12]] <= lp_cwn_s12;
+    if (lock_valid[12]) begin
+      lp_cwn_tag_s12[lock_tag16[12]] <= lp_cwn_s12;
     end
-    if (pv[90]) begin
-      lp_cwn_s91 <= lp_cwn_tag_s12[ltag_d[90]];
+    if (lock_valid[90]) begin
+      lp_cwn_s91 <= lp_cwn_tag_s12[lock_tag16[90]];
     end
-    if (pv[26]) begin
-      lp_cn0_tag_s26[tag_d[26]] <= lp_cn0_s26;
+    if (lock_valid[26]) begin
+      lp_cn0_tag_s26[lock_tag8[26]] <= lp_cn0_s26;
     end
-    if (pv[42]) begin
-      lp_cn0_s43 <= lp_cn0_tag_s26[tag_d[42]];
+    if (lock_valid[42]) begin
+      lp_cn0_s43 <= lp_cn0_tag_s26[lock_tag8[42]];
     end
-    if (pv[16]) begin
-      lp_pll_ind_tag_s16[tag_d[16]] <= lp_pll_ind_s16;
+    if (lock_valid[16]) begin
+      lp_pll_ind_tag_s16[lock_tag8[16]] <= lp_pll_ind_s16;
     end
-    if (pv[42]) begin
-      lp_pll_ind_s43 <= lp_pll_ind_tag_s16[tag_d[42]];
+    if (lock_valid[42]) begin
+      lp_pll_ind_s43 <= lp_pll_ind_tag_s16[lock_tag8[42]];
     end
   end
 

@@ -112,7 +112,8 @@ def sim_files():
               ("fakeram7_64x256.v", "fakeram7_128x64.v", "fakeram_256x64.v", "fakeram7_2048x39.v")]
     files += [os.path.join(rtl, "loop", name) for name in
               ("jnd_cordic.v", "jnd_divider.v", "jnd_loop_sched.v", "jnd_sync_engine.v",
-               "jnd_loop_lock.v", "jnd_loop_filter.v", "jnd_loop_dp.v", "jnd_loop.v")]
+               "jnd_loop_lock.v", "jnd_loop_filter.v", "jnd_loop_disc.v", "jnd_loop_ladder.v",
+               "jnd_loop_wb.v", "jnd_loop_dp.v", "jnd_loop.v")]
     files += [os.path.join(rtl, "checkers", "jnd_loop_chk.sv"),
               os.path.join(HERE, "tb_loop_binds.sv"), os.path.join(HERE, "tb_loop.sv")]
     return ["+incdir+" + os.path.join(rtl, "include")] + files

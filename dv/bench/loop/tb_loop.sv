@@ -172,7 +172,7 @@ module tb_loop;
         @(posedge clk);
         wait_count = wait_count + 1;
         if (mbox_full != 64'd0 || seen_updates != posted_pilot || dut.u_sync.se_state_q != 0 ||
-            dut.u_sync.se_pending_q != 64'd0 || dut.u_dp.pv != 0) begin
+            dut.u_sync.se_pending_q != 64'd0 || dut.u_dp.lp_valid != 0) begin
           idle = 0;
         end else begin
           idle = idle + 1;
