@@ -109,7 +109,10 @@ module jnd_host_ctx #(
   // Load step operands
   wire [1:0] ctx_ho_op = (ctx_ho_state_q == HO_READ) ? CTX_OP_READ :
       (ctx_ho_state_q == HO_WRITE) ? CTX_OP_WRITE : CTX_OP_COMMAND;
-  wire [31:0] ctx_ho_wdata = acq_ho_words[32*ctx_ho_word_q+:32];
+  // Padded to 32 words, so that every value of the five-bit word index stays
+  // inside the vector; the load stops at word 23
+  wire [1023:0] ctx_ho_words_pad = {256'd0, acq_ho_words};
+  wire [31:0] ctx_ho_wdata = ctx_ho_words_pad[32*ctx_ho_word_q+:32];
   wire ctx_ho_answer = ctx_answer && !ctx_owner_host_q;
   wire ctx_ho_busy_found = (eng_ctx_rd_data[1:0] != CH_IDLE) || eng_ctx_rd_data[2] || eng_ctx_rd_data[3];
   wire ctx_ho_last_word = (ctx_ho_word_q == CTX_RESTART_LAST[CTX_WORD_W-1:0]);
