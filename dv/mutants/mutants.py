@@ -22,6 +22,7 @@ REPO = Path(__file__).resolve().parents[2]
 RTL = REPO / "rtl"
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 VERDICTS = REPO / "dv" / "mutants" / "verdicts.tsv"
+RENAMES = REPO / "dv" / "mutants" / "renames.tsv"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 BUILD_FAILED_MARK = "SIM BUILD FAILED"
 
@@ -326,20 +327,79 @@ def read_verdicts():
     return verdicts
 
 
-def apply_row(rtl_root, row):
-    """Writes the row's fault into a copy of the RTL; False if the line is gone."""
+def read_renames():
+    """Identifier renames from renames.tsv, old name to the list of new names."""
+    renames = {}
+    if RENAMES.exists():
+        for line in RENAMES.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 2 or not all(re.fullmatch(r"\w+", field) for field in fields):
+                raise SystemExit(f"error: {RENAMES}: bad line '{line}'")
+            renames.setdefault(fields[0], []).append(fields[1])
+    return renames
+
+
+def renamed_texts(row, renames):
+    """The row's old and new text under every choice of the renames that apply."""
+    variants = [(row["old"], row["new"])]
+    for old_name, new_names in renames.items():
+        pattern = re.compile(r"\b" + re.escape(old_name) + r"\b")
+        grown = []
+        for old_text, new_text in variants:
+            if not pattern.search(old_text):
+                grown.append((old_text, new_text))
+                continue
+            for new_name in new_names:
+                grown.append((pattern.sub(new_name, old_text), pattern.sub(new_name, new_text)))
+        variants = grown
+    return variants
+
+
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def find_row(rtl_root, row, renames):
+    """Place of the row's line: (path, index, new text), or (None, reason).
+
+    The line is looked for first in the row's own file by its text, nearest to
+    its number. A line that a split or a rename moved is looked for in every
+    file of the row's folder under the renames of dv/mutants/renames.tsv, with
+    runs of blanks ignored, and must then read so on exactly one line.
+    """
     path = Path(rtl_root) / row["file"]
-    if not path.exists():
-        return False
+    if path.exists():
+        index = locate_line(path.read_text().split("\n"), int(row["line"]) - 1, row["old"])
+        if index is not None:
+            return path, index, row["new"]
+    found = []
+    for old_text, new_text in renamed_texts(row, renames):
+        for candidate in sorted(path.parent.glob("*.v")):
+            for index, line in enumerate(candidate.read_text().split("\n")):
+                if squeeze(split_comment(line)[0]) == squeeze(old_text):
+                    found.append((candidate, index, new_text))
+    if len(found) == 1:
+        return found[0]
+    if not found:
+        return None, f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
+    places = ", ".join(f"{place.relative_to(rtl_root).as_posix()}:{index + 1}" for place, index, _ in found)
+    return None, f"'{row['old']}' reads so on {len(found)} lines ({places})"
+
+
+def apply_row(rtl_root, row, renames=None):
+    """Writes the row's fault into a copy of the RTL; (None, reason) if the line is gone."""
+    place = find_row(rtl_root, row, read_renames() if renames is None else renames)
+    if place[0] is None:
+        return place
+    path, index, new_text = place
     lines = path.read_text().split("\n")
-    index = locate_line(lines, int(row["line"]) - 1, row["old"])
-    if index is None:
-        return False
     code, comment = split_comment(lines[index])
     indent = code[: len(code) - len(code.lstrip())]
-    lines[index] = indent + row["new"] + (" " + comment if comment else "")
+    lines[index] = indent + new_text + (" " + comment if comment else "")
     path.write_text("\n".join(lines))
-    return True
+    return path, index
 
 
 def run_test(command, timeout, rtl_dir, build, log_path):
@@ -380,6 +440,7 @@ def command_run(args):
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     verdicts = read_verdicts()
+    renames = read_renames()
     for row in rows:
         if row["id"] in verdicts:
             verdict, reason = verdicts[row["id"]]
@@ -422,8 +483,9 @@ def command_run(args):
         if found is None:
             return row, "ERROR", problem, 0.0
         shutil.copytree(RTL, folder / "rtl")
-        if not apply_row(folder / "rtl", row):
-            return row, "LINE_GONE", f"{row['file']}:{row['line']} no longer reads '{row['old']}'", 0.0
+        path, where = apply_row(folder / "rtl", row, renames)
+        if path is None:
+            return row, "LINE_GONE", where, 0.0
         timeout, command = found
         log = folder / "test.log"
         status, timed_out, build_failed, seconds = run_test(command, timeout, folder / "rtl",
@@ -450,9 +512,29 @@ def command_run(args):
     return 1 if failed else 0
 
 
+def command_locate(args):
+    """Prints where each row of the units applies in rtl/, without changing it."""
+    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    renames = read_renames()
+    failed = 0
+    for row in rows:
+        place = find_row(RTL, row, renames)
+        if place[0] is None:
+            failed += 1
+            print(f"GONE {row['id']} {row['unit']}: {place[1]}")
+        else:
+            path, index, new_text = place
+            print(f"AT {row['id']} {row['unit']} {path.relative_to(RTL).as_posix()}:{index + 1}: "
+                  f"{new_text}")
+    print(f"{len(rows) - failed} located, {failed} not")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     commands = parser.add_subparsers(dest="command", required=True)
+    locate = commands.add_parser("locate", help="where each row applies in rtl/")
+    locate.add_argument("units", nargs="*")
     candidates = commands.add_parser("candidates", help="lines open to a mutation of a class")
     candidates.add_argument("--class", dest="mutation_class", required=True)
     candidates.add_argument("units", nargs="+")
@@ -471,6 +553,8 @@ def main():
     if args.command == "add":
         command_add(args)
         return 0
+    if args.command == "locate":
+        return command_locate(args)
     return command_run(args)
 
 
