@@ -1584,6 +1584,9 @@ module tb_host
     int refused_before;
     int busy_ch;
     int other;
+    longint ho_done_cycle;
+    longint command_start;
+    longint command_answer;
 
     u_stubs.state_model = 1'b1;
     for (int ch = 0; ch < 64; ch++) fill_words(ch);
@@ -1666,9 +1669,37 @@ module tb_host
     check_read(32'h0038);
     check_read(32'h0020);
 
-    // Host traffic to another channel keeps going during a load
+    // Host traffic to another channel keeps going during a load, except a
+    // command, which waits for the load to end
     busy_ch = 9;
     other = 10;
+    from = u_stubs.port_log.size();
+    fork
+      begin
+        handoff(busy_ch, result, cycles);
+        ho_done_cycle = cycle - 1;
+      end
+      begin
+        while (u_stubs.port_log.size() == from) @(negedge clk);
+        command_start = cycle;
+        raw_write(32'h0080, {21'd0, 3'd1, 2'd0, 6'(other)}, 4'hF, resp);
+        command_answer = last_bvalid_cycle;
+      end
+    join
+    checks++;
+    if (resp !== OKAY || command_answer - command_start > FAIR_BOUND ||
+        command_answer <= ho_done_cycle) begin
+      errors++;
+      $error("command to channel %0d during a load: %b in cycle %0d, load decided in cycle %0d",
+             other, resp, command_answer, ho_done_cycle);
+    end
+    expect_handoff("host command to another channel", busy_ch, result, cycles, 2'd0, from);
+    checks++;
+    if (u_stubs.ch_state[other] != 1) begin
+      errors++;
+      $error("command to channel %0d during a load did not start it", other);
+    end
+    busy_ch = 11;
     from = u_stubs.port_log.size();
     fork
       begin
@@ -1698,14 +1729,6 @@ module tb_host
         if (resp !== OKAY || data[4] !== 1'b0) begin
           errors++;
           $error("STATE of another channel during a load read %h (%b)", data, resp);
-        end
-        start = cycle;
-        raw_write(32'h0080, {21'd0, 3'd1, 2'd0, 6'(other)}, 4'hF, resp);
-        checks++;
-        if (resp !== OKAY || cycle - start > FAIR_BOUND) begin
-          errors++;
-          $error("command to channel %0d during a load: %b after %0d cycles", other, resp,
-                 cycle - start);
         end
         check_read(32'h0118);
       end
