@@ -302,9 +302,80 @@ Host interface (``jnd_host``) and DMA (``jnd_dma``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The host holds the global, time-base, conditioning and queue registers and
-drives the other units' request ports listed above. The DMA takes the
-measurement stream and the symbol pushes, keeps the rings, and drives the AXI4
-master. Between them:
+drives the other units' request ports listed above. It passes every access in
+0x0600 to 0x09FF to the unit that owns the window over the unit register bus.
+The parameters ``ACQ_EN``, ``BLANKER_EN``, ``NOTCH_EN`` and ``CODELESS_EN`` of
+``jnd_host`` say which units are present. They set ``CAPS`` bits 6, 7, 4 and 5,
+and the host answers the window of an absent unit, and any partial write to a
+unit window, with SLVERR and no request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``unit_req_valid``
+     - out
+     - one-cycle request
+   * - ``unit_req_sel[1:0]``
+     - out
+     - window: 0 acquisition (0x0600-0x06FF), 1 blankers (0x0700-0x07FF), 2 notches (0x0800-0x08FF), 3 codeless monitor (0x0900-0x09FF)
+   * - ``unit_req_write``
+     - out
+     - 1 write, 0 read
+   * - ``unit_req_addr[7:0]``
+     - out
+     - byte offset inside the window (bits 1:0 are 0)
+   * - ``unit_req_wdata[31:0]``
+     - out
+     - write data
+   * - ``unit_rsp_valid``
+     - in
+     - one-cycle response of the addressed unit, 1 to ``UNIT_RSP_MAX`` (16) cycles after the request; the top ORs the units' responses
+   * - ``unit_rsp_err``
+     - in
+     - answer SLVERR (read data is then replaced by 0)
+   * - ``unit_rsp_rdata[31:0]``
+     - in
+     - read data
+
+The acquisition engine loads a found satellite into a channel through the
+handoff port. The host carries the load out on the context port that host
+channel accesses use, as ``doc/interface.rst`` describes under channel
+commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``acq_ho_valid``
+     - in
+     - held high until ``host_ho_done``
+   * - ``acq_ho_ch[5:0]``
+     - in
+     - target channel, held with the request
+   * - ``acq_ho_words[767:0]``
+     - in
+     - shadow words 0 to 23 for the target (word ``w`` in ``[32w+:32]``), including ``START_SAMPLE``, held with the request
+   * - ``host_ho_done``
+     - out
+     - one-cycle pulse when decided
+   * - ``host_ho_result[1:0]``
+     - out
+     - 0 started (the channel is armed), 1 target busy (armed or active, or a commit or restart pending) and nothing written, 2 refused (channel not in the build, or ``START`` refused by the engine)
+
+Three more event inputs set interrupt status bits. A pulse on any bit of
+``eng_spacing[NUM_ENGINES-1:0]`` sets bit 19, and ``SPACING_COUNT`` adds every
+engine that pulses. A pulse on any bit of ``blank_ev_sat[3:0]`` (one per input)
+sets bit 20, and ``mon_ev_alarm`` sets bit 21.
+
+The DMA takes the measurement stream and the symbol and acquisition pushes,
+keeps the rings, and drives the AXI4 master. Between them:
 
 .. list-table::
    :header-rows: 1

@@ -71,16 +71,32 @@ AXI4-Lite slave
 ~~~~~~~~~~~~~~~
 
 Write address and write data are accepted independently. A write completes when
-both have arrived, and its response follows at least one cycle later. Reads and
-writes are served one at a time, and a read that arrives together with a write
-is served after it. Partial writes (``wstrb`` not all ones) update only the
-enabled bytes of plain read-write registers, and are refused with SLVERR on
-command registers, data windows and channel contexts. The response to any
-access is OKAY unless this document names SLVERR for it. Reads of unmapped
-addresses return 0 with SLVERR. Writes to unmapped or read-only addresses
-answer SLVERR and change nothing. Some accesses (code RAM windows, loop debug
-window, channel commands) take a few cycles before the response, which is
-bounded by 300 cycles.
+both have arrived, and its response follows at least one cycle later. Partial
+writes (``wstrb`` not all ones) update only the enabled bytes of plain
+read-write registers, and are refused with SLVERR on command registers, data
+windows, unit windows and channel contexts. The response to any access is OKAY
+unless this document names SLVERR for it. Reads of unmapped addresses return 0
+with SLVERR. Writes to unmapped or read-only addresses answer SLVERR and change
+nothing.
+
+The slave holds at most one write and one read, and serves them one at a time.
+A read whose address arrives while the address or the data of a write is held,
+or in the same cycle, is served after that write, so a read issued together
+with a write returns the written value. Any other read is served before the
+writes that arrive after it. A second write is accepted only after the response
+of the first, and a second read only after the first read's, so neither
+direction ever waits behind more than one access of the other.
+
+A register of the host itself answers 4 cycles after the request, counted from
+the cycle in which the read address, or the later half of the write, is
+accepted. Accesses that another unit answers (code RAM, loop debug, unit and
+channel windows, channel commands) take longer, and one that is still
+unanswered 256 cycles after the host took it up answers SLVERR, which in a
+working block never happens. An access that finds the slave idle is therefore
+answered within 260 cycles, and any read or write within 520 cycles, however
+the other direction is used. Cycles in which a response waits for ``bready`` or
+``rready``, or in which only one half of a write has been accepted, are not
+counted in these bounds.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -443,6 +459,10 @@ Global registers
      - ``LOCK_LOSS_CHANNEL``
      - RO
      - [5:0] channel of the last loss of lock
+   * - 0x0048
+     - ``SPACING_COUNT``
+     - RO
+     - dump spacing events of the engines, each engine's event counted once
    * - 0x0080
      - ``CH_CMD``
      - WO
@@ -517,6 +537,18 @@ the enabled status bits of its group.
      - ``SATURATION``
      - 3
      - a dump carries a saturation flag
+   * - 19
+     - ``DUMP_SPACING``
+     - 3
+     - an engine reports a dump spacing event (``SPACING_COUNT``)
+   * - 20
+     - ``BLANK_SATURATION``
+     - 3
+     - a blanker's noise estimate or counter saturates
+   * - 21
+     - ``MONITOR_ALARM``
+     - 3
+     - the codeless monitor raises a quality or spoofing alarm
 
 Time base (0x0100)
 ~~~~~~~~~~~~~~~~~~
@@ -680,6 +712,44 @@ when a handoff is loading the channel. ``COMMIT`` over a pending ``COMMIT``
 leaves one pending commit. ``RESTART`` over a pending ``COMMIT`` makes it a
 restart. ``COMMIT`` over a pending ``RESTART`` leaves the restart.
 
+The acquisition engine hands a found satellite to a channel with a handoff load
+(``acq_ho_valid``, ``acq_ho_ch`` and the shadow words 0 to 23 in
+``acq_ho_words``). The host takes a request in a cycle in which
+``acq_ho_valid`` is high and ``host_ho_done`` low, and the channel and words
+must hold until ``host_ho_done``. The load is one atomic restart. The host reads
+the channel's ``STATE``, and only if the channel is idle with no commit or
+restart pending it writes the 24 words and issues ``START``, as a host would.
+``host_ho_result`` tells the outcome:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Result
+     - Meaning
+   * - 0
+     - ``START`` accepted, the channel is armed with the handed words
+   * - 1
+     - the channel was armed or active, or had a commit or restart pending, and nothing was written
+   * - 2
+     - the channel does not exist in the build, and nothing was written, or the engine refused ``START`` (for example inside the lead), and the shadow holds the handed words
+
+A ``START`` refused in a load is reported only in ``host_ho_result``, not in
+``REFUSED_COUNT`` or ``CMD_REFUSED``. From the cycle after the host takes a
+request until ``host_ho_done``, the channel's ``STATE`` bit 4 reads 1, and host
+shadow writes and commands to that channel answer SLVERR and change nothing (a
+command so refused counts as any refused command). Host reads of the channel
+and host accesses to other channels go on during the load, within the bounds of
+the AXI4-Lite slave, and a host command to another channel waits until the load
+ends. A host access to the channel that reached the engines before the load was
+taken is served first, and the load sees its outcome.
+
+The ``START`` of a load acts as a host command whose ``bvalid`` is the cycle of
+``host_ho_done``. ``host_ho_done`` follows the cycle in which the request is
+taken within 290 cycles, or within 145 cycles when no host access to a channel
+runs meanwhile. So a ``START_SAMPLE`` at least ``START_LEAD`` + 37 samples after
+the sample count in that cycle is never refused for the lead.
+
 Channel windows (0x2000 + 0x80·ch)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -774,9 +844,7 @@ Read-write registers keep only their named fields, and other bits read 0.
 Partial writes merge the enabled bytes, and ``INT_STATUS`` clears per byte
 lane. An event in the same cycle as the clear of its bit leaves the bit set.
 The ``irq`` lines follow the status bits by one cycle. An opcode outside 1 to 4
-is refused like any other refused command. A read that arrives while a write
-is held waits for that write. A unit that has not answered after 255 cycles
-gets SLVERR, which in a working block never happens.
+is refused like any other refused command.
 
 Code RAM windows (0x0400)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -834,8 +902,7 @@ Queues (0x0500 + 0x20·q)
 Queue 0 carries measurements, 1 symbols (and monitor records), 2 acquisition
 results. Their on-chip FIFOs hold 512 words (one record set and part of the
 next, which waits whole in the measurement buffer), 64 symbol records and 8
-acquisition records. While acquisition is not built, queue 2 has no FIFO and
-reads as an empty queue.
+acquisition records.
 
 .. list-table::
    :header-rows: 1
@@ -892,10 +959,14 @@ been answered. A clear without a halt is ignored. The measurement queue's
 Other units (0x0600 to 0x0BFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The acquisition request window (0x0600), the blankers (0x0700 + 0x20·k), the
-notches (0x0800 + 0x20·k) and the codeless monitor (0x0900) are specified with
-their units. In a build without a unit its registers are unmapped, and
-``CAPS`` says which units the build has.
+The acquisition request window (0x0600 to 0x06FF), the blankers (0x0700 +
+0x20·k), the notches (0x0800 + 0x20·k) and the codeless monitor (0x0900 to
+0x09FF) are specified with their units. The host passes every access in 0x0600
+to 0x09FF to the unit that owns its 256-byte window, and the unit answers
+within ``UNIT_RSP_MAX`` (16) cycles with its data or with SLVERR. A partial
+write to these windows answers SLVERR and reaches no unit. In a build without a
+unit its whole window answers SLVERR, reads return 0, and ``CAPS`` says which
+units the build has. Addresses 0x0A00 to 0x0BFF are unmapped.
 
 Loop profiles (0x0C00 + 0x40·p)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1017,6 +1088,8 @@ Error cases
      - SLVERR, nothing changes
    * - partial write to a command, window or context
      - SLVERR, nothing changes
+   * - access to the window of a unit that the build does not have
+     - SLVERR, reads return 0, no unit sees it
    * - refused channel command
      - SLVERR, ``CMD_REFUSED``, ``REFUSED_COUNT`` + 1
    * - shadow write with a commit pending or during a handoff load
@@ -1053,7 +1126,7 @@ Collisions
      - Outcome
    * - host shadow write and shadow apply
      - cannot meet: shadow writes are refused while an apply is pending
-   * - handoff load and host shadow write or command
+   * - handoff load and host shadow write or command to the loading channel
      - the host access answers SLVERR
    * - host code RAM write and engine fetch of the same word
      - arbiter order; a fetch served first returns the old word

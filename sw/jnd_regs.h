@@ -16,6 +16,7 @@
 #define JND_EPOCH_DROP_COUNT    0x003Cu
 #define JND_LOCK_LOSS_COUNT     0x0040u
 #define JND_LOCK_LOSS_CHANNEL   0x0044u
+#define JND_SPACING_COUNT       0x0048u
 #define JND_CH_CMD              0x0080u
 
 #define JND_ID_VALUE            0x4A4E4447u
@@ -58,7 +59,10 @@
 #define JND_INT_LOCK_LOSS       (1u << 16)
 #define JND_INT_TIME_MARK       (1u << 17)
 #define JND_INT_SATURATION      (1u << 18)
-#define JND_INT_ALL             0x0007FF07u
+#define JND_INT_DUMP_SPACING    (1u << 19)
+#define JND_INT_BLANK_SATURATION (1u << 20)
+#define JND_INT_MONITOR_ALARM   (1u << 21)
+#define JND_INT_ALL             0x003FFF07u
 
 /* Time base */
 #define JND_SAMPLE_LO           0x0100u
