@@ -11,21 +11,43 @@ them to three ring buffers through the AXI4 write master.
 Host interface
 --------------
 
+``jnd_host`` is a shell around five blocks, one file each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Job
+   * - ``jnd_host_axil``
+     - AXI4-Lite front end, one access at a time
+   * - ``jnd_host_regs``
+     - address decode, the read value of every local register, and local writes
+   * - ``jnd_host_seq``
+     - the access sequencer, and the requests to the code RAMs, the loop and the unit register bus
+   * - ``jnd_host_ctx``
+     - the engines' context port, shared by host channel accesses and handoff loads
+   * - ``jnd_host_events``
+     - interrupt status, the saturating counters and the four interrupt lines
+
 ``jnd_host_axil`` holds at most one write address, one write data beat and
 one read address, and hands the register block one access at a time. A write
 starts once both halves are held. A read waits for a write whose address or
 data was already held when the read address arrived, so a read issued
-together with a write returns the written value. The readies are gated by
-the synchronized reset, which keeps them low in reset and lets an access in
-the first cycle after it through.
+together with a write returns the written value. Since the front end takes a
+second write only after the first one's response, and a second read only after
+the first read's, a read never waits behind more than one write, and a write
+never behind more than one read. We did not need an arbiter for fairness. The
+readies are gated by the synchronized reset, which keeps them low in reset and
+lets an access in the first cycle after it through.
 
-The register block in ``jnd_host`` serves an access in two steps. In the cycle
-the access starts it classifies the address and captures the read value of
-every local register, including the upper half of a 64-bit counter on a read
-of its low half. In the next cycle local writes take effect and the response
-goes back, so a local access answers two cycles after it starts. Accesses
-that belong to another unit send a one-cycle request in that cycle and wait
-for the unit's answer:
+The sequencer serves an access in two steps. In the cycle the access starts,
+``jnd_host_regs`` classifies the address and gives the read value of every
+local register, including the upper half of a 64-bit counter on a read of its
+low half, and the sequencer latches them. In the next cycle (execute) local
+writes take effect and the response goes back, so a local access answers two
+cycles after it starts. Accesses that belong to another unit send their
+request in the execute cycle and wait for the unit's answer:
 
 .. list-table::
    :header-rows: 1
@@ -35,10 +57,10 @@ for the unit's answer:
      - Request
      - Answer
    * - channel window write or read
-     - ``ctx_wr_valid`` or ``ctx_rd_valid``
+     - a request to ``jnd_host_ctx``, which sends ``ctx_wr_valid`` or ``ctx_rd_valid`` when the port is free
      - ``eng_ctx_wr_done`` (refused gives SLVERR) or ``eng_ctx_rd_done``
    * - ``CH_CMD`` write
-     - ``cmd_valid``
+     - the same, ``cmd_valid``
      - ``eng_cmd_done``, and ``bvalid`` rises in the next cycle
    * - ``MCODE_DATA_LO``, ``SCODE_DATA_LO``
      - ``host_mc_valid`` held until ``host_mc_ready``
@@ -46,22 +68,70 @@ for the unit's answer:
    * - ``LOOP_DBG_DATA`` read
      - ``dbg_rd_valid`` with channel and word held until the answer
      - ``dbg_rd_done`` with ``dbg_rd_data``
+   * - unit window (0x0600 to 0x09FF)
+     - ``unit_req_valid`` for one cycle
+     - ``unit_rsp_valid``, with ``unit_rsp_err`` for SLVERR
    * - loop profile write
      - ``prof_wr_valid`` with the bytes merged into ``prof_rdata``
      - none, the write is posted
 
-A unit that has not answered after 255 cycles gets its access answered with
-SLVERR, which keeps every response inside the 300-cycle bound of the
-specification. The host bench checks this with a debug read that never gets
-an answer. Commands and context accesses to channels at or above
-``8*NUM_ENGINES`` never reach the engines. A command to such a channel, or
-with an opcode other than 1 to 4, answers SLVERR and counts as refused.
+An access that is still unanswered 255 cycles into its wait answers SLVERR.
+With the two cycles before the wait and one for the response, every access
+that finds the slave idle answers within 260 cycles, and a read or write that
+waits behind one access of the other kind within 520. The host bench checks
+the 520 with a stream of memory-code writes that time out behind a stalled
+RAM and a debug read that times out, which answered after 518 cycles.
+Commands and context accesses to channels at or above ``8*NUM_ENGINES`` never
+reach the engines. A command to such a channel, or with an opcode other than 1
+to 4, answers SLVERR and counts as refused.
+
+The unit windows are decoded by page. A page whose unit the build does not
+have, and a partial write to any unit page, answer SLVERR in the execute cycle
+without a request, so a unit only ever sees full-word accesses of its own
+window. A unit error answers SLVERR and its read data is replaced by 0.
+
+Context port and handoff loads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engines take one context operation at a time: a shadow write, a context
+read or a command, and the engine's command sequencer reads the shadow port
+while it decides. ``jnd_host_ctx`` keeps it so. It grants the port to a host
+request or to the next step of a handoff load, registers the request towards
+the engines in the cycle after the grant, and frees the port in the cycle after
+the answer, so a context read or write occupies it for three cycles.
+
+A load reads the target's ``STATE`` word, and if the channel is idle with no
+commit or restart pending it writes words 0 to 23 and issues ``START``, as
+three kinds of step. While a load runs, a host context read or write and a load
+step alternate when both wait, so a host access waits for one step at most,
+and the longest step, the ``START``, takes 66 cycles. A host command waits until
+the load ends instead, because each command can take 64 cycles in the engine
+and would stretch the load by as much per step. A host shadow write or command
+to the loading channel answers SLVERR at once, and a host read of its
+``STATE`` gets bit 4 set. A load is taken whenever the handoff state machine is
+idle. A host request that waits in that cycle gets the port first, since no
+load step is ready yet, so back-to-back loads cannot hold the host off.
+
+The load bound of the interface specification adds up as follows: up to 66
+cycles for a host command already on the port when the load is taken, 3 for the
+``STATE`` read, 72 for the 24 writes, up to 66 for ``START`` and its answer, and
+up to 3 for each host context access that comes between two steps (25 at most),
+which gives 282 cycles against the 290 specified. Without host traffic a load
+takes at most 142 cycles. In the host bench, loads to an idle channel took 108
+to 139 cycles with the stub engines' random command latency.
+
+The acquisition engine must hold ``acq_ho_ch`` and ``acq_ho_words`` with
+``acq_ho_valid`` until ``host_ho_done``, because the host reads the words from
+the port as it writes them, and keeps only the channel number.
+
+Interrupts and counters
+~~~~~~~~~~~~~~~~~~~~~~~
 
 Interrupt status bits are set by one-cycle event pulses from the units. A
 write of ones clears them, byte lanes included, and an event in the same
-cycle as its clear leaves the bit set. ``LATE_COUNT`` and ``STALE_COUNT`` add
-the number of engines that pulse in a cycle, registered once before the
-32-bit saturating add.
+cycle as its clear leaves the bit set. ``LATE_COUNT``, ``STALE_COUNT`` and
+``SPACING_COUNT`` add the number of engines that pulse in a cycle, registered
+once before the 32-bit saturating add.
 
 Read-write registers store only the fields that the interface specification
 names, and other bits read 0. ``SCRATCH``, ``NCO_RATE``, the epoch and PPS
@@ -109,9 +179,9 @@ settled, and a take or rewind restarts that pipeline, so the flag does not
 follow them.
 
 The ``ACQ_STORAGE`` parameter of ``jnd_dma`` leaves out the acquisition FIFO
-when it is 0. ``jnd_top`` sets it to 0 because acquisition is not built and
-nothing pushes into that queue. A push would then be dropped and counted as
-on a full FIFO, and the queue registers read as those of an empty queue.
+when it is 0. A push is then dropped and counted as on a full FIFO, and the
+queue registers read as those of an empty queue. ``jnd_top`` sets it to 1, and
+the queue has its FIFO of 8 records whether or not acquisition is built.
 
 Every queue offers one burst at a time. A three-stage pipeline computes the
 burst's address, its length (at most 16 beats, the rest of the record, the
@@ -158,11 +228,33 @@ pushes in the first cycle after it.
 
 The host bench checks every register class against a reference of the
 register map, with stub models of the units: reset values, read-write and
-partial writes, read-only and unmapped accesses, W1C and the interrupt lines,
-counter saturation, the 64-bit read latches across a 2^32 boundary, commands
-with the ``bvalid`` timing, channel windows, code RAM windows, profiles, the
-debug window, a silent unit, a read together with a write, and a reset in
-mid-access with a read in the first cycle after it.
+partial writes, read-only and unmapped accesses, W1C and the interrupt lines
+with all 22 status bits, counter saturation, the 64-bit read latches across a
+2^32 boundary, commands with the ``bvalid`` timing, channel windows, code RAM
+windows, profiles, the debug window, a silent unit, a read together with a
+write, and a reset in mid-access with a read in the first cycle after it.
+
+The unit windows are checked against a responder model that answers after a
+latency set from 1 to 16 cycles and with an error on some offsets, with
+partial writes and absent windows, which must not reach it. Each run builds
+two units in and leaves two out (``HOST_UNITS``, acquisition and notches by
+default, blankers and codeless monitor in ``host_regs_units_e8_s4``).
+
+For fairness the bench offers a read into a stream of writes (local
+registers, channel commands, unit writes at the longest latency, and
+memory-code writes that time out) and a write into a stream of reads, with the
+stream's valid and ready held high. It checks the answer against the 520-cycle
+bound and that no access of the stream that arrived later was answered first.
+The slowest case answered after 518 cycles.
+
+For handoff loads the engine stubs keep each channel's state. The bench loads
+an idle channel (armed with the handed words, the port operations in order:
+``STATE`` read, the 24 writes, ``START``), an armed and an active one (busy,
+nothing written), one whose ``START`` the engine refuses, a channel beyond
+``8*NUM_ENGINES`` in the six-engine run, a load overlapped by a host shadow
+write, command and ``STATE`` read to the same channel (SLVERR, refused count,
+bit 4), and loads overlapped by a host command and by host shadow accesses to
+another channel. Every load is checked against the 290-cycle bound.
 
 ``dv/formal/dma_queues.sby`` is a bounded proof of 21 cycles at small size:
 2-word measurement records in a 4-word FIFO, a 2-record symbol FIFO, two
@@ -178,6 +270,17 @@ written again after a cleared halt in cycle 19, but the commit of that record
 only in cycle 25, so the replayed commit is covered by the DMA bench alone.
 The proof takes about two minutes. A run to 24 cycles was stopped after its
 cycle 22 alone had taken over three minutes, which is too slow for CI.
+
+``jnd_axil_chk`` checks the AXI4-Lite handshakes and the 520-cycle bound of
+every request, leaving out the cycles that the master holds up.
+``jnd_host_chk`` checks the unit register bus (one request at a time, an answer
+within ``UNIT_RSP_MAX``, no request to an absent window or with a partial
+write), the handoff port (request held until the decision, result codes, the
+290-cycle bound, no refused shadow write in a load) and the context port (one
+operation at a time, only after a grant, no host write or command to the
+loading channel and no host command during a load), and that every access is
+answered within 258 cycles of its start. Both run in the host bench and in
+every top-level case.
 
 The bound checker ``jnd_dma_chk`` carries the FIFO occupancy, offer, fit and
 index properties as concurrent assertions, which run in the DMA bench and in
@@ -202,3 +305,7 @@ counts of words accepted, sent, read and committed rather than tagged data.
      - 8
    * - proof of the queues, 21 cycles
      - pass, about two minutes
+   * - read offered into time-out writes, address to ``rvalid`` (``host_regs_e8_s1``)
+     - 518 cycles (bound 520)
+   * - handoff load to an idle channel, without host traffic (``host_regs_e8_s1``)
+     - 108 cycles (bound 145)

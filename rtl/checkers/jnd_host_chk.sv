@@ -44,7 +44,7 @@ module jnd_host_chk #(
   // 256 cycles of waiting at most
   localparam int SERVICE_MAX = 258;
   // A load from the rise of acq_ho_valid to its decision
-  localparam int HO_LOAD_MAX = 300;
+  localparam int HO_LOAD_MAX = 290;
   localparam int CH_LIMIT = 8 * NUM_ENGINES;
   localparam logic [1:0] OP_READ = 2'd1;
   localparam logic [1:0] OP_COMMAND = 2'd2;

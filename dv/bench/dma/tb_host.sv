@@ -14,7 +14,8 @@ module tb_host
   // Bounds of the interface specification: a read or write offered into a
   // stream of the other kind, and a handoff load
   localparam int FAIR_BOUND = 520;
-  localparam int HO_LOAD_BOUND = 300;
+  localparam int HO_LOAD_BOUND = 290;
+  localparam int HO_QUIET_BOUND = 145;
   localparam int UNIT_RSP_MAX = 16;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -1533,15 +1534,15 @@ module tb_host
   endfunction
 
   task automatic expect_handoff(string what, int channel, logic [1:0] result, int cycles,
-                                logic [1:0] want, int from);
+                                logic [1:0] want, int from, int bound = HO_LOAD_BOUND);
     port_op_t ops[$];
     int want_ops;
     channel_ops(channel, from, ops);
     checks++;
-    if (result !== want || cycles > HO_LOAD_BOUND) begin
+    if (result !== want || cycles > bound) begin
       errors++;
       $error("%s: handoff to %0d gave %0d after %0d cycles, expected %0d within %0d", what, channel,
-             result, cycles, want, HO_LOAD_BOUND);
+             result, cycles, want, bound);
     end
     // Read of STATE, then the 24 shadow words in order, then START. Host reads
     // of the channel may come in between and are left out here.
@@ -1594,7 +1595,7 @@ module tb_host
     // Idle, armed and active targets
     from = u_stubs.port_log.size();
     handoff(3, result, cycles);
-    expect_handoff("idle target", 3, result, cycles, 2'd0, from);
+    expect_handoff("idle target", 3, result, cycles, 2'd0, from, HO_QUIET_BOUND);
     checks++;
     if (u_stubs.ch_state[3] != 1 || u_stubs.shadow[3] != ho_words[3]) begin
       errors++;
@@ -1617,7 +1618,7 @@ module tb_host
     u_stubs.refuse_start[7] = 1'b1;
     from = u_stubs.port_log.size();
     handoff(7, result, cycles);
-    expect_handoff("start refused", 7, result, cycles, 2'd2, from);
+    expect_handoff("start refused", 7, result, cycles, 2'd2, from, HO_QUIET_BOUND);
     u_stubs.refuse_start[7] = 1'b0;
 
     // A channel that the build does not have
