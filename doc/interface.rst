@@ -714,8 +714,8 @@ restart. ``COMMIT`` over a pending ``RESTART`` leaves the restart.
 
 The acquisition engine hands a found satellite to a channel with a handoff load
 (``acq_ho_valid``, ``acq_ho_ch`` and the shadow words 0 to 23 in
-``acq_ho_words``). The host takes a request in a cycle in which
-``acq_ho_valid`` is high and ``host_ho_done`` low, and the channel and words
+``acq_ho_words``). The host takes a request in a cycle in which no load runs,
+``acq_ho_valid`` is high and ``host_ho_done`` is low, and the channel and words
 must hold until ``host_ho_done``. The load is one atomic restart. The host reads
 the channel's ``STATE``, and only if the channel is idle with no commit or
 restart pending it writes the 24 words and issues ``START``, as a host would.

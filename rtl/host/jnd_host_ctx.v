@@ -114,7 +114,8 @@ module jnd_host_ctx #(
   wire [1023:0] ctx_ho_words_pad = {256'd0, acq_ho_words};
   wire [31:0] ctx_ho_wdata = ctx_ho_words_pad[32*ctx_ho_word_q+:32];
   wire ctx_ho_answer = ctx_answer && !ctx_owner_host_q;
-  wire ctx_ho_busy_found = (eng_ctx_rd_data[1:0] != CH_IDLE) || eng_ctx_rd_data[2] || eng_ctx_rd_data[3];
+  wire ctx_ho_busy_found = (eng_ctx_rd_data[STATE_CH_LSB+:CH_STATE_W] != CH_IDLE) ||
+      eng_ctx_rd_data[STATE_COMMIT] || eng_ctx_rd_data[STATE_RESTART];
   wire ctx_ho_last_word = (ctx_ho_word_q == CTX_RESTART_LAST[CTX_WORD_W-1:0]);
 
   assign ctx_host_grant = ctx_grant_host;

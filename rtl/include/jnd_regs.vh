@@ -156,7 +156,10 @@ localparam [15:0] PROF_STRIDE = 16'h0040;
 localparam integer PROF_WORDS = 16;
 localparam integer PROF_ADDR_W = 7;
 
-// Channel windows
+// Channel windows, and the fields of the STATE word
+localparam integer STATE_CH_LSB = 0;
+localparam integer STATE_COMMIT = 2;
+localparam integer STATE_RESTART = 3;
 localparam integer STATE_HO_LOADING = 4;
 localparam [15:0] CH_BASE = 16'h2000;
 localparam [15:0] CH_STRIDE = 16'h0080;
