@@ -11,11 +11,14 @@ Structure
 .. code-block:: text
 
    mbox_full ──> jnd_loop_sched ──issue──> jnd_loop_dp ──> upd_*, sym_*, loss
-                      │                     │  │  ├─ jnd_cordic   (shared, 1 vector/cycle)
-                      │ frame phase         │  │  ├─ jnd_divider  (E-L normalization)
-                      ▼                     │  │  ├─ jnd_loop_lock (lock filters, C/N0)
-                 loop-state RAM <───────────┘  │  └─ jnd_loop_filter (PLL/FLL, DLL, aiding)
-                 (jnd_ram_sp 64 x 768) <──────┴── jnd_sync_engine ── sync_sc_* (secondary RAM)
+                      │                     │  │  ├─ jnd_loop_disc   (discriminators)
+                      │                     │  │  │   ├─ jnd_cordic  (shared, 1 vector/cycle)
+                      │ frame phase         │  │  │   └─ jnd_divider (E-L normalization)
+                      ▼                     │  │  ├─ jnd_loop_lock   (lock filters, C/N0)
+                 loop-state RAM <───────────┘  │  ├─ jnd_loop_filter (PLL/FLL, DLL, aiding)
+                 (jnd_ram_sp 64 x 768) <────┐  │  ├─ jnd_loop_ladder (ladder, histories, sync)
+                                            │  │  └─ jnd_loop_wb     (update, symbol, write-back)
+                                            └──┴── jnd_sync_engine ── sync_sc_* (secondary RAM)
 
 Time is cut into frames of eight cycles. The scheduler samples the 64
 mailbox flags two cycles before a frame starts, picks the first full mailbox at
@@ -55,7 +58,19 @@ array into a plain register one cycle before it is used, so no arithmetic
 starts from an array read. Eight issues can start within 64 cycles, so a value
 read more than 64 cycles after its write (the dump fields and the lock filters
 for the write-back, the channel number, the code gains and integrator) has a
-sixteen-entry array indexed by the whole four-bit tag. The schedule is fixed:
+sixteen-entry array indexed by the whole four-bit tag.
+
+``jnd_loop_dp`` runs the issue valid and tag pipelines, captures the state word
+and the dump, and derives the issue's values after the pull-in defaults in
+cycle 3. Each stage after that is a module of its own, which takes the valid
+and tag vectors of all 92 cycles and keeps the arrays of the values that it
+alone reads: ``jnd_loop_disc`` the CORDIC feed, the products and the
+discriminators, ``jnd_loop_lock`` and ``jnd_loop_filter`` the lock statistics
+and the loop filters, ``jnd_loop_ladder`` the ladder decision of cycle 43 and
+its results until cycle 91, and ``jnd_loop_wb`` the outputs of cycle 91. A
+register is named ``lp_<value>_s<k>`` when it holds the issue's value from cycle
+``k`` on, and a value that a stage computes in cycle ``k`` carries the stage's
+prefix and ``_s<k>``. The schedule is fixed:
 
 .. list-table::
    :header-rows: 1
@@ -215,13 +230,16 @@ Synthesis
 
 ``jnd_loop`` was synthesized alone with the project's synthesis script at its
 default goal, at the ASAP7 slow corner against the 2.22 ns clock of
-``syn/constraints.sdc``, with the loop-state RAM as three 64 x 256 macros. The
-worst setup slack is 60 ps, at 160,200 cells (43,600 flops) and 28,800 square
-microns. Before the CORDIC, the divider and the products were cut as described
-above, the same run missed by 47 ps at 129,400 cells, and each fix moved the
-worst path to the next long add or product. The slack is that of the timing
-report, which counts high-fanout nets without buffers, and no layout has been
-run.
+``syn/constraints.sdc``, with the loop-state RAM as three 64 x 256 macros
+(``make synth TOP=jnd_loop``). After the datapath was split into its stage
+modules, the worst setup slack is 46 ps, at 160,000 cells (43,600 flops) and
+28,800 square microns, on the cross and dot nibble products of cycle 5. The
+same run's estimate of wires, clock tree and port buffers leaves 5 ps. Before
+the split the run gave 60 ps at 160,200 cells. Before the CORDIC, the divider
+and the products were cut as described above, it missed by 47 ps at 129,400
+cells, and each fix moved the worst path to the next long add or product. The
+slack is that of the timing report, which counts high-fanout nets without
+buffers, and no layout has been run.
 
 Known limits
 ------------
@@ -234,5 +252,6 @@ Known limits
   two history copies, the profile registers, the sync result table and the
   half-way registers of the CORDIC and the divider. Keeping the histories and
   the filter state in the RAM word alone would remove most of the tag arrays.
-* The 60 ps of slack is small against the spread between runs, so a later
-  change elsewhere in the block can move a loop path over the edge again.
+* The 46 ps of slack (5 ps by the layout estimate) is small against the
+  spread between runs, so a later change elsewhere in the block can move a loop
+  path over the edge again.
