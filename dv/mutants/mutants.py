@@ -486,6 +486,7 @@ def command_run(args):
         path, where = apply_row(folder / "rtl", row, renames)
         if path is None:
             return row, "LINE_GONE", where, 0.0
+        row = dict(row, place=f"{path.relative_to(folder / 'rtl').as_posix()}:{where + 1}")
         timeout, command = found
         log = folder / "test.log"
         status, timed_out, build_failed, seconds = run_test(command, timeout, folder / "rtl",
@@ -501,7 +502,7 @@ def command_run(args):
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, verdict, detail, seconds in pool.map(run_row, rows):
-            place = f"{row['file']}:{row['line']}"
+            place = row.get("place", f"{row['file']}:{row['line']}")
             line = f"{verdict} {row['id']} {row['unit']} {row['class']} {place} {row['test']} {seconds:.1f}s"
             print(line + (f" ({detail})" if detail else ""), flush=True)
             if verdict == "KILLED":
