@@ -129,9 +129,12 @@ Interrupts and counters
 
 Interrupt status bits are set by one-cycle event pulses from the units. A
 write of ones clears them, byte lanes included, and an event in the same
-cycle as its clear leaves the bit set. ``LATE_COUNT``, ``STALE_COUNT`` and
-``SPACING_COUNT`` add the number of engines that pulse in a cycle, registered
-once before the 32-bit saturating add.
+cycle as its clear leaves the bit set. Every counter takes its event
+registered once before the 32-bit saturating add, and ``LATE_COUNT``,
+``STALE_COUNT`` and ``SPACING_COUNT`` add the number of engines that pulse in
+a cycle. We register the single events too, because with the port budgets of
+``syn/constraints.sdc`` a host synthesized alone missed the clock by 62 ps from
+the ``loop_lock_loss`` input through the add.
 
 Read-write registers store only the fields that the interface specification
 names, and other bits read 0. ``SCRATCH``, ``NCO_RATE``, the epoch and PPS
@@ -309,3 +312,5 @@ counts of words accepted, sent, read and committed rather than tagged data.
      - 518 cycles (bound 520)
    * - handoff load to an idle channel, without host traffic (``host_regs_e8_s1``)
      - 108 cycles (bound 145)
+   * - ``jnd_host`` synthesized alone, slow corner, 450 MHz (``make synth TOP=jnd_host``)
+     - 7,800 cells, worst setup slack +434 ps, before layout

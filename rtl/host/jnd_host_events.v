@@ -43,14 +43,16 @@ module jnd_host_events #(
 
   localparam integer POP_W = $clog2(NUM_ENGINES + 1);
 
-  // Engine event counts, registered before the counters add them
-  reg [POP_W-1:0] ev_late_pop_q;
-  reg [POP_W-1:0] ev_stale_pop_q;
-  reg [POP_W-1:0] ev_spacing_pop_q;
-  reg [POP_W-1:0] ev_late_pop;
-  reg [POP_W-1:0] ev_stale_pop;
-  reg [POP_W-1:0] ev_spacing_pop;
-  integer engine;
+  // Event counts, registered before the counters add them
+  reg                 ev_meas_drop_q;
+  reg                 ev_lock_loss_q;
+  reg     [POP_W-1:0] ev_late_pop_q;
+  reg     [POP_W-1:0] ev_stale_pop_q;
+  reg     [POP_W-1:0] ev_spacing_pop_q;
+  reg     [POP_W-1:0] ev_late_pop;
+  reg     [POP_W-1:0] ev_stale_pop;
+  reg     [POP_W-1:0] ev_spacing_pop;
+  integer             engine;
 
   always @(*) begin
     ev_late_pop = {POP_W{1'b0}};
@@ -65,10 +67,14 @@ module jnd_host_events #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ev_meas_drop_q <= 1'b0;
+      ev_lock_loss_q <= 1'b0;
       ev_late_pop_q <= {POP_W{1'b0}};
       ev_stale_pop_q <= {POP_W{1'b0}};
       ev_spacing_pop_q <= {POP_W{1'b0}};
     end else begin
+      ev_meas_drop_q <= meas_drop;
+      ev_lock_loss_q <= loop_lock_loss;
       ev_late_pop_q <= ev_late_pop;
       ev_stale_pop_q <= ev_stale_pop;
       ev_spacing_pop_q <= ev_spacing_pop;
@@ -117,7 +123,7 @@ module jnd_host_events #(
   ) u_epoch_drop_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .inc  (meas_drop),
+      .inc  (ev_meas_drop_q),
       .count(ev_epoch_drop_count)
   );
 
@@ -126,7 +132,7 @@ module jnd_host_events #(
   ) u_lock_loss_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .inc  (loop_lock_loss),
+      .inc  (ev_lock_loss_q),
       .count(ev_lock_loss_count)
   );
 
