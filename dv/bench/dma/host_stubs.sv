@@ -192,7 +192,15 @@ module host_stubs
   port_op_t port_log[$];
 
   function automatic logic [31:0] state_word(int channel);
-    return {16'd0, ch_gen[channel], 3'd0, 1'b0, ch_restart[channel], ch_commit[channel], 2'(ch_state[channel])};
+    return {
+      16'd0,
+      ch_gen[channel],
+      3'd0,
+      1'b0,
+      ch_restart[channel],
+      ch_commit[channel],
+      2'(ch_state[channel])
+    };
   endfunction
 
   function automatic bit model_refusal(int channel, int op);
@@ -211,8 +219,8 @@ module host_stubs
         ch_gen[channel]++;
       end
       2: begin
-        ch_state[channel] = 0;
-        ch_commit[channel] = 1'b0;
+        ch_state[channel]   = 0;
+        ch_commit[channel]  = 1'b0;
         ch_restart[channel] = 1'b0;
       end
       3: ch_commit[channel] = 1'b1;
@@ -401,7 +409,7 @@ module host_stubs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unit_rsp_valid <= 1'b0;
-      unit_rsp_err <= 1'b0;
+      unit_rsp_err   <= 1'b0;
       unit_rsp_rdata <= 32'd0;
       unit_busy = 1'b0;
     end else begin
@@ -436,7 +444,8 @@ module host_stubs
   initial begin
     for (int sel = 0; sel < 4; sel++) begin
       unit_req_count[sel] = 0;
-      for (int word = 0; word < 64; word++) unit_regs[sel][word] = 32'h5100_0000 + sel * 32'h100 + word;
+      for (int word = 0; word < 64; word++)
+      unit_regs[sel][word] = 32'h5100_0000 + sel * 32'h100 + word;
     end
     for (int ch = 0; ch < 64; ch++) begin
       ch_state[ch] = 0;

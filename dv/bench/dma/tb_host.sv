@@ -1255,7 +1255,7 @@ module tb_host
     logic [1:0] resp;
   } stream_item_t;
 
-  longint stream_take_cycle[$];
+  longint stream_take_cycle  [$];
   longint stream_answer_cycle[$];
 
   // Writes with AW, W and bready held high from one write to the next
@@ -1385,8 +1385,9 @@ module tb_host
     checks++;
     if (answered - taken > FAIR_BOUND || answered - taken < min_wait || overtaken != 0) begin
       errors++;
-      $error("%s: read answered %0d cycles after its address (bound %0d, at least %0d), %0d later writes went first",
-             what, answered - taken, FAIR_BOUND, min_wait, overtaken);
+      $error(
+          "%s: read answered %0d cycles after its address (bound %0d, at least %0d), %0d later writes went first",
+          what, answered - taken, FAIR_BOUND, min_wait, overtaken);
     end
     $display("fairness %s: read answered %0d cycles after its address", what, answered - taken);
   endtask
@@ -1453,8 +1454,8 @@ module tb_host
     // A write offered into a stream of reads
     reads.delete();
     for (int i = 0; i < 40; i++) begin
-      item = ($urandom_range(3) == 0) ? '{32'h0424, 32'd0, 1'b1, OKAY} :
-          '{32'h0118, period, 1'b1, OKAY};
+      item = ($urandom_range(3) == 0) ?
+          '{32'h0424, 32'd0, 1'b1, OKAY} : '{32'h0118, period, 1'b1, OKAY};
       item.data = predict(item.addr, 1'b0, 32'd0, 4'h0).data;
       reads.push_back(item);
     end
@@ -1487,7 +1488,8 @@ module tb_host
     s_axil_bready = 1'b0;
     overtaken = 0;
     foreach (stream_answer_cycle[i]) begin
-      if (stream_take_cycle[i] > write_taken && stream_answer_cycle[i] < write_answered) overtaken++;
+      if (stream_take_cycle[i] > write_taken && stream_answer_cycle[i] < write_answered)
+        overtaken++;
     end
     checks++;
     if (write_answered - write_taken > FAIR_BOUND || overtaken != 0) begin
@@ -1541,8 +1543,8 @@ module tb_host
     checks++;
     if (result !== want || cycles > bound) begin
       errors++;
-      $error("%s: handoff to %0d gave %0d after %0d cycles, expected %0d within %0d", what, channel,
-             result, cycles, want, bound);
+      $error("%s: handoff to %0d gave %0d after %0d cycles, expected %0d within %0d", what,
+             channel, result, cycles, want, bound);
     end
     // Read of STATE, then the 24 shadow words in order, then START. Host reads
     // of the channel may come in between and are left out here.
