@@ -28,6 +28,9 @@ loop/jnd_divider.v
 loop/jnd_loop_sched.v
 loop/jnd_loop_lock.v
 loop/jnd_loop_filter.v
+loop/jnd_loop_disc.v
+loop/jnd_loop_ladder.v
+loop/jnd_loop_wb.v
 loop/jnd_loop_dp.v
 loop/jnd_sync_engine.v
 loop/jnd_loop.v
@@ -35,6 +38,9 @@ meas/jnd_meas.v
 host/jnd_host_counter.v
 host/jnd_host_events.v
 host/jnd_host_axil.v
+host/jnd_host_regs.v
+host/jnd_host_seq.v
+host/jnd_host_ctx.v
 host/jnd_host.v
 host/jnd_dma_queue.v
 host/jnd_dma.v
