@@ -205,10 +205,10 @@ module jnd_top #(
   // issue bound, and the checker asserts that it never fires.
   wire [             NUM_ENGINES-1:0] eng_mbox_overrun;
 
-  // Codeless taps and dump spacing events, unused until the codeless monitor and
-  // the host's spacing counter are connected
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NUM_ENGINES-1:0] eng_spacing;
+
+  // Codeless taps, unused until the codeless monitor is connected
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NUM_ENGINES-1:0] eng_tap_valid;
   wire [      SLOT_W*NUM_ENGINES-1:0] eng_tap_slot;
   wire [       TAP_W*NUM_ENGINES-1:0] eng_tap_data;
@@ -612,7 +612,7 @@ module jnd_top #(
       .eng_late          (eng_late),
       .eng_stale         (eng_stale),
       .eng_sat           (eng_sat),
-      .eng_spacing       ({NUM_ENGINES{1'b0}}),
+      .eng_spacing       (eng_spacing),
       .host_mc_valid     (host_mc_valid),
       .host_mc_write     (host_mc_write),
       .host_mc_addr      (host_mc_addr),
