@@ -106,7 +106,7 @@ Each input delivers one sample per eight cycles at a fixed strobe phase
 ``p`` (0 to 7), the value of the divider in the cycle of its strobe. A sample
 whose strobe comes while the sample count reads ``m`` is processed by the
 correlators as sample ``m + FE_DELAY``, whatever its phase and whatever the
-register settings (``FE_DELAY`` = 4, readable in ``FE_DELAY``). Every channel
+register settings (``FE_DELAY`` = 132, readable in ``FE_DELAY``). Every channel
 sees every sample index exactly once, and all channels see sample ``n`` on the
 same tick.
 
@@ -158,6 +158,225 @@ and ``|xq|`` and counts each raw value in a 16-bin histogram per rail (bin
 ``x + 8``). Blanked samples from missing strobes are not counted. At the end of
 a window the sums and bins are copied to the readable bank and ``AGC_SEQ``
 increments. A write to ``COND_CTRL`` restarts the window.
+
+Front-end chain
+---------------
+
+Each input passes the conditioning, the pulse blanker and the adaptive notch,
+in this order. Every stage hands the next one a 6-bit signed I and Q and a
+blanked flag once per sample, and adds a fixed delay in samples:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Stage
+     - Delay
+     - Localparam
+   * - conditioning
+     - 2
+     - ``COND_DELAY``
+   * - pulse blanker
+     - 128
+     - ``BLANK_DELAY`` (``BLANK_PRE_MAX + 1``)
+   * - adaptive notch, two sections of one sample each
+     - 2
+     - ``NOTCH_DELAY``
+   * - the whole chain
+     - 132
+     - ``FE_DELAY``
+
+No setting changes a delay. A disabled blanker, a disabled notch section and a
+build without notches (``NOTCH_EN`` = 0, where a two-sample delay stands in for
+the notch) pass every sample with the same delay. So a sample whose strobe
+comes in sample period ``m`` is the blanker's input in period ``m + 2``, the
+notch's input in period ``m + 130`` and correlator sample ``m + 132``.
+
+A sample that one stage blanks stays blanked in the later stages and reaches
+the correlators as 0 with its flag set, so the engines count every sample that
+any stage blanked. The samples presented in the first ``FE_DELAY`` sample
+periods after reset are blanked zeros, and the blanker does not count them.
+
+Below, "period ``t``" is the sample period in which the sample count reads
+``t``, and ``x[t]`` is the sample a stage receives in period ``t``.
+
+Pulse blanker
+~~~~~~~~~~~~~
+
+The blanker compares the power of each sample with a running estimate of the
+noise floor and replaces the samples around every sample that crosses the
+threshold by zeros. It holds ``BLANK_DELAY`` samples in a delay line, so a
+sample can still be blanked when a later sample crosses the threshold (the
+pre-guard). The quantities are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Name
+     - Definition
+   * - ``u[t]``
+     - blanked flag of the input ``x[t] = (I, Q)``
+   * - ``p[t]``
+     - ``I*I + Q*Q``, 0 to 2,048
+   * - ``S``
+     - floor estimate, 27-bit unsigned, reset 0. The mean power it stands for is ``S / 2^k``.
+   * - ``k``, ``w``, ``T``, ``PRE``, ``POST``, ``EN``
+     - ``FLOOR_SHIFT``, ``DUTY_WINDOW``, ``THRESHOLD`` (unsigned, four fraction bits), the guards and the enable in force in the period
+   * - ``o[t]``
+     - own mark of sample ``x[t]``, set when the blanker blanks it
+   * - ``P``
+     - post-guard count, 8 bits, reset 0
+   * - ``N``
+     - training count, 18 bits, reset 0
+
+In period ``t`` the blanker presents sample ``y = x[t - 128]`` to the notch,
+replaced by 0 and flagged when ``u[t - 128]`` or ``o[t - 128]`` is set. Then it
+works through these steps, in this order:
+
+1. Detection. ``d[t]`` is set when ``EN`` is set, ``N`` is 0, ``u[t]`` is
+   clear and ``p[t] * 2^(k+4) > T * S``, with ``S`` as it stands at the start
+   of the period.
+2. Marking. If ``d[t]`` is set, ``o[j]`` is set for ``j`` from ``t - PRE`` to
+   ``t``, and ``P`` is loaded with ``POST``. Otherwise ``o[t]`` is set when
+   ``P`` is not 0, and ``P`` then decreases by 1 if it is not 0. So a crossing
+   in period ``t`` blanks samples ``t - PRE`` to ``t + POST``, and the windows
+   of several crossings merge.
+3. Counting. If ``o[t - 128]`` is set, ``BLANK_COUNT`` increments (it stays at
+   ``2^32 - 1``) and the duty count of the current window increments.
+4. Estimate. If ``EN`` is set and ``y`` is not flagged,
+   ``S = S - (S >> k) + p`` with ``p`` the power of ``y``. Otherwise ``S``
+   holds.
+5. Training. If ``N`` is not 0 it decreases by 1.
+
+A presented sample is final, because a crossing can mark at most
+``BLANK_PRE_MAX`` (127) samples back. Only samples that reach the notch
+unflagged update the estimate, which therefore lags the detection by 128
+samples. Samples already blanked upstream (a missing strobe) are never tested
+and never update ``S``, but the blanker still marks them when they fall in a
+window. ``S`` cannot overflow. It stays below ``2^(k+11) + 2^k``, and below
+``2^27`` even after a write of any 27-bit value.
+
+Clearing ``EN`` stops new crossings and freezes ``S``, but a window already
+marked is still blanked and a running post-guard runs out. With ``EN`` clear
+and no window open the blanker is a delay of 128 samples.
+
+Training. A ``BLANK_CTRL`` write with ``TRAIN`` set loads ``N = 4 * 2^k`` in
+the period in which the write takes effect, using the ``k`` of that write. For
+those ``4 * 2^k`` periods nothing crosses, and the estimate learns the floor
+from every unflagged sample. After reset ``S`` is 0, and with ``S`` at 0 every
+sample of nonzero power crosses the threshold, so software either trains the
+estimate or writes ``BLANK_FLOOR`` before it relies on the blanker. A pulse
+inside the training period raises the estimate for a while. The blanker then
+still catches pulses more than about ``T`` times that level, and the estimate
+settles back because the blanked samples no longer update it.
+
+Duty. The duty count covers windows of ``2^w`` periods (``w`` from 8 to 24,
+other values act as 24). The first window begins with period 0 after reset,
+and a ``BLANK_CTRL`` write begins a new window in the period in which it takes
+effect, discarding the count so far. At the end of the last period of a window
+the count goes to ``BLANK_DUTY`` and ``BLANK_DUTY_SEQ`` increments. The
+window counts every period, including those that present upstream-blanked
+samples.
+
+Saturation event. An increment that brings ``BLANK_COUNT`` to ``2^32 - 1``
+pulses ``blank_ev_sat`` for that input, which sets ``BLANK_SATURATION`` (bit
+20). The floor estimate and the duty count cannot saturate, so they raise no
+event. A write of ``2^32 - 1`` does not raise it either.
+
+Writes. A write to a blanker register whose response is given while the
+sample count reads ``m`` takes effect in period ``m + 2``, before step 1 of
+that period. That holds for every field of ``BLANK_CTRL``, ``BLANK_THRESHOLD``
+and ``BLANK_GUARD``, and a write of ``BLANK_FLOOR`` or ``BLANK_COUNT`` replaces
+``S`` or the count at that point, so the update or increment of period
+``m + 2`` applies to the written value. Writes that take effect in the same
+period apply in the order they were answered. A change of ``PRE`` or ``POST``
+acts on crossings from period ``m + 2`` on. Marks made before stay, and a
+running post-guard keeps the count it was loaded with, so a write while a
+pulse is being blanked never shortens or cuts the window of that pulse.
+
+Adaptive notch
+~~~~~~~~~~~~~~
+
+The notch is a cascade of two sections, section 0 first, each a complex
+one-pole one-zero filter that tracks one CW interferer. A section has its zero
+on the unit circle at its frequency estimate ``F`` and its pole at radius
+``r = 1 - 2^-R`` on the same ray. Acting on the two rails, each section is a
+second-order filter with two real state variables. A section takes ``x[t]`` in
+period ``t`` and presents its output in period ``t + 1``.
+
+Rotation coefficients. ``F`` is a 32-bit phase increment in cycles per sample
+times ``2^32``, read as signed. From the ``F[t]`` used for sample ``t``, with
+``k = F[31:24]`` and ``d = F[23:12] - 2048``:
+
+* ``delta = (d * 51472 + 2^18) >>> 19`` (51,472 is ``round(2*pi*2^13)``)
+* ``c = Cn[k] - ((Sn[k] * delta + 2^13) >>> 14)``
+* ``s = Sn[k] + ((Cn[k] * delta + 2^13) >>> 14)``
+
+where ``Cn[k] = round(16384*cos(2*pi*(k+0.5)/256))`` and
+``Sn[k] = round(16384*sin(2*pi*(k+0.5)/256))`` for ``k`` in 0 to 255 (no value
+falls on a tie). So ``c + j*s`` is ``exp(j*2*pi*F/2^32)`` in units of
+``2^-14``.
+
+Filter. The state ``v = (vr, vi)`` is two 24-bit signed values in units of
+``2^-8`` of an input LSB, reset 0. In period ``t``:
+
+1. ``wr = (c*vr - s*vi + 2^13) >>> 14`` and ``wi = (s*vr + c*vi + 2^13) >>> 14``.
+2. With the section enabled and ``x[t] = (I, Q)`` not flagged, per rail
+   ``vn = sat24(256*x + w - (w >>> R))`` and ``e = vn - w``, then ``v = vn``.
+   The output is ``sat6((e + 128) >>> 8)`` per rail, not flagged. The gradient
+   is ``g[t] = er*(wi >>> 8) - ei*(wr >>> 8)``.
+3. With the section enabled and ``x[t]`` flagged, ``v = w``, the output is 0
+   and flagged, and ``g[t] = 0``. The state keeps rotating at ``F`` through a
+   blanked pulse, so the section is still in step with the interferer after
+   it, and adaptation is frozen.
+4. With the section disabled, the output is ``x[t]`` with its flag,
+   ``v = 0`` and ``g[t] = 0``.
+
+``sat24`` and ``sat6`` saturate to the signed range of that many bits. With
+``R`` at most 8 the state stays within about ``2^22``, so ``sat24`` never acts
+in practice, but the model applies it.
+
+Adaptation. The frequency follows the sign of the gradient, two samples later:
+``F[t+2] = F[t+1] - 2^STEP * sign(g[t])`` modulo ``2^32``, with ``STEP`` in
+force in period ``t`` and ``sign(0) = 0``. A disabled section therefore holds
+``F``. A ``NOTCH_FREQ`` write whose response is given while the sample count
+reads ``m`` sets ``F[m+2] = F[m+3] = W``, dropping the step of ``g[m+1]``.
+The other fields of ``NOTCH_CTRL`` take effect in period ``m + 2``, and
+``R`` is clamped to 2 to 8.
+
+Performance. With both sections enabled, ``R`` = 6, ``STEP`` = 14 (a slew of
+214.6 Hz per sample) and both estimates started at 0, the notch meets the
+figures below. The input is rounded
+to 6 bits from tones plus complex Gaussian noise of 1.5 LSB per rail (noise
+power 4.5), a tone of amplitude 21 has an interference-to-noise ratio of
+19.9 dB and one of amplitude 15 of 17.0 dB. Suppression is the ratio of a
+tone's power in the input and in the output, both measured by correlation with
+the tone over the samples from the convergence bound to twice that bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Case
+     - Converged (one section within 20 kHz of each tone from then on)
+     - Suppression of each tone
+   * - one tone of amplitude 21, anywhere within 10 MHz of 0
+     - by sample 60,000
+     - at least 35 dB
+   * - tones of amplitude 21 and 15, within 10 MHz of 0 and at least 3 MHz apart
+     - by sample 150,000
+     - at least 20 dB
+   * - one tone of amplitude 21 swept at 1 MHz per ms, after converging
+     - stays within 20 kHz
+     - 
+   * - one tone of amplitude 21 with DME pulses blanked upstream at 3% duty
+     - by sample 60,000
+     - at least 35 dB
+
+A section adds noise of its own of about ``(1 - r)/(1 + r)`` of the input
+power (0.8% for ``R`` = 6), and a section without an interferer wanders over
+the band at the slew rate, so unused sections are best left disabled.
 
 Code generation
 ---------------
@@ -517,6 +736,10 @@ the enabled status bits of its group.
      - ``SATURATION``
      - 3
      - a dump carries a saturation flag
+   * - 20
+     - ``BLANK_SATURATION``
+     - 3
+     - a blanker's ``BLANK_COUNT`` reaches ``2^32 - 1`` by counting
 
 Time base (0x0100)
 ~~~~~~~~~~~~~~~~~~
@@ -892,10 +1115,96 @@ been answered. A clear without a halt is ignored. The measurement queue's
 Other units (0x0600 to 0x0BFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The acquisition request window (0x0600), the blankers (0x0700 + 0x20·k), the
-notches (0x0800 + 0x20·k) and the codeless monitor (0x0900) are specified with
-their units. In a build without a unit its registers are unmapped, and
-``CAPS`` says which units the build has.
+The acquisition request window (0x0600) and the codeless monitor (0x0900) are
+specified with their units. In a build without a unit its registers are
+unmapped, and ``CAPS`` says which units the build has. Partial writes to
+these windows answer SLVERR and change nothing. Within the blanker and notch
+windows, offsets 0x80 to 0xFF and the offsets not listed below are unmapped.
+
+Blankers (0x0700 + 0x20·k)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One slice per input ``k``. The blanker is described under "Front-end chain".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``BLANK_CTRL``
+     - RW
+     - [0] ``EN``, [1] ``TRAIN`` (a write with it set starts training, reads 0), [7:4] ``FLOOR_SHIFT`` (0 to 15), [12:8] ``DUTY_WINDOW``
+   * - 0x04
+     - ``BLANK_THRESHOLD``
+     - RW
+     - [9:0] threshold multiple of the floor, unsigned with four fraction bits (0x080 is 8.0)
+   * - 0x08
+     - ``BLANK_GUARD``
+     - RW
+     - [6:0] ``PRE`` (0 to 127), [23:16] ``POST`` (0 to 255), in samples
+   * - 0x0C
+     - ``BLANK_FLOOR``
+     - RW
+     - [26:0] floor estimate ``S``. A read returns the estimate, a write replaces it.
+   * - 0x10
+     - ``BLANK_COUNT``
+     - RW
+     - samples blanked by this blanker, saturating. A write replaces the count.
+   * - 0x14
+     - ``BLANK_DUTY``
+     - RO
+     - [24:0] samples blanked in the last completed duty window
+   * - 0x18
+     - ``BLANK_DUTY_SEQ``
+     - RO
+     - completed duty windows
+   * - 0x1C
+     - ``BLANK_STATUS``
+     - RO
+     - [0] training
+
+Notches (0x0800 + 0x20·k)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One slice per input ``k``, present when ``NOTCH_EN`` is 1. The notch is
+described under "Front-end chain".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``NOTCH0_CTRL``
+     - RW
+     - section 0: [0] ``EN``, [7:4] ``RADIUS`` (``R``, 2 to 8, other values act as the nearer limit), [12:8] ``STEP``
+   * - 0x04
+     - ``NOTCH0_FREQ``
+     - RW
+     - section 0 frequency estimate ``F``, signed, cycles per sample times 2^32. A read returns the estimate, a write replaces it.
+   * - 0x08
+     - ``NOTCH1_CTRL``
+     - RW
+     - section 1, as ``NOTCH0_CTRL``
+   * - 0x0C
+     - ``NOTCH1_FREQ``
+     - RW
+     - section 1, as ``NOTCH0_FREQ``
+
+Control registers read back the value last written, with the fields above and
+other bits 0, from the cycle of the write response, although the write acts
+two sample periods later. ``BLANK_FLOOR``, ``BLANK_COUNT``, ``BLANK_STATUS``
+and the ``FREQ`` registers return the state itself, which can change with every
+sample. A read of them returns a value that the state held while the read was
+in progress, and a written value shows there only once it has taken effect.
+``BLANK_DUTY`` and ``BLANK_DUTY_SEQ`` change only at the end of a window.
 
 Loop profiles (0x0C00 + 0x40·p)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -995,7 +1304,10 @@ Reset
 ``rst_n`` resets all control state: every channel idle with generation 0, no
 pending commit or update, the loop's valid flags, queues disabled with indices
 0, counters, interrupt status and enables 0, sample and cycle counts 0, all
-registers to 0 except ``ID``, ``VERSION``, ``CAPS`` and ``FE_DELAY``. It leaves
+registers to 0 except ``ID``, ``VERSION``, ``CAPS`` and ``FE_DELAY``, the
+blankers' estimates, counts and guards and the notches' states and frequency
+estimates to 0, and the samples in the front-end chain are dropped (the first
+``FE_DELAY`` samples after reset reach the correlators as blanked zeros). It leaves
 the contents of the code RAMs, the loop-state RAM and the channel shadows
 undefined (they are RAM or unreset storage). While ``rst_n`` is low, and until
 the synchronized reset is released two cycles after ``rst_n`` rises, the slave
@@ -1069,5 +1381,11 @@ Collisions
      - the capture shows the state after the update apply and before the sample is processed
    * - loop profile write and an issue using it
      - order free: the issue uses the old or the new value
+   * - blanker setting write while a pulse is being blanked
+     - marks already made stay and a running post-guard keeps its count; the new settings act on crossings from the period in which the write takes effect
+   * - ``BLANK_FLOOR`` or ``BLANK_COUNT`` write and the update or increment of the same period
+     - the write first, then the update or increment
+   * - ``NOTCH_FREQ`` write and adaptation
+     - the written value is used from period ``m + 2``, and the step from the sample before is dropped
    * - ``READ_IDX`` write and a record written
      - order free; the fit check uses the value in force at the record's first burst

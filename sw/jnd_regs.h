@@ -58,6 +58,7 @@
 #define JND_INT_LOCK_LOSS       (1u << 16)
 #define JND_INT_TIME_MARK       (1u << 17)
 #define JND_INT_SATURATION      (1u << 18)
+#define JND_INT_BLANK_SATURATION (1u << 20)
 #define JND_INT_ALL             0x0007FF07u
 
 /* Time base */
@@ -132,9 +133,34 @@
 
 /* Windows of units specified with those units */
 #define JND_ACQ_WINDOW          0x0600u
-#define JND_BLANKER(k)          (0x0700u + 0x20u * (k))
-#define JND_NOTCH(k)            (0x0800u + 0x20u * (k))
 #define JND_CODELESS_WINDOW     0x0900u
+
+/* Blankers, input k from 0 to 3 */
+#define JND_BLANKER(k)          (0x0700u + 0x20u * (k))
+#define JND_BLANK_CTRL(k)       (JND_BLANKER(k) + 0x00u)
+#define JND_BLANK_THRESHOLD(k)  (JND_BLANKER(k) + 0x04u)
+#define JND_BLANK_GUARD(k)      (JND_BLANKER(k) + 0x08u)
+#define JND_BLANK_FLOOR(k)      (JND_BLANKER(k) + 0x0Cu)
+#define JND_BLANK_COUNT(k)      (JND_BLANKER(k) + 0x10u)
+#define JND_BLANK_DUTY(k)       (JND_BLANKER(k) + 0x14u)
+#define JND_BLANK_DUTY_SEQ(k)   (JND_BLANKER(k) + 0x18u)
+#define JND_BLANK_STATUS(k)     (JND_BLANKER(k) + 0x1Cu)
+#define JND_BLANK_EN            (1u << 0)
+#define JND_BLANK_TRAIN         (1u << 1)
+#define JND_BLANK_FLOOR_SHIFT(n) (((n) & 0xFu) << 4)
+#define JND_BLANK_DUTY_WINDOW(n) (((n) & 0x1Fu) << 8)
+#define JND_BLANK_THRESHOLD_X16(v) ((v) & 0x3FFu)
+#define JND_BLANK_GUARD_VALUE(pre, post) (((pre) & 0x7Fu) | (((post) & 0xFFu) << 16))
+#define JND_BLANK_FLOOR_MASK    0x07FFFFFFu
+#define JND_BLANK_STATUS_TRAINING (1u << 0)
+
+/* Notches, input k from 0 to 3, section s 0 or 1 */
+#define JND_NOTCH(k)            (0x0800u + 0x20u * (k))
+#define JND_NOTCH_CTRL(k, s)    (JND_NOTCH(k) + 0x08u * (s))
+#define JND_NOTCH_FREQ(k, s)    (JND_NOTCH(k) + 0x08u * (s) + 0x04u)
+#define JND_NOTCH_EN            (1u << 0)
+#define JND_NOTCH_RADIUS(r)     (((r) & 0xFu) << 4)
+#define JND_NOTCH_STEP(n)       (((n) & 0x1Fu) << 8)
 
 /* Loop profiles: 8 profiles of 16 words */
 #define JND_PROFILE(p, word)    (0x0C00u + 0x40u * (p) + 4u * (word))

@@ -15,7 +15,7 @@ localparam integer INPUT_SEL_W = 2;
 // Front end
 localparam integer FE_W = 4;
 localparam integer CS_W = 6;
-localparam integer FE_DELAY = 4;
+localparam integer COND_DELAY = 2;
 localparam integer DC_ACC_W = 24;
 localparam integer COND_NCO_W = 32;
 localparam integer HIST_BINS = 16;
@@ -23,6 +23,45 @@ localparam integer HIST_COUNT_W = 32;
 localparam integer AGC_SUM_W = 32;
 localparam integer STROBE_COUNT_W = 16;
 localparam integer TMARK_LATENCY = 3;
+
+// Blanker
+localparam integer BLANK_PRE_MAX = 127;
+localparam integer BLANK_POST_MAX = 255;
+localparam integer BLANK_PRE_W = 7;
+localparam integer BLANK_POST_W = 8;
+localparam integer BLANK_DELAY = BLANK_PRE_MAX + 1;
+localparam integer BLANK_POWER_W = 12;
+localparam integer BLANK_FLOOR_W = 27;
+localparam integer BLANK_SHIFT_W = 4;
+localparam integer BLANK_THRESHOLD_W = 10;
+localparam integer BLANK_THRESHOLD_FRAC = 4;
+localparam integer BLANK_TRAIN_W = 18;
+localparam integer BLANK_TRAIN_SHIFT = 2;
+localparam integer BLANK_TOTAL_W = 32;
+localparam integer BLANK_DUTY_W = 25;
+localparam integer DUTY_WINDOW_MIN = 8;
+localparam integer DUTY_WINDOW_MAX = 24;
+
+// Notch: two sections per input, each a one-pole one-zero complex filter
+localparam integer NOTCH_SECTIONS = 2;
+localparam integer NOTCH_DELAY = 2;
+localparam integer NOTCH_FREQ_W = 32;
+localparam integer NOTCH_STATE_W = 24;
+localparam integer NOTCH_STATE_FRAC = 8;
+localparam integer NOTCH_COEF_W = 16;
+localparam integer NOTCH_COEF_FRAC = 14;
+localparam integer NOTCH_TABLE_W = 8;
+localparam integer NOTCH_RESIDUAL_W = 12;
+localparam integer NOTCH_TWO_PI = 51472;
+localparam integer NOTCH_DELTA_SHIFT = 19;
+localparam integer NOTCH_GRAD_SHIFT = 8;
+localparam integer NOTCH_RADIUS_W = 4;
+localparam integer NOTCH_RADIUS_MIN = 2;
+localparam integer NOTCH_RADIUS_MAX = 8;
+localparam integer NOTCH_STEP_W = 5;
+
+// Front-end chain: conditioning, blanker, notch
+localparam integer FE_DELAY = COND_DELAY + BLANK_DELAY + NOTCH_DELAY;
 
 // Local oscillator tables, 32 phases, amplitude 15
 localparam integer LO_INDEX_W = 5;

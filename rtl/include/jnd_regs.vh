@@ -58,6 +58,7 @@ localparam integer INT_AXI_ERROR = 15;
 localparam integer INT_LOCK_LOSS = 16;
 localparam integer INT_TIME_MARK = 17;
 localparam integer INT_SATURATION = 18;
+localparam integer INT_BLANK_SATURATION = 20;
 localparam [INT_BITS-1:0] INT_MASK = 19'h7_FF07;
 localparam [INT_BITS-1:0] INT_EVENT_MASK = 19'h7_FF00;
 localparam integer NUM_IRQ = 4;
@@ -140,6 +141,42 @@ localparam [15:0] ACQ_WINDOW = 16'h0600;
 localparam [15:0] BLANKER_WINDOW = 16'h0700;
 localparam [15:0] NOTCH_WINDOW = 16'h0800;
 localparam [15:0] CODELESS_WINDOW = 16'h0900;
+localparam integer UNIT_ADDR_W = 8;
+localparam integer UNIT_SLICE_W = 5;
+
+// Blankers, one slice per input
+localparam [15:0] BLANK_STRIDE = 16'h0020;
+localparam [4:0] BLANK_CTRL = 5'h00;
+localparam [4:0] BLANK_THRESHOLD = 5'h04;
+localparam [4:0] BLANK_GUARD = 5'h08;
+localparam [4:0] BLANK_FLOOR = 5'h0C;
+localparam [4:0] BLANK_COUNT = 5'h10;
+localparam [4:0] BLANK_DUTY = 5'h14;
+localparam [4:0] BLANK_DUTY_SEQ = 5'h18;
+localparam [4:0] BLANK_STATUS = 5'h1C;
+localparam integer BLANK_EN = 0;
+localparam integer BLANK_TRAIN = 1;
+localparam integer BLANK_SHIFT_LSB = 4;
+localparam integer BLANK_WINDOW_LSB = 8;
+localparam integer BLANK_PRE_LSB = 0;
+localparam integer BLANK_POST_LSB = 16;
+localparam integer BLANK_STATUS_TRAINING = 0;
+localparam [31:0] BLANK_CTRL_MASK = 32'h0000_1FF1;
+localparam [31:0] BLANK_THRESHOLD_MASK = 32'h0000_03FF;
+localparam [31:0] BLANK_GUARD_MASK = 32'h00FF_007F;
+localparam [31:0] BLANK_FLOOR_MASK = 32'h07FF_FFFF;
+
+// Notches, one slice per input with two sections
+localparam [15:0] NOTCH_STRIDE = 16'h0020;
+localparam [4:0] NOTCH0_CTRL = 5'h00;
+localparam [4:0] NOTCH0_FREQ = 5'h04;
+localparam [4:0] NOTCH1_CTRL = 5'h08;
+localparam [4:0] NOTCH1_FREQ = 5'h0C;
+localparam [4:0] NOTCH_SECTION_STRIDE = 5'h08;
+localparam integer NOTCH_CTRL_EN = 0;
+localparam integer NOTCH_RADIUS_LSB = 4;
+localparam integer NOTCH_STEP_LSB = 8;
+localparam [31:0] NOTCH_CTRL_MASK = 32'h0000_1FF1;
 
 // Loop profiles
 localparam [15:0] PROF_BASE = 16'h0C00;
