@@ -324,9 +324,10 @@ Filter. The state ``v = (vr, vi)`` is two 24-bit signed values in units of
 1. ``wr = (c*vr - s*vi + 2^13) >>> 14`` and ``wi = (s*vr + c*vi + 2^13) >>> 14``.
 2. With the section enabled and ``x[t] = (I, Q)`` not flagged, per rail
    ``vn = sat24(256*x + w - (w >>> R))`` and ``e = vn - w``, then ``v = vn``.
-   The output is ``sat6((e + 128) >>> 8)`` per rail, not flagged. The gradient
-   is ``g[t] = er*(wi >>> 8) - ei*(wr >>> 8)``.
-3. With the section enabled and ``x[t]`` flagged, ``v = w``, the output is 0
+   The output ``o = sat6((e + 128) >>> 8)`` per rail is not flagged, and the
+   gradient is ``g[t] = or*(wi >>> 8) - oi*(wr >>> 8)``, taken from the
+   rounded output.
+3. With the section enabled and ``x[t]`` flagged, ``v = sat24(w)``, the output is 0
    and flagged, and ``g[t] = 0``. The state keeps rotating at ``F`` through a
    blanked pulse, so the section is still in step with the interferer after
    it, and adaptation is frozen.
@@ -365,7 +366,7 @@ the tone over the samples from the convergence bound to twice that bound.
      - by sample 60,000
      - at least 35 dB
    * - tones of amplitude 21 and 15, within 10 MHz of 0 and at least 3 MHz apart
-     - by sample 150,000
+     - by sample 250,000
      - at least 20 dB
    * - one tone of amplitude 21 swept at 1 MHz per ms, after converging
      - stays within 20 kHz
