@@ -238,7 +238,8 @@ works through these steps, in this order:
    clear and ``p[t] * 2^(k+4) > T * S``, with ``S`` as it stands at the start
    of the period.
 2. Marking. If ``d[t]`` is set, ``o[j]`` is set for ``j`` from ``t - PRE`` to
-   ``t``, and ``P`` is loaded with ``POST``. Otherwise ``o[t]`` is set when
+   ``t``, but not below 0 (the first period after reset), and ``P`` is loaded
+   with ``POST``. Otherwise ``o[t]`` is set when
    ``P`` is not 0, and ``P`` then decreases by 1 if it is not 0. So a crossing
    in period ``t`` blanks samples ``t - PRE`` to ``t + POST``, and the windows
    of several crossings merge.
