@@ -1,0 +1,130 @@
+// Checker bound into every jnd_blanker
+module jnd_blanker_chk #(
+    parameter int DELAY = 128
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         tb_tick,
+    input logic [  7:0] step_q,
+    input logic [  5:0] cond_i,
+    input logic [  5:0] cond_q,
+    input logic         cond_blank,
+    input logic [  5:0] blank_out_i,
+    input logic [  5:0] blank_out_q,
+    input logic         blank_out_flag,
+    input logic         out_own_q,
+    input logic [126:0] own_line_q,
+    input logic [  6:0] filled_q,
+    input logic [ 31:0] count_q,
+    input logic         blank_ev_sat,
+    input logic         blank_rsp_valid,
+    input logic [ 31:0] blank_rsp_rdata
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Phase ring
+  a_step_onehot :
+  assert property ($onehot(step_q))
+  else $error("jnd_blanker %m: phase ring %b is not one-hot", step_q);
+
+  a_step_on_tick :
+  assert property ($past(rst_n) && tb_tick |-> step_q[0])
+  else $error("jnd_blanker %m: phase ring is not at phase 0 on the tick");
+
+  // Presented sample
+  a_sample_on_tick :
+  assert property ($past(rst_n) && !tb_tick |-> $stable({blank_out_i, blank_out_q, blank_out_flag}))
+  else $error("jnd_blanker %m: presented sample changed away from the tick");
+
+  a_blank_is_zero :
+  assert property (blank_out_flag |-> blank_out_i == 6'd0 && blank_out_q == 6'd0)
+  else $error("jnd_blanker %m: blanked sample %0d,%0d is not zero", blank_out_i, blank_out_q);
+
+  a_sample_known :
+  assert property (!$isunknown({blank_out_i, blank_out_q, blank_out_flag}))
+  else $error("jnd_blanker %m: presented sample unknown");
+
+  a_own_is_flagged :
+  assert property (out_own_q |-> blank_out_flag)
+  else $error("jnd_blanker %m: a sample the blanker marked is presented unflagged");
+
+  // Every input sample is presented exactly DELAY ticks later, unchanged or
+  // flagged, and a sample flagged upstream stays flagged. A shadow line of the
+  // inputs seen on the ticks since reset gives the expected sample.
+  logic [12:0] shadow       [DELAY];
+  int          tick_count;
+  logic [12:0] shadow_entry;
+
+  assign shadow_entry = shadow[tick_count%DELAY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count <= 0;
+    end else if (tb_tick) begin
+      shadow[tick_count%DELAY] <= {cond_blank, cond_i, cond_q};
+      tick_count <= tick_count + 1;
+    end
+  end
+
+  a_start_blanked :
+  assert property (tb_tick && tick_count < DELAY |-> blank_out_flag && !out_own_q)
+  else
+    $error(
+        "jnd_blanker %m: sample %0d after reset is not a blanked zero, or is counted", tick_count
+    );
+
+  a_delay_exact :
+  assert property (tb_tick && tick_count >= DELAY && !blank_out_flag |->
+      {blank_out_i, blank_out_q} == shadow_entry[11:0] && !shadow_entry[12])
+  else
+    $error(
+        "jnd_blanker %m: tick %0d presents %h, not the input of %0d ticks before (%h)",
+        tick_count,
+        {
+          blank_out_flag, blank_out_i, blank_out_q
+        },
+        DELAY,
+        shadow_entry
+    );
+
+  // Marks never cover entries that hold no sample since reset
+  a_marks_filled :
+  assert property ((own_line_q >> filled_q) == '0)
+  else $error("jnd_blanker %m: a mark lies beyond the %0d samples since reset", filled_q);
+
+  // Count and its saturation event
+  a_count_steps :
+  assert property ($past(
+      rst_n
+  ) && count_q != $past(
+      count_q
+  ) |-> ($past(
+      step_q[6]
+  ) && count_q == $past(
+      count_q
+  ) + 1) || $past(
+      step_q[7]
+  ))
+  else
+    $error(
+        "jnd_blanker %m: count moved from %0d to %0d outside its steps", $past(count_q), count_q
+    );
+
+  a_event_at_max :
+  assert property ($past(
+      rst_n
+  ) && blank_ev_sat |-> count_q == 32'hFFFF_FFFF && $past(
+      count_q
+  ) == 32'hFFFF_FFFE)
+  else $error("jnd_blanker %m: saturation event with the count at %0d", count_q);
+
+  // Register answers
+  a_rdata_idle_zero :
+  assert property (!blank_rsp_valid |-> blank_rsp_rdata == 32'd0)
+  else $error("jnd_blanker %m: read data %h outside an answer", blank_rsp_rdata);
+
+endmodule
