@@ -1,0 +1,377 @@
+// One section of the adaptive notch: a complex filter with its zero on the
+// unit circle at the frequency estimate and its pole at radius 1 - 2^-R on
+// the same ray. Each period rotates the state by the current coefficients,
+// forms the output, and turns the sign of the gradient into a frequency step
+// for the sample after next. The coefficients for the next sample are worked
+// out from the frequency in the same period.
+module jnd_notch_section (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 7:0] notch_step,
+    input  wire [ 5:0] sec_in_i,
+    input  wire [ 5:0] sec_in_q,
+    input  wire        sec_in_flag,
+    input  wire        sec_enable,
+    input  wire [ 3:0] sec_radius,
+    input  wire [ 4:0] sec_step,
+    input  wire        sec_freq_load,
+    input  wire [31:0] sec_freq_value,
+    output wire [ 5:0] sec_out_i,
+    output wire [ 5:0] sec_out_q,
+    output wire        sec_out_flag,
+    output wire [31:0] sec_freq
+);
+
+  `include "jnd_defs.vh"
+  `include "jnd_notch_table.vh"
+
+  localparam integer PRODUCT_W = NOTCH_COEF_W + NOTCH_STATE_W;
+  localparam integer SUM_W = PRODUCT_W + 1;
+  localparam integer W_W = SUM_W - NOTCH_COEF_FRAC;
+  localparam integer FEED_W = W_W + 1;
+  localparam integer ERR_W = W_W + 2;
+  localparam integer TAP_W = W_W - NOTCH_GRAD_SHIFT;
+  localparam integer GRAD_W = CS_W + TAP_W;
+  localparam integer DELTA_PRODUCT_W = NOTCH_RESIDUAL_W + 17;
+  localparam integer DELTA_W = 9;
+  localparam integer ROT_PRODUCT_W = NOTCH_COEF_W + DELTA_W;
+
+  localparam signed [SUM_W-1:0] SUM_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
+  localparam signed [DELTA_PRODUCT_W-1:0] DELTA_HALF = 1 <<< (NOTCH_DELTA_SHIFT - 1);
+  localparam signed [ROT_PRODUCT_W-1:0] ROT_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
+  localparam signed [ERR_W-1:0] OUT_HALF = 1 <<< (NOTCH_STATE_FRAC - 1);
+  localparam signed [16:0] TWO_PI = NOTCH_TWO_PI[16:0];
+  localparam signed [FEED_W:0] STATE_HIGH = (1 <<< (NOTCH_STATE_W - 1)) - 1;
+  localparam signed [FEED_W:0] STATE_LOW = -(1 <<< (NOTCH_STATE_W - 1));
+  localparam signed [ERR_W-NOTCH_STATE_FRAC-1:0] OUT_HIGH = (1 <<< (CS_W - 1)) - 1;
+  localparam signed [ERR_W-NOTCH_STATE_FRAC-1:0] OUT_LOW = -(1 <<< (CS_W - 1));
+
+  // Steps, by phase of the sample period
+  localparam integer PH_PRODUCT = 0;
+  localparam integer PH_SUM = 1;
+  localparam integer PH_FEEDBACK = 2;
+  localparam integer PH_STATE = 3;
+  localparam integer PH_ERROR = 4;
+  localparam integer PH_ROUND = 5;
+  localparam integer PH_GRADIENT = 6;
+  localparam integer PH_SIGN = 7;
+  localparam integer PH_STEP = 0;
+  localparam integer PH_DELTA = 1;
+  localparam integer PH_DELTA_ROUND = 2;
+  localparam integer PH_ROTATE = 3;
+  localparam integer PH_ROTATE_ROUND = 4;
+  localparam integer PH_COEF = 5;
+  localparam integer PH_LOAD = 7;
+
+  function signed [NOTCH_STATE_W-1:0] saturate_state;
+    input signed [FEED_W:0] value;
+    begin
+      if (value > STATE_HIGH) begin
+        saturate_state = STATE_HIGH[NOTCH_STATE_W-1:0];
+      end else if (value < STATE_LOW) begin
+        saturate_state = STATE_LOW[NOTCH_STATE_W-1:0];
+      end else begin
+        saturate_state = value[NOTCH_STATE_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [CS_W-1:0] saturate_out;
+    input signed [ERR_W-NOTCH_STATE_FRAC-1:0] value;
+    begin
+      if (value > OUT_HIGH) begin
+        saturate_out = OUT_HIGH[CS_W-1:0];
+      end else if (value < OUT_LOW) begin
+        saturate_out = OUT_LOW[CS_W-1:0];
+      end else begin
+        saturate_out = value[CS_W-1:0];
+      end
+    end
+  endfunction
+
+  // Frequency: freq_q holds F for the sample after the current one
+  reg  [NOTCH_FREQ_W-1:0] freq_q;
+  reg                     sign_valid_q;
+  reg                     sign_negative_q;
+  reg  [NOTCH_STEP_W-1:0] sign_step_q;
+  reg  [             1:0] drop_q;
+  wire [NOTCH_FREQ_W-1:0] freq_step;
+
+  assign freq_step = {{(NOTCH_FREQ_W - 1) {1'b0}}, 1'b1} << sign_step_q;
+
+  // A load also drops the two steps still on their way, whose gradients
+  // were taken against the old frequency.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_q <= {NOTCH_FREQ_W{1'b0}};
+      drop_q <= 2'd0;
+    end else if (notch_step[PH_LOAD] && sec_freq_load) begin
+      freq_q <= sec_freq_value;
+      drop_q <= 2'd2;
+    end else if (notch_step[PH_STEP]) begin
+      if (drop_q != 2'd0) begin
+        drop_q <= drop_q - 2'd1;
+      end else if (sign_valid_q) begin
+        freq_q <= sign_negative_q ? freq_q + freq_step : freq_q - freq_step;
+      end
+    end
+  end
+
+  assign sec_freq = freq_q;
+
+  // Rotation coefficients for the next sample, from the quarter-wave table
+  // and a first-order step from the middle of the table interval
+  reg signed [NOTCH_COEF_W-1:0] table_cos_q;
+  reg signed [NOTCH_COEF_W-1:0] table_sin_q;
+  reg signed [DELTA_PRODUCT_W-1:0] delta_product_q;
+  reg signed [DELTA_W-1:0] delta_q;
+  reg signed [ROT_PRODUCT_W-1:0] rot_sin_q;
+  reg signed [ROT_PRODUCT_W-1:0] rot_cos_q;
+  reg signed [NOTCH_COEF_W-1:0] coef_cos_next_q;
+  reg signed [NOTCH_COEF_W-1:0] coef_sin_next_q;
+  reg signed [NOTCH_COEF_W-1:0] coef_cos_q;
+  reg signed [NOTCH_COEF_W-1:0] coef_sin_q;
+  wire [NOTCH_TABLE_W-1:0] table_index;
+  wire signed [NOTCH_RESIDUAL_W-1:0] residual;
+  wire [14:0] quarter_near;
+  wire [14:0] quarter_far;
+  reg signed [NOTCH_COEF_W-1:0] table_cos;
+  reg signed [NOTCH_COEF_W-1:0] table_sin;
+  // Only the bits above the rounding shifts are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DELTA_PRODUCT_W-1:0] delta_rounded;
+  wire signed [ROT_PRODUCT_W-1:0] rot_sin_rounded;
+  wire signed [ROT_PRODUCT_W-1:0] rot_cos_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign table_index = freq_q[NOTCH_FREQ_W-1-:NOTCH_TABLE_W];
+  assign residual = {
+    ~freq_q[NOTCH_FREQ_W-NOTCH_TABLE_W-1], freq_q[NOTCH_FREQ_W-NOTCH_TABLE_W-2-:NOTCH_RESIDUAL_W-1]
+  };
+  assign quarter_near = notch_quarter(table_index[5:0]);
+  assign quarter_far = notch_quarter(~table_index[5:0]);
+  assign delta_rounded = (delta_product_q + DELTA_HALF) >>> NOTCH_DELTA_SHIFT;
+  assign rot_sin_rounded = (rot_sin_q + ROT_HALF) >>> NOTCH_COEF_FRAC;
+  assign rot_cos_rounded = (rot_cos_q + ROT_HALF) >>> NOTCH_COEF_FRAC;
+
+  always @(*) begin
+    case (table_index[7:6])
+      2'd0: begin
+        table_cos = {1'b0, quarter_near};
+        table_sin = {1'b0, quarter_far};
+      end
+      2'd1: begin
+        table_cos = -{1'b0, quarter_far};
+        table_sin = {1'b0, quarter_near};
+      end
+      2'd2: begin
+        table_cos = -{1'b0, quarter_near};
+        table_sin = -{1'b0, quarter_far};
+      end
+      default: begin
+        table_cos = {1'b0, quarter_far};
+        table_sin = -{1'b0, quarter_near};
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_cos_q     <= {NOTCH_COEF_W{1'b0}};
+      table_sin_q     <= {NOTCH_COEF_W{1'b0}};
+      delta_product_q <= {DELTA_PRODUCT_W{1'b0}};
+      delta_q         <= {DELTA_W{1'b0}};
+      rot_sin_q       <= {ROT_PRODUCT_W{1'b0}};
+      rot_cos_q       <= {ROT_PRODUCT_W{1'b0}};
+      coef_cos_next_q <= {NOTCH_COEF_W{1'b0}};
+      coef_sin_next_q <= {NOTCH_COEF_W{1'b0}};
+      coef_cos_q      <= {NOTCH_COEF_W{1'b0}};
+      coef_sin_q      <= {NOTCH_COEF_W{1'b0}};
+    end else begin
+      if (notch_step[PH_DELTA]) begin
+        table_cos_q     <= table_cos;
+        table_sin_q     <= table_sin;
+        delta_product_q <= residual * TWO_PI;
+      end
+      if (notch_step[PH_DELTA_ROUND]) begin
+        delta_q <= delta_rounded[DELTA_W-1:0];
+      end
+      if (notch_step[PH_ROTATE]) begin
+        rot_sin_q <= table_sin_q * delta_q;
+        rot_cos_q <= table_cos_q * delta_q;
+      end
+      if (notch_step[PH_ROTATE_ROUND]) begin
+        rot_sin_q <= rot_sin_rounded;
+        rot_cos_q <= rot_cos_rounded;
+      end
+      if (notch_step[PH_COEF]) begin
+        coef_cos_next_q <= table_cos_q - rot_sin_q[NOTCH_COEF_W-1:0];
+        coef_sin_next_q <= table_sin_q + rot_cos_q[NOTCH_COEF_W-1:0];
+      end
+      if (notch_step[PH_LOAD]) begin
+        coef_cos_q <= coef_cos_next_q;
+        coef_sin_q <= coef_sin_next_q;
+      end
+    end
+  end
+
+  // Filter
+  reg signed  [NOTCH_STATE_W-1:0] state_i_q;
+  reg signed  [NOTCH_STATE_W-1:0] state_q_q;
+  reg signed  [    PRODUCT_W-1:0] product_cr_q;
+  reg signed  [    PRODUCT_W-1:0] product_si_q;
+  reg signed  [    PRODUCT_W-1:0] product_sr_q;
+  reg signed  [    PRODUCT_W-1:0] product_ci_q;
+  // Bits below the rounding shift are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [        SUM_W-1:0] sum_i_q;
+  reg signed  [        SUM_W-1:0] sum_q_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [          W_W-1:0] rot_i_q;
+  reg signed  [          W_W-1:0] rot_q_q;
+  reg signed  [       FEED_W-1:0] feed_i_q;
+  reg signed  [       FEED_W-1:0] feed_q_q;
+  reg signed  [NOTCH_STATE_W-1:0] next_i_q;
+  reg signed  [NOTCH_STATE_W-1:0] next_q_q;
+  reg signed  [        ERR_W-1:0] err_i_q;
+  reg signed  [        ERR_W-1:0] err_q_q;
+  reg signed  [         CS_W-1:0] result_i_q;
+  reg signed  [         CS_W-1:0] result_q_q;
+  reg signed  [       GRAD_W-1:0] grad_a_q;
+  reg signed  [       GRAD_W-1:0] grad_b_q;
+  reg         [         CS_W-1:0] out_i_q;
+  reg         [         CS_W-1:0] out_q_q;
+  reg                             out_flag_q;
+  wire signed [         CS_W-1:0] in_i;
+  wire signed [         CS_W-1:0] in_q;
+  wire signed [         FEED_W:0] drive_i;
+  wire signed [         FEED_W:0] drive_q;
+  // Only the bits above the rounding shifts are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [        ERR_W-1:0] out_round_i;
+  wire signed [        ERR_W-1:0] out_round_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [        TAP_W-1:0] tap_i;
+  wire signed [        TAP_W-1:0] tap_q;
+  wire signed [          W_W-1:0] rot_next_i;
+  wire signed [          W_W-1:0] rot_next_q;
+  wire signed [          W_W-1:0] pole_i;
+  wire signed [          W_W-1:0] pole_q;
+
+  assign in_i = sec_in_i;
+  assign in_q = sec_in_q;
+  assign drive_i = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {in_i[CS_W-1]}}, in_i, {NOTCH_STATE_FRAC{1'b0}}}
+      + {feed_i_q[FEED_W-1], feed_i_q};
+  assign drive_q = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {in_q[CS_W-1]}}, in_q, {NOTCH_STATE_FRAC{1'b0}}}
+      + {feed_q_q[FEED_W-1], feed_q_q};
+  assign out_round_i = err_i_q + OUT_HALF;
+  assign out_round_q = err_q_q + OUT_HALF;
+  assign tap_i = rot_i_q[W_W-1:NOTCH_GRAD_SHIFT];
+  assign tap_q = rot_q_q[W_W-1:NOTCH_GRAD_SHIFT];
+  assign rot_next_i = sum_i_q[SUM_W-1:NOTCH_COEF_FRAC];
+  assign rot_next_q = sum_q_q[SUM_W-1:NOTCH_COEF_FRAC];
+  assign pole_i = rot_next_i >>> sec_radius;
+  assign pole_q = rot_next_q >>> sec_radius;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_i_q       <= {NOTCH_STATE_W{1'b0}};
+      state_q_q       <= {NOTCH_STATE_W{1'b0}};
+      product_cr_q    <= {PRODUCT_W{1'b0}};
+      product_si_q    <= {PRODUCT_W{1'b0}};
+      product_sr_q    <= {PRODUCT_W{1'b0}};
+      product_ci_q    <= {PRODUCT_W{1'b0}};
+      sum_i_q         <= {SUM_W{1'b0}};
+      sum_q_q         <= {SUM_W{1'b0}};
+      rot_i_q         <= {W_W{1'b0}};
+      rot_q_q         <= {W_W{1'b0}};
+      feed_i_q        <= {FEED_W{1'b0}};
+      feed_q_q        <= {FEED_W{1'b0}};
+      next_i_q        <= {NOTCH_STATE_W{1'b0}};
+      next_q_q        <= {NOTCH_STATE_W{1'b0}};
+      err_i_q         <= {ERR_W{1'b0}};
+      err_q_q         <= {ERR_W{1'b0}};
+      result_i_q      <= {CS_W{1'b0}};
+      result_q_q      <= {CS_W{1'b0}};
+      grad_a_q        <= {GRAD_W{1'b0}};
+      grad_b_q        <= {GRAD_W{1'b0}};
+      sign_valid_q    <= 1'b0;
+      sign_negative_q <= 1'b0;
+      sign_step_q     <= {NOTCH_STEP_W{1'b0}};
+      out_i_q         <= {CS_W{1'b0}};
+      out_q_q         <= {CS_W{1'b0}};
+      out_flag_q      <= 1'b1;
+    end else begin
+      if (notch_step[PH_PRODUCT]) begin
+        product_cr_q <= coef_cos_q * state_i_q;
+        product_si_q <= coef_sin_q * state_q_q;
+        product_sr_q <= coef_sin_q * state_i_q;
+        product_ci_q <= coef_cos_q * state_q_q;
+      end
+      if (notch_step[PH_SUM]) begin
+        sum_i_q <= product_cr_q - product_si_q + SUM_HALF;
+        sum_q_q <= product_sr_q + product_ci_q + SUM_HALF;
+      end
+      if (notch_step[PH_FEEDBACK]) begin
+        rot_i_q  <= rot_next_i;
+        rot_q_q  <= rot_next_q;
+        feed_i_q <= {rot_next_i[W_W-1], rot_next_i} - {pole_i[W_W-1], pole_i};
+        feed_q_q <= {rot_next_q[W_W-1], rot_next_q} - {pole_q[W_W-1], pole_q};
+      end
+
+      // A blanked sample keeps the state turning at the estimate, and a
+      // disabled section keeps it at zero.
+      if (notch_step[PH_STATE]) begin
+        if (!sec_enable) begin
+          next_i_q <= {NOTCH_STATE_W{1'b0}};
+          next_q_q <= {NOTCH_STATE_W{1'b0}};
+        end else if (sec_in_flag) begin
+          next_i_q <= saturate_state({{2{rot_i_q[W_W-1]}}, rot_i_q});
+          next_q_q <= saturate_state({{2{rot_q_q[W_W-1]}}, rot_q_q});
+        end else begin
+          next_i_q <= saturate_state(drive_i);
+          next_q_q <= saturate_state(drive_q);
+        end
+      end
+      if (notch_step[PH_ERROR]) begin
+        state_i_q <= next_i_q;
+        state_q_q <= next_q_q;
+        err_i_q <= {{(ERR_W - NOTCH_STATE_W) {next_i_q[NOTCH_STATE_W-1]}}, next_i_q}
+            - {{(ERR_W - W_W) {rot_i_q[W_W-1]}}, rot_i_q};
+        err_q_q <= {{(ERR_W - NOTCH_STATE_W) {next_q_q[NOTCH_STATE_W-1]}}, next_q_q}
+            - {{(ERR_W - W_W) {rot_q_q[W_W-1]}}, rot_q_q};
+      end
+      if (notch_step[PH_ROUND]) begin
+        result_i_q <= saturate_out(out_round_i[ERR_W-1:NOTCH_STATE_FRAC]);
+        result_q_q <= saturate_out(out_round_q[ERR_W-1:NOTCH_STATE_FRAC]);
+      end
+      if (notch_step[PH_GRADIENT]) begin
+        grad_a_q <= result_i_q * tap_q;
+        grad_b_q <= result_q_q * tap_i;
+      end
+      if (notch_step[PH_SIGN]) begin
+        sign_valid_q    <= sec_enable && !sec_in_flag && grad_a_q != grad_b_q;
+        sign_negative_q <= grad_a_q < grad_b_q;
+        sign_step_q     <= sec_step;
+        if (!sec_enable) begin
+          out_i_q    <= sec_in_i;
+          out_q_q    <= sec_in_q;
+          out_flag_q <= sec_in_flag;
+        end else if (sec_in_flag) begin
+          out_i_q    <= {CS_W{1'b0}};
+          out_q_q    <= {CS_W{1'b0}};
+          out_flag_q <= 1'b1;
+        end else begin
+          out_i_q    <= result_i_q;
+          out_q_q    <= result_q_q;
+          out_flag_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign sec_out_i    = out_i_q;
+  assign sec_out_q    = out_q_q;
+  assign sec_out_flag = out_flag_q;
+
+endmodule
