@@ -1,0 +1,518 @@
+#!/usr/bin/env python3
+"""Runs one blanker or notch case in the simulator and compares the log with front_ref."""
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+
+BENCH = Path(__file__).resolve().parent
+ROOT = BENCH.parents[2]
+sys.path.insert(0, str(BENCH))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+import front_ref  # noqa: E402
+from front_ref import Blanker, Notch, regs  # noqa: E402
+from jndmodel import blanker as dme  # noqa: E402
+
+OP_WRITE, OP_READ, OP_RESET, OP_END = 0, 1, 2, 3
+PROBE = 1 << 31
+SLICE = 0x20  # the benches run input 1
+CYCLES = 8
+
+
+def quantize(values, rng=None):
+    i = np.clip(np.round(values.real), -32, 31).astype(int)
+    q = np.clip(np.round(values.imag), -32, 31).astype(int)
+    return i, q
+
+
+def noise(rng, count, sigma):
+    return sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+
+
+class Case:
+    def __init__(self, unit, seed):
+        self.unit = unit
+        self.rng = np.random.default_rng(seed)
+        self.samples = None
+        self.ops = []
+        self.cycle = 40
+
+    def at(self, cycle):
+        self.cycle = max(self.cycle, cycle)
+
+    def write(self, offset, value, gap=6):
+        self.ops.append((self.cycle, OP_WRITE, SLICE + offset, value & 0xFFFFFFFF))
+        self.cycle += gap
+
+    def read(self, offset, gap=6):
+        self.ops.append((self.cycle, OP_READ, SLICE + offset, 0))
+        self.cycle += gap
+
+    def probe(self, address, write):
+        self.ops.append((self.cycle, OP_WRITE if write else OP_READ, address, 0x1234))
+        self.cycle += 10
+
+    def reset(self, length):
+        self.ops.append((self.cycle, OP_RESET, 0, length))
+        self.cycle += length
+
+    def set_samples(self, i, q, flag):
+        flag = np.asarray(flag, bool)
+        i = np.where(flag, 0, i)
+        q = np.where(flag, 0, q)
+        self.samples = list(zip(flag.astype(int), i, q))
+
+    def files(self, work):
+        work.mkdir(parents=True, exist_ok=True)
+        with open(work / "samples.hex", "w") as handle:
+            for flag, i, q in self.samples:
+                handle.write(f"{(flag << 12) | ((i & 63) << 6) | (q & 63):04x}\n")
+        end = max(self.cycle, (len(self.samples) - 300) * CYCLES)
+        with open(work / "ops.hex", "w") as handle:
+            for cycle, kind, address, data in sorted(self.ops, key=lambda op: op[0]) + [(end, OP_END, 0, 0)]:
+                handle.write(f"{cycle:08x}\n{kind:08x}\n{address:08x}\n{data:08x}\n")
+        return end
+
+
+# Blanker cases
+
+def blanker_signal(case, count, sigma, duty, peak_db, miss=0.0, seed=1):
+    rng = case.rng
+    values = noise(rng, count, sigma)
+    pulses = dme.dme_pairs(count, peak_power=2 * sigma * sigma * 10 ** (peak_db / 10), duty=duty, seed=seed,
+                           offset_hz=1.1e6)
+    i, q = quantize(values + pulses)
+    flag = rng.random(count) < miss
+    case.set_samples(i, q, flag)
+    return np.abs(pulses) > 2 * sigma
+
+
+def read_all_blanker(case):
+    for offset in range(0, 0x20, 4):
+        case.read(offset)
+
+
+def case_blanker_pulses(seed):
+    case = Case(0, seed)
+    blanker_signal(case, 40000, 3.0, 0.1, 20.0, miss=0.02, seed=seed)
+    case.write(regs.BLANK_GUARD, 40 | (60 << 16))
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_CTRL, 1 | 2 | (6 << 4) | (9 << 8))
+    read_all_blanker(case)
+    for period in range(1500, 20000, 1100):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        read_all_blanker(case)
+    case.at(21000 * CYCLES)
+    case.write(regs.BLANK_COUNT, 0xFFFF_FFF0)
+    case.write(regs.BLANK_DUTY, 5)
+    case.probe(0x80 + 4 * int(case.rng.integers(32)), True)
+    case.probe(SLICE + PROBE, False)
+    case.at(30000 * CYCLES)
+    case.write(regs.BLANK_FLOOR, 18 << 6)
+    for period in range(31000, 39000, 1100):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        read_all_blanker(case)
+    return case
+
+
+def case_blanker_mid_pulse(seed):
+    case = Case(0, seed)
+    hits = blanker_signal(case, 60000, 2.5, 0.15, 22.0, seed=seed + 7)
+    case.write(regs.BLANK_FLOOR, 13 << 5)
+    case.write(regs.BLANK_GUARD, 30 | (50 << 16))
+    case.write(regs.BLANK_THRESHOLD, 0x060)
+    case.write(regs.BLANK_CTRL, 1 | (5 << 4) | (8 << 8))
+    starts = [p for p in range(1, len(hits)) if hits[p] and not hits[p - 1] and p > 600]
+    settings = [
+        (regs.BLANK_GUARD, 5 | (10 << 16)),
+        (regs.BLANK_GUARD, 127 | (255 << 16)),
+        (regs.BLANK_THRESHOLD, 0x3FF),
+        (regs.BLANK_THRESHOLD, 0x020),
+        (regs.BLANK_CTRL, 0 | (5 << 4) | (8 << 8)),
+        (regs.BLANK_CTRL, 1 | (7 << 4) | (8 << 8)),
+        (regs.BLANK_FLOOR, 0),
+        (regs.BLANK_COUNT, 3),
+    ]
+    for index, start in enumerate(starts[:48]):
+        # while the pulse is detected, or while its samples leave the line blanked
+        case.at((start + int(case.rng.integers(-40, 260))) * CYCLES + int(case.rng.integers(8)))
+        offset, value = settings[index % len(settings)]
+        case.write(offset, value)
+        case.read(regs.BLANK_COUNT)
+        case.read(regs.BLANK_STATUS)
+    return case
+
+
+def case_blanker_reset(seed):
+    case = Case(0, seed)
+    hits = blanker_signal(case, 30000, 3.0, 0.1, 20.0, seed=seed + 3)
+    program = [(regs.BLANK_GUARD, 20 | (40 << 16)), (regs.BLANK_THRESHOLD, 0x080),
+               (regs.BLANK_FLOOR, 18 << 4), (regs.BLANK_CTRL, 1 | (4 << 4) | (8 << 8))]
+    for offset, value in program:
+        case.write(offset, value)
+    starts = [p for p in range(1, len(hits)) if hits[p] and not hits[p - 1] and p > 2000]
+    for start in starts[:6]:
+        case.at((start + 10) * CYCLES + int(case.rng.integers(8)))
+        case.reset(5 + int(case.rng.integers(12)))
+        # first access in the first cycle out of reset
+        case.read(regs.BLANK_CTRL, gap=4)
+        read_all_blanker(case)
+        for offset, value in program:
+            case.write(offset, value)
+    return case
+
+
+def case_blanker_random(seed):
+    case = Case(0, seed)
+    count = 40000
+    rng = case.rng
+    values = noise(rng, count, rng.uniform(1, 6))
+    pulses = dme.dme_pairs(count, peak_power=300.0, duty=0.15, seed=seed)
+    values = values + pulses
+    values[rng.random(count) < 0.01] = -32 - 32j
+    i, q = quantize(values)
+    case.set_samples(i, q, rng.random(count) < 0.05)
+    case.write(regs.BLANK_CTRL, 1 | 2 | (3 << 4) | (8 << 8))
+    while case.cycle < (count - 400) * CYCLES:
+        choice = int(rng.integers(8))
+        if choice == 0:
+            case.write(regs.BLANK_CTRL, int(rng.integers(1 << 16)))
+        elif choice == 1:
+            case.write(regs.BLANK_THRESHOLD, int(rng.integers(1 << 12)))
+        elif choice == 2:
+            case.write(regs.BLANK_GUARD, int(rng.integers(1 << 32)))
+        elif choice == 3:
+            case.write(regs.BLANK_FLOOR, int(rng.integers(1 << 32)))
+        elif choice == 4:
+            case.write(regs.BLANK_COUNT, int(rng.choice([0, 0xFFFFFFFE, int(rng.integers(1 << 32))])))
+        elif choice == 5:
+            case.write(4 * int(rng.integers(5, 8)), int(rng.integers(1 << 32)))
+        else:
+            case.read(4 * int(rng.integers(8)))
+        case.cycle += int(rng.integers(20, 900))
+    return case
+
+
+# Notch cases
+
+def tones(case, count, specs, sigma):
+    t = np.arange(count)
+    values = noise(case.rng, count, sigma)
+    for freq, amplitude in specs:
+        values = values + amplitude * np.exp(2j * math.pi * freq / 56.25e6 * t + 1j * case.rng.uniform(0, 6))
+    return values
+
+
+def freq_word(hz):
+    return round(hz / 56.25e6 * 2 ** 32) & 0xFFFFFFFF
+
+
+def case_notch_tones(seed):
+    case = Case(1, seed)
+    count = 20000
+    values = tones(case, count, [(3.1e6, 21), (-5.3e6, 15)], 1.5)
+    flag = np.zeros(count, bool)
+    for start in case.rng.integers(1000, count - 500, 12):
+        flag[start:start + int(case.rng.integers(50, 400))] = True
+    i, q = quantize(values)
+    case.set_samples(i, q, flag)
+    case.write(regs.NOTCH0_FREQ, freq_word(2.9e6))
+    case.write(regs.NOTCH1_FREQ, freq_word(-5.0e6))
+    case.write(regs.NOTCH0_CTRL, 1 | (6 << 4) | (14 << 8))
+    case.write(regs.NOTCH1_CTRL, 1 | (6 << 4) | (14 << 8))
+    for period in range(500, count - 500, 700):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        for offset in (0, 4, 8, 12):
+            case.read(offset)
+    return case
+
+
+def case_notch_settings(seed):
+    case = Case(1, seed)
+    count = 16000
+    rng = case.rng
+    values = tones(case, count, [(rng.uniform(-10e6, 10e6), 20), (rng.uniform(-10e6, 10e6), 8)], 2.0)
+    i, q = quantize(values)
+    case.set_samples(i, q, rng.random(count) < 0.03)
+    while case.cycle < (count - 400) * CYCLES:
+        choice = int(rng.integers(6))
+        section = 8 * int(rng.integers(2))
+        if choice == 0:
+            case.write(section, int(rng.integers(1 << 16)) | 1)
+        elif choice == 1:
+            case.write(section, int(rng.integers(1 << 16)))
+        elif choice == 2:
+            case.write(section + 4, int(rng.integers(1 << 32)))
+        elif choice == 3:
+            case.write(0x10 + 4 * int(rng.integers(4)), 7)
+        elif choice == 4:
+            case.probe(0x80 + 4 * int(rng.integers(32)), bool(rng.integers(2)))
+        else:
+            case.read(4 * int(rng.integers(8)))
+        case.cycle += int(rng.integers(5, 700))
+    return case
+
+
+def case_notch_reset(seed):
+    case = Case(1, seed)
+    count = 12000
+    values = tones(case, count, [(4.4e6, 21)], 1.5)
+    i, q = quantize(values)
+    case.set_samples(i, q, np.zeros(count, bool))
+    program = [(regs.NOTCH0_CTRL, 1 | (5 << 4) | (14 << 8)), (regs.NOTCH1_CTRL, 1 | (6 << 4) | (12 << 8)),
+               (regs.NOTCH0_FREQ, freq_word(4.0e6))]
+    for offset, value in program:
+        case.write(offset, value)
+    for period in (3000, 6500, 9000):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        case.reset(4 + int(case.rng.integers(10)))
+        case.read(regs.NOTCH0_CTRL, gap=4)
+        for offset, value in program:
+            case.write(offset, value)
+    return case
+
+
+def case_notch_full_scale(seed):
+    case = Case(1, seed)
+    count = 12000
+    t = np.arange(count)
+    values = 45 * np.exp(2j * math.pi * 0.7e6 / 56.25e6 * t)
+    values[4000:6000] = -32 - 32j
+    i, q = quantize(values)
+    case.set_samples(i, q, np.zeros(count, bool))
+    case.write(regs.NOTCH0_CTRL, 1 | (8 << 4) | (10 << 8))
+    case.write(regs.NOTCH1_CTRL, 1 | (15 << 4) | (20 << 8))
+    case.write(regs.NOTCH1_FREQ, freq_word(0.7e6))
+    return case
+
+
+CASES = {
+    "blanker_pulses": case_blanker_pulses,
+    "blanker_mid_pulse": case_blanker_mid_pulse,
+    "blanker_reset": case_blanker_reset,
+    "blanker_random": case_blanker_random,
+    "notch_tones": case_notch_tones,
+    "notch_settings": case_notch_settings,
+    "notch_reset": case_notch_reset,
+    "notch_full_scale": case_notch_full_scale,
+}
+
+
+# Log and comparison
+
+def parse(path):
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields:
+                entries.append(fields)
+    return entries
+
+
+def hex_signed(text):
+    value = int(text, 16)
+    return value - 64 if value & 32 else value
+
+
+class Checker:
+    def __init__(self, unit):
+        self.unit = unit
+        self.errors = []
+        self.checked = {"samples": 0, "reads": 0, "writes": 0, "events": 0, "writes while blanking": 0,
+                        "resets while blanking": 0}
+
+    def fail(self, text):
+        if len(self.errors) < 20:
+            print("MISMATCH:", text)
+        self.errors.append(text)
+
+    def run(self, entries):
+        segments = {}
+        for fields in entries:
+            segments.setdefault(int(fields[1]), []).append(fields)
+        # segments that a reset ended
+        self.segment_ends = set(sorted(segments)[:-1])
+        for segment in sorted(segments):
+            if self.unit == 0:
+                self.blanker_segment(segment, segments[segment])
+            else:
+                self.notch_segment(segment, segments[segment])
+
+    def blanker_segment(self, segment, entries):
+        periods = {}
+        writes = {}
+        reads = {}
+        events = []
+        shadow = {regs.BLANK_CTRL: 0, regs.BLANK_THRESHOLD: 0, regs.BLANK_GUARD: 0}
+        masks = {regs.BLANK_CTRL: regs.BLANK_CTRL_MASK, regs.BLANK_THRESHOLD: regs.BLANK_THRESHOLD_MASK,
+                 regs.BLANK_GUARD: regs.BLANK_GUARD_MASK}
+        for fields in entries:
+            kind = fields[0]
+            if kind == "P":
+                periods[int(fields[2])] = fields
+            elif kind == "W":
+                offset = int(fields[4], 16) & 0x1F
+                value = int(fields[5], 16)
+                error = int(fields[6])
+                read_only = offset in (regs.BLANK_DUTY, regs.BLANK_DUTY_SEQ, regs.BLANK_STATUS)
+                self.checked["writes"] += 1
+                if error != read_only:
+                    self.fail(f"segment {segment}: write of {offset:#x} answered error {error}")
+                if not read_only:
+                    writes.setdefault(int(fields[2]) + 2, []).append((offset, value))
+                    if offset in shadow:
+                        shadow[offset] = value & masks[offset]
+            elif kind == "R":
+                offset = int(fields[4], 16) & 0x1F
+                reads.setdefault(int(fields[2]), []).append(
+                    (int(fields[3]), offset, int(fields[5], 16), int(fields[6]), dict(shadow)))
+            elif kind == "E":
+                events.append(int(fields[2]))
+        model = Blanker()
+        for t in range(max(periods) + 1 if periods else 0):
+            fields = periods.get(t)
+            if fields is None:
+                self.fail(f"segment {segment}: period {t} missing from the log")
+                return
+            sample = (hex_signed(fields[3]), hex_signed(fields[4]), fields[5] == "1")
+            for offset, value in writes.get(t, []):
+                self.checked["writes while blanking"] += model.blanking(t)
+                model.write(offset, value)
+            before = model.live()
+            presented = model.period(t, sample)
+            after = model.live()
+            logged = (hex_signed(fields[6]), hex_signed(fields[7]), fields[8] == "1")
+            self.checked["samples"] += 1
+            if logged != presented:
+                self.fail(f"segment {segment} period {t}: presented {logged}, reference {presented}")
+            for phase, offset, data, error, controls in reads.get(t, []):
+                self.checked["reads"] += 1
+                expected = controls.get(offset)
+                if expected is None:
+                    expected = (after if phase == 7 else before)[offset]
+                if error or data != expected:
+                    self.fail(f"segment {segment} period {t} phase {phase}: read {offset:#x} gave {data:#x} "
+                              f"error {error}, reference {expected:#x}")
+        self.checked["events"] += len(events)
+        if periods and segment in self.segment_ends and model.blanking(max(periods)):
+            self.checked["resets while blanking"] += 1
+        if events != model.events:
+            self.fail(f"segment {segment}: saturation events at {events}, reference {model.events}")
+
+    def notch_segment(self, segment, entries):
+        periods = {}
+        ctrls = {}
+        freq_writes = {}
+        reads = {}
+        shadow = [0, 0]
+        for fields in entries:
+            kind = fields[0]
+            if kind == "P":
+                periods[int(fields[2])] = fields
+            elif kind == "W":
+                offset = int(fields[4], 16) & 0x1F
+                value = int(fields[5], 16)
+                error = int(fields[6])
+                self.checked["writes"] += 1
+                if error != (offset >= 0x10):
+                    self.fail(f"segment {segment}: write of {offset:#x} answered error {error}")
+                if offset >= 0x10:
+                    continue
+                section = offset >> 3
+                m = int(fields[2])
+                if offset & 4:
+                    freq_writes[(m, section)] = value
+                else:
+                    ctrls[(m + 2, section)] = value
+                    shadow[section] = value & regs.NOTCH_CTRL_MASK
+            elif kind == "R":
+                offset = int(fields[4], 16) & 0x1F
+                reads.setdefault(int(fields[2]), []).append(
+                    (offset, int(fields[5], 16), int(fields[6]), list(shadow)))
+        model = Notch()
+        previous = (0, 0, True)
+        for t in range(max(periods) + 1 if periods else 0):
+            fields = periods.get(t)
+            if fields is None:
+                self.fail(f"segment {segment}: period {t} missing from the log")
+                return
+            sample = (hex_signed(fields[3]), hex_signed(fields[4]), fields[5] == "1")
+            logged = (hex_signed(fields[6]), hex_signed(fields[7]), fields[8] == "1")
+            # the output presented in period t comes from the input of period t - 2
+            self.checked["samples"] += 1
+            if logged != previous:
+                self.fail(f"segment {segment} period {t}: presented {logged}, reference {previous}")
+            out = model.period(t, sample, (ctrls.get((t, 0)), ctrls.get((t, 1))),
+                               (freq_writes.get((t, 0)), freq_writes.get((t, 1))))
+            freqs = model.freqs(t)
+            for offset, data, error, controls in reads.get(t, []):
+                self.checked["reads"] += 1
+                if offset >= 0x10:
+                    if not error or data:
+                        self.fail(f"segment {segment} period {t}: read of {offset:#x} gave {data:#x}, error {error}")
+                    continue
+                section = offset >> 3
+                allowed = [controls[section]] if not offset & 4 else [f for f in freqs[section] if f is not None]
+                if error or data not in allowed:
+                    self.fail(f"segment {segment} period {t}: read {offset:#x} gave {data:#x}, "
+                              f"reference {[hex(a) for a in allowed]}")
+            previous = out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case", choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--two-state", type=int, default=None)
+    args = parser.parse_args()
+    build = Path(os.environ.get("BUILD", "build"))
+    if not build.is_absolute():
+        build = ROOT / build
+    name = f"front_{args.case}_s{args.seed}" + (f"_x{args.two_state}" if args.two_state is not None else "")
+    work = build / "sim" / name
+    case = CASES[args.case](args.seed)
+    end = case.files(work)
+    rtl = Path(os.environ.get("RTL_DIR", ROOT / "rtl"))
+    if not rtl.is_absolute():
+        rtl = ROOT / rtl
+    unit_sources = ([str(rtl / "front" / "jnd_blanker.v"), str(rtl / "checkers" / "jnd_blanker_chk.sv"),
+                     str(BENCH / "blanker_binds.sv")] if case.unit == 0 else
+                    [str(rtl / "front" / "jnd_notch_section.v"), str(rtl / "front" / "jnd_notch.v"),
+                     str(rtl / "checkers" / "jnd_notch_chk.sv"), str(rtl / "checkers" / "jnd_notch_binds.sv")])
+    command = [str(ROOT / "tools" / "sim.sh"), "--top", "tb_front_unit", "--seed", str(args.seed),
+               "--build", str(work)]
+    if args.two_state is not None:
+        command += ["--two-state", str(args.two_state)]
+    command += ["--", f"+incdir+{rtl / 'include'}", "-F", str(rtl / "jnd_lib.f"), f"-GUNIT={case.unit}",
+                *unit_sources, str(BENCH / "tb_front_unit.sv"), f"+samples={work / 'samples.hex'}",
+                f"+ops={work / 'ops.hex'}", f"+log={work / 'unit.log'}", f"+watchdog={end + 20000}"]
+    env = dict(os.environ)
+    env["TWO_STATE_MODULE"] = "jnd_blanker" if case.unit == 0 else "jnd_notch"
+    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
+    (work / "sim.log").write_text(result.stdout + result.stderr)
+    passed_line = any(line.startswith("TEST PASSED") for line in result.stdout.splitlines())
+    if result.returncode != 0 or not passed_line:
+        print(result.stdout[-3000:] + result.stderr[-3000:])
+        print(f"TEST FAILED: {name}: the simulation did not pass (exit {result.returncode})")
+        return 1
+    checker = Checker(case.unit)
+    checker.run(parse(work / "unit.log"))
+    summary = ", ".join(f"{count} {what}" for what, count in checker.checked.items())
+    needs = {"blanker_mid_pulse": "writes while blanking", "blanker_reset": "resets while blanking"}
+    if args.case in needs and checker.checked[needs[args.case]] == 0:
+        checker.errors.append(f"the case never reached its condition ({needs[args.case]})")
+    if checker.errors or checker.checked["samples"] == 0:
+        print(f"TEST FAILED: {name}: {len(checker.errors)} mismatches ({summary})")
+        return 1
+    print(f"TEST PASSED: {name}: {summary} match the reference")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
