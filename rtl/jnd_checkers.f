@@ -3,6 +3,8 @@ checkers/jnd_ram_sp_chk.sv
 checkers/jnd_ram_1r1w_chk.sv
 checkers/jnd_timebase_chk.sv
 checkers/jnd_cond_chk.sv
+checkers/jnd_blanker_chk.sv
+checkers/jnd_front_chk.sv
 checkers/jnd_meas_chk.sv
 checkers/jnd_code_gen_chk.sv
 checkers/jnd_code_ram_chk.sv

@@ -3,6 +3,7 @@
 -F jnd_lib.f
 front/jnd_timebase.v
 front/jnd_cond.v
+front/jnd_blanker.v
 code/jnd_code_rr.v
 code/jnd_code_fetch.v
 code/jnd_code_gen.v

@@ -26,6 +26,8 @@ sources=(
   -F "$rtl/jnd_$variant.f" -F "$rtl/jnd_macros.f" -F "$rtl/jnd_checkers.f"
   "$tb/tb_pkg.sv" "$tb/tb_fe.sv" "$tb/tb_axi_mem.sv" "$tb/tb_axil_host.sv" "$tb/tb_top.sv"
 )
+# Builds with notches also bind the notch checkers
+grep -q 'jnd_notch\.f' "$rtl/jnd_$variant.f" && sources+=(-F "$rtl/jnd_checkers_notch.f")
 extra=()
 [ "$two_state" != "-" ] && extra=(--two-state "$two_state")
 

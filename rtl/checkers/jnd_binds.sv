@@ -32,6 +32,40 @@ bind jnd_cond jnd_cond_chk u_cond_chk (
     .cond_ev_double   (cond_ev_double)
 );
 
+bind jnd_blanker jnd_blanker_chk u_blanker_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tb_tick        (tb_tick),
+    .step_q         (step_q),
+    .cond_i         (cond_i),
+    .cond_q         (cond_q),
+    .cond_blank     (cond_blank),
+    .blank_out_i    (blank_out_i),
+    .blank_out_q    (blank_out_q),
+    .blank_out_flag (blank_out_flag),
+    .out_own_q      (out_own_q),
+    .own_line_q     (own_line_q),
+    .filled_q       (filled_q),
+    .count_q        (count_q),
+    .blank_ev_sat   (blank_ev_sat),
+    .blank_rsp_valid(blank_rsp_valid),
+    .blank_rsp_rdata(blank_rsp_rdata)
+);
+
+bind jnd_top jnd_front_chk #(
+    .NOTCH_EN(NOTCH_EN)
+) u_front_chk (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .tb_tick       (tb_tick),
+    .blank_out_i   (blank_out_i),
+    .blank_out_q   (blank_out_q),
+    .blank_out_flag(blank_out_flag),
+    .front_i       (front_i),
+    .front_q       (front_q),
+    .front_blank   (front_blank)
+);
+
 bind jnd_meas jnd_meas_chk u_meas_chk (
     .clk          (clk),
     .rst_n        (rst_n),

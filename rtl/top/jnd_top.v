@@ -62,8 +62,10 @@ module jnd_top #(
 );
 
   `include "jnd_defs.vh"
+  `include "jnd_regs.vh"
 
   localparam integer NUM_CH = SLOTS_PER_ENGINE * NUM_ENGINES;
+  localparam [SAMPLE_PHASE_W-1:0] SAMPLE_LAST_PHASE = {SAMPLE_PHASE_W{1'b1}};
 
   // Reset
   wire rst_sync_n;
@@ -144,10 +146,41 @@ module jnd_top #(
   wire [               NUM_INPUTS-1:0] cond_ev_miss;
   wire [               NUM_INPUTS-1:0] cond_ev_double;
 
+  // Unit register bus. The host drives it once its unit windows are in, and
+  // until then no access reaches the blankers and notches.
+  wire                                 unit_req_valid = 1'b0;
+  wire [                          1:0] unit_req_sel = 2'd0;
+  wire                                 unit_req_write = 1'b0;
+  wire [                          7:0] unit_req_addr = 8'd0;
+  wire [                         31:0] unit_req_wdata = 32'd0;
+  // Read by the host once its unit windows are in
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg                                  unit_rsp_valid;
+  reg                                  unit_rsp_err;
+  reg  [                         31:0] unit_rsp_rdata;
+  wire [               NUM_INPUTS-1:0] blank_ev_sat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Front-end chain of each input: conditioning, blanker, notch
+  wire [          NUM_INPUTS*CS_W-1:0] blank_out_i;
+  wire [          NUM_INPUTS*CS_W-1:0] blank_out_q;
+  wire [               NUM_INPUTS-1:0] blank_out_flag;
+  wire [          NUM_INPUTS*CS_W-1:0] front_i;
+  wire [          NUM_INPUTS*CS_W-1:0] front_q;
+  wire [               NUM_INPUTS-1:0] front_blank;
+  wire [               NUM_INPUTS-1:0] blank_rsp_valid;
+  wire [               NUM_INPUTS-1:0] blank_rsp_err;
+  wire [            NUM_INPUTS*32-1:0] blank_rsp_rdata;
+  wire [               NUM_INPUTS-1:0] notch_rsp_valid;
+  wire [               NUM_INPUTS-1:0] notch_rsp_err;
+  wire [            NUM_INPUTS*32-1:0] notch_rsp_rdata;
+
   genvar gi;
   generate
-    for (gi = 0; gi < NUM_INPUTS; gi = gi + 1) begin : g_cond
-      jnd_cond u_cond (
+    for (gi = 0; gi < NUM_INPUTS; gi = gi + 1) begin : g_input
+      jnd_cond #(
+          .OUT_DELAY(COND_DELAY)
+      ) u_cond (
           .clk              (clk),
           .rst_n            (rst_sync_n),
           .tb_tick          (tb_tick),
@@ -176,8 +209,106 @@ module jnd_top #(
           .cond_ev_miss     (cond_ev_miss[gi]),
           .cond_ev_double   (cond_ev_double[gi])
       );
+
+      jnd_blanker #(
+          .INPUT(gi)
+      ) u_blanker (
+          .clk            (clk),
+          .rst_n          (rst_sync_n),
+          .tb_tick        (tb_tick),
+          .cond_i         (cond_i[CS_W*gi+:CS_W]),
+          .cond_q         (cond_q[CS_W*gi+:CS_W]),
+          .cond_blank     (cond_blank[gi]),
+          .unit_req_valid (unit_req_valid),
+          .unit_req_sel   (unit_req_sel),
+          .unit_req_write (unit_req_write),
+          .unit_req_addr  (unit_req_addr),
+          .unit_req_wdata (unit_req_wdata),
+          .blank_rsp_valid(blank_rsp_valid[gi]),
+          .blank_rsp_err  (blank_rsp_err[gi]),
+          .blank_rsp_rdata(blank_rsp_rdata[32*gi+:32]),
+          .blank_out_i    (blank_out_i[CS_W*gi+:CS_W]),
+          .blank_out_q    (blank_out_q[CS_W*gi+:CS_W]),
+          .blank_out_flag (blank_out_flag[gi]),
+          .blank_ev_sat   (blank_ev_sat[gi])
+      );
+
+      if (NOTCH_EN != 0) begin : g_notch
+        jnd_notch #(
+            .INPUT(gi)
+        ) u_notch (
+            .clk            (clk),
+            .rst_n          (rst_sync_n),
+            .tb_tick        (tb_tick),
+            .blank_out_i    (blank_out_i[CS_W*gi+:CS_W]),
+            .blank_out_q    (blank_out_q[CS_W*gi+:CS_W]),
+            .blank_out_flag (blank_out_flag[gi]),
+            .unit_req_valid (unit_req_valid),
+            .unit_req_sel   (unit_req_sel),
+            .unit_req_write (unit_req_write),
+            .unit_req_addr  (unit_req_addr),
+            .unit_req_wdata (unit_req_wdata),
+            .notch_rsp_valid(notch_rsp_valid[gi]),
+            .notch_rsp_err  (notch_rsp_err[gi]),
+            .notch_rsp_rdata(notch_rsp_rdata[32*gi+:32]),
+            .notch_out_i    (front_i[CS_W*gi+:CS_W]),
+            .notch_out_q    (front_q[CS_W*gi+:CS_W]),
+            .notch_out_flag (front_blank[gi])
+        );
+      end else begin : g_notch_delay
+        // Same latency as the two notch sections, one sample each, loaded
+        // in the last phase so that the output changes on the tick
+        reg     [2*CS_W:0] delay_q[0:NOTCH_DELAY-1];
+        integer            stage;
+
+        always @(posedge clk or negedge rst_sync_n) begin
+          if (!rst_sync_n) begin
+            for (stage = 0; stage < NOTCH_DELAY; stage = stage + 1) begin
+              delay_q[stage] <= {1'b1, {(2 * CS_W) {1'b0}}};
+            end
+          end else if (tb_phase == SAMPLE_LAST_PHASE) begin
+            delay_q[0] <= {
+              blank_out_flag[gi], blank_out_i[CS_W*gi+:CS_W], blank_out_q[CS_W*gi+:CS_W]
+            };
+            for (stage = 1; stage < NOTCH_DELAY; stage = stage + 1) begin
+              delay_q[stage] <= delay_q[stage-1];
+            end
+          end
+        end
+
+        assign {front_blank[gi], front_i[CS_W*gi+:CS_W], front_q[CS_W*gi+:CS_W]} = delay_q[NOTCH_DELAY-1];
+        assign notch_rsp_valid[gi] = 1'b0;
+        assign notch_rsp_err[gi] = 1'b0;
+        assign notch_rsp_rdata[32*gi+:32] = 32'd0;
+      end
     end
   endgenerate
+
+  // Offsets 0x80 to 0xFF of the blanker and notch windows belong to no input
+  localparam [1:0] UNIT_SEL_BLANKER = 2'd1;
+  localparam [1:0] UNIT_SEL_NOTCH = 2'd2;
+  reg     unit_spare_q;
+  integer unit;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      unit_spare_q <= 1'b0;
+    end else begin
+      unit_spare_q <= unit_req_valid && unit_req_addr[UNIT_ADDR_W-1] &&
+          (unit_req_sel == UNIT_SEL_BLANKER || (unit_req_sel == UNIT_SEL_NOTCH && NOTCH_EN != 0));
+    end
+  end
+
+  always @(*) begin
+    unit_rsp_valid = unit_spare_q;
+    unit_rsp_err   = unit_spare_q;
+    unit_rsp_rdata = 32'd0;
+    for (unit = 0; unit < NUM_INPUTS; unit = unit + 1) begin
+      unit_rsp_valid = unit_rsp_valid | blank_rsp_valid[unit] | notch_rsp_valid[unit];
+      unit_rsp_err = unit_rsp_err | blank_rsp_err[unit] | notch_rsp_err[unit];
+      unit_rsp_rdata = unit_rsp_rdata | blank_rsp_rdata[32*unit+:32] | notch_rsp_rdata[32*unit+:32];
+    end
+  end
 
   // Host-side buses to the engines
   wire                                ctx_wr_valid;
@@ -249,9 +380,9 @@ module jnd_top #(
           .tb_tick           (tb_tick),
           .tb_sample_count   (tb_sample_count),
           .tb_epoch          (tb_epoch),
-          .cond_i            (cond_i),
-          .cond_q            (cond_q),
-          .cond_blank        (cond_blank),
+          .cond_i            (front_i),
+          .cond_q            (front_q),
+          .cond_blank        (front_blank),
           .ctx_wr_valid      (ctx_wr_valid),
           .ctx_wr_ch         (ctx_wr_ch),
           .ctx_wr_word       (ctx_wr_word),

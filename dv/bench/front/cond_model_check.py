@@ -10,11 +10,12 @@ import numpy as np
 REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
-from jndmodel import defs  # noqa: E402
 from jndmodel.cond import CondSetting, FeInput, condition  # noqa: E402
 
 # A value shown during sample s applies from sample period s + 2 on
 APPLY_DELAY = 2
+# tb_cond runs jnd_cond with its default OUT_DELAY
+BENCH_DELAY = 4
 
 
 def read_segments(path):
@@ -55,7 +56,7 @@ def check_segment(index, segment):
     mismatches = 0
     compared = 0
     for sample, (dut_i, dut_q, dut_blank) in sorted(segment["outputs"].items()):
-        period = sample - defs.FE_DELAY
+        period = sample - BENCH_DELAY
         if period < 0:
             want = (0, 0, 1)
         elif period < count:
