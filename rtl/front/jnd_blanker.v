@@ -38,10 +38,9 @@ module jnd_blanker #(
   localparam integer SAMPLE_W = 2 * CS_W;
   localparam integer LHS_W = BLANK_POWER_W + BLANK_THRESHOLD_FRAC + (1 << BLANK_SHIFT_W) - 1;
   localparam integer RHS_W = BLANK_THRESHOLD_W + BLANK_FLOOR_W;
-  localparam integer FLOOR_LO_W = 14;
-  localparam integer FLOOR_HI_W = BLANK_FLOOR_W - FLOOR_LO_W;
-  localparam integer PART_LO_W = BLANK_THRESHOLD_W + FLOOR_LO_W;
-  localparam integer PART_HI_W = BLANK_THRESHOLD_W + FLOOR_HI_W;
+  localparam integer SLICE_W = BLANK_FLOOR_W / 3;
+  localparam integer PART_W = BLANK_THRESHOLD_W + SLICE_W;
+  localparam integer RHS_HIGH_W = RHS_W - SLICE_W;
   localparam integer WINDOW_W = DUTY_WINDOW_MAX;
   localparam [1:0] SEL_BLANKER = 2'd1;
   localparam [2:0] SLICE = INPUT[2:0];
@@ -51,10 +50,6 @@ module jnd_blanker #(
   localparam [4:0] TRAIN_SHIFT = BLANK_TRAIN_SHIFT[4:0];
 
   // Steps, by phase of the sample period
-  localparam integer PH_POWER = 1;
-  localparam integer PH_PRODUCT = 2;
-  localparam integer PH_SUM = 3;
-  localparam integer PH_DETECT = 4;
   localparam integer PH_MARK = 5;
   localparam integer PH_UPDATE = 6;
   localparam integer PH_SHIFT = 7;
@@ -294,7 +289,11 @@ module jnd_blanker #(
     end
   end
 
-  // Power of the input and of the presented sample
+  // Power of the input and of the presented sample. This register and the
+  // detection and floor arithmetic below run free on every cycle, without
+  // enables: their inputs hold from the tick to phase 6, so each stage has
+  // settled by the phase that reads it (power 1, products 2, sum 3, compare
+  // 4, marks and decay 5, update 6).
   reg [         CS_W-1:0] out_i_q;
   reg [         CS_W-1:0] out_q_q;
   reg                     out_flag_q;
@@ -318,47 +317,45 @@ module jnd_blanker #(
     if (!rst_n) begin
       power_in_q  <= {BLANK_POWER_W{1'b0}};
       power_out_q <= {BLANK_POWER_W{1'b0}};
-    end else if (step_q[PH_POWER]) begin
+    end else begin
       power_in_q  <= power(cond_i, cond_q);
       power_out_q <= power(out_i_q, out_q_q);
     end
   end
 
-  // Detection: power * 2^(k+4) against threshold * floor, the product split
-  // at bit 14 of the floor so that no stage holds more than one multiply or add
-  reg  [    LHS_W-1:0] lhs_q;
-  reg  [PART_LO_W-1:0] part_lo_q;
-  reg  [PART_HI_W-1:0] part_hi_q;
-  reg  [PART_HI_W-1:0] rhs_hi_q;
-  reg                  detect_q;
-  wire [    RHS_W-1:0] rhs;
-  wire [    LHS_W-1:0] power_wide;
+  // Detection: power * 2^(k+4) against threshold * floor, the product taken
+  // from three slices of the floor so that no stage holds more than one
+  // small multiply or one add
+  reg  [     LHS_W-1:0] lhs_q;
+  reg  [    PART_W-1:0] part_low_q;
+  reg  [    PART_W-1:0] part_mid_q;
+  reg  [    PART_W-1:0] part_top_q;
+  reg  [RHS_HIGH_W-1:0] rhs_high_q;
+  reg                   detect_q;
+  wire [     RHS_W-1:0] rhs;
+  wire [     LHS_W-1:0] power_wide;
 
   assign power_wide = {{(LHS_W - BLANK_POWER_W) {1'b0}}, power_in_q};
-  assign rhs = {rhs_hi_q, part_lo_q[FLOOR_LO_W-1:0]};
+  assign rhs = {rhs_high_q, part_low_q[SLICE_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lhs_q     <= {LHS_W{1'b0}};
-      part_lo_q <= {PART_LO_W{1'b0}};
-      part_hi_q <= {PART_HI_W{1'b0}};
-      rhs_hi_q  <= {PART_HI_W{1'b0}};
-      detect_q  <= 1'b0;
+      lhs_q      <= {LHS_W{1'b0}};
+      part_low_q <= {PART_W{1'b0}};
+      part_mid_q <= {PART_W{1'b0}};
+      part_top_q <= {PART_W{1'b0}};
+      rhs_high_q <= {RHS_HIGH_W{1'b0}};
+      detect_q   <= 1'b0;
     end else begin
-      if (step_q[PH_PRODUCT]) begin
-        lhs_q     <= power_wide << ({1'b0, shift_q} + THRESHOLD_SHIFT);
-        part_lo_q <= threshold_active_q * floor_q[FLOOR_LO_W-1:0];
-        part_hi_q <= threshold_active_q * floor_q[BLANK_FLOOR_W-1:FLOOR_LO_W];
-      end
-      if (step_q[PH_SUM]) begin
-        // No carry out: the whole product is below 2^37.
-        rhs_hi_q <= part_hi_q + {{(PART_HI_W - (PART_LO_W - FLOOR_LO_W)) {1'b0}},
-                                 part_lo_q[PART_LO_W-1:FLOOR_LO_W]};
-      end
-      if (step_q[PH_DETECT]) begin
-        detect_q <= enable_q && train_q == {BLANK_TRAIN_W{1'b0}} && !cond_blank &&
-            ({{(RHS_W - LHS_W) {1'b0}}, lhs_q} > rhs);
-      end
+      lhs_q <= power_wide << ({1'b0, shift_q} + THRESHOLD_SHIFT);
+      part_low_q <= threshold_active_q * floor_q[SLICE_W-1:0];
+      part_mid_q <= threshold_active_q * floor_q[2*SLICE_W-1:SLICE_W];
+      part_top_q <= threshold_active_q * floor_q[BLANK_FLOOR_W-1:2*SLICE_W];
+      // No carry out: the whole product is below 2^37.
+      rhs_high_q <= {part_top_q, {SLICE_W{1'b0}}} + {{SLICE_W{1'b0}}, part_mid_q}
+          + {{(2 * SLICE_W) {1'b0}}, part_low_q[PART_W-1:SLICE_W]};
+      detect_q <= enable_q && train_q == {BLANK_TRAIN_W{1'b0}} && !cond_blank &&
+          ({{(RHS_W - LHS_W) {1'b0}}, lhs_q} > rhs);
     end
   end
 
@@ -454,16 +451,17 @@ module jnd_blanker #(
   assign blank_out_flag = out_flag_q;
 
   // Floor estimate, from the presented sample when it is not flagged
+  reg [BLANK_FLOOR_W-1:0] floor_leak_q;
   reg [BLANK_FLOOR_W-1:0] floor_decay_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       floor_q       <= {BLANK_FLOOR_W{1'b0}};
+      floor_leak_q  <= {BLANK_FLOOR_W{1'b0}};
       floor_decay_q <= {BLANK_FLOOR_W{1'b0}};
     end else begin
-      if (step_q[PH_MARK]) begin
-        floor_decay_q <= floor_q - (floor_q >> shift_q);
-      end
+      floor_leak_q  <= floor_q >> shift_q;
+      floor_decay_q <= floor_q - floor_leak_q;
       if (step_q[PH_UPDATE] && enable_q && !out_flag_q) begin
         floor_q <= floor_decay_q + {{(BLANK_FLOOR_W - BLANK_POWER_W) {1'b0}}, power_out_q};
       end

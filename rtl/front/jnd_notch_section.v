@@ -26,6 +26,9 @@ module jnd_notch_section (
   `include "jnd_notch_table.vh"
 
   localparam integer PRODUCT_W = NOTCH_COEF_W + NOTCH_STATE_W;
+  localparam integer HALF_STATE_W = NOTCH_STATE_W / 2;
+  localparam integer PARTIAL_HI_W = NOTCH_COEF_W + HALF_STATE_W;
+  localparam integer PARTIAL_W = PARTIAL_HI_W + 1;
   localparam integer SUM_W = PRODUCT_W + 1;
   localparam integer W_W = SUM_W - NOTCH_COEF_FRAC;
   localparam integer FEED_W = W_W + 1;
@@ -47,11 +50,7 @@ module jnd_notch_section (
   localparam signed [ERR_W-NOTCH_STATE_FRAC-1:0] OUT_LOW = -(1 <<< (CS_W - 1));
 
   // Steps, by phase of the sample period
-  localparam integer PH_PRODUCT = 0;
-  localparam integer PH_SUM = 1;
-  localparam integer PH_FEEDBACK = 2;
-  localparam integer PH_STATE = 3;
-  localparam integer PH_ERROR = 4;
+  localparam integer PH_STATE = 4;
   localparam integer PH_ROUND = 5;
   localparam integer PH_GRADIENT = 6;
   localparam integer PH_SIGN = 7;
@@ -76,6 +75,14 @@ module jnd_notch_section (
     end
   endfunction
 
+  function signed [PRODUCT_W-1:0] join_parts;
+    input signed [PARTIAL_HI_W-1:0] high;
+    input signed [PARTIAL_W-1:0] low;
+    begin
+      join_parts = {high, {HALF_STATE_W{1'b0}}} + {{(PRODUCT_W - PARTIAL_W) {low[PARTIAL_W-1]}}, low};
+    end
+  endfunction
+
   function signed [CS_W-1:0] saturate_out;
     input signed [ERR_W-NOTCH_STATE_FRAC-1:0] value;
     begin
@@ -89,15 +96,23 @@ module jnd_notch_section (
     end
   endfunction
 
-  // Frequency: freq_q holds F for the sample after the current one
+  // Frequency: freq_q holds F for the sample after the current one. The
+  // step is prepared as a signed word with the gradient's sign, so that the
+  // update is one add.
   reg  [NOTCH_FREQ_W-1:0] freq_q;
   reg                     sign_valid_q;
-  reg                     sign_negative_q;
-  reg  [NOTCH_STEP_W-1:0] sign_step_q;
+  reg  [NOTCH_FREQ_W-1:0] increment_q;
   reg  [             1:0] drop_q;
-  wire [NOTCH_FREQ_W-1:0] freq_step;
+  wire [NOTCH_FREQ_W-1:0] step_up;
+  wire [NOTCH_FREQ_W-1:0] step_down;
 
-  assign freq_step = {{(NOTCH_FREQ_W - 1) {1'b0}}, 1'b1} << sign_step_q;
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < NOTCH_FREQ_W; bit_index = bit_index + 1) begin : g_step_word
+      assign step_up[bit_index]   = sec_step == bit_index;
+      assign step_down[bit_index] = sec_step <= bit_index;
+    end
+  endgenerate
 
   // A load also drops the two steps still on their way, whose gradients
   // were taken against the old frequency.
@@ -112,7 +127,7 @@ module jnd_notch_section (
       if (drop_q != 2'd0) begin
         drop_q <= drop_q - 2'd1;
       end else if (sign_valid_q) begin
-        freq_q <= sign_negative_q ? freq_q + freq_step : freq_q - freq_step;
+        freq_q <= freq_q + increment_q;
       end
     end
   end
@@ -127,6 +142,8 @@ module jnd_notch_section (
   reg signed [DELTA_W-1:0] delta_q;
   reg signed [ROT_PRODUCT_W-1:0] rot_sin_q;
   reg signed [ROT_PRODUCT_W-1:0] rot_cos_q;
+  reg signed [NOTCH_COEF_W-1:0] rot_sin_round_q;
+  reg signed [NOTCH_COEF_W-1:0] rot_cos_round_q;
   reg signed [NOTCH_COEF_W-1:0] coef_cos_next_q;
   reg signed [NOTCH_COEF_W-1:0] coef_sin_next_q;
   reg signed [NOTCH_COEF_W-1:0] coef_cos_q;
@@ -183,6 +200,8 @@ module jnd_notch_section (
       delta_q         <= {DELTA_W{1'b0}};
       rot_sin_q       <= {ROT_PRODUCT_W{1'b0}};
       rot_cos_q       <= {ROT_PRODUCT_W{1'b0}};
+      rot_sin_round_q <= {NOTCH_COEF_W{1'b0}};
+      rot_cos_round_q <= {NOTCH_COEF_W{1'b0}};
       coef_cos_next_q <= {NOTCH_COEF_W{1'b0}};
       coef_sin_next_q <= {NOTCH_COEF_W{1'b0}};
       coef_cos_q      <= {NOTCH_COEF_W{1'b0}};
@@ -201,12 +220,12 @@ module jnd_notch_section (
         rot_cos_q <= table_cos_q * delta_q;
       end
       if (notch_step[PH_ROTATE_ROUND]) begin
-        rot_sin_q <= rot_sin_rounded;
-        rot_cos_q <= rot_cos_rounded;
+        rot_sin_round_q <= rot_sin_rounded[NOTCH_COEF_W-1:0];
+        rot_cos_round_q <= rot_cos_rounded[NOTCH_COEF_W-1:0];
       end
       if (notch_step[PH_COEF]) begin
-        coef_cos_next_q <= table_cos_q - rot_sin_q[NOTCH_COEF_W-1:0];
-        coef_sin_next_q <= table_sin_q + rot_cos_q[NOTCH_COEF_W-1:0];
+        coef_cos_next_q <= table_cos_q - rot_sin_round_q;
+        coef_sin_next_q <= table_sin_q + rot_cos_round_q;
       end
       if (notch_step[PH_LOAD]) begin
         coef_cos_q <= coef_cos_next_q;
@@ -215,9 +234,18 @@ module jnd_notch_section (
     end
   end
 
-  // Filter
+  // Filter. The rotation of the state is split at bit 12 of the state, so
+  // that each of its multiplies is 16 x 13 bits.
   reg signed  [NOTCH_STATE_W-1:0] state_i_q;
   reg signed  [NOTCH_STATE_W-1:0] state_q_q;
+  reg signed  [ PARTIAL_HI_W-1:0] part_cr_hi_q;
+  reg signed  [    PARTIAL_W-1:0] part_cr_lo_q;
+  reg signed  [ PARTIAL_HI_W-1:0] part_si_hi_q;
+  reg signed  [    PARTIAL_W-1:0] part_si_lo_q;
+  reg signed  [ PARTIAL_HI_W-1:0] part_sr_hi_q;
+  reg signed  [    PARTIAL_W-1:0] part_sr_lo_q;
+  reg signed  [ PARTIAL_HI_W-1:0] part_ci_hi_q;
+  reg signed  [    PARTIAL_W-1:0] part_ci_lo_q;
   reg signed  [    PRODUCT_W-1:0] product_cr_q;
   reg signed  [    PRODUCT_W-1:0] product_si_q;
   reg signed  [    PRODUCT_W-1:0] product_sr_q;
@@ -231,10 +259,6 @@ module jnd_notch_section (
   reg signed  [          W_W-1:0] rot_q_q;
   reg signed  [       FEED_W-1:0] feed_i_q;
   reg signed  [       FEED_W-1:0] feed_q_q;
-  reg signed  [NOTCH_STATE_W-1:0] next_i_q;
-  reg signed  [NOTCH_STATE_W-1:0] next_q_q;
-  reg signed  [        ERR_W-1:0] err_i_q;
-  reg signed  [        ERR_W-1:0] err_q_q;
   reg signed  [         CS_W-1:0] result_i_q;
   reg signed  [         CS_W-1:0] result_q_q;
   reg signed  [       GRAD_W-1:0] grad_a_q;
@@ -244,9 +268,13 @@ module jnd_notch_section (
   reg                             out_flag_q;
   wire signed [         CS_W-1:0] in_i;
   wire signed [         CS_W-1:0] in_q;
+  wire signed [   HALF_STATE_W:0] state_i_lo;
+  wire signed [   HALF_STATE_W:0] state_q_lo;
+  wire signed [ HALF_STATE_W-1:0] state_i_hi;
+  wire signed [ HALF_STATE_W-1:0] state_q_hi;
   wire signed [         FEED_W:0] drive_i;
   wire signed [         FEED_W:0] drive_q;
-  // Only the bits above the rounding shifts are kept
+  // Only the bits above the rounding shift are kept
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [        ERR_W-1:0] out_round_i;
   wire signed [        ERR_W-1:0] out_round_q;
@@ -260,12 +288,18 @@ module jnd_notch_section (
 
   assign in_i = sec_in_i;
   assign in_q = sec_in_q;
+  assign state_i_lo = {1'b0, state_i_q[HALF_STATE_W-1:0]};
+  assign state_q_lo = {1'b0, state_q_q[HALF_STATE_W-1:0]};
+  assign state_i_hi = state_i_q[NOTCH_STATE_W-1:HALF_STATE_W];
+  assign state_q_hi = state_q_q[NOTCH_STATE_W-1:HALF_STATE_W];
   assign drive_i = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {in_i[CS_W-1]}}, in_i, {NOTCH_STATE_FRAC{1'b0}}}
       + {feed_i_q[FEED_W-1], feed_i_q};
   assign drive_q = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {in_q[CS_W-1]}}, in_q, {NOTCH_STATE_FRAC{1'b0}}}
       + {feed_q_q[FEED_W-1], feed_q_q};
-  assign out_round_i = err_i_q + OUT_HALF;
-  assign out_round_q = err_q_q + OUT_HALF;
+  assign out_round_i = {{(ERR_W - NOTCH_STATE_W) {state_i_q[NOTCH_STATE_W-1]}}, state_i_q}
+      - {{(ERR_W - W_W) {rot_i_q[W_W-1]}}, rot_i_q} + OUT_HALF;
+  assign out_round_q = {{(ERR_W - NOTCH_STATE_W) {state_q_q[NOTCH_STATE_W-1]}}, state_q_q}
+      - {{(ERR_W - W_W) {rot_q_q[W_W-1]}}, rot_q_q} + OUT_HALF;
   assign tap_i = rot_i_q[W_W-1:NOTCH_GRAD_SHIFT];
   assign tap_q = rot_q_q[W_W-1:NOTCH_GRAD_SHIFT];
   assign rot_next_i = sum_i_q[SUM_W-1:NOTCH_COEF_FRAC];
@@ -275,71 +309,73 @@ module jnd_notch_section (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_i_q       <= {NOTCH_STATE_W{1'b0}};
-      state_q_q       <= {NOTCH_STATE_W{1'b0}};
-      product_cr_q    <= {PRODUCT_W{1'b0}};
-      product_si_q    <= {PRODUCT_W{1'b0}};
-      product_sr_q    <= {PRODUCT_W{1'b0}};
-      product_ci_q    <= {PRODUCT_W{1'b0}};
-      sum_i_q         <= {SUM_W{1'b0}};
-      sum_q_q         <= {SUM_W{1'b0}};
-      rot_i_q         <= {W_W{1'b0}};
-      rot_q_q         <= {W_W{1'b0}};
-      feed_i_q        <= {FEED_W{1'b0}};
-      feed_q_q        <= {FEED_W{1'b0}};
-      next_i_q        <= {NOTCH_STATE_W{1'b0}};
-      next_q_q        <= {NOTCH_STATE_W{1'b0}};
-      err_i_q         <= {ERR_W{1'b0}};
-      err_q_q         <= {ERR_W{1'b0}};
-      result_i_q      <= {CS_W{1'b0}};
-      result_q_q      <= {CS_W{1'b0}};
-      grad_a_q        <= {GRAD_W{1'b0}};
-      grad_b_q        <= {GRAD_W{1'b0}};
-      sign_valid_q    <= 1'b0;
-      sign_negative_q <= 1'b0;
-      sign_step_q     <= {NOTCH_STEP_W{1'b0}};
-      out_i_q         <= {CS_W{1'b0}};
-      out_q_q         <= {CS_W{1'b0}};
-      out_flag_q      <= 1'b1;
+      state_i_q    <= {NOTCH_STATE_W{1'b0}};
+      state_q_q    <= {NOTCH_STATE_W{1'b0}};
+      part_cr_hi_q <= {PARTIAL_HI_W{1'b0}};
+      part_cr_lo_q <= {PARTIAL_W{1'b0}};
+      part_si_hi_q <= {PARTIAL_HI_W{1'b0}};
+      part_si_lo_q <= {PARTIAL_W{1'b0}};
+      part_sr_hi_q <= {PARTIAL_HI_W{1'b0}};
+      part_sr_lo_q <= {PARTIAL_W{1'b0}};
+      part_ci_hi_q <= {PARTIAL_HI_W{1'b0}};
+      part_ci_lo_q <= {PARTIAL_W{1'b0}};
+      product_cr_q <= {PRODUCT_W{1'b0}};
+      product_si_q <= {PRODUCT_W{1'b0}};
+      product_sr_q <= {PRODUCT_W{1'b0}};
+      product_ci_q <= {PRODUCT_W{1'b0}};
+      sum_i_q      <= {SUM_W{1'b0}};
+      sum_q_q      <= {SUM_W{1'b0}};
+      rot_i_q      <= {W_W{1'b0}};
+      rot_q_q      <= {W_W{1'b0}};
+      feed_i_q     <= {FEED_W{1'b0}};
+      feed_q_q     <= {FEED_W{1'b0}};
+      result_i_q   <= {CS_W{1'b0}};
+      result_q_q   <= {CS_W{1'b0}};
+      grad_a_q     <= {GRAD_W{1'b0}};
+      grad_b_q     <= {GRAD_W{1'b0}};
+      sign_valid_q <= 1'b0;
+      increment_q  <= {NOTCH_FREQ_W{1'b0}};
+      out_i_q      <= {CS_W{1'b0}};
+      out_q_q      <= {CS_W{1'b0}};
+      out_flag_q   <= 1'b1;
     end else begin
-      if (notch_step[PH_PRODUCT]) begin
-        product_cr_q <= coef_cos_q * state_i_q;
-        product_si_q <= coef_sin_q * state_q_q;
-        product_sr_q <= coef_sin_q * state_i_q;
-        product_ci_q <= coef_cos_q * state_q_q;
-      end
-      if (notch_step[PH_SUM]) begin
-        sum_i_q <= product_cr_q - product_si_q + SUM_HALF;
-        sum_q_q <= product_sr_q + product_ci_q + SUM_HALF;
-      end
-      if (notch_step[PH_FEEDBACK]) begin
-        rot_i_q  <= rot_next_i;
-        rot_q_q  <= rot_next_q;
-        feed_i_q <= {rot_next_i[W_W-1], rot_next_i} - {pole_i[W_W-1], pole_i};
-        feed_q_q <= {rot_next_q[W_W-1], rot_next_q} - {pole_q[W_W-1], pole_q};
-      end
+      // The rotation runs free on every cycle, without enables. State and
+      // coefficients hold from phase 7 to phase 4, so the partial products,
+      // full products, sums and the rotated state w have settled by phases
+      // 0, 1, 2 and 3, and w holds until phase 0 of the next period.
+      part_cr_hi_q <= coef_cos_q * state_i_hi;
+      part_cr_lo_q <= coef_cos_q * state_i_lo;
+      part_si_hi_q <= coef_sin_q * state_q_hi;
+      part_si_lo_q <= coef_sin_q * state_q_lo;
+      part_sr_hi_q <= coef_sin_q * state_i_hi;
+      part_sr_lo_q <= coef_sin_q * state_i_lo;
+      part_ci_hi_q <= coef_cos_q * state_q_hi;
+      part_ci_lo_q <= coef_cos_q * state_q_lo;
+      product_cr_q <= join_parts(part_cr_hi_q, part_cr_lo_q);
+      product_si_q <= join_parts(part_si_hi_q, part_si_lo_q);
+      product_sr_q <= join_parts(part_sr_hi_q, part_sr_lo_q);
+      product_ci_q <= join_parts(part_ci_hi_q, part_ci_lo_q);
+      sum_i_q <= product_cr_q - product_si_q + SUM_HALF;
+      sum_q_q <= product_sr_q + product_ci_q + SUM_HALF;
+
+      rot_i_q <= rot_next_i;
+      rot_q_q <= rot_next_q;
+      feed_i_q <= {rot_next_i[W_W-1], rot_next_i} - {pole_i[W_W-1], pole_i};
+      feed_q_q <= {rot_next_q[W_W-1], rot_next_q} - {pole_q[W_W-1], pole_q};
 
       // A blanked sample keeps the state turning at the estimate, and a
       // disabled section keeps it at zero.
       if (notch_step[PH_STATE]) begin
         if (!sec_enable) begin
-          next_i_q <= {NOTCH_STATE_W{1'b0}};
-          next_q_q <= {NOTCH_STATE_W{1'b0}};
+          state_i_q <= {NOTCH_STATE_W{1'b0}};
+          state_q_q <= {NOTCH_STATE_W{1'b0}};
         end else if (sec_in_flag) begin
-          next_i_q <= saturate_state({{2{rot_i_q[W_W-1]}}, rot_i_q});
-          next_q_q <= saturate_state({{2{rot_q_q[W_W-1]}}, rot_q_q});
+          state_i_q <= saturate_state({{2{rot_i_q[W_W-1]}}, rot_i_q});
+          state_q_q <= saturate_state({{2{rot_q_q[W_W-1]}}, rot_q_q});
         end else begin
-          next_i_q <= saturate_state(drive_i);
-          next_q_q <= saturate_state(drive_q);
+          state_i_q <= saturate_state(drive_i);
+          state_q_q <= saturate_state(drive_q);
         end
-      end
-      if (notch_step[PH_ERROR]) begin
-        state_i_q <= next_i_q;
-        state_q_q <= next_q_q;
-        err_i_q <= {{(ERR_W - NOTCH_STATE_W) {next_i_q[NOTCH_STATE_W-1]}}, next_i_q}
-            - {{(ERR_W - W_W) {rot_i_q[W_W-1]}}, rot_i_q};
-        err_q_q <= {{(ERR_W - NOTCH_STATE_W) {next_q_q[NOTCH_STATE_W-1]}}, next_q_q}
-            - {{(ERR_W - W_W) {rot_q_q[W_W-1]}}, rot_q_q};
       end
       if (notch_step[PH_ROUND]) begin
         result_i_q <= saturate_out(out_round_i[ERR_W-1:NOTCH_STATE_FRAC]);
@@ -350,9 +386,8 @@ module jnd_notch_section (
         grad_b_q <= result_q_q * tap_i;
       end
       if (notch_step[PH_SIGN]) begin
-        sign_valid_q    <= sec_enable && !sec_in_flag && grad_a_q != grad_b_q;
-        sign_negative_q <= grad_a_q < grad_b_q;
-        sign_step_q     <= sec_step;
+        sign_valid_q <= sec_enable && !sec_in_flag && grad_a_q != grad_b_q;
+        increment_q  <= (grad_a_q < grad_b_q) ? step_up : step_down;
         if (!sec_enable) begin
           out_i_q    <= sec_in_i;
           out_q_q    <= sec_in_q;
