@@ -14,7 +14,8 @@ GONE = 4000
 def build(case):
     reg = case.reg
     sats = satellites()
-    sats["a"].until = GONE
+    # GONE counts correlator samples, which trail the front-end input by FE_DELAY
+    sats["a"].until = GONE - case.defs.FE_DELAY
     case.noise(SAMPLES + 64)
     for sat in sats.values():
         sat.render(case)
