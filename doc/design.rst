@@ -103,7 +103,7 @@ Conditioning (``jnd_cond``, one per input)
      - registers
    * - ``cond_i[5:0]``, ``cond_q[5:0]``, ``cond_blank``
      - out
-     - conditioned sample, changes on the tick, ``FE_DELAY`` samples after capture
+     - conditioned sample, changes on the tick, ``COND_DELAY`` samples after capture
    * - ``cond_strobe_phase[2:0]``, ``cond_strobe_seen``, ``cond_miss_count[15:0]``, ``cond_double_count[15:0]``
      - out
      - strobe status

@@ -1,13 +1,16 @@
-Front end: time base, conditioning and measurement
-==================================================
+Front end: time base, conditioning, blanker, notch and measurement
+==================================================================
 
-Three units sit at the edge of the block. The time base (``jnd_timebase``)
-owns the sample grid and everything counted in cycles. One conditioning unit
-(``jnd_cond``) per input turns the raw 4-bit samples into the 6-bit samples the
-correlators see. The measurement unit (``jnd_meas``) turns each epoch's channel
-captures into a record set for the DMA. All three work on the grid of eight
-cycles per sample, so most of their arithmetic is spread over the phases of a
-sample and no path holds more than one 32-bit add.
+The time base (``jnd_timebase``) owns the sample grid and everything counted
+in cycles. Each input then passes a chain of three units: the conditioning
+(``jnd_cond``) turns the raw 4-bit samples into 6-bit samples, the pulse
+blanker (``jnd_blanker``) zeroes the samples around pulses, and the adaptive
+notch (``jnd_notch``) removes up to two CW interferers. The chain's output is
+what the correlators see. The measurement unit (``jnd_meas``) turns each
+epoch's channel captures into a record set for the DMA. All of them work on
+the grid of eight cycles per sample, so most of their arithmetic is spread
+over the phases of a sample and no path holds more than one 32-bit add or one
+small multiply.
 
 Time base
 ---------
@@ -117,12 +120,12 @@ is realigned on every tick, so that no step decodes the phase input:
    * - 7
      - delay line shift, settings for the next hand-over
 
-Three shifts of the delay line later the sample is on ``cond_i``, ``cond_q``
-and ``cond_blank``, from the tick of sample ``m + 4`` for a strobe during
-sample ``m``, whatever the strobe phase. The parameter ``OUT_DELAY`` (default
-``FE_DELAY``, at least 2) sets this distance, so that a unit placed between the
-conditioning and the engines can take part of it. Samples 0 to 3 after reset
-are blank zeros.
+The delay line then puts the sample on ``cond_i``, ``cond_q`` and
+``cond_blank`` from the tick of sample ``m + OUT_DELAY`` for a strobe during
+sample ``m``, whatever the strobe phase. ``OUT_DELAY`` is at least 2. Its
+default of 4 is what the conditioning bench runs, and the block sets it to
+``COND_DELAY`` (2), because the blanker and the notch take the rest of
+``FE_DELAY``. The first ``OUT_DELAY`` samples after reset are blank zeros.
 
 Settings and the AGC window restart follow one rule. A ``COND_CTRL`` or
 ``NCO_RATE`` value first shown during sample ``s`` applies to the sample
@@ -160,6 +163,113 @@ of period 0. Bins and sums are held in 25 and 28 bits, which a window of
 ``2^24`` samples cannot overflow, and read as 32-bit values. ``AGC_SEQ`` wraps.
 ``cond_hist_data`` follows ``host_hist_addr`` one cycle later.
 
+Pulse blanker
+-------------
+
+The blanker holds the last 127 input samples in a circular buffer behind
+``jnd_ram_1r1w`` (128 x 12 bits, so it stays in flops), and next to it two
+127-bit shift registers with each sample's upstream flag and own mark. The
+output register takes the oldest entry at the end of every period, so a
+sample leaves exactly ``BLANK_DELAY`` (128) periods after it came in. The
+marks live in flops rather than in the buffer, because a crossing sets up to
+127 of them at once: every position below ``PRE`` is OR-ed with the crossing
+in one cycle. A 7-bit fill count keeps marks off the positions that hold no
+sample since reset, so the blank samples after reset are never counted.
+
+Each period runs these steps, from a one-hot phase ring realigned on every
+tick:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Phase
+     - Step
+   * - 1
+     - power of the input and of the presented sample (two 6 x 6 squares each)
+   * - 2
+     - ``p << (k + 4)``, and the threshold times three 9-bit slices of the floor
+   * - 3
+     - sum of the three slice products
+   * - 4
+     - comparison, ``S >> k``
+   * - 5
+     - marks, post-guard count, ``S - (S >> k)``
+   * - 6
+     - estimate update, count and saturation event, duty window, training count, buffer read
+   * - 7
+     - buffer write, mark and flag shift, output register, settings and written values made active
+
+The threshold product is split into slices because a 10 x 27 multiply with
+the comparison behind it does not fit one cycle. ``T * S`` stays below
+``2^37``, so the sum of the slices has no carry out of its 28 bits.
+
+Register writes are answered one cycle after the request. The write is
+committed two cycles after the request, in the cycle in which the host raises
+``bvalid``, so the sample count that times it is the one software sees. A
+commit during period ``m`` is staged at the end of ``m`` and made active at
+the end of ``m + 1``, and ``FLOOR``, ``COUNT``, the training start and the
+window restart travel the same way as pulses with their values. Writing a
+value at the end of a period, after that period's update, is what makes the
+update of period ``m + 2`` apply to the written value. This relies on the
+host raising ``bvalid`` exactly one cycle after the unit's answer.
+
+Adaptive notch
+--------------
+
+``jnd_notch`` holds the register slice of one input and two
+``jnd_notch_section`` instances in cascade. Each section works on one sample
+per period and has its output register loaded at the end of phase 7, which
+gives the one-sample delay per section. The filter state, 24 bits per rail,
+must be rotated by ``c + js`` once per sample. Its multiplies are split at
+bit 12 of the state, so that each is 16 x 13 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Phase
+     - Filter, for this sample
+     - Frequency and coefficients, for the next sample
+   * - 0
+     - eight 16 x 13 partial products of ``c``, ``s`` and the state
+     - ``F = F + step`` (one 32-bit add)
+   * - 1
+     - the four full products
+     - table look-up, ``d * 51472``
+   * - 2
+     - ``w`` sums with rounding
+     - ``delta`` rounding
+   * - 3
+     - ``w``, ``w - (w >>> R)``
+     - ``Sn * delta``, ``Cn * delta``
+   * - 4
+     - new state (saturated, held at ``w`` on a blanked sample, 0 when disabled)
+     - rounding of both products
+   * - 5
+     - output ``sat6((v - w + 128) >>> 8)``
+     - ``c``, ``s``
+   * - 6
+     - the two gradient products
+     - 
+   * - 7
+     - sign of the gradient and the signed step word, output register
+     - coefficients moved to the filter
+
+The frequency register holds ``F`` of the sample after the one being
+filtered. The step of sample ``t`` is prepared at phase 7 as ``+2^STEP`` or
+``-2^STEP`` and added at phase 0 of the next period, which is the
+specification's two-sample delay. A ``FREQ`` write is loaded at the end of the
+period in which it is committed, one period ahead of the other settings,
+because the coefficients of a sample are worked out during the period before
+it. The load also drops the two steps still in flight. The quarter-wave table
+of 64 cosines is ``rtl/include/jnd_notch_table.vh``, written by
+``rtl/include/jnd_notch_table.py``.
+
+In a build without notches ``jnd_top`` puts a two-stage register in place of
+each notch, loaded in phase 7 like the sections' output registers, and leaves
+``jnd_notch.v`` and ``jnd_notch_section.v`` out of the file list.
+
 Measurement
 -----------
 
@@ -195,6 +305,12 @@ Checkers
      - cycle count 0 after reset and one step per cycle, phase, tick and sample count derived from it, epoch tick only on a tick, epoch level for exactly eight cycles, time-mark count follows its events, no PPS while disabled
    * - ``jnd_cond_chk``
      - sample changes only on the tick, blank samples are zero, phase register and events follow the strobes, missing and double counts follow their events and stay 0 before the first strobe
+   * - ``jnd_blanker_chk``
+     - phase ring one-hot and at 0 on the tick, presented sample changes only on the tick, blanked samples are zero and known, a marked sample is flagged, every input sample is presented exactly 128 ticks later unchanged or flagged (a shadow line of the inputs), a sample flagged upstream stays flagged, the first 128 samples after reset are flagged and not counted, no mark beyond the samples since reset, the count moves only by its increment or a write, the saturation event only on the step to ``2^32 - 1``, no read data outside an answer
+   * - ``jnd_notch_chk`` (each section)
+     - output changes only on the tick, blanked outputs are zero and known, the flag of every sample is passed one period later, a disabled section passes the sample unchanged, ``R`` in 2 to 8, the state input within 24 bits so that its saturation never acts
+   * - ``jnd_front_chk`` (bound in ``jnd_top``)
+     - each input hands the engines one known sample per tick, zero when blanked, with the blanker's flag of two ticks before, and without notches exactly the blanker's sample of two ticks before
    * - ``jnd_meas_chk``
      - valid held with stable data until taken, last flag exactly on word 260, words only inside an accepted set, at most one set open, drops only while a set is open, captures read once each in channel order
 
