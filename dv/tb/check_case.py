@@ -407,6 +407,24 @@ def check_model(directory, check):
     return "model comparison passed"
 
 
+def check_dumps(directory, check):
+    """Every dump the loop received, bit for bit against the model, and none missing."""
+    sys.path.insert(0, str(REPO / "dv" / "tb"))
+    import check_dumps as dump_checker
+    channels = set(check["channels"]) if "channels" in check else None
+    compared, mismatches, expected = dump_checker.compare(directory, channels=channels,
+                                                          report=lambda text: print("MISMATCH " + text))
+    if mismatches:
+        raise Failure(f"{mismatches} dumps differ from the model ({compared} compared)")
+    if compared < check.get("min_dumps", 1):
+        raise Failure(f"only {compared} dumps compared, expected at least {check.get('min_dumps', 1)}")
+    blanked = sum(record.blank_count for segment in expected.segments for channel, result in segment.channels.items()
+                  if channels is None or channel in channels for record in result.dumps)
+    if blanked < check.get("min_blanked", 0):
+        raise Failure(f"the dumps carry {blanked} blanked samples, expected at least {check['min_blanked']}")
+    return f"{compared} dumps equal to the model, {blanked} blanked samples counted"
+
+
 def check_case_function(directory, check):
     """A check kept in the case definition itself, called as function(directory, check, this module)."""
     cases = REPO / "dv" / "tests" / "cases"
@@ -443,6 +461,7 @@ CHECKS = {
     "reads_by_segment": check_reads_by_segment,
     "reset_hit_master": check_reset_hit_master,
     "model": check_model,
+    "dumps": check_dumps,
     "case": check_case_function,
 }
 

@@ -24,7 +24,8 @@ done
 tb="$root/dv/tb"
 sources=(
   -F "$rtl/jnd_$variant.f" -F "$rtl/jnd_macros.f" -F "$rtl/jnd_checkers.f"
-  "$tb/tb_pkg.sv" "$tb/tb_fe.sv" "$tb/tb_axi_mem.sv" "$tb/tb_axil_host.sv" "$tb/tb_top.sv"
+  "$tb/tb_pkg.sv" "$tb/tb_fe.sv" "$tb/tb_axi_mem.sv" "$tb/tb_axil_host.sv" "$tb/tb_dump_probe.sv"
+  "$tb/tb_top.sv"
 )
 extra=()
 [ "$two_state" != "-" ] && extra=(--two-state "$two_state")

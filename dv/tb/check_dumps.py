@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Compares the dumps that the loop received (dumps.txt) with the model's replay: check_dumps.py DIR."""
+
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+
+from jndmodel import defs  # noqa: E402
+from jndmodel.records import DumpRecord  # noqa: E402
+from jndmodel.top import replay  # noqa: E402
+
+# A dump reaches the loop within 700 cycles, so dumps this far before the end must have been read
+READ_MARGIN = 700 // defs.CLK_PER_SAMPLE + 4
+
+FIELDS = [name for name in DumpRecord.__dataclass_fields__ if name != "acc"]
+
+
+def read_dumps(directory):
+    """(front-end cycle, channel, DumpRecord) per mailbox read, in read order."""
+    path = Path(directory) / "dumps.txt"
+    if not path.exists():
+        raise FileNotFoundError(f"{path.name} is missing")
+    dumps = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        tokens = line.split()
+        if not tokens:
+            continue
+        if len(tokens) != 3 or any(c in tokens[2].lower() for c in "xz"):
+            raise ValueError(f"dumps.txt line {number} unreadable or unknown: {line[:80]}")
+        dumps.append((int(tokens[0]), int(tokens[1]), DumpRecord.unpack(int(tokens[2], 16))))
+    return dumps
+
+
+def segment_of(cycle, releases):
+    segment = 0
+    for number, release in enumerate(releases):
+        if cycle >= release:
+            segment = number
+    return segment
+
+
+def differences(expected, seen):
+    out = []
+    for index, (pair_e, pair_s) in enumerate(zip(expected.acc, seen.acc)):
+        if pair_e != pair_s:
+            out.append(f"acc{index} expected {pair_e} seen {pair_s}")
+    for name in FIELDS:
+        value_e, value_s = getattr(expected, name), getattr(seen, name)
+        if value_e != value_s:
+            out.append(f"{name} expected {value_e} seen {value_s}")
+    return out
+
+
+def hardware_dumps(directory, expected):
+    """Logged dumps grouped by (reset segment, channel)."""
+    releases = [segment.release for segment in expected.segments]
+    grouped = {}
+    for cycle, channel, record in read_dumps(directory):
+        grouped.setdefault((segment_of(cycle, releases), channel), []).append(record)
+    return grouped
+
+
+def compare(directory, expected=None, channels=None, report=print, max_report=40):
+    """Dump by dump per channel and reset segment. Returns (dumps compared, mismatches, expected replay)."""
+    expected = expected or replay(str(directory))
+    grouped = hardware_dumps(directory, expected)
+    compared = 0
+    mismatches = 0
+    for number, segment in enumerate(expected.segments):
+        for channel, result in segment.channels.items():
+            if channels is not None and channel not in channels:
+                continue
+            model = result.dumps
+            seen = grouped.pop((number, channel), [])
+            for index, record in enumerate(seen):
+                if index >= len(model):
+                    mismatches += 1
+                    if mismatches <= max_report:
+                        report(f"segment {number} channel {channel}: dump {index} at sample {record.sample} "
+                               "is not in the model")
+                    continue
+                compared += 1
+                diffs = differences(model[index], record)
+                if diffs:
+                    mismatches += 1
+                    if mismatches <= max_report:
+                        report(f"segment {number} channel {channel} dump {index} (model sample {model[index].sample}): "
+                               + "; ".join(diffs[:6]))
+            for record in model[len(seen):]:
+                if record.sample <= segment.end_sample - READ_MARGIN:
+                    mismatches += 1
+                    if mismatches <= max_report:
+                        report(f"segment {number} channel {channel}: model dump at sample {record.sample} never "
+                               "reached the loop")
+    for (number, channel), records in grouped.items():
+        if channels is None or channel in channels:
+            mismatches += len(records)
+            report(f"segment {number} channel {channel}: {len(records)} dumps from a channel the model never started")
+    return compared, mismatches, expected
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit("usage: check_dumps.py DIR")
+    compared, mismatches, _ = compare(Path(sys.argv[1]))
+    print(f"dumps: {compared} compared, {mismatches} mismatches")
+    return 1 if mismatches or not compared else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
