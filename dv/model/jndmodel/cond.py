@@ -1,4 +1,4 @@
-"""Front-end sample files and the per-input conditioning (DC removal, mixer)."""
+"""Front-end sample files, the per-input conditioning (DC removal, mixer) and the chain to the correlators."""
 
 from dataclasses import dataclass
 
@@ -171,6 +171,37 @@ def _dc(x_i, x_q, blank, setting, state):
 
 
 @dataclass
+class ChainTrace:
+    """What the host can read of one input's blanker and notch, period by period."""
+
+    blanker: object = None
+    notch_freqs: list = None
+
+
+def front_chain(conditioned, count, blanker_writes=(), notch_writes=(), notch_built=True, exact=True):
+    """Blanker and notch after the conditioning of one input.
+
+    conditioned: (out_i, out_q, blank) by strobe period. Writes carry the period of the unit
+    they act in. Returns (i, q, blank) by correlator sample and the ChainTrace.
+    """
+    from .blanker import Blanker
+    from .notch import notch_chain
+
+    out_i, out_q, flag = conditioned
+    x_i = np.zeros(count, dtype=np.int64)
+    x_q = np.zeros(count, dtype=np.int64)
+    x_flag = np.ones(count, dtype=bool)
+    usable = max(0, min(count - defs.COND_DELAY, len(out_i)))
+    x_i[defs.COND_DELAY:defs.COND_DELAY + usable] = out_i[:usable]
+    x_q[defs.COND_DELAY:defs.COND_DELAY + usable] = out_q[:usable]
+    x_flag[defs.COND_DELAY:defs.COND_DELAY + usable] = flag[:usable]
+    y_i, y_q, y_flag, blanker_trace = Blanker(exact).run(x_i, x_q, x_flag, count, blanker_writes,
+                                                        first_real=defs.COND_DELAY)
+    n_i, n_q, n_flag, freqs = notch_chain(y_i, y_q, y_flag, count, notch_writes, notch_built)
+    return (n_i, n_q, n_flag), ChainTrace(blanker_trace, freqs)
+
+
+@dataclass
 class CondSamples:
     """Conditioned samples of the four inputs indexed by correlator sample n (FE_DELAY applied)."""
 
@@ -195,6 +226,13 @@ class CondSamples:
             q[k, delay:delay + usable] = out_q[:usable]
             blank[k, delay:delay + usable] = flag[:usable]
         return cls(i, q, blank)
+
+    @classmethod
+    def from_chain(cls, per_input):
+        """per_input: list of four (i, q, blank) by correlator sample, from front_chain."""
+        return cls(np.stack([np.asarray(c[0], dtype=np.int64) for c in per_input]),
+                   np.stack([np.asarray(c[1], dtype=np.int64) for c in per_input]),
+                   np.stack([np.asarray(c[2], dtype=bool) for c in per_input]))
 
     @classmethod
     def from_fe(cls, fes, count, settings=None):

@@ -18,6 +18,13 @@ def readback_masks():
         masks[regs.cond(k, regs.COND_CTRL)] = regs.COND_CTRL_MASK
         masks[regs.cond(k, regs.COND_NCO_RATE)] = 0xFFFFFFFF
         masks[regs.cond(k, regs.COND_HIST_ADDR)] = (1 << regs.HIST_ADDR_W) - 1
+        blanker = regs.BLANKER_WINDOW + regs.BLANK_STRIDE * k
+        masks[blanker + regs.BLANK_CTRL] = regs.BLANK_CTRL_MASK
+        masks[blanker + regs.BLANK_THRESHOLD] = regs.BLANK_THRESHOLD_MASK
+        masks[blanker + regs.BLANK_GUARD] = regs.BLANK_GUARD_MASK
+        notch = regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * k
+        masks[notch + regs.NOTCH0_CTRL] = regs.NOTCH_CTRL_MASK
+        masks[notch + regs.NOTCH1_CTRL] = regs.NOTCH_CTRL_MASK
     for q in range(defs.NUM_QUEUES):
         masks[regs.queue(q, regs.Q_RING_BASE)] = 0xFFFFFFF8
         masks[regs.queue(q, regs.Q_RING_SIZE)] = 0xFFFFFFFF

@@ -14,12 +14,17 @@ import numpy as np
 
 from . import defs, regs
 from .codes import CodeCache, CodeMemory, TimedMemory
-from .cond import CondSamples, CondSetting, FeInput, condition, read_fe
+from .blanker import BlankerWrite
+from .cond import CondSamples, CondSetting, FeInput, condition, front_chain, read_fe
 from .engine import ChannelSim, Command
 from .hostreads import ReadModel
 from .meas import RecordSet
+from .notch import NotchWrite
 
 COND_APPLY_DELAY = 2
+FRONT_APPLY_DELAY = 2
+# Samples by which the strobe status and its events may follow the strobe
+STROBE_STATUS_LAG = 6
 EPOCH_ARM_DELAY = 2
 EPOCH_PAST_LEAD = 24
 EPOCH_PERIOD_MIN = 4096
@@ -103,6 +108,8 @@ class SegmentResult:
     problems: list = field(default_factory=list)
     notes: list = field(default_factory=list)
     epoch_samples: list = field(default_factory=list)
+    samples: object = None
+    traces: list = field(default_factory=list)
 
 
 @dataclass
@@ -124,6 +131,8 @@ class HostState:
         self.scode_hi = 0
         self.cond = [[CondSetting(0)] for _ in range(defs.NUM_INPUTS)]
         self.cond_ctrl = [0] * defs.NUM_INPUTS
+        self.blanker_writes = [[] for _ in range(defs.NUM_INPUTS)]
+        self.notch_writes = [[] for _ in range(defs.NUM_INPUTS)]
         self.nco_rate = [0] * defs.NUM_INPUTS
         self.epoch_start = 0
         self.epoch_period = 0
@@ -173,6 +182,16 @@ class HostState:
             elif addr == regs.cond(k, regs.COND_NCO_RATE):
                 self.nco_rate[k] = _merge(self.nco_rate[k], data, access.strb)
                 self.cond[k].append(CondSetting(m + COND_APPLY_DELAY, self.cond_ctrl[k], self.nco_rate[k]))
+        slice_offset = addr % regs.BLANK_STRIDE
+        if full and regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.NUM_INPUTS:
+            k = (addr - regs.BLANKER_WINDOW) // regs.BLANK_STRIDE
+            self.blanker_writes[k].append(BlankerWrite(m + FRONT_APPLY_DELAY, slice_offset, data))
+        elif full and regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.NUM_INPUTS:
+            k = (addr - regs.NOTCH_WINDOW) // regs.NOTCH_STRIDE
+            if slice_offset < regs.NOTCH_SECTION_STRIDE * defs.NOTCH_SECTIONS:
+                section = slice_offset // regs.NOTCH_SECTION_STRIDE
+                freq = slice_offset % regs.NOTCH_SECTION_STRIDE == regs.NOTCH0_FREQ
+                self.notch_writes[k].append(NotchWrite(m + FRONT_APPLY_DELAY, section, freq, data))
         if addr == regs.REG_MCODE_ADDR:
             self.mcode_addr = data & (defs.MCODE_DEPTH - 1)
         elif addr == regs.REG_MCODE_DATA_HI and full:
@@ -244,10 +263,17 @@ def epoch_schedule(arms, end, notes):
     return sorted(set(samples))
 
 
-def segment_samples(fes, phases, release, end_sample, settings):
-    """Conditioned samples of one reset segment, with each input's lines mapped to its sample periods."""
+def segment_samples(fes, phases, release, end_sample, settings, blanker_writes=None, notch_writes=None, exact=True):
+    """Correlator samples of one reset segment, with each input's lines mapped to its sample periods.
+
+    The conditioning, blanker and notch of every input run from the reset on. exact=False runs
+    the floating-point blanker. Returns the samples, the inputs' lines, their strobe phases and
+    the ChainTrace of every input.
+    """
     per_input = []
     seg_phases = []
+    chains = []
+    traces = []
     for k, fe in enumerate(fes):
         shift = (phases[k] - release) // defs.CLK_PER_SAMPLE
         seg_phases.append((phases[k] - release) % defs.CLK_PER_SAMPLE)
@@ -259,13 +285,20 @@ def segment_samples(fes, phases, release, end_sample, settings):
             sub = FeInput(np.concatenate([np.full(pad, ord("M"), dtype=np.uint8), sub.kind]),
                           np.concatenate([np.zeros(pad, dtype=np.int64), sub.i]),
                           np.concatenate([np.zeros(pad, dtype=np.int64), sub.q]))
-        per_input.append((sub, condition(sub, settings[k], end_sample)))
-    samples = CondSamples.from_conditioned([c for _, c in per_input], end_sample)
-    return samples, [s for s, _ in per_input], seg_phases
+        per_input.append(sub)
+        chain, trace = front_chain(condition(sub, settings[k], end_sample), end_sample,
+                                   blanker_writes[k] if blanker_writes else (), notch_writes[k] if notch_writes else (),
+                                   exact=exact)
+        chains.append(chain)
+        traces.append(trace)
+    return CondSamples.from_chain(chains), per_input, seg_phases, traces
 
 
-def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
-    """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None."""
+def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_blanker=True):
+    """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None.
+
+    exact_blanker=False replaces the bit-accurate blankers by the floating-point reference.
+    """
     params = read_params(os.path.join(case_dir, "params.txt"))
     total_samples = param_int(params, "samples", 0)
     phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
@@ -282,11 +315,11 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
             end_sample = max(segment.end_cycle, 0) // defs.CLK_PER_SAMPLE
         else:
             end_sample = max(total_samples - segment.release // defs.CLK_PER_SAMPLE, 0)
-        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory))
+        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker))
     return Expected(results, params, segments)
 
 
-def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory):
+def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker=True):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
@@ -304,7 +337,10 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     result.queues = host.queues
     for access in host.partial_accepted:
         result.problems.append(f"host_log line {access.line}: partial write to CH_CMD answered OKAY")
-    samples, seg_fes, seg_phases = segment_samples(fes, phases, segment.release, end_sample, host.cond)
+    samples, seg_fes, seg_phases, traces = segment_samples(fes, phases, segment.release, end_sample, host.cond,
+                                                           host.blanker_writes, host.notch_writes, exact_blanker)
+    result.samples = samples
+    result.traces = traces
     epochs = epoch_schedule(host.epoch_arms, end_sample, result.notes)
     result.epoch_samples = epochs
     cache = CodeCache()
@@ -347,8 +383,9 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
             seg_marks.append(cycle)
     _check_channel_reads(segment, sims, result)
     _check_counter_reads(segment, sims, loops, result)
-    _check_interrupt_reads(segment, sims, loops, seg_fes, marks, result)
+    _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result)
     _check_input_reads(segment, seg_fes, seg_phases, marks, result)
+    _check_front_reads(segment, traces, result)
     for seq, epoch in enumerate(epochs):
         taken = [c for c in seg_marks if c + 4 <= epoch * defs.CLK_PER_SAMPLE]
         close = [c for c in seg_marks if abs(c + 4 - epoch * defs.CLK_PER_SAMPLE) <= 2]
@@ -431,8 +468,8 @@ def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
             first = int(strobed.argmax()) if strobed.any() else len(fe.kind)
             after = (fe.kind[:len(fe.kind)] == ord("M")) & (_indices(len(fe.kind)) > first)
             doubles = (fe.kind == ord("D")) & (_indices(len(fe.kind)) >= first)
-            # the strobe status may be kept anywhere along the FE_DELAY pipeline, so allow that much lag
-            lag = defs.FE_DELAY + 2
+            # the strobe status may be kept anywhere along the conditioning's pipeline
+            lag = STROBE_STATUS_LAG
             if access.addr == regs.cond(k, regs.COND_STROBE):
                 if first < s - lag:
                     expected = ((1 << regs.STROBE_SEEN) | seg_phases[k],) * 2
@@ -450,6 +487,45 @@ def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
         if not ok:
             result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {value} at sample {s}, "
                                    f"model expects {lo}" + (f" to {hi}" if hi != lo else ""))
+
+
+# A unit read is answered within a few cycles, so the state it returns is one of these periods
+FRONT_READ_SPAN = 4
+
+
+def _front_state(traces, addr):
+    """(per-period values, value before period 0) of a blanker or notch state register, or None."""
+    if regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.NUM_INPUTS:
+        trace = traces[(addr - regs.BLANKER_WINDOW) // regs.BLANK_STRIDE].blanker
+        offset = addr % regs.BLANK_STRIDE
+        values = {regs.BLANK_FLOOR: trace.floor, regs.BLANK_COUNT: trace.count, regs.BLANK_DUTY: trace.duty,
+                  regs.BLANK_DUTY_SEQ: trace.duty_seq, regs.BLANK_STATUS: trace.training}.get(offset)
+        return None if values is None else (values, 0)
+    if regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.NUM_INPUTS:
+        offset = addr % regs.NOTCH_STRIDE
+        freqs = traces[(addr - regs.NOTCH_WINDOW) // regs.NOTCH_STRIDE].notch_freqs
+        if offset in (regs.NOTCH0_FREQ, regs.NOTCH1_FREQ):
+            return freqs[offset // regs.NOTCH_SECTION_STRIDE], 0
+    return None
+
+
+def _check_front_reads(segment, traces, result):
+    """Blanker and notch state reads: a value the state held in the periods around the answer."""
+    for access in segment.accesses:
+        if access.cmd not in ("R", "RV") or access.resp != "OKAY":
+            continue
+        state = _front_state(traces, access.addr)
+        if state is None:
+            continue
+        values, initial = state
+        last = min(access.sample, len(values) - 1)
+        first = access.sample - FRONT_READ_SPAN
+        allowed = {int(v) & 0xFFFFFFFF for v in values[max(first, 0):last + 1]}
+        allowed.add(int(values[first - 1]) & 0xFFFFFFFF if first >= 1 else initial)
+        if access.data not in allowed:
+            shown = ", ".join(f"{v:#x}" for v in sorted(allowed)[:6])
+            result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:#x} at "
+                                   f"sample {access.sample}, model allows {shown}")
 
 
 def _indices(count):
@@ -485,10 +561,10 @@ def _check_counter_reads(segment, sims, loops, result):
                                    f"{s}, model expects {lo}" + (f" to {hi}" if hi != lo else ""))
 
 
-def _interrupt_events(segment, sims, loops, seg_fes, marks):
+def _interrupt_events(segment, sims, loops, seg_fes, marks, traces):
     """Per INT_STATUS bit that the model follows: (event samples, samples the event may lag)."""
     events = {}
-    lag = defs.FE_DELAY + 2
+    lag = STROBE_STATUS_LAG
     miss, double = [], []
     for fe in seg_fes:
         strobed = fe.kind != ord("M")
@@ -509,12 +585,13 @@ def _interrupt_events(segment, sims, loops, seg_fes, marks):
     tmarks = [(math.floor(m) - segment.release + 3) // defs.CLK_PER_SAMPLE for m in marks
               if math.floor(m) >= segment.release]
     events[regs.INT_TIME_MARK] = (tmarks, 1)
+    events[regs.INT_BLANK_SATURATION] = (sorted(t for trace in traces for t in trace.blanker.saturation_events), 2)
     return events
 
 
-def _check_interrupt_reads(segment, sims, loops, seg_fes, marks, result):
+def _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result):
     """INT_STATUS bits of events on the sample grid, where no event or clear lies close to the read."""
-    events = _interrupt_events(segment, sims, loops, seg_fes, marks)
+    events = _interrupt_events(segment, sims, loops, seg_fes, marks, traces)
     cleared = {bit: -10 for bit in events}
     for access in segment.accesses:
         if access.resp != "OKAY" or access.addr != regs.REG_INT_STATUS:

@@ -1,14 +1,39 @@
-"""DME pulse pairs and the floating-point blanker used as the SNR reference."""
+"""Pulse blanker: the steps of the specification, the floating-point reference and DME pulse pairs."""
 
 import math
 
 import numpy as np
 
-from jndmodel import blanker, codes, context, engine, siggen
+from jndmodel import blanker, codes, context, defs, engine, regs, siggen
+from jndmodel.blanker import Blanker, BlankerWrite
 from jndmodel.codes import CodeMemory
 from jndmodel.cond import CondSamples
 
 RATE = 10.23e6 / siggen.SAMPLE_RATE
+DELAY = defs.BLANK_DELAY
+THRESHOLD_8 = 8 << defs.BLANK_THRESHOLD_FRAC
+
+
+def ctrl(enable=1, shift=4, window=0, train=0):
+    return (enable << regs.BLANK_EN) | (train << regs.BLANK_TRAIN) | (shift << regs.BLANK_SHIFT_LSB) \
+        | (window << regs.BLANK_WINDOW_LSB)
+
+
+def guard(pre, post):
+    return (pre << regs.BLANK_PRE_LSB) | (post << regs.BLANK_POST_LSB)
+
+
+def setup(period=0, shift=4, pre=0, post=0, floor=None, threshold=THRESHOLD_8, window=0):
+    writes = [BlankerWrite(period, regs.BLANK_THRESHOLD, threshold),
+              BlankerWrite(period, regs.BLANK_GUARD, guard(pre, post))]
+    if floor is not None:
+        writes.append(BlankerWrite(period, regs.BLANK_FLOOR, floor))
+    writes.append(BlankerWrite(period, regs.BLANK_CTRL, ctrl(1, shift, window)))
+    return writes
+
+
+def constant(count, value=1):
+    return np.full(count, value, dtype=np.int64), np.full(count, value, dtype=np.int64), np.zeros(count, bool)
 
 
 def test_pulse_pairs_have_the_asked_duty_and_spacing():
@@ -21,6 +46,156 @@ def test_pulse_pairs_have_the_asked_duty_and_spacing():
     assert np.abs(pulses).max() > 9.9
 
 
+def test_disabled_blanker_is_a_delay():
+    rng = np.random.default_rng(1)
+    count = 2000
+    x_i = rng.integers(-32, 32, count)
+    x_q = rng.integers(-32, 32, count)
+    flag = rng.random(count) < 0.05
+    y_i, y_q, y_flag, trace = Blanker().run(x_i, x_q, flag, count, [BlankerWrite(0, regs.BLANK_THRESHOLD, 1)])
+    assert (y_flag[:DELAY]).all()
+    assert (y_flag[DELAY:] == flag[:-DELAY]).all()
+    kept = ~flag[:-DELAY]
+    assert (y_i[DELAY:][kept] == x_i[:-DELAY][kept]).all() and (y_q[DELAY:][kept] == x_q[:-DELAY][kept]).all()
+    assert (y_i[y_flag] == 0).all() and (y_q[y_flag] == 0).all()
+    assert trace.count[-1] == 0 and trace.crossings == 0
+
+
+def test_one_crossing_blanks_from_pre_to_post():
+    count, at, pre, post, shift = 1200, 500, 5, 7, 4
+    x_i, x_q, flag = constant(count)
+    x_i[at] = x_q[at] = 20
+    floor = 2 << shift
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, setup(0, shift, pre, post, floor))
+    blanked = np.nonzero(y_flag[DELAY:])[0]
+    assert list(blanked) == list(range(at - pre, at + post + 1))
+    assert trace.crossings == 1 and trace.count[-1] == pre + post + 1
+    # every sample left has the floor's own power, so the estimate never moves
+    assert (trace.floor == floor).all()
+
+
+def test_threshold_is_compared_by_multiplication():
+    count, shift = 800, 3
+    floor = 10 << shift
+    for spike, crosses in (((8, 4), False), ((9, 0), True)):
+        # power 80 is exactly 8.0 times the floor of 10 and does not cross, 81 does
+        x_i, x_q, flag = constant(count, 0)
+        x_i[:], x_q[:] = 3, 1
+        x_i[300], x_q[300] = spike
+        _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, setup(0, shift, 0, 0, floor))
+        assert y_flag[300 + DELAY] == crosses and trace.crossings == int(crosses)
+
+
+def test_windows_merge_and_a_guard_write_does_not_cut_a_running_window():
+    count, shift = 1500, 4
+    x_i, x_q, flag = constant(count)
+    x_i[400] = x_q[400] = 20
+    x_i[420] = x_q[420] = 20
+    writes = setup(0, shift, 10, 30, 2 << shift)
+    # the post-guard of the second crossing runs from 421 to 450; a write in 430 sets no guards
+    writes.append(BlankerWrite(430, regs.BLANK_GUARD, guard(0, 0)))
+    x_i[700] = x_q[700] = 20
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    blanked = list(np.nonzero(y_flag[DELAY:])[0])
+    assert blanked == list(range(390, 451)) + [700]
+    assert trace.count[-1] == 62
+
+
+def test_floor_settles_on_the_first_value_at_or_above_the_mean():
+    count, shift, power = 3000, 5, 18
+    x_i, x_q, flag = constant(count, 3)
+    writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, 0x3FF), BlankerWrite(200, regs.BLANK_CTRL, ctrl(1, shift, train=1))]
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    final = int(trace.floor[-1])
+    assert power << shift <= final <= (power << shift) + power - 1
+    assert (trace.floor[-500:] == final).all() and not y_flag[DELAY:].any()
+
+
+def test_floor_follows_the_mean_power_of_noise():
+    rng = np.random.default_rng(5)
+    count, shift = 40000, 8
+    x_i = np.clip(np.round(rng.normal(0, 4, count)), -32, 31).astype(np.int64)
+    x_q = np.clip(np.round(rng.normal(0, 4, count)), -32, 31).astype(np.int64)
+    writes = setup(0, shift, 0, 0, 0, threshold=0x3FF)
+    writes.append(BlankerWrite(0, regs.BLANK_CTRL, ctrl(1, shift, train=1)))
+    _, _, _, trace = Blanker().run(x_i, x_q, np.zeros(count, bool), count, writes)
+    mean = float(np.mean(x_i ** 2 + x_q ** 2))
+    assert abs(trace.floor[-1] / (1 << shift) / mean - 1) < 0.15
+
+
+def test_training_holds_off_crossings_for_four_time_constants():
+    count, shift, start = 900, 4, 300
+    x_i, x_q, flag = constant(count, 2)
+    for at in (start, start + 63, start + 64, 500):
+        x_i[at] = x_q[at] = 20
+    writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, THRESHOLD_8),
+              BlankerWrite(start, regs.BLANK_CTRL, ctrl(1, shift, train=1))]
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    length = 4 << shift
+    assert list(np.nonzero(trace.training)[0]) == list(range(start, start + length - 1))
+    # the estimate learns from the samples presented during training, so the spikes after it cross
+    assert list(np.nonzero(y_flag[DELAY:])[0]) == [start + 64, 500]
+    assert abs(trace.floor[start + length] / (8 << shift) - 1) < 0.05
+
+
+def test_upstream_blanked_samples_never_cross_nor_feed_the_floor_but_are_counted_in_a_window():
+    count, shift = 1000, 4
+    x_i, x_q, flag = constant(count)
+    x_i[300:305] = 25
+    flag[300:305] = True
+    flag[598] = True
+    x_i[600] = x_q[600] = 20
+    floor = 2 << shift
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, setup(0, shift, 3, 0, floor))
+    assert trace.crossings == 1
+    assert list(np.nonzero(y_flag[DELAY:])[0]) == [300, 301, 302, 303, 304, 597, 598, 599, 600]
+    assert trace.count[-1] == 4 and (trace.floor == floor).all()
+
+
+def test_count_saturates_with_one_event():
+    count, shift = 700, 4
+    x_i, x_q, flag = constant(count)
+    x_i[200] = x_q[200] = 20
+    writes = setup(0, shift, 0, 9, 2 << shift)
+    writes.append(BlankerWrite(5, regs.BLANK_COUNT, blanker.COUNT_MAX - 3))
+    _, _, _, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    assert trace.count[-1] == blanker.COUNT_MAX
+    assert trace.saturation_events == [200 + 2 + DELAY]
+
+
+def test_duty_windows_count_blanked_samples_and_restart_on_a_control_write():
+    count, shift, window = 3000, 4, 8
+    x_i, x_q, flag = constant(count)
+    for at in (50, 300, 700, 710):
+        x_i[at] = x_q[at] = 20
+    writes = setup(0, shift, 2, 2, 2 << shift, window=window)
+    writes.append(BlankerWrite(1000, regs.BLANK_CTRL, ctrl(1, shift, window)))
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    own = y_flag & (np.arange(count) >= DELAY)
+    for end in [255, 511, 767] + [1000 + 256 * j - 1 for j in range(1, 8)]:
+        assert trace.duty[end] == own[end - 255:end + 1].sum()
+    assert trace.duty_seq[999] == 3 and trace.duty_seq[1255] == 4
+    assert trace.duty[767] == 0 and trace.duty[1255] == own[1000:1256].sum()
+
+
+def test_floating_reference_follows_the_same_rules():
+    rng = np.random.default_rng(9)
+    count, shift = 60000, 8
+    noise = rng.normal(0, 4, count) + 1j * rng.normal(0, 4, count)
+    pulses = blanker.dme_pairs(count, peak_power=100 * 32, duty=0.03, seed=4)
+    total = noise + pulses
+    x_i = np.clip(np.round(total.real), -32, 31).astype(np.int64)
+    x_q = np.clip(np.round(total.imag), -32, 31).astype(np.int64)
+    writes = setup(0, shift, 20, 20, 32 << shift)
+    exact = Blanker().run(x_i, x_q, np.zeros(count, bool), count, writes)
+    reference = Blanker(exact=False).run(x_i, x_q, np.zeros(count, bool), count, writes)
+    # the integer estimate drops the fraction of S/2^k, so it stays up to 2^k above the float one
+    difference = exact[3].floor.astype(float) - reference[3].floor
+    assert difference.min() > -1 and difference.max() < (1 << shift) + 1
+    assert (exact[2] != reference[2]).mean() < 0.002
+    assert 0.03 < exact[2][DELAY:].mean() < 0.15
+
+
 def prompts(values, blank, code):
     fe_i, fe_q = siggen.quantize(values)
     count = len(values)
@@ -30,7 +205,7 @@ def prompts(values, blank, code):
     return [complex(*d.acc[6]) for d in result.dumps]
 
 
-def test_blanking_restores_the_prompt_snr():
+def test_floating_blanker_restores_the_prompt_snr():
     code = codes.e5b_like(0x321, 0x0F0, code_len=1023)
     count = 562_500
     signal = siggen.Signal([siggen.Component(code)], chip_rate=RATE, cn0=52.0)
@@ -38,10 +213,22 @@ def test_blanking_restores_the_prompt_snr():
     noise_power = 2 * 2.0 ** 2
     pulses = blanker.dme_pairs(count, peak_power=100 * noise_power, duty=0.03, seed=5, offset_hz=1.3e6)
     hit = clean + pulses
-    flags = blanker.blank_float(hit, threshold=8.0, noise_power=noise_power, pre=20, post=20)
+    fe_i, fe_q = siggen.quantize(hit)
+    shift = 8
+    writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, THRESHOLD_8), BlankerWrite(0, regs.BLANK_GUARD, guard(20, 20)),
+              BlankerWrite(0, regs.BLANK_CTRL, ctrl(1, shift, train=1))]
+    _, _, flags, _ = Blanker(exact=False).run(2 * fe_i, 2 * fe_q, np.zeros(count, bool), count + DELAY, writes)
+    flags = flags[DELAY:]
     reference = blanker.prompt_snr_db(prompts(clean, np.zeros(count, bool), code))
     blanked = blanker.prompt_snr_db(prompts(hit, flags, code))
     unblanked = blanker.prompt_snr_db(prompts(hit, np.zeros(count, bool), code))
     expected_loss = -10 * math.log10(1 - flags.mean())
     assert abs(blanked - (reference - expected_loss)) < 0.5
     assert unblanked < blanked - 1.0
+
+
+def test_pooled_snr_of_equal_channels():
+    rng = np.random.default_rng(2)
+    sets = [10.0 + rng.normal(0, 1, 400) + 1j * rng.normal(0, 1, 400) for _ in range(16)]
+    pooled, per_channel, error = blanker.pooled_snr_db(sets)
+    assert abs(pooled - 20.0) < 0.3 and len(per_channel) == 16 and 0 < error < 0.1

@@ -80,8 +80,8 @@ def test_fe_delay_maps_period_m_to_sample_m_plus_delay(tmp_path):
     write_fe(path, fe, (np.full(count, -8), np.full(count, -8)))
     back = read_fe(path)
     assert np.array_equal(back.i, np.where(fe.kind == ord("M"), 0, fe.i))
-    samples = CondSamples.from_fe([back] * 4, count + 10)
     delay = defs.FE_DELAY
+    samples = CondSamples.from_fe([back] * 4, count + delay)
     assert samples.blank[0, :delay].all()
     assert samples.i[0, delay + 3] == 2 * 3
     assert samples.blank[0, delay + 7] and samples.i[0, delay + 7] == 0

@@ -4,7 +4,7 @@ import math
 
 import numpy as np
 
-from jndmodel import codes, context, engine, siggen
+from jndmodel import codes, context, defs, engine, siggen
 from jndmodel.codes import CodeMemory
 from jndmodel.cond import CondSamples
 
@@ -18,9 +18,9 @@ def test_prompt_snr_matches_cn0_times_t():
     signal = siggen.Signal([siggen.Component(code)], chip_rate=RATE, chip0=0.0, cn0=50.0)
     values = siggen.render([signal], count, noise_sigma=2.0, seed=9)
     fe, _ = siggen.fe_input(values)
-    samples = CondSamples.from_fe([fe] * 4, count)
-    words = context.make_words(code, code_rate=siggen.code_rate_word(RATE), start_sample=4)
-    result = engine.ChannelSim(0, samples, CodeMemory()).run(count, [engine.Command(-100, "START", words)])
+    samples = CondSamples.from_fe([fe] * 4, count + defs.FE_DELAY)
+    words = context.make_words(code, code_rate=siggen.code_rate_word(RATE), start_sample=defs.FE_DELAY)
+    result = engine.ChannelSim(0, samples, CodeMemory()).run(count + defs.FE_DELAY, [engine.Command(-100, "START", words)])
     prompts = np.array([d.acc[6] for d in result.dumps], dtype=float)
     assert len(prompts) >= epochs
     snr = prompts[:, 0].mean() ** 2 / prompts[:, 1].var()
