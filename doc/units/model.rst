@@ -32,7 +32,7 @@ Modules
    * - ``lo``
      - the 32-phase local-oscillator table
    * - ``cond``
-     - sample files, strobe faults, DC removal, mixer, ``FE_DELAY``
+     - sample files, strobe faults, DC removal, mixer, and the chain of conditioning, blanker and notch up to ``FE_DELAY``
    * - ``codes``
      - LFSR codes with ``A_SHORT`` and truncation, memory codes, secondary codes, E5b, E5a and L5-style codes
    * - ``context``
@@ -52,7 +52,9 @@ Modules
    * - ``siggen``
      - codes with Doppler, C/N0, noise, 4-bit quantization and strobe faults
    * - ``blanker``
-     - DME X-mode pulse pairs and the floating-point blanker that is the SNR reference
+     - the pulse blanker bit for bit, the same blanker with a floating-point floor estimate (the SNR reference), DME X-mode pulse pairs and the pooled prompt SNR
+   * - ``notch``
+     - the two notch sections bit for bit, with their frequency estimates
    * - ``hostreads``
      - expected values of register reads that follow from the host's own writes
    * - ``cases``
@@ -160,11 +162,15 @@ below until the specification says otherwise.
      - saturates at ``2^21 - 1``
    * - Epochs before the measurement queue is enabled
      - need not be in memory
+   * - Blanker window reaching back past the first samples after reset
+     - marks none of the blanked zeros that the conditioning presents in its first ``COND_DELAY`` periods, so they are never counted
+   * - Read of a blanker or notch state register answered in sample ``s``
+     - any value the state held at the end of periods ``s - 5`` to ``s``
 
 What is not modelled
 --------------------
 
-The fixed-point pulse blankers, the notches, acquisition and handoff, the
+Acquisition and handoff, the
 codeless monitor, AGC statistics and the histogram, PPS, the ``irq`` lines, the
 queue-driven interrupt bits, the queue registers written by hardware,
 ``LAST_DUMP`` and the loop debug window are not modelled. Records of a queue
@@ -185,8 +191,19 @@ two-chip advances, blanked samples), dump samples follow the code NCO in
 closed form, carrier cycles follow the Doppler, the conditioning matches a
 scalar reading, the CORDIC and the dB table follow ``atan2`` and
 ``10*log10``, secondary and bit sync find a known offset, the prompt SNR of the
-signal generator is ``2*C/N0*T``, the floating-point blanker restores the
-prompt SNR under 3% DME duty, a reset moves every strobe phase by the release
+signal generator is ``2*C/N0*T``, the blanker blanks from ``PRE`` before to
+``POST`` after a crossing with windows that merge and survive a guard write,
+compares by multiplication, trains for ``4*2^k`` periods and settles its
+estimate where the fixed-point update says, never tests upstream-blanked
+samples, saturates its count with one event and counts duty per window, the
+floating-point blanker follows the same rules and restores the prompt SNR
+under 3% DME duty, the notch coefficients follow the exponential, a section
+follows a floating-point filter with the same frequencies, a frequency write
+sets two periods, blanked samples freeze adaptation, disabled sections and
+the build without notches delay by two samples, the chain with nothing
+enabled is the plain ``FE_DELAY``, and the four performance rows of the
+specification (one tone, two tones, a swept tone and a tone with blanked
+pulses) hold at the stated input, a reset moves every strobe phase by the release
 cycle, and the check fails on a flipped bit, a
 missing record and an empty memory while it accepts a record written again
 after an error response.
