@@ -162,8 +162,6 @@ below until the specification says otherwise.
      - saturates at ``2^21 - 1``
    * - Epochs before the measurement queue is enabled
      - need not be in memory
-   * - Blanker window reaching back past the first samples after reset
-     - marks none of the blanked zeros that the conditioning presents in its first ``COND_DELAY`` periods, so they are never counted
    * - Read of a blanker or notch state register answered in sample ``s``
      - any value the state held at the end of periods ``s - 5`` to ``s``
 

@@ -112,10 +112,9 @@ class Blanker:
         elif write.offset == regs.BLANK_COUNT:
             self.count = value
 
-    def run(self, x_i, x_q, flag, count, writes=(), first_real=0):
-        """Blanker periods 0 .. count-1 on its input x[t] (arrays indexed by period t).
+    def run(self, x_i, x_q, flag, count, writes=()):
+        """Blanker periods 0 .. count-1 from reset on its input x[t] (arrays indexed by period t).
 
-        Inputs before `first_real` are the blanked zeros left by reset, which no window marks.
         Returns (y_i, y_q, y_flag, trace), the sample presented to the notch in each period.
         """
         delay = defs.BLANK_DELAY
@@ -148,12 +147,11 @@ class Blanker:
                        and (power[t] << (shift + defs.BLANK_THRESHOLD_FRAC)) > self.threshold * self.floor)
             if crossed:
                 crossings += 1
-                lo = max(t - self.pre, first_real)
-                if lo <= t:
-                    marks[lo:t + 1] = b"\x01" * (t + 1 - lo)
+                lo = max(t - self.pre, 0)
+                marks[lo:t + 1] = b"\x01" * (t + 1 - lo)
                 self.post_left = self.post
             else:
-                if self.post_left and t >= first_real:
+                if self.post_left:
                     marks[t] = 1
                 if self.post_left:
                     self.post_left -= 1

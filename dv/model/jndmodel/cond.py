@@ -195,8 +195,7 @@ def front_chain(conditioned, count, blanker_writes=(), notch_writes=(), notch_bu
     x_i[defs.COND_DELAY:defs.COND_DELAY + usable] = out_i[:usable]
     x_q[defs.COND_DELAY:defs.COND_DELAY + usable] = out_q[:usable]
     x_flag[defs.COND_DELAY:defs.COND_DELAY + usable] = flag[:usable]
-    y_i, y_q, y_flag, blanker_trace = Blanker(exact).run(x_i, x_q, x_flag, count, blanker_writes,
-                                                        first_real=defs.COND_DELAY)
+    y_i, y_q, y_flag, blanker_trace = Blanker(exact).run(x_i, x_q, x_flag, count, blanker_writes)
     n_i, n_q, n_flag, freqs = notch_chain(y_i, y_q, y_flag, count, notch_writes, notch_built)
     return (n_i, n_q, n_flag), ChainTrace(blanker_trace, freqs)
 

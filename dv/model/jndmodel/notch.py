@@ -100,17 +100,17 @@ class Section:
                 wr = (c * vr - s * vi + ROUND) >> 14
                 wi = (s * vr + c * vi + ROUND) >> 14
                 if flags[t]:
-                    vr, vi = wr, wi
+                    vr, vi = _sat(wr, STATE_MIN, STATE_MAX), _sat(wi, STATE_MIN, STATE_MAX)
                 else:
                     radius = radius_of(ctrl)
                     new_r = _sat((xs_i[t] << defs.NOTCH_STATE_FRAC) + wr - (wr >> radius), STATE_MIN, STATE_MAX)
                     new_i = _sat((xs_q[t] << defs.NOTCH_STATE_FRAC) + wi - (wi >> radius), STATE_MIN, STATE_MAX)
                     er, ei = new_r - wr, new_i - wi
                     vr, vi = new_r, new_i
-                    out_i[t] = _sat((er + 128) >> 8, OUT_MIN, OUT_MAX)
-                    out_q[t] = _sat((ei + 128) >> 8, OUT_MIN, OUT_MAX)
-                    out_flag[t] = False
-                    gradient = er * (wi >> defs.NOTCH_GRAD_SHIFT) - ei * (wr >> defs.NOTCH_GRAD_SHIFT)
+                    rounded_i = _sat((er + 128) >> 8, OUT_MIN, OUT_MAX)
+                    rounded_q = _sat((ei + 128) >> 8, OUT_MIN, OUT_MAX)
+                    out_i[t], out_q[t], out_flag[t] = rounded_i, rounded_q, False
+                    gradient = rounded_i * (wi >> defs.NOTCH_GRAD_SHIFT) - rounded_q * (wr >> defs.NOTCH_GRAD_SHIFT)
             step = (ctrl >> regs.NOTCH_STEP_LSB) & ((1 << defs.NOTCH_STEP_W) - 1)
             after = freq_next
             if gradient > 0:

@@ -232,3 +232,14 @@ def test_pooled_snr_of_equal_channels():
     sets = [10.0 + rng.normal(0, 1, 400) + 1j * rng.normal(0, 1, 400) for _ in range(16)]
     pooled, per_channel, error = blanker.pooled_snr_db(sets)
     assert abs(pooled - 20.0) < 0.3 and len(per_channel) == 16 and 0 < error < 0.1
+
+
+def test_marks_stop_at_the_first_period_after_reset():
+    count, shift = 400, 4
+    x_i, x_q, flag = constant(count)
+    flag[:2] = True
+    x_i[:2] = x_q[:2] = 0
+    x_i[3] = x_q[3] = 20
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, setup(0, shift, 10, 0, 2 << shift))
+    # the upstream-blanked samples of periods 0 and 1 lie in the window, so they count
+    assert list(np.nonzero(y_flag[DELAY:])[0]) == [0, 1, 2, 3] and trace.count[-1] == 4

@@ -148,13 +148,13 @@ def test_one_tone_converges_and_is_suppressed():
 
 
 def test_two_tones_converge_and_are_suppressed():
-    count = 300_000
+    count = 500_000
     for (first, second), seed in (((7.5e6, -4.0e6), 21), ((-9.0e6, -3.5e6), 22)):
         x_i, x_q, _ = tones(count, [(21, first), (15, second)], seed=seed)
         out_i, out_q, _, freqs = notch_chain(x_i, x_q, np.zeros(count, bool), count, both_sections())
         for hz in (first, second):
-            assert converged_from(freqs, hz) <= 150_000
-            assert suppression_db(x_i, x_q, out_i, out_q, hz, 150_000, count - 2) >= 20
+            assert converged_from(freqs, hz) <= 250_000
+            assert suppression_db(x_i, x_q, out_i, out_q, hz, 250_000, count - 2) >= 20
 
 
 def test_a_swept_tone_is_tracked():
