@@ -17,6 +17,17 @@ READ_MARGIN = 700 // defs.CLK_PER_SAMPLE + 4
 FIELDS = [name for name in DumpRecord.__dataclass_fields__ if name != "acc"]
 
 
+_REPLAYS = {}
+
+
+def replay_of(directory, exact_blanker=True):
+    """The model's replay of a case, computed once per run of the checks."""
+    key = (str(Path(directory).resolve()), exact_blanker)
+    if key not in _REPLAYS:
+        _REPLAYS[key] = replay(key[0], exact_blanker=exact_blanker)
+    return _REPLAYS[key]
+
+
 def read_dumps(directory):
     """(front-end cycle, channel, DumpRecord) per mailbox read, in read order."""
     path = Path(directory) / "dumps.txt"
@@ -64,11 +75,14 @@ def hardware_dumps(directory, expected):
 
 def compare(directory, expected=None, channels=None, report=print, max_report=40):
     """Dump by dump per channel and reset segment. Returns (dumps compared, mismatches, expected replay)."""
-    expected = expected or replay(str(directory))
+    expected = expected or replay_of(directory)
     grouped = hardware_dumps(directory, expected)
     compared = 0
     mismatches = 0
     for number, segment in enumerate(expected.segments):
+        for problem in segment.problems:
+            mismatches += 1
+            report(f"segment {number}: {problem}")
         for channel, result in segment.channels.items():
             if channels is not None and channel not in channels:
                 continue
@@ -99,6 +113,29 @@ def compare(directory, expected=None, channels=None, report=print, max_report=40
             mismatches += len(records)
             report(f"segment {number} channel {channel}: {len(records)} dumps from a channel the model never started")
     return compared, mismatches, expected
+
+
+def pilot_prompts(directory, expected, channels, count):
+    """The pilot prompts of the first `count` pilot dumps of each channel in reset period 0, as logged."""
+    grouped = hardware_dumps(directory, expected)
+    prompts = {}
+    for channel in channels:
+        records = [r for r in grouped.get((0, channel), []) if r.pilot_done][:count]
+        if len(records) < count:
+            raise ValueError(f"channel {channel} reached the loop with {len(records)} pilot dumps, {count} needed")
+        prompts[channel] = [complex(*r.acc[defs.NUM_ACC - 1]) for r in records]
+    return prompts
+
+
+def model_prompts(expected, channels, count):
+    """The same from a replay."""
+    prompts = {}
+    for channel in channels:
+        records = [r for r in expected.segments[0].channels[channel].dumps if r.pilot_done][:count]
+        if len(records) < count:
+            raise ValueError(f"the model has {len(records)} pilot dumps of channel {channel}, {count} needed")
+        prompts[channel] = [complex(*r.acc[defs.NUM_ACC - 1]) for r in records]
+    return prompts
 
 
 def main():

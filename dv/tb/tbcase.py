@@ -131,9 +131,25 @@ class Case:
             entry["signal"] = np.zeros(periods, np.complex128)
             entry["noise"] = (self.rng.normal(0, sigma, periods) + 1j * self.rng.normal(0, sigma, periods))
         entry["signal"] = entry["signal"] + signal
-        total = entry["signal"] + entry["noise"]
+        total = entry["signal"] + entry["noise"] + entry.get("interference", 0)
         entry["i"] = np.clip(np.round(total.real), -8, 7).astype(np.int64)
         entry["q"] = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
+
+    def add_interference(self, fe_input, values):
+        """Adds complex interference (DME pulses, tones) to an input's signal and noise, and requantizes it."""
+        entry = self.fe[fe_input]
+        if "noise" not in entry:
+            entry["signal"] = np.zeros(self.fe_periods, np.complex128)
+            entry["noise"] = entry["i"] + 1j * entry["q"]
+        entry["interference"] = entry.get("interference", 0) + np.asarray(values)[:self.fe_periods]
+        total = entry["signal"] + entry["noise"] + entry["interference"]
+        entry["i"] = np.clip(np.round(total.real), -8, 7).astype(np.int64)
+        entry["q"] = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
+
+    def copy_input(self, source, target):
+        """Input `target` carries the same sample lines as input `source`."""
+        self.fe[target] = {key: (value.copy() if hasattr(value, "copy") else value)
+                           for key, value in self.fe[source].items()}
 
     def missing(self, fe_input, period):
         self.fe[fe_input]["kind"][period] = "M"
@@ -180,6 +196,28 @@ class Case:
     # Register groups
     def cond_reg(self, fe_input, offset):
         return self.reg.COND_BASE + self.reg.COND_STRIDE * fe_input + offset
+
+    def blanker_reg(self, fe_input, offset):
+        return self.reg.BLANKER_WINDOW + self.reg.BLANK_STRIDE * fe_input + offset
+
+    def notch_reg(self, fe_input, offset):
+        return self.reg.NOTCH_WINDOW + self.reg.NOTCH_STRIDE * fe_input + offset
+
+    def blanker(self, fe_input, threshold, pre, post, shift, window=0, train=True, enable=True):
+        """Programs a blanker: threshold (multiple of the floor), guards, and the control word last."""
+        reg = self.reg
+        self.w(self.blanker_reg(fe_input, reg.BLANK_THRESHOLD), int(round(threshold * 16)))
+        self.w(self.blanker_reg(fe_input, reg.BLANK_GUARD), (pre << reg.BLANK_PRE_LSB) | (post << reg.BLANK_POST_LSB))
+        self.w(self.blanker_reg(fe_input, reg.BLANK_CTRL), (int(enable) << reg.BLANK_EN) | (int(train) << reg.BLANK_TRAIN)
+               | (shift << reg.BLANK_SHIFT_LSB) | (window << reg.BLANK_WINDOW_LSB))
+
+    def notch(self, fe_input, section, enable=True, radius=6, step=14, freq=None):
+        reg = self.reg
+        base = reg.NOTCH_SECTION_STRIDE * section
+        if freq is not None:
+            self.w(self.notch_reg(fe_input, base + reg.NOTCH0_FREQ), freq)
+        self.w(self.notch_reg(fe_input, base + reg.NOTCH0_CTRL), (int(enable) << reg.NOTCH_CTRL_EN)
+               | (radius << reg.NOTCH_RADIUS_LSB) | (step << reg.NOTCH_STEP_LSB))
 
     def queue_reg(self, queue, offset):
         return self.reg.Q_BASE + self.reg.Q_STRIDE * queue + offset

@@ -112,6 +112,37 @@ class Blanker:
         elif write.offset == regs.BLANK_COUNT:
             self.count = value
 
+    def _run_disabled(self, x_i, x_q, flag, count, writes):
+        """A blanker that is never enabled: a delay, with the state changed only by writes and windows."""
+        floor = np.zeros(count, dtype=np.int64 if self.exact else np.float64)
+        total = np.zeros(count, dtype=np.int64)
+        duty = np.zeros(count, dtype=np.int64)
+        duty_seq = np.zeros(count, dtype=np.int64)
+        writes = sorted(writes, key=lambda w: w.period)
+        index = 0
+        t = 0
+        while t < count:
+            while index < len(writes) and writes[index].period <= t:
+                self._write(writes[index], t)
+                index += 1
+            window_end = self.window_start + self.window_length - 1
+            following = writes[index].period if index < len(writes) else count
+            stop = min(window_end + 1, following, count)
+            floor[t:stop] = self.floor
+            total[t:stop] = self.count
+            duty[t:stop] = self.duty_reg
+            duty_seq[t:stop] = self.duty_seq
+            if stop == window_end + 1:
+                # the window ends in period window_end with nothing counted
+                self.duty_reg = 0
+                self.duty_seq = (self.duty_seq + 1) & 0xFFFFFFFF
+                self.window_start = window_end + 1
+                duty[window_end] = 0
+                duty_seq[window_end] = self.duty_seq
+            t = stop
+        y_i, y_q, y_flag = _delayed(x_i, x_q, flag, count)
+        return y_i, y_q, y_flag, BlankerTrace(floor, total, np.zeros(count, dtype=bool), duty, duty_seq)
+
     def run(self, x_i, x_q, flag, count, writes=()):
         """Blanker periods 0 .. count-1 from reset on its input x[t] (arrays indexed by period t).
 
@@ -121,73 +152,89 @@ class Blanker:
         x_i = np.asarray(x_i, dtype=np.int64)
         x_q = np.asarray(x_q, dtype=np.int64)
         flag = np.asarray(flag, dtype=bool)
-        power = (x_i * x_i + x_q * x_q).tolist()
-        upstream = flag.tolist()
+        active = (1 << regs.BLANK_EN) | (1 << regs.BLANK_TRAIN)
+        if not any(w.offset == regs.BLANK_CTRL and w.value & active for w in writes) \
+                and not self.ctrl >> regs.BLANK_EN & 1 and not self.train_left:
+            return self._run_disabled(x_i, x_q, flag, count, writes)
+        # pad so that every period has an input, blanked past the end of the samples
+        length = max(count, len(x_i))
+        power = np.zeros(length, dtype=np.int64)
+        power[:len(x_i)] = x_i * x_i + x_q * x_q
+        upstream = np.ones(length, dtype=bool)
+        upstream[:len(flag)] = flag
+        power = power.tolist()
+        upstream = upstream.tolist()
         marks = bytearray(count + 1)
         writes = sorted(writes, key=lambda w: w.period)
-        write_index = 0
-        floor_trace = np.zeros(count, dtype=np.float64 if not self.exact else np.int64)
-        count_trace = np.zeros(count, dtype=np.int64)
-        train_trace = np.zeros(count, dtype=bool)
-        duty_trace = np.zeros(count, dtype=np.int64)
-        seq_trace = np.zeros(count, dtype=np.int64)
-        out_flag = np.ones(count, dtype=bool)
+        floor_trace, count_trace, train_trace, duty_trace, seq_trace, out_flag = [], [], [], [], [], []
         events = []
         crossings = 0
         exact = self.exact
-        for t in range(count):
-            while write_index < len(writes) and writes[write_index].period <= t:
-                self._write(writes[write_index], t)
+        limit = defs.BLANK_THRESHOLD_FRAC
+        bounds = sorted({min(max(w.period, 0), count) for w in writes} | {0, count})
+        write_index = 0
+        for lo_period, hi_period in zip(bounds[:-1], bounds[1:]):
+            while write_index < len(writes) and writes[write_index].period <= lo_period:
+                self._write(writes[write_index], lo_period)
                 write_index += 1
             enabled = self.ctrl >> regs.BLANK_EN & 1
             shift = (self.ctrl >> regs.BLANK_SHIFT_LSB) & ((1 << defs.BLANK_SHIFT_W) - 1)
-
-            # detection and marking
-            crossed = (enabled and self.train_left == 0 and t < len(power) and not upstream[t]
-                       and (power[t] << (shift + defs.BLANK_THRESHOLD_FRAC)) > self.threshold * self.floor)
-            if crossed:
-                crossings += 1
-                lo = max(t - self.pre, 0)
-                marks[lo:t + 1] = b"\x01" * (t + 1 - lo)
-                self.post_left = self.post
-            else:
-                if self.post_left:
+            scale = 1 << (shift + limit)
+            divisor = 1 << shift
+            threshold, pre, post = self.threshold, self.pre, self.post
+            floor, total, post_left, train_left = self.floor, self.count, self.post_left, self.train_left
+            duty_count, duty_reg, duty_seq = self.duty_count, self.duty_reg, self.duty_seq
+            window_end = self.window_start + self.window_length - 1
+            window_length = self.window_length
+            for t in range(lo_period, hi_period):
+                # detection and marking
+                if enabled and not train_left and not upstream[t] and power[t] * scale > threshold * floor:
+                    crossings += 1
+                    first = t - pre if t >= pre else 0
+                    marks[first:t + 1] = b"\x01" * (t + 1 - first)
+                    post_left = post
+                elif post_left:
                     marks[t] = 1
-                if self.post_left:
-                    self.post_left -= 1
+                    post_left -= 1
 
-            # presented sample and counting
-            j = t - delay
-            if j >= 0:
-                own = marks[j]
-                blanked = own or (upstream[j] if j < len(upstream) else True)
-                out_flag[t] = blanked
-                if own:
-                    if self.count < COUNT_MAX:
-                        self.count += 1
-                        if self.count == COUNT_MAX:
-                            events.append(t)
-                    self.duty_count += 1
-                if enabled and not blanked:
-                    if exact:
-                        self.floor = self.floor - (self.floor >> shift) + power[j]
-                    else:
-                        self.floor = self.floor - self.floor / (1 << shift) + power[j]
-            if self.train_left:
-                self.train_left -= 1
+                # presented sample and counting
+                j = t - delay
+                if j >= 0:
+                    own = marks[j]
+                    blanked = own or upstream[j]
+                    if own:
+                        if total < COUNT_MAX:
+                            total += 1
+                            if total == COUNT_MAX:
+                                events.append(t)
+                        duty_count += 1
+                    if enabled and not blanked:
+                        if exact:
+                            floor = floor - (floor >> shift) + power[j]
+                        else:
+                            floor = floor - floor / divisor + power[j]
+                else:
+                    blanked = True
+                if train_left:
+                    train_left -= 1
 
-            # duty window
-            if t == self.window_start + self.window_length - 1:
-                self.duty_reg = self.duty_count
-                self.duty_seq = (self.duty_seq + 1) & 0xFFFFFFFF
-                self.duty_count = 0
-                self.window_start = t + 1
+                # duty window
+                if t == window_end:
+                    duty_reg = duty_count
+                    duty_seq = (duty_seq + 1) & 0xFFFFFFFF
+                    duty_count = 0
+                    window_end = t + window_length
 
-            floor_trace[t] = self.floor
-            count_trace[t] = self.count
-            train_trace[t] = self.train_left != 0
-            duty_trace[t] = self.duty_reg
-            seq_trace[t] = self.duty_seq
+                out_flag.append(blanked)
+                floor_trace.append(floor)
+                count_trace.append(total)
+                train_trace.append(train_left != 0)
+                duty_trace.append(duty_reg)
+                seq_trace.append(duty_seq)
+            self.floor, self.count, self.post_left, self.train_left = floor, total, post_left, train_left
+            self.duty_count, self.duty_reg, self.duty_seq = duty_count, duty_reg, duty_seq
+            self.window_start = window_end - window_length + 1
+        out_flag = np.array(out_flag, dtype=bool)
         y_i = np.zeros(count, dtype=np.int64)
         y_q = np.zeros(count, dtype=np.int64)
         usable = max(0, min(count - delay, len(x_i)))
@@ -195,7 +242,9 @@ class Blanker:
         y_q[delay:delay + usable] = x_q[:usable]
         y_i[out_flag] = 0
         y_q[out_flag] = 0
-        trace = BlankerTrace(floor_trace, count_trace, train_trace, duty_trace, seq_trace, events, crossings)
+        trace = BlankerTrace(np.array(floor_trace, dtype=np.int64 if exact else np.float64),
+                             np.array(count_trace, dtype=np.int64), np.array(train_trace, dtype=bool),
+                             np.array(duty_trace, dtype=np.int64), np.array(seq_trace, dtype=np.int64), events, crossings)
         return y_i, y_q, out_flag, trace
 
 
@@ -205,6 +254,18 @@ def prompt_snr_db(prompts):
     rotation = np.exp(-1j * np.angle(prompts.mean()))
     aligned = prompts * rotation
     return 10 * math.log10(aligned.real.mean() ** 2 / aligned.imag.var())
+
+
+def _delayed(x_i, x_q, flag, count):
+    y_i = np.zeros(count, dtype=np.int64)
+    y_q = np.zeros(count, dtype=np.int64)
+    y_flag = np.ones(count, dtype=bool)
+    delay = defs.BLANK_DELAY
+    usable = max(0, min(count - delay, len(x_i)))
+    y_flag[delay:delay + usable] = flag[:usable]
+    y_i[delay:delay + usable] = np.where(flag[:usable], 0, x_i[:usable])
+    y_q[delay:delay + usable] = np.where(flag[:usable], 0, x_q[:usable])
+    return y_i, y_q, y_flag
 
 
 def pooled_snr_db(prompt_sets):

@@ -27,6 +27,9 @@ class FeInput:
 
 
 def read_fe(path):
+    fast = _read_plain_fe(path)
+    if fast is not None:
+        return fast
     kinds, values_i, values_q = [], [], []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -49,6 +52,33 @@ def read_fe(path):
             values_q.append(0 if kind == "M" else values[1])
     return FeInput(np.array(kinds, dtype=np.uint8), np.array(values_i, dtype=np.int64),
                    np.array(values_q, dtype=np.int64))
+
+
+def _read_plain_fe(path):
+    """A file of only N and M lines, read in one go; None when it holds anything else."""
+    with open(path) as handle:
+        text = handle.read()
+    if "D" in text:
+        return None
+    tokens = text.split()
+    lines = text.count("\n") + (0 if text.endswith("\n") else 1)
+    if "\n\n" in text or text.startswith("\n") or len(tokens) != 3 * lines:
+        return None
+    kinds = np.array(tokens[0::3])
+    if not np.isin(kinds, ("N", "M")).all():
+        return None
+    try:
+        values_i = np.array(tokens[1::3]).astype(np.int64)
+        values_q = np.array(tokens[2::3]).astype(np.int64)
+    except ValueError:
+        return None
+    if values_i.min(initial=0) < -8 or values_i.max(initial=0) > 7 or values_q.min(initial=0) < -8 \
+            or values_q.max(initial=0) > 7:
+        return None
+    missing = kinds == "M"
+    values_i[missing] = 0
+    values_q[missing] = 0
+    return FeInput(np.where(missing, ord("M"), ord("N")).astype(np.uint8), values_i, values_q)
 
 
 def write_fe(path, fe, second=None):

@@ -243,3 +243,17 @@ def test_marks_stop_at_the_first_period_after_reset():
     _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, setup(0, shift, 10, 0, 2 << shift))
     # the upstream-blanked samples of periods 0 and 1 lie in the window, so they count
     assert list(np.nonzero(y_flag[DELAY:])[0]) == [0, 1, 2, 3] and trace.count[-1] == 4
+
+
+def test_disabled_blanker_keeps_written_state_and_counts_empty_windows():
+    count = 3000
+    x_i, x_q, flag = constant(count)
+    writes = [BlankerWrite(0, regs.BLANK_CTRL, ctrl(0, 4, 8)), BlankerWrite(700, regs.BLANK_FLOOR, 12345),
+              BlankerWrite(900, regs.BLANK_COUNT, 77), BlankerWrite(1000, regs.BLANK_CTRL, ctrl(0, 4, 9))]
+    y_i, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    periods = np.arange(count)
+    sequence = np.where(periods < 1000, (periods + 1) // 256, 3 + (periods - 1000 + 1) // 512)
+    assert (trace.duty_seq == sequence).all() and (trace.duty == 0).all()
+    assert (trace.floor == np.where(periods < 700, 0, 12345)).all()
+    assert (trace.count == np.where(periods < 900, 0, 77)).all()
+    assert (y_i[DELAY:] == x_i[:-DELAY]).all() and not y_flag[DELAY:].any()
