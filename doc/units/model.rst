@@ -163,7 +163,7 @@ below until the specification says otherwise.
    * - Epochs before the measurement queue is enabled
      - need not be in memory
    * - Read of a blanker or notch state register answered in sample ``s``
-     - any value the state held at the end of periods ``s - 5`` to ``s``
+     - any value the state held at the end of periods ``s - 5`` to ``s``, and for a notch frequency also the one of period ``s + 1``, which is already fixed
 
 What is not modelled
 --------------------

@@ -138,6 +138,29 @@ def model_prompts(expected, channels, count):
     return prompts
 
 
+def without_notches(directory, expected, channels):
+    """Pilot dumps of channels in reset period 0, rerun by the model with every notch left off."""
+    from jndmodel.codes import CodeCache, TimedMemory
+    from jndmodel.cond import read_fe
+    from jndmodel.engine import ChannelSim
+    from jndmodel.top import param_int, read_params, segment_samples
+
+    params = read_params(str(Path(directory) / "params.txt"))
+    phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
+    fes = [read_fe(str(Path(directory) / f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
+    segment = expected.segments[0]
+    host = segment.host
+    samples, _, _, _ = segment_samples(fes, phases, segment.release, segment.end_sample, host.cond,
+                                       host.blanker_writes, None)
+    memory = TimedMemory(host.memory_log)
+    dumps = {}
+    for channel in channels:
+        commands = [command for command, _ in host.commands.get(channel, [])]
+        result = ChannelSim(channel, samples, memory, CodeCache()).run(segment.end_sample, commands)
+        dumps[channel] = [d for d in result.dumps if d.pilot_done]
+    return dumps
+
+
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: check_dumps.py DIR")

@@ -468,3 +468,26 @@ class Satellite:
                                   code_rate=code_rate_word(self.rate), start_frac=frac, start_phase=phase_word,
                                   start_sample=start, pilot_len=pilot_len, data_len=data_len, warm=warm,
                                   cfg_extra=cfg_extra)
+
+
+def tone(periods, amplitude, hz, phase=0.0, sweep_from=None, sweep_hz_per_sample=0.0):
+    """A CW tone on the front-end timeline, optionally swept linearly from period sweep_from on.
+
+    Returns the complex values and the frequency in every period.
+    """
+    n = np.arange(periods)
+    frequency = np.full(periods, float(hz))
+    if sweep_from is not None:
+        frequency = np.where(n < sweep_from, hz, hz + sweep_hz_per_sample * (n - sweep_from))
+    cycles = np.concatenate([[0.0], np.cumsum(frequency[:-1])]) / SAMPLE_RATE
+    return amplitude * np.exp(1j * (2 * np.pi * cycles + phase)), frequency
+
+
+# A code of all zeros: every chip correlates as +1, so the prompt measures a tone at the carrier rate
+CONSTANT_CODE = (0, 0, 0, 0, 1, 1)
+
+
+def tone_channel_words(case, fe_input, hz, start_sample, length, sec):
+    """A channel whose prompt is the correlation of `length` samples from start_sample with a tone at hz."""
+    return case.channel_words(length, CONSTANT_CODE, fe_input=fe_input, sec=sec, carr_rate=carrier_rate_word(hz),
+                              code_rate=1 << 30, start_sample=start_sample)

@@ -110,6 +110,7 @@ class SegmentResult:
     epoch_samples: list = field(default_factory=list)
     samples: object = None
     traces: list = field(default_factory=list)
+    host: object = None
 
 
 @dataclass
@@ -341,6 +342,7 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
                                                            host.blanker_writes, host.notch_writes, exact_blanker)
     result.samples = samples
     result.traces = traces
+    result.host = host
     epochs = epoch_schedule(host.epoch_arms, end_sample, result.notes)
     result.epoch_samples = epochs
     cache = CodeCache()
@@ -494,18 +496,19 @@ FRONT_READ_SPAN = 4
 
 
 def _front_state(traces, addr):
-    """(per-period values, value before period 0) of a blanker or notch state register, or None."""
+    """(per-period values, value before period 0, periods a read may run ahead) of a state register, or None."""
     if regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.NUM_INPUTS:
         trace = traces[(addr - regs.BLANKER_WINDOW) // regs.BLANK_STRIDE].blanker
         offset = addr % regs.BLANK_STRIDE
         values = {regs.BLANK_FLOOR: trace.floor, regs.BLANK_COUNT: trace.count, regs.BLANK_DUTY: trace.duty,
                   regs.BLANK_DUTY_SEQ: trace.duty_seq, regs.BLANK_STATUS: trace.training}.get(offset)
-        return None if values is None else (values, 0)
+        return None if values is None else (values, 0, 0)
     if regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.NUM_INPUTS:
         offset = addr % regs.NOTCH_STRIDE
         freqs = traces[(addr - regs.NOTCH_WINDOW) // regs.NOTCH_STRIDE].notch_freqs
         if offset in (regs.NOTCH0_FREQ, regs.NOTCH1_FREQ):
-            return freqs[offset // regs.NOTCH_SECTION_STRIDE], 0
+            # F of the next period is already fixed, so a read may show it
+            return freqs[offset // regs.NOTCH_SECTION_STRIDE], 0, 1
     return None
 
 
@@ -517,8 +520,8 @@ def _check_front_reads(segment, traces, result):
         state = _front_state(traces, access.addr)
         if state is None:
             continue
-        values, initial = state
-        last = min(access.sample, len(values) - 1)
+        values, initial, ahead = state
+        last = min(access.sample + ahead, len(values) - 1)
         first = access.sample - FRONT_READ_SPAN
         allowed = {int(v) & 0xFFFFFFFF for v in values[max(first, 0):last + 1]}
         allowed.add(int(values[first - 1]) & 0xFFFFFFFF if first >= 1 else initial)
