@@ -1,10 +1,4 @@
-"""Blanking windows that straddle dumps: the blanked counts split between the two integrations as the model says.
-
-Each input carries one E5b-like satellite and a burst that clips the ADC, centred on the
-dump sample of one channel, so that its blanking window starts in one integration and ends in
-the next. A second channel on the same input dumps elsewhere and sees the burst inside one
-integration.
-"""
+"""Blanking windows straddling dumps: the blanked counts split between the two integrations as the model says."""
 
 import sys
 from pathlib import Path
@@ -14,6 +8,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import Satellite, code_rate_word, first_dump_sample, plain_secondary  # noqa: E402
 
+# Each input has a burst that clips the ADC, centred on the first dump of one channel, and a
+# second channel that sees the same burst inside one integration. The inputs differ in guards.
 SAMPLES = 9000
 CODE_LEN = 255
 BURST = 60

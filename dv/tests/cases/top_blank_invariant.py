@@ -1,11 +1,4 @@
-"""Every sample enters each active accumulator once or is flagged blanked, with blanking busy on every input.
-
-Four inputs with pulse trains at 10% duty and different blanker settings, missing and double
-strobes on one input, guards and thresholds rewritten during the run, and channels in the
-short stage and in the long stage (warm start) on every input. Every dump, accumulators and
-blanked count included, must equal the model's, and the blanked counts of every channel must
-add up to the samples that the chain flagged while it was active.
-"""
+"""Every sample enters each active accumulator once or is flagged blanked, with blanking busy on every input."""
 
 import sys
 from pathlib import Path
@@ -15,6 +8,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import Satellite, plain_secondary  # noqa: E402
 
+# Pulse trains at 10% duty on all four inputs with their own blanker settings, strobe faults on
+# input 3, settings rewritten during the run, and channels in both stages on every input.
 SAMPLES = 24000
 CODE_LEN = 255
 # threshold, pre, post, floor shift per input

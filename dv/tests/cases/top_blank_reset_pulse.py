@@ -1,11 +1,4 @@
-"""Reset of the block while a pulse is being blanked, an access in the first cycle after it, and blanking after it.
-
-A burst that clips the ADC runs from front-end period 6,000 to 6,800 on input 0, and the reset
-comes at sample 6,200. Right after it the blanker registers must read their reset values. The
-blanker is then set up again with a written floor, so the rest of the burst is blanked in the
-new reset period, channels restart on the same satellites, and a second burst comes later.
-Every dump of both reset periods must equal the model's.
-"""
+"""Reset in the middle of a blanked pulse, the blanker registers in the first cycle after it, and blanking after it."""
 
 import sys
 from pathlib import Path
@@ -15,6 +8,9 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import Satellite, plain_secondary  # noqa: E402
 
+# A burst on input 0 runs from front-end period 6,000 to 6,800 and the reset comes at sample
+# 6,200. The blanker is set up again with a written floor, so the rest of the burst is blanked
+# in the new reset period, and the channels restart on the same satellites.
 SAMPLES = 14000
 CODE_LEN = 255
 RESET_AT = 6200

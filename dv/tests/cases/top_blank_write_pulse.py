@@ -1,11 +1,4 @@
-"""Blanker register writes while a pulse is being blanked, and the saturation event of the blanked count.
-
-Each input carries long bursts that clip the ADC. In the middle of a burst the host writes
-shorter guards (input 0), clears the enable (input 1), raises the threshold to its largest
-value (input 2) and replaces the floor estimate (input 3). Input 3 also starts from a count
-just below its limit, so the burst brings it to saturation and raises BLANK_SATURATION, which
-is enabled on irq[3]. Every dump and every read of the blanker state must follow the model.
-"""
+"""Blanker register writes while a pulse is being blanked, and the saturation event of the blanked count."""
 
 import sys
 from pathlib import Path
@@ -15,6 +8,9 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import Satellite, plain_secondary  # noqa: E402
 
+# In the middle of the first burst the host shortens the guards of input 0, clears the enable
+# of input 1, raises the threshold of input 2 to its largest value and replaces the floor of
+# input 3, whose count starts just below its limit so that the burst saturates it.
 SAMPLES = 12000
 CODE_LEN = 255
 FLOOR_SHIFT = 8

@@ -1,19 +1,4 @@
-"""Prompt SNR under DME pulse pairs over 10 ms of signal against the floating-point blanker, and two CW tones
-in the notch over the same run.
-
-Inputs 0 and 1 each carry eight E5b-like satellites in noise with X-mode pulse pairs 20 dB
-above the noise at 3% duty, and blank them. Input 2 carries the same lines as input 0 with its
-blanker off. Every channel runs open loop (profile 0 is all zeros, so each update gives back
-the rates of its dump) over 100 epochs of a 1,023-chip code, which is 10 ms. The SNR of the
-blanked channels must lie within 0.5 dB of the same channels with the floating-point blanker
-on the same files, and without blanking the SNR must miss that limit.
-
-Input 3 carries two tones for the notch, which need 500,000 samples as well. Tones of
-amplitude 4.9 at 7.5 MHz and 3.5 at -4.0 MHz in noise of 0.45 LSB per rail (with the rounding
-noise of 1/12 LSB^2) reach the notch doubled, with interference-to-noise ratios of 16.2 and
-13.3 dB. Both must be converged by sample 250,000 and suppressed by 20 dB over samples 250,000
-to 500,000, the specification's figures for its two-tone case.
-"""
+"""Prompt SNR under DME pulse pairs over 10 ms against the floating-point blanker, and two tones in a notch."""
 
 import math
 import sys
@@ -26,12 +11,18 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from tbcase import Satellite, plain_secondary, tone, tone_channel_words  # noqa: E402
 from jndmodel.blanker import dme_pairs, pooled_snr_db  # noqa: E402
 
+# Inputs 0 and 1 carry eight satellites each with DME pulse pairs and blank them, input 2 the
+# lines of input 0 with its blanker off. Channels run open loop (profile 0 is all zeros, so
+# every update gives back the rates of its dump) over 100 epochs of 1,023 chips, which is 10 ms.
 SAMPLES = 576_000
 CODE_LEN = 1023
 EPOCHS = 100
 SATELLITES_PER_INPUT = 8
 BLANKED_INPUTS = (0, 1)
 UNBLANKED_INPUT = 2
+# Input 3 carries the notch's two-tone case, which needs 500,000 samples as well. Doubled by
+# the conditioning, the tones reach the notch with interference-to-noise ratios of 16.2 and
+# 13.3 dB (noise 0.45 LSB per rail plus the rounding noise of 1/12 LSB^2).
 TONE_INPUT = 3
 TONES = ((4.9, 7.5e6), (3.5, -4.0e6))
 TONE_SIGMA = 0.45

@@ -1,8 +1,4 @@
-"""The build without notches tracks two E5b-like satellites as the default build does, with the same FE_DELAY.
-
-The case is top_e5b_track on the no_notch file list. CAPS must report the blanker and no
-notch, every notch register must answer SLVERR, and FE_DELAY must read as in the default build.
-"""
+"""top_e5b_track on the build without notches, whose CAPS, notch registers and FE_DELAY are checked as well."""
 
 import sys
 from pathlib import Path

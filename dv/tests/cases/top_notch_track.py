@@ -1,26 +1,4 @@
-"""Adaptive notches at the top level: one tone, a swept tone, a tone with blanked pulses, and the prompt SNR of
-satellites under a CW interferer.
-
-Both sections of every notch run with R = 6 and STEP = 14 from estimates of 0, as in the
-specification's performance table. The 4-bit inputs reach the notch doubled, so a tone of
-amplitude 7 in noise of 0.41 LSB per rail (with the rounding noise of 1/12 LSB^2 added) is the
-table's interference-to-noise ratio of 19.9 dB at the notch.
-
-* Input 0: a tone of amplitude 7 at -8.6 MHz (INR 19.9 dB). It must be converged by sample
-  60,000 and suppressed by 35 dB over samples 60,000 to 120,000.
-* Input 1: a tone of amplitude 7 at 3.0 MHz, swept at 1 MHz per ms from sample 60,000 on. It
-  must stay within 20 kHz.
-* Input 2: a tone of amplitude 3 at 6.6 MHz in noise of 0.5 LSB (INR 11.7 dB), with DME pulse
-  pairs that clip the ADC at 3% duty, blanked by the blanker. Converged by 60,000, 35 dB.
-* Input 3: eight satellites in noise of 1.5 LSB with a tone of amplitude 5 at 1.7 MHz (INR
-  7.3 dB). The prompt SNR of their channels from sample 60,000 on must beat the same channels
-  without the notch (rerun by the model on the same file) by 3 dB.
-
-Convergence is judged on the frequency registers, read every 2,500 samples, against the tone
-itself. Suppression is the correlation of the notch output with the tone (a channel with a
-constant code at the tone's frequency, one dump over the window) against the same correlation
-without the notch, which the model computes on the same file.
-"""
+"""Notches at the top level: one tone, a swept tone, a tone between blanked pulses, and satellites under a tone."""
 
 import math
 import sys
@@ -33,6 +11,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from tbcase import Satellite, plain_secondary, tone, tone_channel_words  # noqa: E402
 from jndmodel.blanker import dme_pairs, pooled_snr_db  # noqa: E402
 
+# Both sections of every notch run with R = 6 and STEP = 14 from estimates of 0, as in the
+# specification's performance table. The conditioning doubles the 4-bit samples, so a tone of
+# amplitude 7 in noise of 0.41 LSB per rail, plus the rounding noise of 1/12 LSB^2, reaches the
+# notch with the table's interference-to-noise ratio of 19.9 dB. Per input (amplitude, Hz,
+# noise): 0 a fixed tone, 1 the same kind of tone swept at 1 MHz per ms from sample 60,000,
+# 2 a tone at 11.3 dB between DME pulse pairs that the blanker removes, 3 eight satellites
+# under a tone at 7.3 dB, whose prompt SNR must gain 3 dB on the same channels without the
+# notch (rerun by the model on the same file). Convergence is judged on the frequency
+# registers against the tone itself. Suppression is the correlation of the notch output with
+# the tone (a channel with a constant code at the tone's frequency) over samples 60,000 to
+# 120,000, against the same correlation without the notch, which the model computes.
 SAMPLES = 151_000
 TOLERANCE_HZ = 20e3
 BOUND = 60_000
