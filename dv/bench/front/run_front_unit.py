@@ -17,6 +17,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import front_ref  # noqa: E402
 from front_ref import Blanker, Notch, regs  # noqa: E402
 from jndmodel import blanker as dme  # noqa: E402
+from jndmodel import notch as project_notch  # noqa: E402
 
 OP_WRITE, OP_READ, OP_RESET, OP_END = 0, 1, 2, 3
 PROBE = 1 << 31
@@ -324,8 +325,8 @@ class Checker:
     def __init__(self, unit):
         self.unit = unit
         self.errors = []
-        self.checked = {"samples": 0, "reads": 0, "writes": 0, "events": 0, "writes while blanking": 0,
-                        "resets while blanking": 0}
+        self.checked = {"samples": 0, "samples against the project model": 0, "reads": 0, "writes": 0,
+                        "events": 0, "writes while blanking": 0, "resets while blanking": 0}
 
     def fail(self, text):
         if len(self.errors) < 20:
@@ -400,10 +401,29 @@ class Checker:
                     self.fail(f"segment {segment} period {t} phase {phase}: read {offset:#x} gave {data:#x} "
                               f"error {error}, reference {expected:#x}")
         self.checked["events"] += len(events)
-        if periods and segment in self.segment_ends and model.blanking(max(periods)):
-            self.checked["resets while blanking"] += 1
         if events != model.events:
             self.fail(f"segment {segment}: saturation events at {events}, reference {model.events}")
+        if periods and segment in self.segment_ends and model.blanking(max(periods)):
+            self.checked["resets while blanking"] += 1
+        self.project_blanker(segment, periods, writes, events)
+
+    def project_blanker(self, segment, periods, writes, events):
+        """The same segment through the project model's blanker."""
+        count = max(periods) + 1 if periods else 0
+        x_i = [hex_signed(periods[t][3]) for t in range(count)]
+        x_q = [hex_signed(periods[t][4]) for t in range(count)]
+        flag = [periods[t][5] == "1" for t in range(count)]
+        project_writes = [dme.BlankerWrite(period, offset, value)
+                          for period, entries in writes.items() for offset, value in entries]
+        y_i, y_q, y_flag, trace = dme.Blanker().run(x_i, x_q, flag, count, project_writes)
+        for t in range(count):
+            logged = (hex_signed(periods[t][6]), hex_signed(periods[t][7]), periods[t][8] == "1")
+            expected = (int(y_i[t]), int(y_q[t]), bool(y_flag[t]))
+            self.checked["samples against the project model"] += 1
+            if logged != expected:
+                self.fail(f"segment {segment} period {t}: presented {logged}, project model {expected}")
+        if events != list(trace.saturation_events):
+            self.fail(f"segment {segment}: saturation events at {events}, project model {trace.saturation_events}")
 
     def notch_segment(self, segment, entries):
         periods = {}
@@ -463,6 +483,23 @@ class Checker:
                     self.fail(f"segment {segment} period {t}: read {offset:#x} gave {data:#x}, "
                               f"reference {[hex(a) for a in allowed]}")
             previous = out
+        self.project_notch(segment, periods, ctrls, freq_writes)
+
+    def project_notch(self, segment, periods, ctrls, freq_writes):
+        """The same segment through the project model's notch chain."""
+        count = max(periods) + 1 if periods else 0
+        x_i = np.array([hex_signed(periods[t][3]) for t in range(count)], dtype=np.int64)
+        x_q = np.array([hex_signed(periods[t][4]) for t in range(count)], dtype=np.int64)
+        flag = np.array([periods[t][5] == "1" for t in range(count)], dtype=bool)
+        writes = [project_notch.NotchWrite(period, section, False, value) for (period, section), value in ctrls.items()]
+        writes += [project_notch.NotchWrite(m + 2, section, True, value) for (m, section), value in freq_writes.items()]
+        y_i, y_q, y_flag, _ = project_notch.notch_chain(x_i, x_q, flag, count, writes)
+        for t in range(count):
+            logged = (hex_signed(periods[t][6]), hex_signed(periods[t][7]), periods[t][8] == "1")
+            expected = (int(y_i[t]), int(y_q[t]), bool(y_flag[t]))
+            self.checked["samples against the project model"] += 1
+            if logged != expected:
+                self.fail(f"segment {segment} period {t}: presented {logged}, project model {expected}")
 
 
 def main():
