@@ -26,9 +26,9 @@ module jnd_notch_section (
   `include "jnd_notch_table.vh"
 
   localparam integer PRODUCT_W = NOTCH_COEF_W + NOTCH_STATE_W;
-  localparam integer HALF_STATE_W = NOTCH_STATE_W / 2;
-  localparam integer PARTIAL_HI_W = NOTCH_COEF_W + HALF_STATE_W;
-  localparam integer PARTIAL_W = PARTIAL_HI_W + 1;
+  localparam integer SLICE_W = NOTCH_STATE_W / 3;
+  localparam integer PARTIAL_W = NOTCH_COEF_W + SLICE_W + 1;
+  localparam integer SLICE_SUM_W = PARTIAL_W + 1;
   localparam integer SUM_W = PRODUCT_W + 1;
   localparam integer W_W = SUM_W - NOTCH_COEF_FRAC;
   localparam integer FEED_W = W_W + 1;
@@ -75,11 +75,16 @@ module jnd_notch_section (
     end
   endfunction
 
-  function signed [PRODUCT_W-1:0] join_parts;
-    input signed [PARTIAL_HI_W-1:0] high;
-    input signed [PARTIAL_W-1:0] low;
+
+  // The top slice's difference stays below 2^24, so its top bit only repeats the sign
+  function signed [SUM_W-1:0] join_slices;
+    input signed [SLICE_SUM_W-2:0] top;
+    input signed [SLICE_SUM_W-1:0] middle;
+    input signed [SLICE_SUM_W-1:0] bottom;
     begin
-      join_parts = {high, {HALF_STATE_W{1'b0}}} + {{(PRODUCT_W - PARTIAL_W) {low[PARTIAL_W-1]}}, low};
+      join_slices = {top, {(2 * SLICE_W) {1'b0}}}
+          + {{(SUM_W - SLICE_SUM_W - SLICE_W) {middle[SLICE_SUM_W-1]}}, middle, {SLICE_W{1'b0}}}
+          + {{(SUM_W - SLICE_SUM_W) {bottom[SLICE_SUM_W-1]}}, bottom};
     end
   endfunction
 
@@ -238,18 +243,12 @@ module jnd_notch_section (
   // that each of its multiplies is 16 x 13 bits.
   reg signed  [NOTCH_STATE_W-1:0] state_i_q;
   reg signed  [NOTCH_STATE_W-1:0] state_q_q;
-  reg signed  [ PARTIAL_HI_W-1:0] part_cr_hi_q;
-  reg signed  [    PARTIAL_W-1:0] part_cr_lo_q;
-  reg signed  [ PARTIAL_HI_W-1:0] part_si_hi_q;
-  reg signed  [    PARTIAL_W-1:0] part_si_lo_q;
-  reg signed  [ PARTIAL_HI_W-1:0] part_sr_hi_q;
-  reg signed  [    PARTIAL_W-1:0] part_sr_lo_q;
-  reg signed  [ PARTIAL_HI_W-1:0] part_ci_hi_q;
-  reg signed  [    PARTIAL_W-1:0] part_ci_lo_q;
-  reg signed  [    PRODUCT_W-1:0] product_cr_q;
-  reg signed  [    PRODUCT_W-1:0] product_si_q;
-  reg signed  [    PRODUCT_W-1:0] product_sr_q;
-  reg signed  [    PRODUCT_W-1:0] product_ci_q;
+  reg signed  [    PARTIAL_W-1:0] part_cr_q    [0:2];
+  reg signed  [    PARTIAL_W-1:0] part_si_q    [0:2];
+  reg signed  [    PARTIAL_W-1:0] part_sr_q    [0:2];
+  reg signed  [    PARTIAL_W-1:0] part_ci_q    [0:2];
+  reg signed  [  SLICE_SUM_W-1:0] slice_i_q    [0:2];
+  reg signed  [  SLICE_SUM_W-1:0] slice_q_q    [0:2];
   // Bits below the rounding shift are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [        SUM_W-1:0] sum_i_q;
@@ -268,10 +267,8 @@ module jnd_notch_section (
   reg                             out_flag_q;
   wire signed [         CS_W-1:0] in_i;
   wire signed [         CS_W-1:0] in_q;
-  wire signed [   HALF_STATE_W:0] state_i_lo;
-  wire signed [   HALF_STATE_W:0] state_q_lo;
-  wire signed [ HALF_STATE_W-1:0] state_i_hi;
-  wire signed [ HALF_STATE_W-1:0] state_q_hi;
+  wire signed [        SLICE_W:0] state_i_slice[0:2];
+  wire signed [        SLICE_W:0] state_q_slice[0:2];
   wire signed [         FEED_W:0] drive_i;
   wire signed [         FEED_W:0] drive_q;
   // Only the bits above the rounding shift are kept
@@ -288,10 +285,14 @@ module jnd_notch_section (
 
   assign in_i = sec_in_i;
   assign in_q = sec_in_q;
-  assign state_i_lo = {1'b0, state_i_q[HALF_STATE_W-1:0]};
-  assign state_q_lo = {1'b0, state_q_q[HALF_STATE_W-1:0]};
-  assign state_i_hi = state_i_q[NOTCH_STATE_W-1:HALF_STATE_W];
-  assign state_q_hi = state_q_q[NOTCH_STATE_W-1:HALF_STATE_W];
+  // The state in three 8-bit slices, the top one signed, so that each
+  // rotation product is 16 x 9 bits
+  assign state_i_slice[0] = {1'b0, state_i_q[SLICE_W-1:0]};
+  assign state_q_slice[0] = {1'b0, state_q_q[SLICE_W-1:0]};
+  assign state_i_slice[1] = {1'b0, state_i_q[2*SLICE_W-1:SLICE_W]};
+  assign state_q_slice[1] = {1'b0, state_q_q[2*SLICE_W-1:SLICE_W]};
+  assign state_i_slice[2] = {state_i_q[NOTCH_STATE_W-1], state_i_q[NOTCH_STATE_W-1:2*SLICE_W]};
+  assign state_q_slice[2] = {state_q_q[NOTCH_STATE_W-1], state_q_q[NOTCH_STATE_W-1:2*SLICE_W]};
   assign drive_i = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {in_i[CS_W-1]}}, in_i, {NOTCH_STATE_FRAC{1'b0}}}
       + {feed_i_q[FEED_W-1], feed_i_q};
   assign drive_q = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {in_q[CS_W-1]}}, in_q, {NOTCH_STATE_FRAC{1'b0}}}
@@ -307,22 +308,20 @@ module jnd_notch_section (
   assign pole_i = rot_next_i >>> sec_radius;
   assign pole_q = rot_next_q >>> sec_radius;
 
+  integer slice;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_i_q    <= {NOTCH_STATE_W{1'b0}};
-      state_q_q    <= {NOTCH_STATE_W{1'b0}};
-      part_cr_hi_q <= {PARTIAL_HI_W{1'b0}};
-      part_cr_lo_q <= {PARTIAL_W{1'b0}};
-      part_si_hi_q <= {PARTIAL_HI_W{1'b0}};
-      part_si_lo_q <= {PARTIAL_W{1'b0}};
-      part_sr_hi_q <= {PARTIAL_HI_W{1'b0}};
-      part_sr_lo_q <= {PARTIAL_W{1'b0}};
-      part_ci_hi_q <= {PARTIAL_HI_W{1'b0}};
-      part_ci_lo_q <= {PARTIAL_W{1'b0}};
-      product_cr_q <= {PRODUCT_W{1'b0}};
-      product_si_q <= {PRODUCT_W{1'b0}};
-      product_sr_q <= {PRODUCT_W{1'b0}};
-      product_ci_q <= {PRODUCT_W{1'b0}};
+      state_i_q <= {NOTCH_STATE_W{1'b0}};
+      state_q_q <= {NOTCH_STATE_W{1'b0}};
+      for (slice = 0; slice < 3; slice = slice + 1) begin
+        part_cr_q[slice] <= {PARTIAL_W{1'b0}};
+        part_si_q[slice] <= {PARTIAL_W{1'b0}};
+        part_sr_q[slice] <= {PARTIAL_W{1'b0}};
+        part_ci_q[slice] <= {PARTIAL_W{1'b0}};
+        slice_i_q[slice] <= {SLICE_SUM_W{1'b0}};
+        slice_q_q[slice] <= {SLICE_SUM_W{1'b0}};
+      end
       sum_i_q      <= {SUM_W{1'b0}};
       sum_q_q      <= {SUM_W{1'b0}};
       rot_i_q      <= {W_W{1'b0}};
@@ -343,23 +342,19 @@ module jnd_notch_section (
       // coefficients hold from phase 7 to phase 4, so the partial products,
       // full products, sums and the rotated state w have settled by phases
       // 0, 1, 2 and 3, and w holds until phase 0 of the next period.
-      part_cr_hi_q <= coef_cos_q * state_i_hi;
-      part_cr_lo_q <= coef_cos_q * state_i_lo;
-      part_si_hi_q <= coef_sin_q * state_q_hi;
-      part_si_lo_q <= coef_sin_q * state_q_lo;
-      part_sr_hi_q <= coef_sin_q * state_i_hi;
-      part_sr_lo_q <= coef_sin_q * state_i_lo;
-      part_ci_hi_q <= coef_cos_q * state_q_hi;
-      part_ci_lo_q <= coef_cos_q * state_q_lo;
-      product_cr_q <= join_parts(part_cr_hi_q, part_cr_lo_q);
-      product_si_q <= join_parts(part_si_hi_q, part_si_lo_q);
-      product_sr_q <= join_parts(part_sr_hi_q, part_sr_lo_q);
-      product_ci_q <= join_parts(part_ci_hi_q, part_ci_lo_q);
-      sum_i_q <= product_cr_q - product_si_q + SUM_HALF;
-      sum_q_q <= product_sr_q + product_ci_q + SUM_HALF;
+      for (slice = 0; slice < 3; slice = slice + 1) begin
+        part_cr_q[slice] <= coef_cos_q * state_i_slice[slice];
+        part_si_q[slice] <= coef_sin_q * state_q_slice[slice];
+        part_sr_q[slice] <= coef_sin_q * state_i_slice[slice];
+        part_ci_q[slice] <= coef_cos_q * state_q_slice[slice];
+        slice_i_q[slice] <= part_cr_q[slice] - part_si_q[slice];
+        slice_q_q[slice] <= part_sr_q[slice] + part_ci_q[slice];
+      end
+      sum_i_q  <= join_slices(slice_i_q[2][SLICE_SUM_W-2:0], slice_i_q[1], slice_i_q[0]) + SUM_HALF;
+      sum_q_q  <= join_slices(slice_q_q[2][SLICE_SUM_W-2:0], slice_q_q[1], slice_q_q[0]) + SUM_HALF;
 
-      rot_i_q <= rot_next_i;
-      rot_q_q <= rot_next_q;
+      rot_i_q  <= rot_next_i;
+      rot_q_q  <= rot_next_q;
       feed_i_q <= {rot_next_i[W_W-1], rot_next_i} - {pole_i[W_W-1], pole_i};
       feed_q_q <= {rot_next_q[W_W-1], rot_next_q} - {pole_q[W_W-1], pole_q};
 
