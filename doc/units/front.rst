@@ -340,9 +340,24 @@ record tables.
    * - ``tb_cond`` against the project model
      - the same run, with every conditioned sample compared with the model's conditioning (``dv/model``)
      - fails on one sample of 3,932. After ``DC_SHIFT`` drops from 6 to 0 the model gives -462, which a 6-bit sample cannot hold, and the design gives the saturated -32. The interface specification must say what happens there.
+   * - ``tb_front_unit`` with the blanker (``front_blanker_*``)
+     - DME pulse pairs in noise with 2 % missing samples, training, all eight registers read at random phases, a count written near its limit and the saturation event, writes of every setting while a pulse is blanked (guards from 5/10 to 127/255, thresholds 0x020 to 0x3FF, the enable cleared and set, the floor and count replaced), a reset while a pulse is blanked with an access in the first cycle after it, random settings and writes, a random start of the unit's registers
+     - every presented sample, answer and event matches the bench reference (``front_ref.py``) and the project model; the random case also runs in Verilator
+   * - ``tb_front_unit`` with the notch (``front_notch_*``)
+     - two tones with blanked stretches and frequency reads, random control and frequency writes with probes of unmapped offsets and of the other windows, a reset in mid-run with an access in the first cycle after it, a full-scale input at ``R`` = 8, a random start
+     - every presented sample and answer matches the bench reference and the project model; the two-tone case also runs in Verilator
    * - ``tb_meas``
      - free stream, ready at 70, 40, 10 and 3 %, drops, an epoch on the cycle of the last word, reset in mid-stream with an epoch in the first cycle after it
      - seeds 1 to 5 pass, in both simulators
+
+Together with the engine checker, which asserts that every sample of an
+active channel enters its accumulators once or is counted as blanked, the
+blanker and front-end checkers cover the invariant that every sample enters
+each active accumulator once or is flagged blanked: each sample reaches the
+engines exactly once per tick, at its fixed index, unchanged by the blanker
+or flagged and zero. The notch changes sample values by design, so for it
+the checkers hold the flag and the index, and the value only when a section
+is disabled.
 
 Every bench also runs with its unit's registers started from random values
 (random starts 5 and 11 were run). We applied about fifty one-line faults to
@@ -375,6 +390,28 @@ Synthesis of each unit alone at 450 MHz, slow corner, gives:
      - 1,502 and 4 macros
      - 388
      - 112 ps
+   * - ``jnd_blanker``
+     - 10,270
+     - 2,641
+     - 295 ps
+   * - ``jnd_notch`` (two sections)
+     - 14,605
+     - 2,120
+     - -78 ps, missed
 
-Not run: a full ``2^24``-sample AGC window (the default after reset), the
-units at the top level, and layout.
+The notch misses the clock in this synthesis although its estimate of the
+layout meets it with 2 ps to spare. The late paths are its 16 x 9 rotation
+products, the 16 x 9 coefficient products and the gradient products, each
+alone in its stage. We split the rotation twice (16 x 24, then 16 x 13, then
+16 x 9) and the figure moved only from -95 to -78 ps, so the fix is still
+open. The blanker's products and its floor update met the clock once their
+registers ran free of enables.
+
+The blanker and notch benches compare the register timing exactly: a write
+answered while the sample count reads ``m`` is checked to act from period
+``m + 2``, on the assumption that the host raises ``bvalid`` in the cycle
+after the unit's answer.
+
+Not run: a full ``2^24``-sample AGC window (the default after reset), layout,
+and the blanker and notch at the top level with their registers, which waits
+for the host's unit register bus.
