@@ -410,8 +410,12 @@ registers ran free of enables.
 The blanker and notch benches compare the register timing exactly: a write
 answered while the sample count reads ``m`` is checked to act from period
 ``m + 2``, on the assumption that the host raises ``bvalid`` in the cycle
-after the unit's answer.
+after the unit's answer. The top-level write cases check the same rule
+through the host.
 
-Not run: a full ``2^24``-sample AGC window (the default after reset), layout,
-and the blanker and notch at the top level with their registers, which waits
-for the host's unit register bus.
+At the top level the blankers and notches are exercised through the host's
+unit windows by the cases ``top_blank_*``, ``top_notch_*`` and ``top_dme_snr``
+of the test plan, against the project model.
+
+Not run: a full ``2^24``-sample AGC window (the default after reset), and
+layout.
