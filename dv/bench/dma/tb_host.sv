@@ -459,7 +459,7 @@ module tb_host
         caps[7] = UNIT_MASK[1];
         return '{OKAY, caps, 1'b1};
       end
-      32'h0010: if (!write) return '{OKAY, 32'h0040_5404, 1'b1};
+      32'h0010: if (!write) return '{OKAY, 32'h0040_5484, 1'b1};
       32'h0020: begin
         if (write) begin
           ref_int_status &= ~(wdata & mask);
