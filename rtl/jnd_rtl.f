@@ -10,7 +10,17 @@ code/jnd_code_gen.v
 code/jnd_code_ram_bank.v
 code/jnd_code_ram.v
 engine/jnd_engine_lo.v
+engine/jnd_engine_cmd.v
+engine/jnd_engine_intake.v
+engine/jnd_engine_slots.v
 engine/jnd_engine_ctl.v
+engine/jnd_engine_context.v
+engine/jnd_engine_carry.v
+engine/jnd_engine_nco.v
+engine/jnd_engine_wipe.v
+engine/jnd_engine_count.v
+engine/jnd_engine_acc.v
+engine/jnd_engine_dump.v
 engine/jnd_engine_pipe.v
 engine/jnd_engine_mbox.v
 engine/jnd_corr_engine.v
@@ -19,6 +29,9 @@ loop/jnd_divider.v
 loop/jnd_loop_sched.v
 loop/jnd_loop_lock.v
 loop/jnd_loop_filter.v
+loop/jnd_loop_disc.v
+loop/jnd_loop_ladder.v
+loop/jnd_loop_wb.v
 loop/jnd_loop_dp.v
 loop/jnd_sync_engine.v
 loop/jnd_loop.v
@@ -26,6 +39,9 @@ meas/jnd_meas.v
 host/jnd_host_counter.v
 host/jnd_host_events.v
 host/jnd_host_axil.v
+host/jnd_host_regs.v
+host/jnd_host_seq.v
+host/jnd_host_ctx.v
 host/jnd_host.v
 host/jnd_dma_queue.v
 host/jnd_dma.v

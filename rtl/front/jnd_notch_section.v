@@ -33,8 +33,8 @@ module jnd_notch_section (
   localparam integer W_W = SUM_W - NOTCH_COEF_FRAC;
   localparam integer FEED_W = W_W + 1;
   localparam integer ERR_W = W_W + 2;
-  localparam integer TAP_W = W_W - NOTCH_GRAD_SHIFT;
-  localparam integer GRAD_W = CS_W + TAP_W;
+  localparam integer GRAD_TAP_W = W_W - NOTCH_GRAD_SHIFT;
+  localparam integer GRAD_W = CS_W + GRAD_TAP_W;
   localparam integer DELTA_PRODUCT_W = NOTCH_RESIDUAL_W + 17;
   localparam integer DELTA_W = 9;
   localparam integer ROT_PRODUCT_W = NOTCH_COEF_W + DELTA_W;
@@ -276,8 +276,8 @@ module jnd_notch_section (
   wire signed [        ERR_W-1:0] out_round_i;
   wire signed [        ERR_W-1:0] out_round_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [        TAP_W-1:0] tap_i;
-  wire signed [        TAP_W-1:0] tap_q;
+  wire signed [   GRAD_TAP_W-1:0] tap_i;
+  wire signed [   GRAD_TAP_W-1:0] tap_q;
   wire signed [          W_W-1:0] rot_next_i;
   wire signed [          W_W-1:0] rot_next_q;
   wire signed [          W_W-1:0] pole_i;

@@ -146,20 +146,16 @@ module jnd_top #(
   wire [               NUM_INPUTS-1:0] cond_ev_miss;
   wire [               NUM_INPUTS-1:0] cond_ev_double;
 
-  // Unit register bus. The host drives it once its unit windows are in, and
-  // until then no access reaches the blankers and notches.
-  wire                                 unit_req_valid = 1'b0;
-  wire [                          1:0] unit_req_sel = 2'd0;
-  wire                                 unit_req_write = 1'b0;
-  wire [                          7:0] unit_req_addr = 8'd0;
-  wire [                         31:0] unit_req_wdata = 32'd0;
-  // Read by the host once its unit windows are in
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Unit register bus from the host, and the units' answers OR-ed back
+  wire                                 unit_req_valid;
+  wire [               UNIT_SEL_W-1:0] unit_req_sel;
+  wire                                 unit_req_write;
+  wire [                          7:0] unit_req_addr;
+  wire [                         31:0] unit_req_wdata;
   reg                                  unit_rsp_valid;
   reg                                  unit_rsp_err;
   reg  [                         31:0] unit_rsp_rdata;
   wire [               NUM_INPUTS-1:0] blank_ev_sat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Front-end chain of each input: conditioning, blanker, notch
   wire [          NUM_INPUTS*CS_W-1:0] blank_out_i;
@@ -285,8 +281,6 @@ module jnd_top #(
   endgenerate
 
   // Offsets 0x80 to 0xFF of the blanker and notch windows belong to no input
-  localparam [1:0] UNIT_SEL_BLANKER = 2'd1;
-  localparam [1:0] UNIT_SEL_NOTCH = 2'd2;
   reg     unit_spare_q;
   integer unit;
 
@@ -335,6 +329,15 @@ module jnd_top #(
   // Read only by the top checker. An overrun cannot happen within the loop's
   // issue bound, and the checker asserts that it never fires.
   wire [             NUM_ENGINES-1:0] eng_mbox_overrun;
+
+  // Codeless taps and dump spacing events, unused until the codeless monitor and
+  // the host's spacing counter are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NUM_ENGINES-1:0] eng_spacing;
+  wire [             NUM_ENGINES-1:0] eng_tap_valid;
+  wire [      SLOT_W*NUM_ENGINES-1:0] eng_tap_slot;
+  wire [       TAP_W*NUM_ENGINES-1:0] eng_tap_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Mailboxes, updates and captures
   wire [                  NUM_CH-1:0] eng_mbox_full;
@@ -412,6 +415,10 @@ module jnd_top #(
           .eng_stale         (eng_stale[ge]),
           .eng_sat           (eng_sat[ge]),
           .eng_mbox_overrun  (eng_mbox_overrun[ge]),
+          .eng_spacing       (eng_spacing[ge]),
+          .eng_tap_valid     (eng_tap_valid[ge]),
+          .eng_tap_slot      (eng_tap_slot[SLOT_W*ge+:SLOT_W]),
+          .eng_tap_data      (eng_tap_data[TAP_W*ge+:TAP_W]),
           .mc_req_valid      (mc_req_valid[ge]),
           .mc_req_addr       (mc_req_addr[MCODE_ADDR_W*ge+:MCODE_ADDR_W]),
           .mc_req_tag        (mc_req_tag[5*ge+:5]),
@@ -632,10 +639,23 @@ module jnd_top #(
   wire                     dma_q_full_event;
   wire                     dma_axi_error;
 
+  // The acquisition engine and the codeless monitor join the host's register
+  // bus, handoff port and events once they land. Until then the codeless
+  // monitor is reported absent whatever the build parameters ask for.
+  localparam integer CODELESS_BUILT = 0;
+
+  // Outputs toward the acquisition engine, read by nobody yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   host_ho_done;
+  wire [HO_RESULT_W-1:0] host_ho_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
+      .ACQ_EN       (0),
+      .BLANKER_EN   (1),
       .NOTCH_EN     (NOTCH_EN),
-      .CODELESS_EN  (CODELESS_EN),
+      .CODELESS_EN  ((CODELESS_EN != 0 && CODELESS_BUILT != 0) ? 1 : 0),
       .ACQ_LOG2N_MAX(ACQ_LOG2N_MAX)
   ) u_host (
       .clk               (clk),
@@ -711,6 +731,7 @@ module jnd_top #(
       .eng_late          (eng_late),
       .eng_stale         (eng_stale),
       .eng_sat           (eng_sat),
+      .eng_spacing       ({NUM_ENGINES{1'b0}}),
       .host_mc_valid     (host_mc_valid),
       .host_mc_write     (host_mc_write),
       .host_mc_addr      (host_mc_addr),
@@ -736,7 +757,22 @@ module jnd_top #(
       .dbg_rd_data       (dbg_rd_data),
       .loop_lock_loss    (loop_lock_loss),
       .loop_lock_loss_ch (loop_lock_loss_ch),
+      .unit_req_valid    (unit_req_valid),
+      .unit_req_sel      (unit_req_sel),
+      .unit_req_write    (unit_req_write),
+      .unit_req_addr     (unit_req_addr),
+      .unit_req_wdata    (unit_req_wdata),
+      .unit_rsp_valid    (unit_rsp_valid),
+      .unit_rsp_err      (unit_rsp_err),
+      .unit_rsp_rdata    (unit_rsp_rdata),
+      .acq_ho_valid      (1'b0),
+      .acq_ho_ch         ({CHANNEL_W{1'b0}}),
+      .acq_ho_words      (768'd0),
+      .host_ho_done      (host_ho_done),
+      .host_ho_result    (host_ho_result),
       .meas_drop         (meas_drop),
+      .blank_ev_sat      (blank_ev_sat),
+      .mon_ev_alarm      (1'b0),
       .host_q_base       (host_q_base),
       .host_q_size       (host_q_size),
       .host_q_read_idx   (host_q_read_idx),
@@ -751,9 +787,9 @@ module jnd_top #(
       .dma_axi_error     (dma_axi_error)
   );
 
-  // DMA; the acquisition queue has no producer in this build
+  // DMA; the acquisition queue has its FIFO, and no producer until acquisition lands
   jnd_dma #(
-      .ACQ_STORAGE(0)
+      .ACQ_STORAGE(1)
   ) u_dma (
       .clk             (clk),
       .rst_n           (rst_sync_n),
