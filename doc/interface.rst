@@ -373,6 +373,283 @@ the ladder) is specified in ``doc/loop.rst``, which is part of this
 specification and gives the bit-exact definitions the model follows, and the
 profile registers.
 
+Codeless monitor
+----------------
+
+The codeless monitor watches one signal component whose spreading code is
+unknown, such as an encrypted BOC component, for quality and spoofing. It does
+not track that component on its own. It follows an aiding channel, an
+open-service channel on the same satellite, and derives the carrier, chip and
+subcarrier timing of the monitored component from the aiding channel's NCOs
+with programmed ratios. Its own codeless PLL and subcarrier lock loop (SLL)
+correct that timing. The unknown code is removed by squaring: 21 delays each
+integrate the wiped-off sample over one chip of the unknown code, square the
+chip sum as a complex number and add the squares over the integration. The
+mean of a delay's sum is proportional to the squared subcarrier correlation at
+that delay, with twice the residual carrier phase as its angle ("Codeless
+Processing of BOC Modulated Signals", sections III and III-A). At the end of
+every integration the monitor updates its loops and writes a monitor record to
+the symbol queue. In a build with ``CODELESS_EN`` = 0 the monitor is absent.
+
+Registers are written in the window at 0x0900 (see the register map). Run
+settings (``MON_CTRL`` to ``MON_SUBCARRIER``) are copied when a run starts and
+stay in force for the whole run. Loop and alarm settings (``MON_PLL_K1`` to
+``MON_ALARM_MASK``) are read when a loop update is computed. All arithmetic
+below is on integers, with the conventions of ``doc/loop.rst`` (``>>>``,
+``clamp``, two's complement). ``wrapN(x)`` reduces ``x`` modulo ``2^N`` into
+the signed range. ``g(e, K, S) = (e * K) << S`` with ``K`` the signed 16-bit
+gain field and ``S`` the 5-bit shift field of a gain register.
+
+Aiding tap
+~~~~~~~~~~
+
+For every sample ``n`` the monitor takes the state of the aiding channel
+``AID_CH`` at the start of that sample, as its engine processes it: carrier
+phase ``phi_a`` (48 bits), carrier rate ``rate_a`` (48-bit signed, the rate
+used for the advance after the sample), prompt chip ``c`` and code fraction
+``f``, code rate, the new-epoch flag ``E`` (set on a sample whose prompt chip
+is 0 after a wrap or a start), the channel state, the generation and the input
+select. The monitored sample is the conditioned sample ``(si, sq)`` of sample
+``n`` on the input that the aiding channel uses, or on ``AID_INPUT`` when
+``OWN_INPUT`` is set, with its blanked flag. A channel at or above
+``8*NUM_ENGINES`` has no tap and reads as idle.
+
+Derived timing
+~~~~~~~~~~~~~~
+
+The monitored chip phase is a 32-bit fraction of a monitored chip. With
+``CHIP_RATIO`` the monitored chip rate over the aiding chip rate (U4.12)::
+
+    F[n]  = floor((c * 2^32 + f) * CHIP_RATIO / 2^12)  mod 2^32
+    PP[n] = (F[n] + CODE_OFFSET + tau[n])             mod 2^32
+    PK[n] = (PP[n] - (k - 10) * SPACING)              mod 2^32,  k = 0..20
+
+``PP`` is the prompt phase, ``tau`` the SLL correction and ``PK`` the phase of
+delay ``k``. Delays below 10 are early (their replica leads the prompt), delay
+10 is the prompt and delays above 10 are late. Only the fraction of a chip is
+derived, so the monitored code must start its chips on the aiding channel's
+epochs, and ``CODE_LEN * CHIP_RATIO / 4096`` must be an integer, as it is for
+components broadcast together (for example 2.5 for a 2.5575 Mcps component
+aided by a 1.023 Mcps code of 4,092 chips). The monitored chip rate must stay
+below one chip per sample.
+
+A chip of delay ``k`` ends before sample ``n`` when ``PK[n] < PK[n-1]``
+(unsigned), for every sample of a run after its first. A loop correction that
+steps ``tau`` can therefore shorten or lengthen one chip, and that is part of
+the definition.
+
+The subcarrier value of delay ``k`` at sample ``n`` is ``v = +1`` or ``-1``.
+With ``H`` = ``SC_HALF`` (subcarrier half periods per monitored chip, 0 read
+as 1)::
+
+    u = (PK[n] >> 20) * H + (COS ? 2048 : 0)
+    v = 1 - 2 * u[12]
+
+So ``H`` = 1 without ``COS`` is a BPSK component, ``H`` = 2 a sine-phased
+BOC(1,1)-like subcarrier (the sign of the engine's BOC chip) and ``H`` = 12
+with ``COS`` a BOCcos(15,2.5) component.
+
+The monitor's carrier phase ``PHI`` (48 bits) starts a run at
+``wrap48(phi_a + CARR_OFFSET * 2^16)`` of the start sample and then advances on
+its own::
+
+    RS[n]    = wrap48((rate_a[n] * CARR_RATIO) >>> 15)
+    PHI[n+1] = wrap48(PHI[n] + RS[n] + PLL_RATE)
+
+``CARR_RATIO`` is the monitored carrier frequency over the aiding one (U1.15,
+0x8000 for the same carrier) and ``PLL_RATE`` is the codeless PLL's rate
+correction in force. Because the rate is integrated, a ratio of exactly 1.0
+keeps ``PHI - phi_a`` constant apart from the PLL's corrections.
+
+Delays and squaring
+~~~~~~~~~~~~~~~~~~~
+
+For each sample the monitor wipes off the carrier as the correlators do, with
+``j = PHI[n][47:43]`` and the table of the conditioning section::
+
+    wi = si*C[j] + sq*S[j]
+    wq = sq*C[j] - si*S[j]          (0 for a blanked sample)
+
+Each delay ``k`` has a chip sum ``(AI, AQ)`` (24-bit signed, saturating at the
+24-bit limits) and an integration sum ``(SR, SI)`` (48-bit signed, saturating
+at the 48-bit limits). On sample ``n``, in this order:
+
+1. If a chip of delay ``k`` ended before sample ``n`` and the delay is armed,
+   the chip sum is squared and added to the integration sum of the integration
+   that sample ``n`` belongs to::
+
+       a  = clamp(AI >>> CHIP_SHIFT, -32767, 32767)
+       b  = clamp(AQ >>> CHIP_SHIFT, -32767, 32767)
+       SR = SR + (a*a - b*b)
+       SI = SI + 2*a*b
+
+   A chip that ends while the delay is not armed arms it and is not squared.
+   The first chip of a run is partial, so it is dropped this way.
+2. The chip sum restarts with the sample if a chip ended, and adds it
+   otherwise: ``(AI, AQ) = (v*wi, v*wq)`` or ``(AI + v*wi, AQ + v*wq)``.
+
+A delay's saturation flag is set for the integration when its chip sum
+saturates, when ``a`` or ``b`` is clamped, or when ``SR`` or ``SI``
+saturates. The monitor also counts the squares added to delay 10 in the
+integration (24 bits, saturating).
+
+A run starts with every chip sum and integration sum at 0 and every delay
+not armed.
+
+Integrations
+~~~~~~~~~~~~
+
+Integrations are counted in aiding epochs and aligned to them. A run begins on
+a sample with ``E`` set, and so does its first integration. An integration
+that begins on sample ``b`` ends on the ``INT_LEN``-th sample after ``b`` with
+``E`` set (``INT_LEN`` 1 to 20, 0 read as 1 and values over 20 as 20). That
+sample, ``n_end``, begins the next integration. The monitor takes the 21
+integration sums, their saturation flags and the prompt chip count as they
+stand before sample ``n_end`` is processed, clears them, and processes sample
+``n_end`` into the new integration.
+
+Every integration must be longer than ``MON_UPDATE_DELAY`` (128) samples. One
+aiding epoch is already far longer for every code in use (5,625 samples for a
+1,023-chip code at 10.23 Mcps).
+
+Loop update and flags
+~~~~~~~~~~~~~~~~~~~~~
+
+From the sums ``(SR_k, SI_k)`` of an integration that ended on ``n_end``, the
+monitor computes, with the CORDIC of ``doc/loop.rst`` (section CORDIC), which
+it runs one iteration per cycle:
+
+1. Normalization. ``A(x) = x`` for ``x >= 0`` and ``-x - 1`` otherwise.
+   ``L`` is the bit length of the OR of ``A(SR_k)`` and ``A(SI_k)`` over all 21
+   delays (0 when that OR is 0), and ``SH = max(0, L - 28)``. Then
+   ``x_k = SR_k >>> SH`` and ``y_k = SI_k >>> SH`` lie in ``[-2^28, 2^28)``.
+2. Magnitudes. ``M_k`` is the CORDIC magnitude of ``(x_k, y_k)``, below 2^30.
+   ``angP`` is the CORDIC angle of ``(x_10, y_10)``.
+3. Codeless PLL discriminator. Squaring doubles the carrier phase, so
+   ``eP16 = angP >>> 17`` is the carrier phase error in 2^-16 cycle, in
+   ``[-2^14, 2^14)``. When ``x_10 = y_10 = 0``, ``eP16 = 0``.
+4. SLL discriminator. With ``d = SLL_TAP`` (0 read as 1, over 10 as 10), the
+   early delay ``10 - d`` and the late delay ``10 + d``::
+
+       xs = (M_(10-d) + M_(10+d)) >>> 2
+       ys = (M_(10-d) - M_(10+d)) >>> 2
+       eS16 = clamp(angS >>> 14, -32767, 32767)
+
+   where ``angS`` is the CORDIC angle of ``(xs, ys)``, and ``eS16 = 0`` when
+   ``xs = 0``. It is about ``(M_E - M_L) / (M_E + M_L)`` times ``2^18 / (2*pi)``,
+   and negative when the replica leads the signal.
+5. Filters. The codeless PLL is second order and the SLL first order. They
+   update only with ``PLL_CLOSE`` and ``SLL_CLOSE`` set in the run settings,
+   and hold at 0 otherwise, which gives open-loop (passive) monitoring::
+
+       PLL_RATE  = wrap48(PLL_RATE + g(eP16, PLL_K2))
+       STEP      = wrap48(g(eP16, PLL_K1))
+       PLL_PHASE = wrap48(PLL_PHASE + STEP)
+       tau       = wrap32(tau + g(eS16, SLL_K1))
+
+   The new ``tau`` and ``PLL_RATE`` take effect on sample
+   ``n_end + MON_UPDATE_DELAY``. On that sample, before it is processed,
+   ``PHI`` also adds ``STEP``. So ``PLL_RATE`` is in units of the carrier rate
+   (2^-48 cycle per sample), ``STEP`` and ``PLL_PHASE`` of the carrier phase
+   (2^-48 cycle) and ``tau`` of ``PP`` (2^-32 chip). Positive gains close the
+   loops.
+6. Quality. ``M_P = M_10``, ``M_OFF = M_0 + M_20`` and
+   ``ASYM = sum over j = 1..10 of (M_(10+j) - M_(10-j))``. The flags are:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 8 20 72
+
+      * - Bit
+        - Flag
+        - Set when
+      * - 0
+        - ``ABSENT``
+        - ``32 * M_P < PRES_THR * M_OFF``: the prompt is not above the far delays, so the component is missing (the sign of a spoofer that sends only the open-service signal)
+      * - 1
+        - ``ASYMMETRY``
+        - ``ASYM_THR != 0`` and ``16 * |ASYM| > ASYM_THR * M_P``: the squared correlation is skewed, as by a distorted or delayed copy
+      * - 2
+        - ``POWER_LOW``
+        - ``M_P < floor(POWER_MIN * 2^16 / 2^SH)``: the prompt power is below the level that software expects from the aiding channel
+      * - 3
+        - ``SATURATED``
+        - a delay's saturation flag is set
+      * - 4
+        - ``AID_LOCK_LOST``
+        - the aiding channel lost lock during the integration (see below)
+
+   A threshold of 0 disables its flag. The tap carries no correlation of the
+   aiding channel, so the monitor cannot compare with the aiding channel's
+   power itself: software sets ``POWER_MIN`` from the C/N0 in the aiding
+   channel's status word, the power ratio of the two components and the
+   monitor's settings.
+
+The settings read for an update are those in the registers when its
+computation starts, and a register write in the same cycles may or may not
+be seen (order free). The monitor pulses ``mon_ev_alarm``, which sets
+interrupt status bit 21 (``MONITOR_ALARM``), once for every record whose
+flags AND ``MON_ALARM_MASK`` is not 0, in the cycle the record's entry 0 is
+taken.
+
+The discriminator statistics give the codeless PLL's phase jitter through
+``sigma_phi = (sigma_d / G_d) * sqrt(2 * B_eq * T_c)`` ("Codeless Processing
+of BOC Modulated Signals", section III-B), with ``T_c`` the integration time
+and ``G_d`` = 1 for ``eP16`` in cycles.
+
+Runs, breaks and reprogramming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ``MON_CTRL`` or another run setting is answered while the sample
+count reads ``m``. If the write leaves ``ENABLE`` set, the monitor starts a
+run on the first sample ``n >= m + 2`` on which the aiding tap shows the
+channel active with ``E`` set. A run in progress is abandoned before sample
+``m + 2``, so a write always restarts the monitor. If ``ENABLE`` is clear,
+the run ends before sample ``m + 2`` and no new one starts. An abandoned
+integration gives no record and its sums are discarded. An integration that
+ended on or before ``m + 1`` still gives its record.
+
+A run starts with ``PHI`` from the tap, ``tau``, ``PLL_RATE`` and
+``PLL_PHASE`` at 0, the run settings copied, the aiding generation latched,
+and a pending loop update discarded. The first record of a run has the
+``FIRST`` bit set.
+
+The aiding channel can change under a running monitor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event on sample ``n``
+     - Outcome
+   * - the tap shows the channel not active (stopped, or never started)
+     - the run is abandoned before ``n``, ``MON_BREAK_COUNT`` + 1, and a new run starts on the first sample on or after ``n`` with the channel active and ``E`` set
+   * - the tap shows another generation (a restart apply, or a stop and a new start)
+     - the same; the new run latches the new generation
+   * - the loop reports a loss of lock of the aiding channel
+     - the integration in progress is marked. At its end its record is written with ``AID_LOCK_LOST``, its update is computed but not applied, ``MON_BREAK_COUNT`` + 1, and a new run starts on ``n_end`` itself
+
+The loop reports a loss of lock between about 11 and 80 samples after the
+aiding channel's dump, and dumps fall on aiding epochs, so the integration
+marked is the one that contains the dump sample. A sample that breaks a run
+can start the next one. A record and an update already computed from an
+integration that ended before a break are still written, but the update is
+not applied.
+
+``rst_n`` stops the monitor, clears its registers and counters, and drops a
+record in progress.
+
+Monitor timing
+~~~~~~~~~~~~~~
+
+The monitor needs no more than one sample in eight cycles on all 21 delays,
+so it never falls behind the sample grid. A record is offered on
+``mon_sym_valid`` within 1,024 cycles of its ``n_end`` and its 26 entries
+follow in order, one in each cycle in which the symbol push is free. Entries
+wait while the loop pushes a symbol. An entry that reaches a full symbol FIFO
+is dropped and counted like a symbol (``DROP_COUNT``, ``QUEUE_FULL``), so
+software must check the entry indices and the sequence number.
+
 Register map
 ------------
 
@@ -892,10 +1169,110 @@ been answered. A clear without a halt is ignored. The measurement queue's
 Other units (0x0600 to 0x0BFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The acquisition request window (0x0600), the blankers (0x0700 + 0x20·k), the
-notches (0x0800 + 0x20·k) and the codeless monitor (0x0900) are specified with
-their units. In a build without a unit its registers are unmapped, and
-``CAPS`` says which units the build has.
+The acquisition request window (0x0600), the blankers (0x0700 + 0x20·k) and
+the notches (0x0800 + 0x20·k) are specified with their units, and the codeless
+monitor (0x0900) below. In a build without a unit its registers are unmapped,
+and ``CAPS`` says which units the build has.
+
+Codeless monitor (0x0900)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The monitor decodes its own window through the unit register bus and answers
+every access two cycles after the host's request. Offsets not listed read 0
+with SLVERR, and writes to them or to read-only registers answer SLVERR and
+change nothing. The processing is specified in the section "Codeless monitor"
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``MON_CTRL``
+     - RW
+     - [0] ``ENABLE``, [1] ``PLL_CLOSE``, [2] ``SLL_CLOSE``, [12:8] ``INT_LEN`` in aiding epochs
+   * - 0x04
+     - ``MON_AID``
+     - RW
+     - [5:0] ``AID_CH`` aiding channel, [9:8] ``AID_INPUT``, [12] ``OWN_INPUT`` (use ``AID_INPUT`` instead of the aiding channel's input)
+   * - 0x08
+     - ``MON_CHIP_RATIO``
+     - RW
+     - [15:0] ``CHIP_RATIO``, monitored over aiding chip rate, U4.12
+   * - 0x0C
+     - ``MON_CARR_RATIO``
+     - RW
+     - [15:0] ``CARR_RATIO``, monitored over aiding carrier frequency, U1.15
+   * - 0x10
+     - ``MON_CODE_OFFSET``
+     - RW
+     - ``CODE_OFFSET``, added to the monitored chip phase, 2^-32 chip
+   * - 0x14
+     - ``MON_CARR_OFFSET``
+     - RW
+     - ``CARR_OFFSET``, added to the carrier phase at the start of a run, 2^-32 cycle
+   * - 0x18
+     - ``MON_SPACING``
+     - RW
+     - ``SPACING`` between adjacent delays, 2^-32 chip
+   * - 0x1C
+     - ``MON_SUBCARRIER``
+     - RW
+     - [5:0] ``SC_HALF``, [8] ``COS``, [19:16] ``CHIP_SHIFT``
+   * - 0x20
+     - ``MON_PLL_K1``
+     - RW
+     - [15:0] ``K`` signed, [20:16] ``S``: codeless PLL phase step
+   * - 0x24
+     - ``MON_PLL_K2``
+     - RW
+     - [15:0] ``K`` signed, [20:16] ``S``: codeless PLL rate
+   * - 0x28
+     - ``MON_SLL_K1``
+     - RW
+     - [15:0] ``K`` signed, [20:16] ``S``: SLL delay step
+   * - 0x2C
+     - ``MON_SLL_TAP``
+     - RW
+     - [3:0] early and late delays ``10 - d`` and ``10 + d``
+   * - 0x30
+     - ``MON_PRES_THR``
+     - RW
+     - [15:0] ``PRES_THR``
+   * - 0x34
+     - ``MON_ASYM_THR``
+     - RW
+     - [15:0] ``ASYM_THR``
+   * - 0x38
+     - ``MON_POWER_MIN``
+     - RW
+     - ``POWER_MIN``, in 2^16 units of the integration sums
+   * - 0x3C
+     - ``MON_ALARM_MASK``
+     - RW
+     - [4:0] flags that raise ``MONITOR_ALARM``
+   * - 0x80
+     - ``MON_STATUS``
+     - RO
+     - [0] a run is in progress, [1] waiting for the aiding channel (enabled, no run), [15:8] sequence number of the next record, [20:16] flags of the last record
+   * - 0x84
+     - ``MON_RECORD_COUNT``
+     - RO
+     - records whose entry 0 has been taken
+   * - 0x88
+     - ``MON_BREAK_COUNT``
+     - RO
+     - runs ended by the aiding channel (stop, generation change, loss of lock)
+
+Registers keep only their named fields, and other bits read 0. The counters
+are 32 bits, saturate, and clear only at reset. Writes of the run settings
+(0x00 to 0x1C) restart the monitor as described with it. Writes of the loop
+and alarm settings (0x20 to 0x3C) never do.
+
 
 Loop profiles (0x0C00 + 0x40·p)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -969,11 +1346,51 @@ Status word
 the signal's), [5] wipe on, [6] long stage, [7] secondary or bit sync found,
 [15:8] C/N0 in 0.25 dB-Hz.
 
-Acquisition and monitor records
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Monitor record
+~~~~~~~~~~~~~~
 
-The acquisition result (4 words, type ``0x41``) and the codeless monitor record
-(type ``0x43``) are specified with their units.
+Every integration of the codeless monitor gives one record of 26 entries of
+two words, written to the symbol queue among the symbol records. Each entry is
+self-describing: word 0 has [63:56] type ``0x43``, [55:48] the entry index and
+[47:0] its first field, and word 1 has [63:56] the record's sequence number
+(from 0 after reset, one more per record) and [55:0] its second field. Fields
+that the table does not name are 0. Signed fields are sign-extended to the
+width of their place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Entry
+     - Word 0 [47:0]
+     - Word 1 [55:0]
+   * - 0
+     - ``n_end``, the sample that ended the integration [47:0]
+     - [5:0] aiding channel, [13:6] its generation, [18:14] integration length in aiding epochs (``INT_LEN`` as read), [19] ``FIRST`` (first record of the run), [20] ``PLL_CLOSE``, [21] ``SLL_CLOSE``, [26:22] flags, [31:27] ``SH``, [55:32] squares added to delay 10
+   * - 1 to 21
+     - ``SR_k`` of delay ``k`` = entry - 1 (48-bit signed)
+     - [47:0] ``SI_k`` (48-bit signed), [48] saturation flag of delay ``k``
+   * - 22
+     - ``PLL_RATE`` after the update (48-bit signed)
+     - [47:0] ``PLL_PHASE`` after the update
+   * - 23
+     - ``tau`` after the update (32 bits, [47:32] 0)
+     - [15:0] ``eP16``, [31:16] ``eS16``
+   * - 24
+     - ``M_P``
+     - ``M_OFF``
+   * - 25
+     - ``ASYM`` (signed)
+     - [47:0] ``PHI[n_end]``, the carrier phase that the run of this integration reached on ``n_end`` (before a restart on ``n_end`` sets it again)
+
+The loop states in entries 22 and 23 are those computed from this integration,
+which apply 128 samples after ``n_end``. Without ``PLL_CLOSE`` or
+``SLL_CLOSE`` they stay 0.
+
+Acquisition record
+~~~~~~~~~~~~~~~~~~
+
+The acquisition result (4 words, type ``0x41``) is specified with its unit.
 
 Dump record
 ~~~~~~~~~~~
@@ -1002,7 +1419,8 @@ the synchronized reset is released two cycles after ``rst_n`` rises, the slave
 holds ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` low and
 the master holds ``awvalid`` and ``wvalid`` low. A transfer in progress is
 lost, and software must reprogram the block. The block accepts an access in the
-first cycle after reset ends.
+first cycle after reset ends. The codeless monitor leaves reset disabled, and a
+monitor record in progress is lost with the rest of the symbol queue.
 
 Error cases
 -----------
@@ -1033,7 +1451,7 @@ Error cases
      - dropped, ``STALE_COUNT`` + 1, no event
    * - measurement epoch while the measurement buffer still holds the previous set (the DMA holds at most one more set waiting for its ring)
      - the new epoch is dropped whole, ``EPOCH_DROP``, ``EPOCH_DROP_COUNT`` + 1
-   * - symbol record with its FIFO full
+   * - symbol record or monitor entry with its FIFO full
      - dropped, ``DROP_COUNT`` + 1, ``QUEUE_FULL``
    * - ring full
      - the queue waits; nothing is lost
@@ -1041,6 +1459,10 @@ Error cases
      - the queue halts before advancing ``WRITE_IDX``, ``AXI_ERROR``, ``Q_STATUS`` holds the response
    * - accumulator saturation
      - sticky flag in the dump, ``SATURATION``
+   * - codeless monitor sum saturation
+     - saturation flag of the delay in the record, ``SATURATED``
+   * - aiding channel stopped, restarted or lost lock under the monitor
+     - as in the table of the codeless monitor, ``MON_BREAK_COUNT`` + 1
 
 Collisions
 ----------
@@ -1071,3 +1493,11 @@ Collisions
      - order free: the issue uses the old or the new value
    * - ``READ_IDX`` write and a record written
      - order free; the fit check uses the value in force at the record's first burst
+   * - loop symbol and monitor entry in one cycle
+     - the symbol is pushed, the entry waits for the next free cycle
+   * - monitor run setting written mid-integration
+     - the run is abandoned before sample ``m + 2`` without a record, and restarts on the next aiding epoch
+   * - monitor loop or alarm setting written while an update is computed
+     - order free: the update uses the old or the new value
+   * - aiding channel break on the sample that ends an integration
+     - the integration is abandoned without a record, and the new run can start on that sample

@@ -136,6 +136,50 @@
 #define JND_NOTCH(k)            (0x0800u + 0x20u * (k))
 #define JND_CODELESS_WINDOW     0x0900u
 
+/* Codeless monitor (window 0x0900) */
+#define JND_MON_CTRL            0x0900u
+#define JND_MON_AID             0x0904u
+#define JND_MON_CHIP_RATIO      0x0908u
+#define JND_MON_CARR_RATIO      0x090Cu
+#define JND_MON_CODE_OFFSET     0x0910u
+#define JND_MON_CARR_OFFSET     0x0914u
+#define JND_MON_SPACING         0x0918u
+#define JND_MON_SUBCARRIER      0x091Cu
+#define JND_MON_PLL_K1          0x0920u
+#define JND_MON_PLL_K2          0x0924u
+#define JND_MON_SLL_K1          0x0928u
+#define JND_MON_SLL_TAP         0x092Cu
+#define JND_MON_PRES_THR        0x0930u
+#define JND_MON_ASYM_THR        0x0934u
+#define JND_MON_POWER_MIN       0x0938u
+#define JND_MON_ALARM_MASK      0x093Cu
+#define JND_MON_STATUS          0x0980u
+#define JND_MON_RECORD_COUNT    0x0984u
+#define JND_MON_BREAK_COUNT     0x0988u
+#define JND_MON_CTRL_ENABLE     (1u << 0)
+#define JND_MON_CTRL_PLL_CLOSE  (1u << 1)
+#define JND_MON_CTRL_SLL_CLOSE  (1u << 2)
+#define JND_MON_CTRL_INT_LEN(n) (((n) & 0x1Fu) << 8)
+#define JND_MON_AID_VALUE(ch, input, own) \
+  (((ch) & 0x3Fu) | (((input) & 0x3u) << 8) | ((own) ? (1u << 12) : 0u))
+#define JND_MON_SUBCARRIER_VALUE(half, cos, chip_shift) \
+  (((half) & 0x3Fu) | ((cos) ? (1u << 8) : 0u) | (((chip_shift) & 0xFu) << 16))
+#define JND_MON_GAIN(k, s)      (((k) & 0xFFFFu) | (((s) & 0x1Fu) << 16))
+#define JND_MON_FLAG_ABSENT     (1u << 0)
+#define JND_MON_FLAG_ASYMMETRY  (1u << 1)
+#define JND_MON_FLAG_POWER_LOW  (1u << 2)
+#define JND_MON_FLAG_SATURATED  (1u << 3)
+#define JND_MON_FLAG_AID_LOCK_LOST (1u << 4)
+#define JND_MON_STATUS_RUNNING  (1u << 0)
+#define JND_MON_STATUS_WAITING  (1u << 1)
+#define JND_MON_STATUS_SEQ(v)   (((v) >> 8) & 0xFFu)
+#define JND_MON_STATUS_FLAGS(v) (((v) >> 16) & 0x1Fu)
+
+/* Monitor record: 26 entries of two 64-bit words, type JND_REC_TYPE_MONITOR */
+#define JND_MON_ENTRIES         26u
+#define JND_MON_ENTRY_INDEX(w0) ((unsigned)(((w0) >> 48) & 0xFFu))
+#define JND_MON_ENTRY_SEQ(w1)   ((unsigned)(((w1) >> 56) & 0xFFu))
+
 /* Loop profiles: 8 profiles of 16 words */
 #define JND_PROFILE(p, word)    (0x0C00u + 0x40u * (p) + 4u * (word))
 

@@ -242,6 +242,81 @@ localparam integer MC_CARR_RATE_LSB = MC_CODE_RATE_LSB + CODE_RATE_W;
 localparam integer MC_STATUS_LSB = MC_CARR_RATE_LSB + CARR_RATE_W;
 localparam integer MC_W = MC_STATUS_LSB + STATUS_W;
 
+// Codeless tap (engine to codeless monitor), bit offsets in a flat vector
+localparam integer TAP_PHASE_LSB = 0;
+localparam integer TAP_CARR_RATE_LSB = TAP_PHASE_LSB + CARR_PHASE_W;
+localparam integer TAP_CHIP_LSB = TAP_CARR_RATE_LSB + CARR_RATE_W;
+localparam integer TAP_FRAC_LSB = TAP_CHIP_LSB + CHIP_W;
+localparam integer TAP_CODE_RATE_LSB = TAP_FRAC_LSB + CODE_FRAC_W;
+localparam integer TAP_EPOCH = TAP_CODE_RATE_LSB + CODE_RATE_W;
+localparam integer TAP_STATE_LSB = TAP_EPOCH + 1;
+localparam integer TAP_GEN_LSB = TAP_STATE_LSB + CH_STATE_W;
+localparam integer TAP_INPUT_LSB = TAP_GEN_LSB + GEN_W;
+localparam integer TAP_W = TAP_INPUT_LSB + INPUT_SEL_W;
+// Cycles from the tick of a sample to the tap of slot 0 for that sample; slot
+// s follows s cycles later
+localparam integer TAP_LATENCY = 5;
+
+// Codeless monitor
+localparam integer MON_DELAYS = 21;
+localparam integer MON_PROMPT = 10;
+localparam integer MON_SLL_TAP_MAX = 10;
+localparam integer MON_PHASE_W = 32;
+localparam integer MON_RATIO_W = 16;
+localparam integer MON_CHIP_RATIO_FRAC = 12;
+localparam integer MON_CARR_RATIO_FRAC = 15;
+localparam integer MON_SC_HALF_W = 6;
+localparam integer MON_SC_INDEX_W = 12;
+localparam integer MON_CHIP_SHIFT_W = 4;
+localparam integer MON_CHIP_ACC_W = 24;
+localparam integer MON_SQ_IN_W = 16;
+localparam integer MON_SQ_IN_MAX = 32767;
+localparam integer MON_SUM_W = 48;
+localparam integer MON_CHIP_COUNT_W = 24;
+localparam integer MON_NORM_BITS = 28;
+localparam integer MON_SHIFT_W = 5;
+localparam integer MON_MAG_W = 30;
+localparam integer MON_ASYM_W = 35;
+localparam integer MON_ERR_W = 16;
+localparam integer MON_GAIN_W = 16;
+localparam integer MON_GAIN_SHIFT_W = 5;
+localparam integer MON_UPDATE_DELAY = 128;
+localparam integer MON_RECORD_BOUND = 1024;
+localparam integer MON_SEQ_W = 8;
+localparam integer MON_FLAGS_W = 5;
+localparam integer MON_FLAG_ABSENT = 0;
+localparam integer MON_FLAG_ASYMMETRY = 1;
+localparam integer MON_FLAG_POWER_LOW = 2;
+localparam integer MON_FLAG_SATURATED = 3;
+localparam integer MON_FLAG_AID_LOCK_LOST = 4;
+
+// Monitor record entries: two words, index in word 0 [55:48], sequence in
+// word 1 [63:56]
+localparam integer MON_ENTRIES = 26;
+localparam integer MON_ENTRY_HEADER = 0;
+localparam integer MON_ENTRY_DELAY0 = 1;
+localparam integer MON_ENTRY_PLL = 22;
+localparam integer MON_ENTRY_SLL = 23;
+localparam integer MON_ENTRY_POWER = 24;
+localparam integer MON_ENTRY_SHAPE = 25;
+localparam integer MON_TYPE_LSB = 56;
+localparam integer MON_INDEX_LSB = 48;
+localparam integer MON_FIELD_W = 48;
+localparam integer MON_SEQ_LSB = 56;
+localparam integer MON_FIELD1_W = 56;
+localparam integer MON_HDR_CHANNEL_LSB = 0;
+localparam integer MON_HDR_GEN_LSB = 6;
+localparam integer MON_HDR_LEN_LSB = 14;
+localparam integer MON_HDR_FIRST = 19;
+localparam integer MON_HDR_PLL_CLOSE = 20;
+localparam integer MON_HDR_SLL_CLOSE = 21;
+localparam integer MON_HDR_FLAGS_LSB = 22;
+localparam integer MON_HDR_SHIFT_LSB = 27;
+localparam integer MON_HDR_CHIPS_LSB = 32;
+localparam integer MON_DELAY_SAT = 48;
+localparam integer MON_SLL_EP_LSB = 0;
+localparam integer MON_SLL_ES_LSB = 16;
+
 // Records in memory (64-bit words)
 localparam integer REC_WORD_W = 64;
 localparam [7:0] REC_TYPE_MEAS = 8'h4D;
