@@ -48,14 +48,16 @@ lint:
 	for build in $(BUILDS); do \
 	  list=$(RTL_DIR)/jnd_$$build.f; \
 	  if [ ! -f $$list ]; then echo "lint $$build: $$list is missing"; status=1; continue; fi; \
-	  if verilator --lint-only -Wall --top-module $(TOP) -F $$list $(LINT_EXTRA_LISTS) \
+	  extra="$(LINT_EXTRA_LISTS)"; \
+	  if grep -q 'jnd_codeless.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_codeless_checkers.f"; fi; \
+	  if verilator --lint-only -Wall --top-module $(TOP) -F $$list $$extra \
 	      > $(BUILD)/lint/$$build.verilator.log 2>&1; then \
 	    echo "lint $$build: verilator PASS"; \
 	  else \
 	    grep -v '^- ' $(BUILD)/lint/$$build.verilator.log || true; \
 	    echo "lint $$build: verilator FAIL"; status=1; \
 	  fi; \
-	  if slang --top $(TOP) -Wextra -Werror --error-limit 0 -F $$list $(LINT_EXTRA_LISTS) \
+	  if slang --top $(TOP) -Wextra -Werror --error-limit 0 -F $$list $$extra \
 	      > $(BUILD)/lint/$$build.slang.log 2>&1; then \
 	    echo "lint $$build: slang PASS"; \
 	  else \

@@ -1,2 +1,3 @@
 // Default build: every unit present
 -F jnd_rtl.f
+-F jnd_codeless.f

@@ -26,6 +26,10 @@ sources=(
   -F "$rtl/jnd_$variant.f" -F "$rtl/jnd_macros.f" -F "$rtl/jnd_checkers.f"
   "$tb/tb_pkg.sv" "$tb/tb_fe.sv" "$tb/tb_axi_mem.sv" "$tb/tb_axil_host.sv" "$tb/tb_top.sv"
 )
+# The codeless monitor's checker comes with the builds that have the monitor
+if grep -q 'jnd_codeless.f' "$rtl/jnd_$variant.f"; then
+  sources+=(-F "$rtl/jnd_codeless_checkers.f")
+fi
 extra=()
 [ "$two_state" != "-" ] && extra=(--two-state "$two_state")
 

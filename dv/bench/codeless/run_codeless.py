@@ -1,0 +1,465 @@
+#!/usr/bin/env python3
+"""Codeless monitor bench: builds a case, runs tb_codeless and checks every
+record entry, alarm and register answer against codeless_ref.
+
+Usage: run_codeless.py CASE [--seed N] [--two-state N]
+
+Honours BUILD (build folder), RTL_DIR (RTL root) and SIM (simulator).
+"""
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import codeless_ref as ref  # noqa: E402
+from jndmodel import defs  # noqa: E402
+
+TAP_LATENCY = defs.TAP_LATENCY
+# The front end decides on sample n in cycle 8n + TAP_LATENCY + 10, so events
+# before that cycle act before sample n
+DECISION_LAG = TAP_LATENCY + 10
+AID_CHANNEL = 13
+CODE_LEN = 100
+CHIP_RATIO = 2.5
+FAILURES = []
+
+
+def check(condition, message):
+    if not condition:
+        FAILURES.append(message)
+        print("FAIL: " + message)
+
+
+def pack_tap(tap):
+    value = tap.phase & ref.M48
+    value |= (tap.rate & ref.M48) << defs.TAP_CARR_RATE_LSB
+    value |= tap.chip << defs.TAP_CHIP_LSB
+    value |= tap.frac << defs.TAP_FRAC_LSB
+    value |= tap.code_rate << defs.TAP_CODE_RATE_LSB
+    value |= int(tap.epoch) << defs.TAP_EPOCH
+    value |= tap.state << defs.TAP_STATE_LSB
+    value |= tap.gen << defs.TAP_GEN_LSB
+    value |= tap.input << defs.TAP_INPUT_LSB
+    return value
+
+
+class AidTap(ref.Tap):
+    __slots__ = ("code_rate",)
+
+
+class Case:
+    """Signal, aiding channel and events of one bench case."""
+
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.samples = 26000
+        self.ready_gap = 8
+        self.writes = []        # (sample, phase, offset, value)
+        self.resets = []        # (sample, cycles)
+        self.lock_losses = []   # sample
+        self.stops = []         # (first sample idle, first sample active again)
+        self.restarts = []      # epoch-boundary samples where the generation changes
+        self.code_rate = 0.0251237
+        self.carr_rate = 0.0123
+        self.signal_amp = 4.0
+        self.noise = 5.0
+        self.true_code_offset = 0.0
+        self.true_carr_offset = 0.0
+        self.echo = None        # (delay in monitored chips, relative amplitude)
+        self.present = True
+        self.blank_every = 0
+        self.half = 4
+        self.cos = False
+        self.regs = {}
+        self.min_records = 1
+
+    def program(self, sample, offset, value, phase=3):
+        self.writes.append((sample, phase, offset, value))
+
+
+def default_regs(case, pll=True, sll=True, length=1):
+    return {
+        ref.AID: AID_CHANNEL,
+        ref.CHIP_RATIO: int(CHIP_RATIO * 4096),
+        ref.CARR_RATIO: 0x8000,
+        ref.CODE_OFFSET: 0,
+        ref.CARR_OFFSET: 0,
+        ref.SPACING: int(0.0125 * 2 ** 32),
+        ref.SUBCARRIER: case.half | (0x100 if case.cos else 0),
+        ref.PLL_K1: (16384 & 0xFFFF) | (16 << 16),
+        ref.PLL_K2: (8192 & 0xFFFF) | (2 << 16),
+        ref.SLL_K1: 3500,
+        ref.SLL_TAP: 4,
+        ref.PRES_THR: 64,
+        ref.ASYM_THR: 30,
+        ref.POWER_MIN: 0,
+        ref.ALARM_MASK: 0x1F,
+        ref.CTRL: 1 | (int(pll) << 1) | (int(sll) << 2) | (length << 8),
+    }
+
+
+def enable(case, sample, regs):
+    for offset in sorted(regs):
+        if offset != ref.CTRL:
+            case.program(sample, offset, regs[offset])
+        sample += 1
+    case.program(sample, ref.CTRL, regs[ref.CTRL])
+
+
+def build_case(name, seed):
+    case = Case(name, seed)
+    if name == "basic":
+        # Loops closed, pull-in from a code and a carrier offset
+        case.true_code_offset = 0.04
+        case.true_carr_offset = 0.07
+        case.samples = 38000
+        enable(case, 40, default_regs(case))
+        case.min_records = 8
+    elif name == "long":
+        # Three-epoch integrations, cosine subcarrier, a carrier ratio off 1.0
+        case.cos = True
+        case.half = 6
+        case.samples = 30000
+        regs = default_regs(case, length=3)
+        regs[ref.CARR_RATIO] = 0x8004
+        regs[ref.CARR_OFFSET] = 0x1000_0000
+        regs[ref.CODE_OFFSET] = (1 << 32) - int(0.03 * 2 ** 32)
+        regs[ref.SUBCARRIER] |= 2 << 16
+        regs[ref.SPACING] = int(0.0083 * 2 ** 32)
+        enable(case, 40, regs)
+        case.blank_every = 37
+        case.min_records = 2
+    elif name == "spoof_absent":
+        # Only noise where the monitored component should be
+        case.present = False
+        enable(case, 40, default_regs(case, pll=False, sll=False))
+        case.min_records = 5
+    elif name == "spoof_echo":
+        # A delayed copy of the monitored component skews the shape
+        case.echo = (0.06, 0.6)
+        enable(case, 40, default_regs(case, pll=False, sll=False))
+        case.min_records = 5
+    elif name == "aiding_events":
+        # Stop and start of the aiding channel, a restart with a new
+        # generation, a loss of lock, and a reprogramming mid-integration
+        case.samples = 44000
+        enable(case, 40, default_regs(case))
+        case.stops.append((9100, 9700))
+        epochs = [n for n, tap in enumerate(make_stimulus(case, taps_only=True)) if tap.epoch]
+        case.restarts.append(epochs[epochs.index(9700) + 2])
+        case.lock_losses.append(epochs[epochs.index(9700) + 4] + 20)
+        case.program(epochs[epochs.index(9700) + 6] + 1500, ref.SPACING, int(0.011 * 2 ** 32))
+        case.program(epochs[epochs.index(9700) + 8] + 1500, ref.PLL_K1, (8000 & 0xFFFF) | (16 << 16))
+        case.min_records = 5
+    elif name == "reset":
+        # Reset in mid-integration, then programming again
+        case.samples = 26000
+        enable(case, 40, default_regs(case))
+        case.resets.append((12500, 37))
+        enable(case, 12600, default_regs(case))
+        case.min_records = 4
+    elif name == "saturation":
+        # Large signal with no shift: chip sums clamp before squaring
+        case.signal_amp = 30.0
+        case.noise = 2.0
+        case.code_rate = 0.0050113
+        case.samples = 54000
+        enable(case, 40, default_regs(case, pll=False, sll=False))
+        case.min_records = 2
+    else:
+        raise SystemExit(f"unknown case {name}")
+    return case
+
+
+# ---------------------------------------------------------------------------
+# Signal and aiding channel
+
+
+def make_stimulus(case, taps_only=False):
+    """Per sample: the conditioned samples of four inputs and the aiding tap."""
+    rng = case.rng
+    n_total = case.samples
+    taps = []
+    code_rate_reg = int(case.code_rate * 2 ** 30) | 1
+    carr_rate = int(case.carr_rate * 2 ** 48)
+    frac = 0x1234_5678
+    chip = 37
+    phase = 0x0123_4567_89AB
+    gen = 3
+    state = ref.ACTIVE
+    epoch_flag = False
+    chip_pos = np.zeros(n_total)       # aiding chip phase in chips
+    carr_pos = np.zeros(n_total)       # carrier phase in cycles
+    stop_ranges = list(case.stops)
+    for n in range(n_total):
+        for first_idle, back in stop_ranges:
+            if n == first_idle:
+                state = ref.ACTIVE - 2
+                gen = (gen + 1) & 0xFF
+            if n == back:
+                state = ref.ACTIVE
+                gen = (gen + 1) & 0xFF
+                chip, frac, epoch_flag = 0, 0x0800_0000, True
+        if n in case.restarts:
+            gen = (gen + 1) & 0xFF
+        tap = AidTap(phase, carr_rate & ref.M48, chip, frac, epoch_flag, state, gen, 1)
+        tap.code_rate = code_rate_reg
+        taps.append(tap)
+        chip_pos[n] = chip + frac / 2 ** 32
+        carr_pos[n] = phase / 2 ** 48
+        # Advance after the sample
+        frac += 4 * code_rate_reg
+        carry = frac >> 32
+        frac &= ref.M32
+        chip += carry
+        epoch_flag = False
+        if chip >= CODE_LEN:
+            chip -= CODE_LEN
+            epoch_flag = True
+        phase = (phase + carr_rate) & ref.M48
+    if taps_only:
+        return taps
+    # Epoch boundaries where a restart is asked must already be epoch starts
+    for sample in case.restarts:
+        assert taps[sample].epoch, "restart must fall on an epoch start"
+
+    # Monitored component: BOC with a random code, aligned to the aiding chips
+    unwrapped = np.zeros(n_total)
+    offset = 0.0
+    for n in range(1, n_total):
+        step = chip_pos[n] - chip_pos[n - 1]
+        if step < -CODE_LEN / 2:
+            offset += CODE_LEN
+        unwrapped[n] = chip_pos[n] + offset
+    code = rng.choice([-1.0, 1.0], size=int(CODE_LEN * CHIP_RATIO))
+
+    def component(delay):
+        t = unwrapped * CHIP_RATIO + case.true_code_offset - delay
+        index = np.floor(t).astype(np.int64) % len(code)
+        frac_t = t - np.floor(t)
+        sub_t = frac_t * case.half + (0.5 if case.cos else 0.0)
+        sub = 1.0 - 2.0 * (np.floor(sub_t).astype(np.int64) & 1)
+        return code[index] * sub
+
+    baseband = component(0.0) if case.present else np.zeros(n_total)
+    if case.echo:
+        baseband = baseband + case.echo[1] * component(case.echo[0])
+    angle = 2 * np.pi * (carr_pos + case.true_carr_offset)
+    signal = case.signal_amp * baseband * np.exp(1j * angle)
+    noise = case.noise * (rng.standard_normal(n_total) + 1j * rng.standard_normal(n_total))
+    total = signal + noise
+    conds = np.zeros((n_total, 4, 3), np.int64)
+    for k in range(4):
+        scale = 1.0 if k == 1 else 0.5
+        conds[:, k, 0] = np.clip(np.round(total.real * scale), -32, 31)
+        conds[:, k, 1] = np.clip(np.round(total.imag * scale), -32, 31)
+        if case.blank_every and k == 1:
+            conds[::case.blank_every, k, 2] = 1
+    conds[:, :, 0][conds[:, :, 2] == 1] = 0
+    conds[:, :, 1][conds[:, :, 2] == 1] = 0
+    return taps, conds
+
+
+# ---------------------------------------------------------------------------
+# Events and the reference
+
+
+def event_list(case):
+    """Bench events by cycle, and the same events for the reference."""
+    events = []
+    for sample, phase, offset, value in case.writes:
+        events.append((8 * sample + phase, "W", offset, value))
+    for sample, cycles in case.resets:
+        events.append((8 * sample + 1, "X", cycles, 0))
+    for sample in case.lock_losses:
+        events.append((8 * sample + 4, "L", AID_CHANNEL, 0))
+    # A few reads of the status and counters, away from everything else
+    for sample in range(1000, case.samples, 3001):
+        for offset in (ref.STATUS, ref.RECORD_COUNT, ref.BREAK_COUNT, ref.SLL_TAP, 0x40):
+            events.append((8 * sample + 5 + 3 * (offset & 0xF), "R", offset, 0))
+            sample += 1
+    events.append((8 * case.samples - 8, "Q", 0, 0))
+    events.sort(key=lambda event: event[0])
+    return events
+
+
+def run_reference(case, taps, conds, events):
+    monitor = ref.Monitor()
+    records = []
+    answers = []
+    pending = sorted(events, key=lambda event: event[0])
+    index = 0
+    for n in range(case.samples):
+        decision = 8 * n + DECISION_LAG
+        while index < len(pending) and pending[index][0] < decision:
+            cycle, kind, a, b = pending[index]
+            answer = cycle + 2
+            if kind == "W":
+                err = monitor.write(a, b, answer // 8)
+                answers.append((answer, int(err), 0))
+            elif kind == "R":
+                value, err = monitor.read(a)
+                answers.append((answer, int(err), value if not err else 0))
+            elif kind == "X":
+                monitor.reset()
+            elif kind == "L":
+                monitor.lock_loss(a)
+            index += 1
+        tap = taps[n]
+        cond = [(int(conds[n, k, 0]), int(conds[n, k, 1]), int(conds[n, k, 2])) for k in range(4)]
+        record = monitor.sample(n, tap, cond)
+        if record:
+            records.append(record)
+    return records, answers
+
+
+# ---------------------------------------------------------------------------
+# Files, simulation and checks
+
+
+def write_files(case, work, taps, conds, events):
+    with open(os.path.join(work, "samples.txt"), "w") as handle:
+        handle.write(f"{case.samples} {AID_CHANNEL} {case.ready_gap}\n")
+        for n in range(case.samples):
+            words = []
+            for rail in (0, 1):
+                value = 0
+                for k in range(4):
+                    value |= (int(conds[n, k, rail]) & 0x3F) << (6 * k)
+                words.append(f"{value:06x}")
+            blank = sum(int(conds[n, k, 2]) << k for k in range(4))
+            handle.write(f"{words[0]} {words[1]} {blank:x} {pack_tap(taps[n]):050x}\n")
+    with open(os.path.join(work, "events.txt"), "w") as handle:
+        for cycle, kind, a, b in events:
+            handle.write(f"{cycle} {kind} {a} {b}\n")
+
+
+def simulate(case, work, seed, two_state):
+    rtl = os.environ.get("RTL_DIR", "rtl")
+    command = ["tools/sim.sh", "--top", "tb_codeless", "--seed", str(seed), "--build", work]
+    env = dict(os.environ)
+    if two_state:
+        command += ["--two-state", str(two_state)]
+        env["TWO_STATE_MODULE"] = "jnd_codeless"
+    command += ["--", "--timescale", "1ns/1ps", f"+incdir+{rtl}/include", "-F", f"{rtl}/jnd_lib.f",
+                f"{rtl}/engine/jnd_engine_lo.v", "-F", f"{rtl}/jnd_codeless.f",
+                "-F", f"{rtl}/jnd_codeless_checkers.f",
+                "dv/bench/codeless/tb_codeless.sv", f"+case={work}"]
+    with open(os.path.join(work, "sim.log"), "w") as log:
+        result = subprocess.run(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
+    text = open(os.path.join(work, "sim.log")).read()
+    print("\n".join(line for line in text.splitlines() if "rror" in line or "SIM DONE" in line)[:4000])
+    check(result.returncode == 0, f"simulator exit code {result.returncode}")
+    check("SIM DONE errors 0" in text, "simulation did not finish cleanly")
+
+
+def read_log(work):
+    entries, alarms, answers = [], [], []
+    path = os.path.join(work, "sim_log.txt")
+    if not os.path.exists(path):
+        return entries, alarms, answers
+    for line in open(path):
+        parts = line.split()
+        if parts[0] == "E":
+            entries.append((int(parts[1]), int(parts[3], 16), int(parts[2], 16)))
+        elif parts[0] == "A":
+            alarms.append(int(parts[1]))
+        elif parts[0] == "P":
+            answers.append((int(parts[1]), int(parts[2]), int(parts[3], 16)))
+    return entries, alarms, answers
+
+
+def compare(case, records, ref_answers, entries, alarms, answers):
+    expected = [(record, index, words) for record in records for index, words in enumerate(record["entries"])]
+    check(len(records) >= case.min_records, f"only {len(records)} records expected, the case needs {case.min_records}")
+    check(len(entries) == len(expected), f"{len(entries)} entries written, {len(expected)} expected")
+    shown = 0
+    for (cycle, word0, word1), (record, index, (exp0, exp1)) in zip(entries, expected):
+        if (word0, word1) != (exp0, exp1):
+            if shown < 6:
+                check(False, f"record n_end {record['n_end']} entry {index}: got {word0:016x} {word1:016x}, "
+                             f"expected {exp0:016x} {exp1:016x}")
+            shown += 1
+    check(shown == 0, f"{shown} entries differ")
+
+    # Entry 0 of each record within the bound of its n_end, alarms the cycle after
+    firsts = [cycle for cycle, word0, _ in entries if (word0 >> 48) & 0xFF == 0]
+    for record, cycle in zip(records, firsts):
+        latency = cycle - 8 * record["n_end"]
+        check(latency <= defs.MON_RECORD_BOUND, f"record of n_end {record['n_end']} after {latency} cycles")
+    expected_alarms = [cycle + 1 for record, cycle in zip(records, firsts) if record["alarm"]]
+    check(alarms == expected_alarms, f"alarms {alarms[:8]} expected {expected_alarms[:8]}")
+
+    # Register answers
+    check(len(answers) == len(ref_answers), f"{len(answers)} answers, {len(ref_answers)} expected")
+    for got, want in zip(answers, ref_answers):
+        if got != want:
+            check(False, f"answer {got} expected {want}")
+            break
+    worst = max((cycle - 8 * record["n_end"] for record, cycle in zip(records, firsts)), default=0)
+    print(f"records {len(records)}, entries {len(entries)}, alarms {len(alarms)}, worst entry-0 latency {worst}")
+
+
+def case_checks(case, records):
+    """What each case is about, on the reference's records (equal to the design's when they match)."""
+    flags = [record["flags"] for record in records]
+    tail = records[-3:]
+    if case.name == "basic":
+        check(all(abs(record["ep16"]) < 2500 for record in tail), f"PLL not pulled in: eP16 {[r['ep16'] for r in tail]}")
+        check(all(abs(record["es16"]) < 5000 for record in tail), f"SLL not pulled in: eS16 {[r['es16'] for r in tail]}")
+        check(all(flag & 3 == 0 for flag in flags[2:]), f"quality flags raised on a clean signal: {flags}")
+    if case.name == "spoof_absent":
+        check(all(flag & 1 for flag in flags), f"ABSENT not raised: {flags}")
+    if case.name == "spoof_echo":
+        check(all(flag & 2 for flag in flags), f"ASYMMETRY not raised: {flags}")
+        check(not any(flag & 1 for flag in flags), f"ABSENT raised with the component present: {flags}")
+    if case.name == "saturation":
+        check(all(flag & 8 for flag in flags), f"SATURATED not raised: {flags}")
+    if case.name == "aiding_events":
+        check(any(flag & 16 for flag in flags), f"AID_LOCK_LOST never raised: {flags}")
+    for record in records:
+        print(f"  n_end {record['n_end']:6d} flags {record['flags']:02x} eP16 {record['ep16']:6d} "
+              f"eS16 {record['es16']:6d} tau {record['tau']:08x} M_P {record['mags'][10]}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--two-state", type=int, default=0)
+    parser.add_argument("--ref-only", action="store_true")
+    args = parser.parse_args()
+
+    build = os.environ.get("BUILD", "build")
+    suffix = f"_s{args.seed}" + (f"_x{args.two_state}" if args.two_state else "")
+    work = os.path.abspath(os.path.join(ROOT, build, "codeless", args.case + suffix))
+    os.makedirs(work, exist_ok=True)
+
+    case = build_case(args.case, args.seed)
+    taps, conds = make_stimulus(case)
+    events = event_list(case)
+    records, ref_answers = run_reference(case, taps, conds, events)
+    case_checks(case, records)
+    if not args.ref_only:
+        write_files(case, work, taps, conds, events)
+        simulate(case, work, args.seed, args.two_state)
+        entries, alarms, answers = read_log(work)
+        compare(case, records, ref_answers, entries, alarms, answers)
+    if FAILURES:
+        print(f"TEST FAILED: {len(FAILURES)} failures")
+        sys.exit(1)
+    print("TEST PASSED")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,141 @@
+// Checker bound into jnd_codeless
+module jnd_codeless_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 63:0] tb_sample_count,
+    input logic         unit_req_valid,
+    input logic [  1:0] unit_req_sel,
+    input logic         mon_rsp_valid,
+    input logic         mon_sym_valid,
+    input logic [127:0] mon_sym_data,
+    input logic         mon_sym_ready,
+    input logic         mon_ev_alarm,
+    input logic         mon_tap_snapshot,
+    input logic         mon_tap_pick,
+    input logic         mon_running,
+    input logic         bank_dump_done,
+    input logic         loop_busy,
+    input logic         loop_done,
+    input logic         rec_busy,
+    input logic         mon_upd_valid,
+    input logic [ 31:0] mon_upd_apply
+);
+
+  `include "jnd_defs.vh"
+
+  localparam int LOOP_BOUND = 900;
+
+  wire [7:0] entry_type = mon_sym_data[MON_TYPE_LSB+:8];
+  wire [7:0] entry_index = mon_sym_data[MON_INDEX_LSB+:8];
+  wire [7:0] entry_seq = mon_sym_data[64+MON_SEQ_LSB+:8];
+  wire entry_taken = mon_sym_valid && mon_sym_ready;
+
+  // Unit register bus: every request of the window answered two cycles later
+  a_rsp_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unit_req_valid && (unit_req_sel == 2'd3) |-> ##2 mon_rsp_valid)
+  else $error("jnd_codeless %m: request not answered two cycles later");
+
+  a_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_rsp_valid |-> $past(
+      unit_req_valid && (unit_req_sel == 2'd3), 2
+  ))
+  else $error("jnd_codeless %m: answer without a request");
+
+  // Record entries: typed, held while waiting, in index order, one record at a time
+  a_entry_type :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_sym_valid |-> entry_type == REC_TYPE_MONITOR)
+  else $error("jnd_codeless %m: entry of type %02h", entry_type);
+
+  a_entry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_sym_valid && !mon_sym_ready |=> mon_sym_valid && $stable(
+      mon_sym_data
+  ))
+  else $error("jnd_codeless %m: entry dropped or changed while waiting");
+
+  a_entry_index :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_sym_valid |-> entry_index < MON_ENTRIES)
+  else $error("jnd_codeless %m: entry index %0d", entry_index);
+
+  a_entry_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_taken && (entry_index < MON_ENTRIES - 1) |=>
+      mon_sym_valid && (entry_index == $past(
+      entry_index
+  ) + 8'd1) && (entry_seq == $past(
+      entry_seq
+  )))
+  else $error("jnd_codeless %m: entry after index %0d missing or out of order", $past(entry_index));
+
+  a_record_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_taken && (entry_index == MON_ENTRIES - 1) |=> !mon_sym_valid || (entry_index == 8'd0))
+  else $error("jnd_codeless %m: record does not start with entry 0");
+
+  a_alarm_entry0 :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_ev_alarm |-> $past(
+      entry_taken && (entry_index == 8'd0)
+  ))
+  else $error("jnd_codeless %m: alarm not after an entry 0");
+
+  // One tap of the aiding channel per sample
+  int picks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picks <= 0;
+    end else if (mon_tap_snapshot) begin
+      picks <= 0;
+    end else if (mon_tap_pick) begin
+      picks <= picks + 1;
+    end
+  end
+
+  a_tap_not_at_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_tap_snapshot |-> !mon_tap_pick)
+  else $error("jnd_codeless %m: tap picked in the snapshot cycle");
+
+  // A change of the aiding channel while no run is in progress may see two
+  a_tap_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_tap_snapshot && mon_running |-> picks == 1)
+  else $error("jnd_codeless %m: %0d taps of the aiding channel in one sample of a run", picks);
+
+  // One loop update per integration, finished within its bound
+  int update_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_age <= 0;
+    end else if (bank_dump_done) begin
+      update_age <= 1;
+    end else if (update_age != 0 && !loop_done) begin
+      update_age <= update_age + 1;
+    end else begin
+      update_age <= 0;
+    end
+  end
+
+  a_update_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_dump_done |-> !loop_busy && !rec_busy)
+  else $error("jnd_codeless %m: integration ended while the last update or record is in progress");
+
+  a_update_once :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_done |-> update_age != 0)
+  else $error("jnd_codeless %m: loop update without an integration end");
+
+  a_update_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) update_age <= LOOP_BOUND)
+  else $error("jnd_codeless %m: loop update takes more than %0d cycles", LOOP_BOUND);
+
+  a_update_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_upd_valid == loop_done)
+  else $error("jnd_codeless %m: update and loop done apart");
+
+  a_update_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_upd_valid |-> $signed(
+      mon_upd_apply - tb_sample_count[31:0]
+  ) > 2)
+  else $error("jnd_codeless %m: update for sample %0d is too late", mon_upd_apply);
+
+endmodule

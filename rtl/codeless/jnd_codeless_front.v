@@ -1,0 +1,680 @@
+// Front end of the codeless monitor: per sample it pairs the aiding channel's
+// tap with the conditioned sample, decides starts, breaks and integration
+// ends, and derives the prompt chip phase, the carrier phase and the wiped-off
+// sample. The work of one sample is spread over the eight cycles after the
+// tap snapshot, and its results reach the delay bank at the next snapshot.
+module jnd_codeless_front #(
+    parameter integer NUM_ENGINES = 8
+) (
+    clk,
+    rst_n,
+    tb_tick,
+    tb_sample_count,
+    cond_i,
+    cond_q,
+    cond_blank,
+    eng_tap_valid,
+    eng_tap_slot,
+    eng_tap_data,
+    loop_lock_loss,
+    loop_lock_loss_ch,
+    mon_run_write,
+    mon_reg_ctrl,
+    mon_reg_aid,
+    mon_reg_chip_ratio,
+    mon_reg_carr_ratio,
+    mon_reg_code_offset,
+    mon_reg_carr_offset,
+    mon_reg_spacing,
+    mon_reg_subcarrier,
+    mon_upd_valid,
+    mon_upd_tag,
+    mon_upd_apply,
+    mon_upd_tau,
+    mon_upd_rate,
+    mon_upd_step,
+    mon_bank_load,
+    mon_bank_valid,
+    mon_bank_start,
+    mon_bank_dump,
+    mon_bank_pp,
+    mon_bank_wi,
+    mon_bank_wq,
+    mon_bank_sc_half,
+    mon_bank_cos,
+    mon_bank_chip_shift,
+    mon_bank_spacing,
+    mon_hdr_n_end,
+    mon_hdr_channel,
+    mon_hdr_gen,
+    mon_hdr_len,
+    mon_hdr_first,
+    mon_hdr_pll_close,
+    mon_hdr_sll_close,
+    mon_hdr_marked,
+    mon_hdr_phi,
+    mon_hdr_tag,
+    mon_running,
+    mon_waiting,
+    mon_break_event,
+    mon_tap_snapshot,
+    mon_tap_pick
+);
+
+  `include "jnd_defs.vh"
+  `include "jnd_regs.vh"
+
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire tb_tick;
+  // Only the 48 bits that the record carries are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [63:0] tb_sample_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input wire [NUM_INPUTS*CS_W-1:0] cond_i;
+  input wire [NUM_INPUTS*CS_W-1:0] cond_q;
+  input wire [NUM_INPUTS-1:0] cond_blank;
+
+  input wire [NUM_ENGINES-1:0] eng_tap_valid;
+  input wire [3*NUM_ENGINES-1:0] eng_tap_slot;
+  input wire [TAP_W*NUM_ENGINES-1:0] eng_tap_data;
+
+  input wire loop_lock_loss;
+  input wire [5:0] loop_lock_loss_ch;
+
+  input wire mon_run_write;
+  input wire [31:0] mon_reg_ctrl;
+  input wire [31:0] mon_reg_aid;
+  input wire [15:0] mon_reg_chip_ratio;
+  input wire [15:0] mon_reg_carr_ratio;
+  input wire [31:0] mon_reg_code_offset;
+  input wire [31:0] mon_reg_carr_offset;
+  input wire [31:0] mon_reg_spacing;
+  input wire [31:0] mon_reg_subcarrier;
+
+  input wire mon_upd_valid;
+  input wire [7:0] mon_upd_tag;
+  input wire [31:0] mon_upd_apply;
+  input wire [31:0] mon_upd_tau;
+  input wire [47:0] mon_upd_rate;
+  input wire [47:0] mon_upd_step;
+
+  output reg mon_bank_load;
+  output reg mon_bank_valid;
+  output reg mon_bank_start;
+  output reg mon_bank_dump;
+  output reg [31:0] mon_bank_pp;
+  output reg [10:0] mon_bank_wi;
+  output reg [10:0] mon_bank_wq;
+  output wire [5:0] mon_bank_sc_half;
+  output wire mon_bank_cos;
+  output wire [3:0] mon_bank_chip_shift;
+  output wire [31:0] mon_bank_spacing;
+
+  output reg [47:0] mon_hdr_n_end;
+  output reg [5:0] mon_hdr_channel;
+  output reg [7:0] mon_hdr_gen;
+  output reg [4:0] mon_hdr_len;
+  output reg mon_hdr_first;
+  output reg mon_hdr_pll_close;
+  output reg mon_hdr_sll_close;
+  output reg mon_hdr_marked;
+  output reg [47:0] mon_hdr_phi;
+  output reg [7:0] mon_hdr_tag;
+
+  output wire mon_running;
+  output wire mon_waiting;
+  output reg mon_break_event;
+
+  output wire mon_tap_snapshot;
+  output wire mon_tap_pick;
+
+
+  // Sample schedule. The tap of slot s for sample n is picked TAP_LATENCY + s
+  // + 1 cycles after tick n, so a snapshot TAP_LATENCY + 8 cycles after the
+  // tick holds sample n's tap for every slot and none of sample n + 1.
+  localparam integer CAPTURE_PHASE = 2;
+  localparam integer SNAP_OFFSET = TAP_LATENCY + CLK_PER_SAMPLE;
+  localparam integer SNAP_PHASE_INT = SNAP_OFFSET % CLK_PER_SAMPLE;
+  localparam [2:0] SNAP_PHASE = SNAP_PHASE_INT[2:0];
+  localparam [2:0] CAPTURE_STEP = CAPTURE_PHASE[2:0];
+  localparam [4:0] LEN_MAX = INT_LEN_MAX[4:0];
+  localparam integer COND_LAG = (SNAP_OFFSET - CAPTURE_PHASE) / CLK_PER_SAMPLE;
+  localparam integer HIST_DEPTH = COND_LAG + 1;
+  localparam integer CAPTURE_W = 2 * NUM_INPUTS * CS_W + NUM_INPUTS;
+  localparam integer SAMPLE_W = 48;
+
+  // Phase of the sample grid, 0 in the tick cycle
+  reg [2:0] mon_grid_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_grid_phase <= 3'd0;
+    end else begin
+      mon_grid_phase <= tb_tick ? 3'd1 : mon_grid_phase + 1'b1;
+    end
+  end
+
+  wire [ 2:0] mon_step = mon_grid_phase - SNAP_PHASE;
+  wire        mon_snap = (mon_step == 3'd0);
+
+  // Run settings in force
+  reg  [31:0] inf_ctrl;
+  reg  [31:0] inf_aid;
+  reg  [15:0] inf_chip_ratio;
+  reg  [15:0] inf_carr_ratio;
+  reg  [31:0] inf_code_offset;
+  reg  [31:0] inf_carr_offset;
+  reg  [31:0] inf_spacing;
+  reg  [31:0] inf_subcarrier;
+  reg         run_q;
+  reg         mon_start_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inf_ctrl        <= 32'd0;
+      inf_aid         <= 32'd0;
+      inf_chip_ratio  <= 16'd0;
+      inf_carr_ratio  <= 16'd0;
+      inf_code_offset <= 32'd0;
+      inf_carr_offset <= 32'd0;
+      inf_spacing     <= 32'd0;
+      inf_subcarrier  <= 32'd0;
+    end else if (!run_q || mon_start_s2) begin
+      inf_ctrl        <= mon_reg_ctrl;
+      inf_aid         <= mon_reg_aid;
+      inf_chip_ratio  <= mon_reg_chip_ratio;
+      inf_carr_ratio  <= mon_reg_carr_ratio;
+      inf_code_offset <= mon_reg_code_offset;
+      inf_carr_offset <= mon_reg_carr_offset;
+      inf_spacing     <= mon_reg_spacing;
+      inf_subcarrier  <= mon_reg_subcarrier;
+    end
+  end
+
+  wire [CHANNEL_W-1:0] inf_channel = inf_aid[MON_AID_CH_LSB+:CHANNEL_W];
+  wire [ENGINE_W-1:0] inf_engine = inf_channel[CHANNEL_W-1:SLOT_W];
+  wire [SLOT_W-1:0] inf_slot = inf_channel[SLOT_W-1:0];
+  wire [4:0] inf_len_field = inf_ctrl[MON_CTRL_INT_LEN_LSB+:INT_LEN_W];
+  wire [4:0] inf_len = (inf_len_field == 5'd0) ? 5'd1 :
+      (inf_len_field > LEN_MAX) ? LEN_MAX : inf_len_field;
+
+  // Tap of the aiding channel
+  reg mon_pick_valid_s0;
+  reg [TAP_W-1:0] mon_pick_data_s0;
+  reg [TAP_W-1:0] mon_hold_data;
+  reg mon_hold_fresh;
+  reg mon_pick_hit;
+  reg [TAP_W-1:0] mon_pick_data;
+  integer eng;
+
+  always @(*) begin
+    mon_pick_hit  = 1'b0;
+    mon_pick_data = {TAP_W{1'b0}};
+    for (eng = 0; eng < NUM_ENGINES; eng = eng + 1) begin
+      if (inf_engine == eng[ENGINE_W-1:0]) begin
+        mon_pick_hit  = eng_tap_valid[eng] && (eng_tap_slot[SLOT_W*eng+:SLOT_W] == inf_slot);
+        mon_pick_data = eng_tap_data[TAP_W*eng+:TAP_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_pick_valid_s0 <= 1'b0;
+      mon_hold_fresh    <= 1'b0;
+    end else begin
+      mon_pick_valid_s0 <= mon_pick_hit;
+      if (mon_pick_valid_s0) begin
+        mon_hold_fresh <= 1'b1;
+      end else if (mon_snap) begin
+        mon_hold_fresh <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    mon_pick_data_s0 <= mon_pick_data;
+    if (mon_pick_valid_s0) begin
+      mon_hold_data <= mon_pick_data_s0;
+    end
+  end
+
+  assign mon_tap_snapshot = mon_snap;
+  assign mon_tap_pick     = mon_pick_valid_s0;
+
+  // Conditioned samples and their sample counts
+  reg [SAMPLE_W-1:0] mon_count_cap;
+  reg [CAPTURE_W-1:0] mon_hist_sample[0:HIST_DEPTH-1];
+  reg [SAMPLE_W-1:0] mon_hist_count[0:HIST_DEPTH-1];
+  integer hist;
+
+  always @(posedge clk) begin
+    if (mon_grid_phase == 3'd0) begin
+      mon_count_cap <= tb_sample_count[SAMPLE_W-1:0];
+    end
+    if (mon_grid_phase == CAPTURE_STEP) begin
+      mon_hist_sample[0] <= {cond_blank, cond_q, cond_i};
+      mon_hist_count[0]  <= mon_count_cap;
+      for (hist = 1; hist < HIST_DEPTH; hist = hist + 1) begin
+        mon_hist_sample[hist] <= mon_hist_sample[hist-1];
+        mon_hist_count[hist]  <= mon_hist_count[hist-1];
+      end
+    end
+  end
+
+  wire [CAPTURE_W-1:0] mon_cap = mon_hist_sample[COND_LAG];
+  wire [NUM_INPUTS*CS_W-1:0] mon_cap_q = mon_cap[NUM_INPUTS*CS_W+:NUM_INPUTS*CS_W];
+  wire [NUM_INPUTS-1:0] mon_cap_blank = mon_cap[2*NUM_INPUTS*CS_W+:NUM_INPUTS];
+  wire [INPUT_SEL_W-1:0] mon_input = inf_aid[MON_AID_OWN_INPUT] ?
+      inf_aid[MON_AID_INPUT_LSB+:INPUT_SEL_W] : mon_hold_data[TAP_INPUT_LSB+:INPUT_SEL_W];
+
+  // Snapshot of one sample
+  reg [SAMPLE_W-1:0] mon_n_s1;
+  reg mon_fresh_s1;
+  reg [TAP_W-1:0] mon_tap_s1;
+  reg [CS_W-1:0] mon_si_s1;
+  reg [CS_W-1:0] mon_sq_s1;
+  reg mon_blank_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_fresh_s1 <= 1'b0;
+    end else if (mon_snap) begin
+      mon_fresh_s1 <= mon_hold_fresh;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mon_snap) begin
+      mon_n_s1     <= mon_hist_count[COND_LAG];
+      mon_tap_s1   <= mon_hold_data;
+      mon_si_s1    <= mon_cap[CS_W*mon_input+:CS_W];
+      mon_sq_s1    <= mon_cap_q[CS_W*mon_input+:CS_W];
+      mon_blank_s1 <= mon_cap_blank[mon_input];
+    end
+  end
+
+  wire [CARR_PHASE_W-1:0] tap_phase = mon_tap_s1[TAP_PHASE_LSB+:CARR_PHASE_W];
+  wire [CARR_RATE_W-1:0] tap_rate = mon_tap_s1[TAP_CARR_RATE_LSB+:CARR_RATE_W];
+  wire [11:0] tap_chip = mon_tap_s1[TAP_CHIP_LSB+:12];
+  wire [CODE_FRAC_W-1:0] tap_frac = mon_tap_s1[TAP_FRAC_LSB+:CODE_FRAC_W];
+  wire tap_epoch = mon_tap_s1[TAP_EPOCH];
+  wire [CH_STATE_W-1:0] tap_state = mon_tap_s1[TAP_STATE_LSB+:CH_STATE_W];
+  wire [GEN_W-1:0] tap_gen = mon_tap_s1[TAP_GEN_LSB+:GEN_W];
+
+  // Partial products of the chip and carrier ratios (step 1)
+  // Bits below the result and above 2^32 (chip) or 2^48 (carrier) fall away
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [31:0] mon_chip_pp0_s2;
+  reg [31:0] mon_chip_pp1_s2;
+  reg [31:0] mon_carr_pp0_s2;
+  reg signed [32:0] mon_carr_pp2_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [11:0] mon_chip_pp2_s2;
+  reg [31:0] mon_carr_pp1_s2;
+
+  always @(posedge clk) begin
+    if (mon_step == 3'd1) begin
+      mon_chip_pp0_s2 <= tap_frac[15:0] * inf_chip_ratio;
+      mon_chip_pp1_s2 <= tap_frac[31:16] * inf_chip_ratio;
+      mon_chip_pp2_s2 <= tap_chip[11:0] * inf_chip_ratio[11:0];
+      mon_carr_pp0_s2 <= tap_rate[15:0] * inf_carr_ratio;
+      mon_carr_pp1_s2 <= tap_rate[31:16] * inf_carr_ratio;
+      mon_carr_pp2_s2 <= $signed(tap_rate[47:32]) * $signed({1'b0, inf_carr_ratio});
+    end
+  end
+
+  // Run state and carrier phase of the next sample
+  reg  [GEN_W-1:0] mon_run_gen;
+  reg  [      4:0] mon_epochs;
+  reg              mon_first;
+  reg              mon_marked;
+  reg  [      7:0] mon_tag;
+  reg  [     47:0] mon_phi_next;
+
+  // Sample index against the pending restart, start and update points (step 1)
+  reg              abort_pending;
+  reg  [     31:0] abort_at;
+  reg              start_wait;
+  reg  [     31:0] start_after;
+  reg              upd_pending;
+  reg  [      7:0] upd_tag;
+  reg  [     31:0] upd_apply;
+  reg  [     31:0] upd_tau;
+  reg  [     47:0] upd_rate;
+  reg  [     47:0] upd_step;
+
+  reg              mon_abort_due_s2;
+  reg              mon_start_ok_s2;
+  reg              mon_apply_due_s2;
+  reg              mon_active_s2;
+  reg              mon_gen_ok_s2;
+
+  // Only the signs of the differences are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     31:0] mon_abort_diff = mon_n_s1[31:0] - abort_at;
+  wire [     31:0] mon_start_diff = mon_n_s1[31:0] - start_after;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_abort_due_s2 <= 1'b0;
+      mon_start_ok_s2  <= 1'b0;
+      mon_apply_due_s2 <= 1'b0;
+      mon_active_s2    <= 1'b0;
+      mon_gen_ok_s2    <= 1'b0;
+    end else if (mon_step == 3'd1) begin
+      mon_abort_due_s2 <= abort_pending && !mon_abort_diff[31];
+      mon_start_ok_s2  <= !start_wait || !mon_start_diff[31];
+      mon_apply_due_s2 <= upd_pending && (upd_tag == mon_tag) && (upd_apply == mon_n_s1[31:0]);
+      mon_active_s2    <= mon_fresh_s1 && (tap_state == CH_ACTIVE);
+      mon_gen_ok_s2    <= (tap_gen == mon_run_gen);
+    end
+  end
+
+
+  wire mon_enable = mon_reg_ctrl[MON_CTRL_ENABLE];
+  wire mon_break = run_q && !mon_abort_due_s2 && (!mon_active_s2 || !mon_gen_ok_s2);
+  wire mon_continue = run_q && !mon_abort_due_s2 && mon_active_s2 && mon_gen_ok_s2;
+  wire [4:0] mon_epochs_next = mon_epochs + {4'd0, tap_epoch};
+  wire mon_end = mon_continue && tap_epoch && (mon_epochs_next == inf_len);
+  wire mon_restart = mon_end && mon_marked;
+  wire mon_start = (!mon_continue || mon_restart) && mon_enable && mon_start_ok_s2 &&
+      mon_active_s2 && tap_epoch;
+  wire mon_keep = mon_continue && !mon_restart;
+  wire mon_apply = mon_keep && mon_apply_due_s2;
+
+  // Decisions (step 2)
+  reg mon_valid_s3;
+  reg mon_start_q;
+  reg mon_dump_s3;
+  reg mon_apply_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q           <= 1'b0;
+      mon_start_s2    <= 1'b0;
+      mon_valid_s3    <= 1'b0;
+      mon_start_q     <= 1'b0;
+      mon_dump_s3     <= 1'b0;
+      mon_apply_s3    <= 1'b0;
+      mon_break_event <= 1'b0;
+      mon_epochs      <= 5'd0;
+      mon_first       <= 1'b0;
+      mon_tag         <= 8'd0;
+      mon_run_gen     <= {GEN_W{1'b0}};
+    end else begin
+      mon_start_s2    <= 1'b0;
+      mon_break_event <= 1'b0;
+      if (mon_step == 3'd2) begin
+        run_q           <= mon_keep || mon_start;
+        mon_start_s2    <= mon_start;
+        mon_valid_s3    <= mon_keep || mon_start;
+        mon_start_q     <= mon_start;
+        mon_dump_s3     <= mon_end;
+        mon_apply_s3    <= mon_apply;
+        mon_break_event <= mon_break || mon_restart;
+        if (mon_start) begin
+          mon_epochs  <= 5'd0;
+          mon_first   <= 1'b1;
+          mon_tag     <= mon_tag + 1'b1;
+          mon_run_gen <= tap_gen;
+        end else if (mon_end) begin
+          mon_epochs <= 5'd0;
+          mon_first  <= 1'b0;
+        end else if (mon_continue) begin
+          mon_epochs <= mon_epochs_next;
+        end
+      end
+    end
+  end
+
+  // Loss-of-lock mark of the integration in progress
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_marked <= 1'b0;
+    end else if (loop_lock_loss && run_q && (loop_lock_loss_ch == inf_channel)) begin
+      mon_marked <= 1'b1;
+    end else if ((mon_step == 3'd2) && (mon_end || mon_start || !mon_continue)) begin
+      mon_marked <= 1'b0;
+    end
+  end
+
+  // Restart and start points from register writes. The write is answered in
+  // this cycle, so m is the sample count now.
+  wire [31:0] mon_write_point = tb_sample_count[31:0] + 32'd2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_pending <= 1'b0;
+      abort_at      <= 32'd0;
+      start_wait    <= 1'b0;
+      start_after   <= 32'd0;
+    end else if (mon_run_write) begin
+      if (!abort_pending) begin
+        abort_pending <= 1'b1;
+        abort_at      <= mon_write_point;
+      end
+      start_wait  <= 1'b1;
+      start_after <= mon_write_point;
+    end else if (mon_step == 3'd2) begin
+      if (mon_abort_due_s2) begin
+        abort_pending <= 1'b0;
+      end
+      if (mon_start_ok_s2) begin
+        start_wait <= 1'b0;
+      end
+    end
+  end
+
+  // Loop update waiting for its sample
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_pending <= 1'b0;
+      upd_tag     <= 8'd0;
+      upd_apply   <= 32'd0;
+      upd_tau     <= 32'd0;
+      upd_rate    <= 48'd0;
+      upd_step    <= 48'd0;
+    end else if (mon_upd_valid) begin
+      upd_pending <= 1'b1;
+      upd_tag     <= mon_upd_tag;
+      upd_apply   <= mon_upd_apply;
+      upd_tau     <= mon_upd_tau;
+      upd_rate    <= mon_upd_rate;
+      upd_step    <= mon_upd_step;
+    end else if ((mon_step == 3'd2) && (mon_apply || mon_start)) begin
+      upd_pending <= 1'b0;
+    end else if (upd_pending && (upd_tag != mon_tag)) begin
+      upd_pending <= 1'b0;
+    end
+  end
+
+  // Dump header, taken with the decisions of an integration end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_hdr_n_end     <= {SAMPLE_W{1'b0}};
+      mon_hdr_channel   <= 6'd0;
+      mon_hdr_gen       <= 8'd0;
+      mon_hdr_len       <= 5'd0;
+      mon_hdr_first     <= 1'b0;
+      mon_hdr_pll_close <= 1'b0;
+      mon_hdr_sll_close <= 1'b0;
+      mon_hdr_marked    <= 1'b0;
+      mon_hdr_phi       <= 48'd0;
+      mon_hdr_tag       <= 8'd0;
+    end else if ((mon_step == 3'd2) && mon_end) begin
+      mon_hdr_n_end     <= mon_n_s1;
+      mon_hdr_channel   <= inf_channel;
+      mon_hdr_gen       <= mon_run_gen;
+      mon_hdr_len       <= inf_len;
+      mon_hdr_first     <= mon_first;
+      mon_hdr_pll_close <= inf_ctrl[MON_CTRL_PLL_CLOSE];
+      mon_hdr_sll_close <= inf_ctrl[MON_CTRL_SLL_CLOSE];
+      mon_hdr_marked    <= mon_marked;
+      mon_hdr_phi       <= mon_phi_next;
+      mon_hdr_tag       <= mon_tag;
+    end
+  end
+
+  // Chip phase: F = (pp0 >> 12) + (pp1 << 4) + (pp2 << 20), then the offsets
+  reg  [31:0] mon_f_part_s3;
+  reg  [31:0] mon_f_s4;
+  reg  [31:0] mon_pp_part_s5;
+  reg  [31:0] mon_pp_s6;
+
+  // Loop corrections in force
+  reg  [31:0] tau_inf;
+  reg  [47:0] rate_inf;
+  wire [31:0] mon_tau_use = mon_apply_s3 ? upd_tau : (mon_start_q ? 32'd0 : tau_inf);
+  wire [47:0] mon_rate_use = mon_apply_s3 ? upd_rate : (mon_start_q ? 48'd0 : rate_inf);
+
+  always @(posedge clk) begin
+    case (mon_step)
+      3'd2: mon_f_part_s3 <= {12'd0, mon_chip_pp0_s2[31:12]} + {mon_chip_pp1_s2[27:0], 4'd0};
+      3'd3: mon_f_s4 <= mon_f_part_s3 + {mon_chip_pp2_s2, 20'd0};
+      3'd4: mon_pp_part_s5 <= mon_f_s4 + inf_code_offset;
+      3'd5: mon_pp_s6 <= mon_pp_part_s5 + mon_tau_use;
+      default: ;
+    endcase
+  end
+
+  // Scaled aiding rate: RS = (pp0 >> 15) + (pp1 << 1) + (pp2 << 17) mod 2^48,
+  // added in 24-bit halves
+  wire [47:0] mon_rs_term0 = {31'd0, mon_carr_pp0_s2[31:15]};
+  wire [47:0] mon_rs_term1 = {15'd0, mon_carr_pp1_s2, 1'b0};
+  wire [47:0] mon_rs_term2 = {mon_carr_pp2_s2[30:0], 17'd0};
+  reg  [24:0] mon_rs_a_lo_s3;
+  reg  [23:0] mon_rs_a_hi_s4;
+  reg  [24:0] mon_rs_lo_s4;
+  reg  [23:0] mon_rs_hi_s5;
+  reg  [24:0] mon_adv_lo_s5;
+  reg  [23:0] mon_adv_hi_s6;
+
+  always @(posedge clk) begin
+    case (mon_step)
+      3'd2: mon_rs_a_lo_s3 <= {1'b0, mon_rs_term0[23:0]} + {1'b0, mon_rs_term1[23:0]};
+      3'd3: begin
+        mon_rs_a_hi_s4 <= mon_rs_term0[47:24] + mon_rs_term1[47:24] + {23'd0, mon_rs_a_lo_s3[24]};
+        mon_rs_lo_s4   <= {1'b0, mon_rs_a_lo_s3[23:0]} + {1'b0, mon_rs_term2[23:0]};
+      end
+      3'd4: begin
+        mon_rs_hi_s5  <= mon_rs_a_hi_s4 + mon_rs_term2[47:24] + {23'd0, mon_rs_lo_s4[24]};
+        mon_adv_lo_s5 <= {1'b0, mon_rs_lo_s4[23:0]} + {1'b0, mon_rate_use[23:0]};
+      end
+      3'd5: mon_adv_hi_s6 <= mon_rs_hi_s5 + mon_rate_use[47:24] + {23'd0, mon_adv_lo_s5[24]};
+      default: ;
+    endcase
+  end
+
+  // Carrier phase of this sample and of the next
+  reg [24:0] mon_phi_lo_s4;
+  reg [23:0] mon_phi_hi_s5;
+  reg [24:0] mon_nx_lo_s6;
+
+  wire [47:0] mon_phi_base = mon_start_q ? tap_phase : mon_phi_next;
+  wire [47:0] mon_phi_add = mon_start_q ? {inf_carr_offset, 16'd0} :
+      (mon_apply_s3 ? upd_step : 48'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_phi_next <= 48'd0;
+      tau_inf      <= 32'd0;
+      rate_inf     <= 48'd0;
+    end else begin
+      case (mon_step)
+        3'd5: begin
+          tau_inf  <= mon_tau_use;
+          rate_inf <= mon_rate_use;
+        end
+        3'd6: mon_phi_next[23:0] <= mon_nx_lo_s6[23:0];
+        3'd7: mon_phi_next[47:24] <= mon_phi_hi_s5 + mon_adv_hi_s6 + {23'd0, mon_nx_lo_s6[24]};
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    case (mon_step)
+      3'd3: mon_phi_lo_s4 <= {1'b0, mon_phi_base[23:0]} + {1'b0, mon_phi_add[23:0]};
+      3'd4: mon_phi_hi_s5 <= mon_phi_base[47:24] + mon_phi_add[47:24] + {23'd0, mon_phi_lo_s4[24]};
+      3'd5: mon_nx_lo_s6 <= {1'b0, mon_phi_lo_s4[23:0]} + {1'b0, mon_adv_lo_s5[23:0]};
+      default: ;
+    endcase
+  end
+
+  // Wipe-off with the shared local-oscillator table
+  wire [LO_INDEX_W-1:0] mon_lo_index = mon_phi_hi_s5[23:19];
+  wire [  LO_AMP_W-1:0] mon_lo_cos;
+  wire [  LO_AMP_W-1:0] mon_lo_sin;
+
+  jnd_engine_lo u_lo (
+      .lo_index(mon_lo_index),
+      .lo_cos  (mon_lo_cos),
+      .lo_sin  (mon_lo_sin)
+  );
+
+  reg signed [LO_AMP_W-1:0] mon_lo_c_s6;
+  reg signed [LO_AMP_W-1:0] mon_lo_s_s6;
+  reg signed [  WIPE_W-1:0] mon_ic_s7;
+  reg signed [  WIPE_W-1:0] mon_qs_s7;
+  reg signed [  WIPE_W-1:0] mon_qc_s7;
+  reg signed [  WIPE_W-1:0] mon_is_s7;
+  reg        [  WIPE_W-1:0] mon_wi_s8;
+  reg        [  WIPE_W-1:0] mon_wq_s8;
+
+  always @(posedge clk) begin
+    case (mon_step)
+      3'd5: begin
+        mon_lo_c_s6 <= mon_lo_cos;
+        mon_lo_s_s6 <= mon_lo_sin;
+      end
+      3'd6: begin
+        mon_ic_s7 <= $signed(mon_si_s1) * mon_lo_c_s6;
+        mon_qs_s7 <= $signed(mon_sq_s1) * mon_lo_s_s6;
+        mon_qc_s7 <= $signed(mon_sq_s1) * mon_lo_c_s6;
+        mon_is_s7 <= $signed(mon_si_s1) * mon_lo_s_s6;
+      end
+      3'd7: begin
+        mon_wi_s8 <= mon_blank_s1 ? {WIPE_W{1'b0}} : mon_ic_s7 + mon_qs_s7;
+        mon_wq_s8 <= mon_blank_s1 ? {WIPE_W{1'b0}} : mon_qc_s7 - mon_is_s7;
+      end
+      default: ;
+    endcase
+  end
+
+  // Hand-over to the delay bank at the next snapshot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_bank_load  <= 1'b0;
+      mon_bank_valid <= 1'b0;
+      mon_bank_start <= 1'b0;
+      mon_bank_dump  <= 1'b0;
+      mon_bank_pp    <= 32'd0;
+      mon_bank_wi    <= {WIPE_W{1'b0}};
+      mon_bank_wq    <= {WIPE_W{1'b0}};
+    end else begin
+      mon_bank_load <= mon_snap;
+      if (mon_snap) begin
+        mon_bank_valid <= mon_valid_s3;
+        mon_bank_start <= mon_start_q;
+        mon_bank_dump  <= mon_dump_s3;
+        mon_bank_pp    <= mon_pp_s6;
+        mon_bank_wi    <= mon_wi_s8;
+        mon_bank_wq    <= mon_wq_s8;
+      end
+    end
+  end
+
+  assign mon_bank_sc_half    = inf_subcarrier[MON_SC_HALF_LSB+:MON_SC_HALF_W];
+  assign mon_bank_cos        = inf_subcarrier[MON_SC_COS];
+  assign mon_bank_chip_shift = inf_subcarrier[MON_CHIP_SHIFT_LSB+:MON_CHIP_SHIFT_W];
+  assign mon_bank_spacing    = inf_spacing;
+  assign mon_running         = run_q;
+  assign mon_waiting         = !run_q && mon_enable;
+
+endmodule
