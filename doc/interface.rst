@@ -489,8 +489,8 @@ at the 48-bit limits). On sample ``n``, in this order:
    otherwise: ``(AI, AQ) = (v*wi, v*wq)`` or ``(AI + v*wi, AQ + v*wq)``.
 
 A delay's saturation flag is set for the integration when its chip sum
-saturates, when ``a`` or ``b`` is clamped, or when ``SR`` or ``SI``
-saturates. The monitor also counts the squares added to delay 10 in the
+saturates, when ``a`` or ``b`` of a square that is added is clamped, or when
+``SR`` or ``SI`` saturates. The monitor also counts the squares added to delay 10 in the
 integration (24 bits, saturating).
 
 A run starts with every chip sum and integration sum at 0 and every delay
@@ -579,7 +579,11 @@ it runs one iteration per cycle:
         - ``AID_LOCK_LOST``
         - the aiding channel lost lock during the integration (see below)
 
-   A threshold of 0 disables its flag. The tap carries no correlation of the
+   A threshold of 0 disables its flag. ``ABSENT`` assumes that delays 0 and
+   20 lie off the peak, best near the null of the squared subcarrier
+   correlation at half a subcarrier half period (for ``H`` = 4, a
+   ``SPACING`` of 1/80 chip). The squared correlation repeats every chip, so
+   ten spacings of a whole chip would put delays 0 and 20 on the peak. The tap carries no correlation of the
    aiding channel, so the monitor cannot compare with the aiding channel's
    power itself: software sets ``POWER_MIN`` from the C/N0 in the aiding
    channel's status word, the power ratio of the two components and the
@@ -589,8 +593,8 @@ The settings read for an update are those in the registers when its
 computation starts, and a register write in the same cycles may or may not
 be seen (order free). The monitor pulses ``mon_ev_alarm``, which sets
 interrupt status bit 21 (``MONITOR_ALARM``), once for every record whose
-flags AND ``MON_ALARM_MASK`` is not 0, in the cycle the record's entry 0 is
-taken.
+flags AND ``MON_ALARM_MASK`` is not 0, in the cycle after the record's entry 0
+is taken.
 
 The discriminator statistics give the codeless PLL's phase jitter through
 ``sigma_phi = (sigma_d / G_d) * sqrt(2 * B_eq * T_c)`` ("Codeless Processing
@@ -600,8 +604,10 @@ and ``G_d`` = 1 for ``eP16`` in cycles.
 Runs, breaks and reprogramming
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A write to ``MON_CTRL`` or another run setting is answered while the sample
-count reads ``m``. If the write leaves ``ENABLE`` set, the monitor starts a
+Let ``m`` be the sample count in the cycle in which the monitor answers a
+write to ``MON_CTRL`` or another run setting on the unit register bus, which is
+the cycle before the host asserts ``bvalid``. If the write leaves ``ENABLE``
+set, the monitor starts a
 run on the first sample ``n >= m + 2`` on which the aiding tap shows the
 channel active with ``E`` set. A run in progress is abandoned before sample
 ``m + 2``, so a write always restarts the monitor. If ``ENABLE`` is clear,
@@ -643,9 +649,9 @@ Monitor timing
 ~~~~~~~~~~~~~~
 
 The monitor needs no more than one sample in eight cycles on all 21 delays,
-so it never falls behind the sample grid. A record is offered on
-``mon_sym_valid`` within 1,024 cycles of its ``n_end`` and its 26 entries
-follow in order, one in each cycle in which the symbol push is free. Entries
+so it never falls behind the sample grid. Entry 0 of a record is offered on
+``mon_sym_valid`` within ``MON_RECORD_BOUND`` (1,024) cycles after the tick of
+sample ``n_end``, and the 26 entries follow in order, one in each cycle in which the symbol push is free. Entries
 wait while the loop pushes a symbol. An entry that reaches a full symbol FIFO
 is dropped and counted like a symbol (``DROP_COUNT``, ``QUEUE_FULL``), so
 software must check the entry indices and the sequence number.

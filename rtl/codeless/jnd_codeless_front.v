@@ -298,11 +298,11 @@ module jnd_codeless_front #(
     end
   end
 
-  wire [CARR_PHASE_W-1:0] tap_phase = mon_tap_s1[TAP_PHASE_LSB+:CARR_PHASE_W];
+  wire [CARR_PHASE_W-1:0] tap_phase = mon_tap_s1[TAP_CARR_PHASE_LSB+:CARR_PHASE_W];
   wire [CARR_RATE_W-1:0] tap_rate = mon_tap_s1[TAP_CARR_RATE_LSB+:CARR_RATE_W];
   wire [11:0] tap_chip = mon_tap_s1[TAP_CHIP_LSB+:12];
-  wire [CODE_FRAC_W-1:0] tap_frac = mon_tap_s1[TAP_FRAC_LSB+:CODE_FRAC_W];
-  wire tap_epoch = mon_tap_s1[TAP_EPOCH];
+  wire [CODE_FRAC_W-1:0] tap_frac = mon_tap_s1[TAP_CODE_FRAC_LSB+:CODE_FRAC_W];
+  wire tap_epoch = mon_tap_s1[TAP_EPOCH_LSB];
   wire [CH_STATE_W-1:0] tap_state = mon_tap_s1[TAP_STATE_LSB+:CH_STATE_W];
   wire [GEN_W-1:0] tap_gen = mon_tap_s1[TAP_GEN_LSB+:GEN_W];
 

@@ -243,19 +243,19 @@ localparam integer MC_STATUS_LSB = MC_CARR_RATE_LSB + CARR_RATE_W;
 localparam integer MC_W = MC_STATUS_LSB + STATUS_W;
 
 // Codeless tap (engine to codeless monitor), bit offsets in a flat vector
-localparam integer TAP_PHASE_LSB = 0;
-localparam integer TAP_CARR_RATE_LSB = TAP_PHASE_LSB + CARR_PHASE_W;
+localparam integer TAP_CARR_PHASE_LSB = 0;
+localparam integer TAP_CARR_RATE_LSB = TAP_CARR_PHASE_LSB + CARR_PHASE_W;
 localparam integer TAP_CHIP_LSB = TAP_CARR_RATE_LSB + CARR_RATE_W;
-localparam integer TAP_FRAC_LSB = TAP_CHIP_LSB + CHIP_W;
-localparam integer TAP_CODE_RATE_LSB = TAP_FRAC_LSB + CODE_FRAC_W;
-localparam integer TAP_EPOCH = TAP_CODE_RATE_LSB + CODE_RATE_W;
-localparam integer TAP_STATE_LSB = TAP_EPOCH + 1;
+localparam integer TAP_CODE_FRAC_LSB = TAP_CHIP_LSB + CHIP_W;
+localparam integer TAP_CODE_RATE_LSB = TAP_CODE_FRAC_LSB + CODE_FRAC_W;
+localparam integer TAP_EPOCH_LSB = TAP_CODE_RATE_LSB + CODE_RATE_W;
+localparam integer TAP_STATE_LSB = TAP_EPOCH_LSB + 1;
 localparam integer TAP_GEN_LSB = TAP_STATE_LSB + CH_STATE_W;
 localparam integer TAP_INPUT_LSB = TAP_GEN_LSB + GEN_W;
 localparam integer TAP_W = TAP_INPUT_LSB + INPUT_SEL_W;
 // Cycles from the tick of a sample to the tap of slot 0 for that sample; slot
 // s follows s cycles later
-localparam integer TAP_LATENCY = 5;
+localparam integer TAP_LATENCY = 8;
 
 // Codeless monitor
 localparam integer MON_DELAYS = 21;

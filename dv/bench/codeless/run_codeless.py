@@ -43,9 +43,9 @@ def pack_tap(tap):
     value = tap.phase & ref.M48
     value |= (tap.rate & ref.M48) << defs.TAP_CARR_RATE_LSB
     value |= tap.chip << defs.TAP_CHIP_LSB
-    value |= tap.frac << defs.TAP_FRAC_LSB
+    value |= tap.frac << defs.TAP_CODE_FRAC_LSB
     value |= tap.code_rate << defs.TAP_CODE_RATE_LSB
-    value |= int(tap.epoch) << defs.TAP_EPOCH
+    value |= int(tap.epoch) << defs.TAP_EPOCH_LSB
     value |= tap.state << defs.TAP_STATE_LSB
     value |= tap.gen << defs.TAP_GEN_LSB
     value |= tap.input << defs.TAP_INPUT_LSB
