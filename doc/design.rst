@@ -423,6 +423,44 @@ two words, the size of a symbol record, through ``mon_sym_valid``,
 ``mon_sym_data[127:0]`` and ``mon_sym_ready``. The loop's symbols have
 priority, so ``mon_sym_ready`` is low in a cycle in which the loop pushes.
 
+The monitor (``jnd_codeless``, parameter ``NUM_ENGINES``) has these ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``tb_tick``, ``tb_sample_count[63:0]``
+     - in
+     - sample grid
+   * - ``cond_i[23:0]``, ``cond_q[23:0]``, ``cond_blank[3:0]``
+     - in
+     - the four conditioned samples, as the engines see them
+   * - ``eng_tap_valid[E]``, ``eng_tap_slot[3E]``, ``eng_tap_data[TAP_W*E]``
+     - in
+     - the engines' taps, slot ``s`` of sample ``n`` at ``TAP_LATENCY + s`` cycles after tick ``n``
+   * - ``loop_lock_loss``, ``loop_lock_loss_ch[5:0]``
+     - in
+     - the loop's loss-of-lock event, which marks the integration in progress when it is the aiding channel
+   * - ``unit_req_*``
+     - in
+     - unit register bus; the monitor answers window 3 two cycles after the request
+   * - ``mon_rsp_valid``, ``mon_rsp_err``, ``mon_rsp_rdata[31:0]``
+     - out
+     - answer, 0 in every other cycle
+   * - ``mon_sym_valid``, ``mon_sym_data[127:0]``, ``mon_sym_ready``
+     - out, in
+     - record entries (word 0 in [63:0]), held until taken
+   * - ``mon_ev_alarm``
+     - out
+     - one-cycle pulse, the cycle after entry 0 of a record with an enabled flag is taken
+
+In ``jnd_top`` the entries join the loop's symbol push:
+``mon_sym_ready = !sym_valid``, and the DMA sees ``sym_valid || mon_sym_valid``
+with the loop's data when it pushes and the monitor's otherwise.
+
 Events
 ~~~~~~
 
@@ -454,5 +492,7 @@ will change that unit:
      - loop processor (its arithmetic is specified in ``doc/loop.rst``)
    * - ``doc/units/host.rst``
      - host interface and DMA
+   * - ``doc/units/codeless.rst``
+     - codeless monitor
    * - ``doc/units/model.rst``
      - the Python reference model used by the tests

@@ -1,0 +1,187 @@
+Codeless monitor
+================
+
+The codeless monitor (``jnd_codeless``) squares 21 delays of a signal
+component whose code it does not know, timed by an aiding channel on the same
+satellite, and writes one record per integration into the symbol queue. What
+it computes is specified in ``doc/interface.rst`` (section "Codeless
+monitor"). This section explains how we built it and why it keeps up with the
+sample rate. The method follows "Codeless Processing of BOC Modulated
+Signals", sections III and III-A, with the aiding of section III-A.
+
+Structure
+---------
+
+.. code-block:: text
+
+   eng_tap_* ──> jnd_codeless_front ──sample──> jnd_codeless_bank ──dump──> jnd_codeless_loop ──> jnd_codeless_rec ──> mon_sym_*
+   cond_*    ──┘  run control, F, PHI,           3 x jnd_codeless_lane        sequential CORDIC        26 entries,
+                  wipe-off, pending update <──── (7 delays each)              (jnd_codeless_cordic),   alarm
+                                            update (tau, rate, step) ──────── filters, flags
+   unit_req_* ──> jnd_codeless_regs ──> settings, mon_rsp_*
+
+Every part works on the sample window of eight cycles. The front end spends
+one window on a sample, the bank the next one, and the loop update runs once
+per integration off that path, so nothing in the per-sample path waits for it.
+
+Front end
+---------
+
+The front end picks the aiding channel's tap from the engine that owns it and
+holds it in a register. The tap of slot ``s`` for sample ``n`` arrives
+``TAP_LATENCY + s`` cycles after tick ``n``, which is 8 to 15 cycles, so we
+take a snapshot ``TAP_LATENCY + 8`` cycles after the tick. At that point the
+hold register has sample ``n``'s tap for every slot and none of sample
+``n + 1``. The conditioned samples are captured two cycles after each tick (as
+the engines do) into a two-deep history, and the snapshot takes the entry of
+the same sample. A fresh bit tells whether a tap came in since the last
+snapshot, so a channel with no tap reads as idle.
+
+The rest of the window is a fixed schedule of steps after the snapshot:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Step
+     - Work
+   * - 1
+     - six 16 by 16 partial products (chip ratio times the code phase, carrier ratio times the aiding rate); the sample index against the restart, start and update points; tap state and generation
+   * - 2
+     - start, break, abort, integration end and update apply decided; header of an ending integration taken; first partial sums
+   * - 3 to 5
+     - ``F``, ``PP``, the scaled rate ``RS`` and ``PHI`` of this sample, each 48-bit add in two 24-bit halves
+   * - 5 to 7
+     - ``PHI`` of the next sample, local-oscillator lookup, wipe-off products and sums
+   * - 0
+     - the results go to the bank's input registers with the next snapshot
+
+Run settings are copied into "in force" registers whenever no run is in
+progress and once more when a run starts, so a run never sees a register
+change. A write of a run setting sets an abort point and a start point at
+``m + 2``, where ``m`` is the sample count in the answer cycle. The abort
+point is the first pending one and the start point the last, so a burst of
+writes ends the run at the first write and starts again only after the last.
+
+A loop update arrives from the loop with the run tag of its integration and
+its apply sample. It is applied only if the tag still matches when that sample
+is decided, so an update of a run that has since been broken or restarted is
+dropped without any bookkeeping in the loop.
+
+Delay bank
+----------
+
+The 21 delays sit in three lanes of seven (``jnd_codeless_lane``). In each
+window a lane visits one delay per cycle, in cycles 0 to 6, and cycle 7 is
+free. A visit is a seven-stage read-modify-write:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 0
+     - phase of the delay (``PP`` plus the lane's running offset, one 32-bit add); state read
+   * - 1
+     - chip end (phase below the last one), subcarrier sign (12 by 6 product), dump of the old sums on an integration end; last phase and armed bit written
+   * - 2
+     - sign applied to the sample; chip sums shifted and clamped for the square
+   * - 3
+     - chip sums added and saturated, written; ``a + b`` and ``a - b``
+   * - 4
+     - ``(a + b)(a - b)`` and ``a*b``, 17 by 17 and 16 by 16
+   * - 5, 6
+     - integration sums added in 24-bit halves, saturated and written
+
+The last write of a delay lands in the cycle before its next read, so a lane
+needs no bypass. The offsets of the lanes' first delays are 10, 3 and -4
+spacings, formed with shifts and one add from the spacing in force, and each
+cycle subtracts one spacing. Squaring as ``(a + b)(a - b)`` costs two
+multipliers per lane instead of three. The worst case, every delay ending a
+chip in one sample, still takes only the seven visits, so the bank keeps up
+with any chip rate below one chip per sample.
+
+On an integration end the lanes write the old sums into the dump buffer (21
+by 97 bits) in stage 1, and the bank forms the OR of ``A(x)`` over all of them
+as they pass. The buffer holds until the next end, which comes at least 128
+samples later.
+
+Loop update
+-----------
+
+``jnd_codeless_loop`` starts when the last delay has been dumped. It takes the
+normalization shift from the OR, then for each delay reads the buffer, shifts
+both sums (one barrel shift each) and runs the sequential CORDIC, which does
+one micro-rotation in two cycles (shift, then add) and is done after 33
+cycles. The magnitudes feed a running ``ASYM`` and the registers that the
+flags and the SLL need, so no table of 21 magnitudes is kept. A 22nd CORDIC
+run gives the SLL angle. The filters and the three flag products share one
+17 by 17 multiplier over ten steps. In the unit bench the record's entry 0
+left at most 862 cycles after the tick of ``n_end``, against the bound of
+1,024, and the update's apply sample is decided 1,041 cycles after that tick.
+
+The loop settings are read once, in the cycle the update starts. The filter
+state starts from 0 when the integration is the first of its run (the header's
+``FIRST`` bit), so a restart needs no reset of the loop.
+
+Record writer
+-------------
+
+``jnd_codeless_rec`` builds each entry from its index in one cycle, reading
+entries 1 to 21 straight from the dump buffer, and registers it on
+``mon_sym_valid``. It loads the next entry in the cycle the current one is
+taken, so the 26 entries go out back to back whenever the symbol push is free.
+The sequence number of a record is latched when it starts, and ``MONITOR_ALARM``
+pulses in the cycle after entry 0 is taken.
+
+Checker
+-------
+
+``jnd_codeless_chk`` asserts: every request of the window answered two cycles
+later and no answer without one; entries of type ``0x43``, held while waiting,
+in index order with one sequence number per record, and a record that starts
+with entry 0; the alarm only after an entry 0; exactly one tap of the aiding
+channel in every sample of a run; an integration end only when the last update
+and record are done; one loop update per integration end, within 900 cycles;
+and every update ahead of its apply sample.
+
+Unit bench
+----------
+
+``dv/bench/codeless`` plays a generated signal through ``tb_codeless``: an
+aiding channel whose taps follow its NCOs sample by sample, with random taps in
+every other slot of all eight engines, and a monitored BOC component with a
+random code at 2.5 times the aiding chip rate. ``codeless_ref.py`` is a NumPy
+reference written from the specification, and ``run_codeless.py`` compares
+every entry of every record, every alarm and every register answer with it.
+The symbol push is busy one cycle in eight at random. The cases are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - What it shows
+   * - ``basic``
+     - pull-in of the SLL and codeless PLL from 0.04 chip and 0.07 cycle, no quality flag once pulled in
+   * - ``long``
+     - three-epoch integrations, cosine subcarrier with six half periods, a chip shift, a carrier ratio off 1.0, a carrier offset and blanked samples
+   * - ``spoof_absent``
+     - the component missing raises ``ABSENT`` and the alarm on every record
+   * - ``spoof_echo``
+     - a copy delayed by 0.06 chip raises ``ASYMMETRY`` and not ``ABSENT``
+   * - ``aiding_events``
+     - the aiding channel stopped and started again, a restart with a new generation, a loss of lock (``AID_LOCK_LOST``), a run setting written mid-integration and a loop gain written without a restart
+   * - ``reset``
+     - reset in mid-integration, programming again, and the sequence numbers from 0
+   * - ``saturation``
+     - chip sums clamped before squaring raise ``SATURATED``
+   * - ``basic_random_init``
+     - ``basic`` from a random initial state
+   * - ``echo_verilator``
+     - ``spoof_echo`` under Verilator
+
+The bench does not test the tap of an absent engine, reads of loop settings
+written in the cycles of an update (order free), or the top-level merge into
+the symbol queue.
