@@ -29,10 +29,11 @@ Front end
 
 The front end picks the aiding channel's tap from the engine that owns it and
 holds it in a register. The tap of slot ``s`` for sample ``n`` arrives
-``TAP_LATENCY + s`` cycles after tick ``n``, which is 8 to 15 cycles, so we
-take a snapshot ``TAP_LATENCY + 8`` cycles after the tick. At that point the
-hold register has sample ``n``'s tap for every slot and none of sample
-``n + 1``. The conditioned samples are captured two cycles after each tick (as
+``TAP_LATENCY + s`` cycles after tick ``n`` (8 to 15 cycles) and is in the
+hold register two cycles later, so we take a snapshot ``TAP_LATENCY + 9``
+cycles after the tick. At that point the hold register has sample ``n``'s tap
+for every slot, and slot 0 of sample ``n + 1``, picked in the same cycle,
+lands only after it. The conditioned samples are captured two cycles after each tick (as
 the engines do) into a two-deep history, and the snapshot takes the entry of
 the same sample. A fresh bit tells whether a tap came in since the last
 snapshot, so a channel with no tap reads as idle.
@@ -46,10 +47,10 @@ The rest of the window is a fixed schedule of steps after the snapshot:
    * - Step
      - Work
    * - 1
-     - six 16 by 16 partial products (chip ratio times the code phase, carrier ratio times the aiding rate); the sample index against the restart, start and update points; tap state and generation
+     - 16 by 8 parts of the products of the chip ratio with the code phase and of the carrier ratio with the aiding rate; the sample index against the restart, start and update points; tap state and generation
    * - 2
-     - start, break, abort, integration end and update apply decided; header of an ending integration taken; first partial sums
-   * - 3 to 5
+     - start, break, abort, integration end and update apply decided; header of an ending integration taken; the parts added into 16 by 16 products
+   * - 3 to 6
      - ``F``, ``PP``, the scaled rate ``RS`` and ``PHI`` of this sample, each 48-bit add in two 24-bit halves
    * - 5 to 7
      - ``PHI`` of the next sample, local-oscillator lookup, wipe-off products and sums
@@ -73,7 +74,7 @@ Delay bank
 
 The 21 delays sit in three lanes of seven (``jnd_codeless_lane``). In each
 window a lane visits one delay per cycle, in cycles 0 to 6, and cycle 7 is
-free. A visit is a seven-stage read-modify-write:
+free. A visit is an eight-stage read-modify-write:
 
 .. list-table::
    :header-rows: 1
@@ -89,9 +90,9 @@ free. A visit is a seven-stage read-modify-write:
      - sign applied to the sample; chip sums shifted and clamped for the square
    * - 3
      - chip sums added and saturated, written; ``a + b`` and ``a - b``
-   * - 4
-     - ``(a + b)(a - b)`` and ``a*b``, 17 by 17 and 16 by 16
-   * - 5, 6
+   * - 4, 5
+     - ``(a + b)(a - b)`` and ``a*b``, each as two products with halves of one operand, then their sum
+   * - 6, 7
      - integration sums added in 24-bit halves, saturated and written
 
 The last write of a delay lands in the cycle before its next read, so a lane
@@ -142,7 +143,8 @@ Checker
 later and no answer without one; entries of type ``0x43``, held while waiting,
 in index order with one sequence number per record, and a record that starts
 with entry 0; the alarm only after an entry 0; exactly one tap of the aiding
-channel in every sample of a run; an integration end only when the last update
+channel in every sample of a run (which caught a snapshot one cycle early for
+slot 7 while the bench was being written); an integration end only when the last update
 and record are done; one loop update per integration end, within 900 cycles;
 and every update ahead of its apply sample.
 
@@ -155,7 +157,10 @@ every other slot of all eight engines, and a monitored BOC component with a
 random code at 2.5 times the aiding chip rate. ``codeless_ref.py`` is a NumPy
 reference written from the specification, and ``run_codeless.py`` compares
 every entry of every record, every alarm and every register answer with it.
-The symbol push is busy one cycle in eight at random. The cases are:
+The symbol push is busy one cycle in eight at random. The aiding channel is
+channel 13 (engine 1, slot 5), or 63, 15 and 0 in the ``long``,
+``aiding_events`` and ``reset`` cases, so the first and last slot and engine
+are covered. The cases are:
 
 .. list-table::
    :header-rows: 1

@@ -79,22 +79,19 @@ module jnd_codeless_chk (
   ))
   else $error("jnd_codeless %m: alarm not after an entry 0");
 
-  // One tap of the aiding channel per sample
+  // One tap of the aiding channel per sample. A tap picked in the snapshot
+  // cycle belongs to the next sample.
   int picks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       picks <= 0;
     end else if (mon_tap_snapshot) begin
-      picks <= 0;
+      picks <= mon_tap_pick ? 1 : 0;
     end else if (mon_tap_pick) begin
       picks <= picks + 1;
     end
   end
-
-  a_tap_not_at_snapshot :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_tap_snapshot |-> !mon_tap_pick)
-  else $error("jnd_codeless %m: tap picked in the snapshot cycle");
 
   // A change of the aiding channel while no run is in progress may see two
   a_tap_once :

@@ -47,6 +47,7 @@ module jnd_codeless_bank (
   end
 
   wire [2:0] bank_step = bank_load ? 3'd0 : bank_count;
+  wire bank_reload = !bank_load && (bank_count == 3'd7);
 
   // Phase offset of each lane's first delay: 10, 3 and -4 spacings
   reg [31:0] bank_base[0:LANES-1];
@@ -88,6 +89,7 @@ module jnd_codeless_bank (
           .bank_chip_shift  (bank_chip_shift),
           .bank_spacing     (bank_spacing),
           .bank_offset_base (bank_base[gl]),
+          .bank_reload      (bank_reload),
           .lane_dump_valid  (lane_dump_valid[gl]),
           .lane_dump_delay  (lane_dump_delay[5*gl+:5]),
           .lane_dump_sr     (lane_dump_sr[SUM_W*gl+:SUM_W]),
@@ -114,9 +116,25 @@ module jnd_codeless_bank (
     end
   end
 
-  assign bank_rd_sr  = bank_buf_sr[bank_rd_delay];
-  assign bank_rd_si  = bank_buf_si[bank_rd_delay];
-  assign bank_rd_sat = bank_buf_sat[bank_rd_delay];
+  // Read by constant indices, delay 0 for indices past the last delay
+  reg [SUM_W-1:0] bank_rd_sr_mux;
+  reg [SUM_W-1:0] bank_rd_si_mux;
+  integer delay;
+
+  always @(*) begin
+    bank_rd_sr_mux = bank_buf_sr[0];
+    bank_rd_si_mux = bank_buf_si[0];
+    for (delay = 1; delay < MON_DELAYS; delay = delay + 1) begin
+      if (bank_rd_delay == delay[4:0]) begin
+        bank_rd_sr_mux = bank_buf_sr[delay];
+        bank_rd_si_mux = bank_buf_si[delay];
+      end
+    end
+  end
+
+  assign bank_rd_sr  = bank_rd_sr_mux;
+  assign bank_rd_si  = bank_rd_si_mux;
+  assign bank_rd_sat = |(bank_buf_sat & ({{(MON_DELAYS - 1) {1'b0}}, 1'b1} << bank_rd_delay));
 
   // Bit length of the largest sum: OR of x, or of -x - 1 for negative x
   function [SUM_W-1:0] magnitude_bits;

@@ -78,7 +78,16 @@ module jnd_codeless_cordic (
     end
   end
 
-  // Half-plane rotation on start, then shift and add phases
+  // Half-plane rotation on start, then shift and add phases. The shift phase
+  // also takes the direction, and the add phase negates by inversion and a
+  // carry in, so no select follows the adders.
+  reg         cordic_down;
+  reg  [31:0] cordic_angle;
+
+  wire [31:0] cordic_xs_dir = cordic_xs ^ {32{!cordic_down}};
+  wire [31:0] cordic_ys_dir = cordic_ys ^ {32{cordic_down}};
+  wire [31:0] cordic_angle_dir = cordic_angle ^ {32{cordic_down}};
+
   always @(posedge clk) begin
     if (cordic_start) begin
       if (cordic_in_x < 0) begin
@@ -91,18 +100,14 @@ module jnd_codeless_cordic (
         cordic_zr <= 32'd0;
       end
     end else if (cordic_run && !cordic_add_phase) begin
-      cordic_xs <= cordic_xr >>> cordic_index;
-      cordic_ys <= cordic_yr >>> cordic_index;
+      cordic_xs    <= cordic_xr >>> cordic_index;
+      cordic_ys    <= cordic_yr >>> cordic_index;
+      cordic_down  <= cordic_yr[31];
+      cordic_angle <= atan_step(cordic_index);
     end else if (cordic_run) begin
-      if (!cordic_yr[31]) begin
-        cordic_xr <= cordic_xr + cordic_ys;
-        cordic_yr <= cordic_yr - cordic_xs;
-        cordic_zr <= cordic_zr + atan_step(cordic_index);
-      end else begin
-        cordic_xr <= cordic_xr - cordic_ys;
-        cordic_yr <= cordic_yr + cordic_xs;
-        cordic_zr <= cordic_zr - atan_step(cordic_index);
-      end
+      cordic_xr <= cordic_xr + cordic_ys_dir + {31'd0, cordic_down};
+      cordic_yr <= cordic_yr + cordic_xs_dir + {31'd0, !cordic_down};
+      cordic_zr <= cordic_zr + cordic_angle_dir + {31'd0, cordic_down};
     end
   end
 

@@ -133,11 +133,12 @@ module jnd_codeless_front #(
   output wire mon_tap_pick;
 
 
-  // Sample schedule. The tap of slot s for sample n is picked TAP_LATENCY + s
-  // + 1 cycles after tick n, so a snapshot TAP_LATENCY + 8 cycles after the
-  // tick holds sample n's tap for every slot and none of sample n + 1.
+  // Sample schedule. The tap of slot s for sample n reaches the hold register
+  // TAP_LATENCY + s + 2 cycles after tick n, so a snapshot TAP_LATENCY + 9
+  // cycles after the tick holds sample n's tap for every slot, and slot 0 of
+  // sample n + 1 overwrites it only in the cycle after.
   localparam integer CAPTURE_PHASE = 2;
-  localparam integer SNAP_OFFSET = TAP_LATENCY + CLK_PER_SAMPLE;
+  localparam integer SNAP_OFFSET = TAP_LATENCY + CLK_PER_SAMPLE + 1;
   localparam integer SNAP_PHASE_INT = SNAP_OFFSET % CLK_PER_SAMPLE;
   localparam [2:0] SNAP_PHASE = SNAP_PHASE_INT[2:0];
   localparam [2:0] CAPTURE_STEP = CAPTURE_PHASE[2:0];
@@ -298,33 +299,64 @@ module jnd_codeless_front #(
     end
   end
 
-  wire [CARR_PHASE_W-1:0] tap_phase = mon_tap_s1[TAP_CARR_PHASE_LSB+:CARR_PHASE_W];
-  wire [CARR_RATE_W-1:0] tap_rate = mon_tap_s1[TAP_CARR_RATE_LSB+:CARR_RATE_W];
-  wire [11:0] tap_chip = mon_tap_s1[TAP_CHIP_LSB+:12];
-  wire [CODE_FRAC_W-1:0] tap_frac = mon_tap_s1[TAP_CODE_FRAC_LSB+:CODE_FRAC_W];
-  wire tap_epoch = mon_tap_s1[TAP_EPOCH_LSB];
-  wire [CH_STATE_W-1:0] tap_state = mon_tap_s1[TAP_STATE_LSB+:CH_STATE_W];
-  wire [GEN_W-1:0] tap_gen = mon_tap_s1[TAP_GEN_LSB+:GEN_W];
+  wire       [CARR_PHASE_W-1:0] tap_phase = mon_tap_s1[TAP_CARR_PHASE_LSB+:CARR_PHASE_W];
+  wire       [ CARR_RATE_W-1:0] tap_rate = mon_tap_s1[TAP_CARR_RATE_LSB+:CARR_RATE_W];
+  wire       [            11:0] tap_chip = mon_tap_s1[TAP_CHIP_LSB+:12];
+  wire       [ CODE_FRAC_W-1:0] tap_frac = mon_tap_s1[TAP_CODE_FRAC_LSB+:CODE_FRAC_W];
+  wire                          tap_epoch = mon_tap_s1[TAP_EPOCH_LSB];
+  wire       [  CH_STATE_W-1:0] tap_state = mon_tap_s1[TAP_STATE_LSB+:CH_STATE_W];
+  wire       [       GEN_W-1:0] tap_gen = mon_tap_s1[TAP_GEN_LSB+:GEN_W];
 
   // Partial products of the chip and carrier ratios (step 1)
-  // Bits below the result and above 2^32 (chip) or 2^48 (carrier) fall away
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [31:0] mon_chip_pp0_s2;
-  reg [31:0] mon_chip_pp1_s2;
-  reg [31:0] mon_carr_pp0_s2;
-  reg signed [32:0] mon_carr_pp2_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [11:0] mon_chip_pp2_s2;
-  reg [31:0] mon_carr_pp1_s2;
+  // Each 16 by 16 product is formed from two 16 by 8 halves in step 1 and
+  // added in step 2, because one full product per cycle misses the clock
+  reg        [            23:0] mon_chip_lo_lo_s2;
+  reg        [            23:0] mon_chip_lo_hi_s2;
+  reg        [            23:0] mon_chip_hi_lo_s2;
+  reg        [            23:0] mon_chip_hi_hi_s2;
+  reg        [            11:0] mon_chip_top_s2;
+  reg        [            23:0] mon_carr_lo_lo_s2;
+  reg        [            23:0] mon_carr_lo_hi_s2;
+  reg        [            23:0] mon_carr_mid_lo_s2;
+  reg        [            23:0] mon_carr_mid_hi_s2;
+  reg signed [            24:0] mon_carr_top_lo_s2;
+  reg signed [            24:0] mon_carr_top_hi_s2;
 
   always @(posedge clk) begin
     if (mon_step == 3'd1) begin
-      mon_chip_pp0_s2 <= tap_frac[15:0] * inf_chip_ratio;
-      mon_chip_pp1_s2 <= tap_frac[31:16] * inf_chip_ratio;
-      mon_chip_pp2_s2 <= tap_chip[11:0] * inf_chip_ratio[11:0];
-      mon_carr_pp0_s2 <= tap_rate[15:0] * inf_carr_ratio;
-      mon_carr_pp1_s2 <= tap_rate[31:16] * inf_carr_ratio;
-      mon_carr_pp2_s2 <= $signed(tap_rate[47:32]) * $signed({1'b0, inf_carr_ratio});
+      mon_chip_lo_lo_s2  <= tap_frac[15:0] * inf_chip_ratio[7:0];
+      mon_chip_lo_hi_s2  <= tap_frac[15:0] * inf_chip_ratio[15:8];
+      mon_chip_hi_lo_s2  <= tap_frac[31:16] * inf_chip_ratio[7:0];
+      mon_chip_hi_hi_s2  <= tap_frac[31:16] * inf_chip_ratio[15:8];
+      mon_chip_top_s2    <= tap_chip[11:0] * inf_chip_ratio[11:0];
+      mon_carr_lo_lo_s2  <= tap_rate[15:0] * inf_carr_ratio[7:0];
+      mon_carr_lo_hi_s2  <= tap_rate[15:0] * inf_carr_ratio[15:8];
+      mon_carr_mid_lo_s2 <= tap_rate[31:16] * inf_carr_ratio[7:0];
+      mon_carr_mid_hi_s2 <= tap_rate[31:16] * inf_carr_ratio[15:8];
+      mon_carr_top_lo_s2 <= $signed(tap_rate[47:32]) * $signed({1'b0, inf_carr_ratio[7:0]});
+      mon_carr_top_hi_s2 <= $signed(tap_rate[47:32]) * $signed({1'b0, inf_carr_ratio[15:8]});
+    end
+  end
+
+  // Bits below the result and above 2^32 (chip) or 2^48 (carrier) fall away
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg        [31:0] mon_chip_pp0_s3;
+  reg        [31:0] mon_chip_pp1_s3;
+  reg        [31:0] mon_carr_pp0_s3;
+  reg signed [32:0] mon_carr_pp2_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg        [11:0] mon_chip_pp2_s3;
+  reg        [31:0] mon_carr_pp1_s3;
+
+  always @(posedge clk) begin
+    if (mon_step == 3'd2) begin
+      mon_chip_pp0_s3 <= {8'd0, mon_chip_lo_lo_s2} + {mon_chip_lo_hi_s2, 8'd0};
+      mon_chip_pp1_s3 <= {8'd0, mon_chip_hi_lo_s2} + {mon_chip_hi_hi_s2, 8'd0};
+      mon_chip_pp2_s3 <= mon_chip_top_s2;
+      mon_carr_pp0_s3 <= {8'd0, mon_carr_lo_lo_s2} + {mon_carr_lo_hi_s2, 8'd0};
+      mon_carr_pp1_s3 <= {8'd0, mon_carr_mid_lo_s2} + {mon_carr_mid_hi_s2, 8'd0};
+      mon_carr_pp2_s3 <= {{8{mon_carr_top_lo_s2[24]}}, mon_carr_top_lo_s2} +
+          {mon_carr_top_hi_s2, 8'd0};
     end
   end
 
@@ -521,52 +553,59 @@ module jnd_codeless_front #(
     end
   end
 
-  // Chip phase: F = (pp0 >> 12) + (pp1 << 4) + (pp2 << 20), then the offsets
-  reg  [31:0] mon_f_part_s3;
-  reg  [31:0] mon_f_s4;
-  reg  [31:0] mon_pp_part_s5;
-  reg  [31:0] mon_pp_s6;
+  // Loop corrections in force, and those this sample uses
+  reg [31:0] tau_inf;
+  reg [47:0] rate_inf;
+  reg [31:0] mon_tau_use_s4;
+  reg [47:0] mon_rate_use_s4;
 
-  // Loop corrections in force
-  reg  [31:0] tau_inf;
-  reg  [47:0] rate_inf;
-  wire [31:0] mon_tau_use = mon_apply_s3 ? upd_tau : (mon_start_q ? 32'd0 : tau_inf);
-  wire [47:0] mon_rate_use = mon_apply_s3 ? upd_rate : (mon_start_q ? 48'd0 : rate_inf);
+  always @(posedge clk) begin
+    if (mon_step == 3'd3) begin
+      mon_tau_use_s4  <= mon_apply_s3 ? upd_tau : (mon_start_q ? 32'd0 : tau_inf);
+      mon_rate_use_s4 <= mon_apply_s3 ? upd_rate : (mon_start_q ? 48'd0 : rate_inf);
+    end
+  end
+
+  // Chip phase: F = (pp0 >> 12) + (pp1 << 4) + (pp2 << 20), then the offsets
+  reg [31:0] mon_f_part_s4;
+  reg [31:0] mon_f_s5;
+  reg [31:0] mon_pp_part_s6;
+  reg [31:0] mon_pp_s7;
 
   always @(posedge clk) begin
     case (mon_step)
-      3'd2: mon_f_part_s3 <= {12'd0, mon_chip_pp0_s2[31:12]} + {mon_chip_pp1_s2[27:0], 4'd0};
-      3'd3: mon_f_s4 <= mon_f_part_s3 + {mon_chip_pp2_s2, 20'd0};
-      3'd4: mon_pp_part_s5 <= mon_f_s4 + inf_code_offset;
-      3'd5: mon_pp_s6 <= mon_pp_part_s5 + mon_tau_use;
+      3'd3: mon_f_part_s4 <= {12'd0, mon_chip_pp0_s3[31:12]} + {mon_chip_pp1_s3[27:0], 4'd0};
+      3'd4: mon_f_s5 <= mon_f_part_s4 + {mon_chip_pp2_s3, 20'd0};
+      3'd5: mon_pp_part_s6 <= mon_f_s5 + inf_code_offset;
+      3'd6: mon_pp_s7 <= mon_pp_part_s6 + mon_tau_use_s4;
       default: ;
     endcase
   end
 
   // Scaled aiding rate: RS = (pp0 >> 15) + (pp1 << 1) + (pp2 << 17) mod 2^48,
-  // added in 24-bit halves
-  wire [47:0] mon_rs_term0 = {31'd0, mon_carr_pp0_s2[31:15]};
-  wire [47:0] mon_rs_term1 = {15'd0, mon_carr_pp1_s2, 1'b0};
-  wire [47:0] mon_rs_term2 = {mon_carr_pp2_s2[30:0], 17'd0};
-  reg  [24:0] mon_rs_a_lo_s3;
-  reg  [23:0] mon_rs_a_hi_s4;
-  reg  [24:0] mon_rs_lo_s4;
-  reg  [23:0] mon_rs_hi_s5;
-  reg  [24:0] mon_adv_lo_s5;
-  reg  [23:0] mon_adv_hi_s6;
+  // added in 24-bit halves, then the PLL's rate correction
+  wire [47:0] mon_rs_term0 = {31'd0, mon_carr_pp0_s3[31:15]};
+  wire [47:0] mon_rs_term1 = {15'd0, mon_carr_pp1_s3, 1'b0};
+  wire [47:0] mon_rs_term2 = {mon_carr_pp2_s3[30:0], 17'd0};
+  reg  [24:0] mon_rs_a_lo_s4;
+  reg  [23:0] mon_rs_a_hi_s5;
+  reg  [24:0] mon_rs_lo_s5;
+  reg  [23:0] mon_rs_hi_s6;
+  reg  [24:0] mon_adv_lo_s6;
+  reg  [23:0] mon_adv_hi_s7;
 
   always @(posedge clk) begin
     case (mon_step)
-      3'd2: mon_rs_a_lo_s3 <= {1'b0, mon_rs_term0[23:0]} + {1'b0, mon_rs_term1[23:0]};
-      3'd3: begin
-        mon_rs_a_hi_s4 <= mon_rs_term0[47:24] + mon_rs_term1[47:24] + {23'd0, mon_rs_a_lo_s3[24]};
-        mon_rs_lo_s4   <= {1'b0, mon_rs_a_lo_s3[23:0]} + {1'b0, mon_rs_term2[23:0]};
-      end
+      3'd3: mon_rs_a_lo_s4 <= {1'b0, mon_rs_term0[23:0]} + {1'b0, mon_rs_term1[23:0]};
       3'd4: begin
-        mon_rs_hi_s5  <= mon_rs_a_hi_s4 + mon_rs_term2[47:24] + {23'd0, mon_rs_lo_s4[24]};
-        mon_adv_lo_s5 <= {1'b0, mon_rs_lo_s4[23:0]} + {1'b0, mon_rate_use[23:0]};
+        mon_rs_a_hi_s5 <= mon_rs_term0[47:24] + mon_rs_term1[47:24] + {23'd0, mon_rs_a_lo_s4[24]};
+        mon_rs_lo_s5   <= {1'b0, mon_rs_a_lo_s4[23:0]} + {1'b0, mon_rs_term2[23:0]};
       end
-      3'd5: mon_adv_hi_s6 <= mon_rs_hi_s5 + mon_rate_use[47:24] + {23'd0, mon_adv_lo_s5[24]};
+      3'd5: begin
+        mon_rs_hi_s6  <= mon_rs_a_hi_s5 + mon_rs_term2[47:24] + {23'd0, mon_rs_lo_s5[24]};
+        mon_adv_lo_s6 <= {1'b0, mon_rs_lo_s5[23:0]} + {1'b0, mon_rate_use_s4[23:0]};
+      end
+      3'd6: mon_adv_hi_s7 <= mon_rs_hi_s6 + mon_rate_use_s4[47:24] + {23'd0, mon_adv_lo_s6[24]};
       default: ;
     endcase
   end
@@ -574,11 +613,10 @@ module jnd_codeless_front #(
   // Carrier phase of this sample and of the next
   reg [24:0] mon_phi_lo_s4;
   reg [23:0] mon_phi_hi_s5;
-  reg [24:0] mon_nx_lo_s6;
+  reg [24:0] mon_nx_lo_s7;
 
   wire [47:0] mon_phi_base = mon_start_q ? tap_phase : mon_phi_next;
-  wire [47:0] mon_phi_add = mon_start_q ? {inf_carr_offset, 16'd0} :
-      (mon_apply_s3 ? upd_step : 48'd0);
+  wire [47:0] mon_phi_add = mon_start_q ? {inf_carr_offset, 16'd0} : (mon_apply_s3 ? upd_step : 48'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -587,12 +625,14 @@ module jnd_codeless_front #(
       rate_inf     <= 48'd0;
     end else begin
       case (mon_step)
-        3'd5: begin
-          tau_inf  <= mon_tau_use;
-          rate_inf <= mon_rate_use;
+        3'd4: begin
+          tau_inf  <= mon_tau_use_s4;
+          rate_inf <= mon_rate_use_s4;
         end
-        3'd6: mon_phi_next[23:0] <= mon_nx_lo_s6[23:0];
-        3'd7: mon_phi_next[47:24] <= mon_phi_hi_s5 + mon_adv_hi_s6 + {23'd0, mon_nx_lo_s6[24]};
+        3'd7: begin
+          mon_phi_next[23:0]  <= mon_nx_lo_s7[23:0];
+          mon_phi_next[47:24] <= mon_phi_hi_s5 + mon_adv_hi_s7 + {23'd0, mon_nx_lo_s7[24]};
+        end
         default: ;
       endcase
     end
@@ -602,7 +642,7 @@ module jnd_codeless_front #(
     case (mon_step)
       3'd3: mon_phi_lo_s4 <= {1'b0, mon_phi_base[23:0]} + {1'b0, mon_phi_add[23:0]};
       3'd4: mon_phi_hi_s5 <= mon_phi_base[47:24] + mon_phi_add[47:24] + {23'd0, mon_phi_lo_s4[24]};
-      3'd5: mon_nx_lo_s6 <= {1'b0, mon_phi_lo_s4[23:0]} + {1'b0, mon_adv_lo_s5[23:0]};
+      3'd6: mon_nx_lo_s7 <= {1'b0, mon_phi_lo_s4[23:0]} + {1'b0, mon_adv_lo_s6[23:0]};
       default: ;
     endcase
   end
@@ -663,7 +703,7 @@ module jnd_codeless_front #(
         mon_bank_valid <= mon_valid_s3;
         mon_bank_start <= mon_start_q;
         mon_bank_dump  <= mon_dump_s3;
-        mon_bank_pp    <= mon_pp_s6;
+        mon_bank_pp    <= mon_pp_s7;
         mon_bank_wi    <= mon_wi_s8;
         mon_bank_wq    <= mon_wq_s8;
       end

@@ -21,6 +21,7 @@ module jnd_codeless_lane #(
     input wire [ 3:0] bank_chip_shift,
     input wire [31:0] bank_spacing,
     input wire [31:0] bank_offset_base,
+    input wire        bank_reload,
 
     output reg         lane_dump_valid,
     output reg  [ 4:0] lane_dump_delay,
@@ -55,10 +56,12 @@ module jnd_codeless_lane #(
   reg [GROUPS-1:0] lane_armed;
   reg [GROUPS-1:0] lane_sat;
 
-  // Visit: delay phase and state read
+  // Visit: delay phase and state read. The lane's offset is loaded with its
+  // first delay's offset in the cycle before step 0, so no select sits in
+  // front of the adds.
   reg [31:0] lane_offset;
-  wire [31:0] lane_offset_use = (bank_step == 3'd0) ? bank_offset_base : lane_offset;
   wire lane_visit = bank_valid && (bank_step != 3'd7);
+  wire [GROUPS-1:0] lane_group_mask = {{(GROUPS - 1) {1'b0}}, 1'b1} << bank_step;
 
   reg lane_valid_v1;
   reg [2:0] lane_group_v1;
@@ -74,7 +77,7 @@ module jnd_codeless_lane #(
   reg [10:0] lane_wq_v1;
 
   always @(posedge clk) begin
-    lane_offset <= lane_offset_use - bank_spacing;
+    lane_offset <= bank_reload ? bank_offset_base : lane_offset - bank_spacing;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -85,16 +88,41 @@ module jnd_codeless_lane #(
     end
   end
 
+  // State read, by constant indices so that no read passes the last delay
+  reg     [MON_PHASE_W-1:0] lane_prev_rd;
+  reg     [ CHIP_ACC_W-1:0] lane_acc_i_rd;
+  reg     [ CHIP_ACC_W-1:0] lane_acc_q_rd;
+  reg     [      SUM_W-1:0] lane_sum_r_rd;
+  reg     [      SUM_W-1:0] lane_sum_i_rd;
+  integer                   group;
+
+  always @(*) begin
+    lane_prev_rd  = lane_prev[0];
+    lane_acc_i_rd = lane_acc_i[0];
+    lane_acc_q_rd = lane_acc_q[0];
+    lane_sum_r_rd = lane_sum_r[0];
+    lane_sum_i_rd = lane_sum_i[0];
+    for (group = 1; group < GROUPS; group = group + 1) begin
+      if (bank_step == group[2:0]) begin
+        lane_prev_rd  = lane_prev[group];
+        lane_acc_i_rd = lane_acc_i[group];
+        lane_acc_q_rd = lane_acc_q[group];
+        lane_sum_r_rd = lane_sum_r[group];
+        lane_sum_i_rd = lane_sum_i[group];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     lane_group_v1 <= bank_step;
-    lane_pk_v1    <= bank_pp + lane_offset_use;
-    lane_prev_v1  <= lane_prev[bank_step];
-    lane_acc_i_v1 <= lane_acc_i[bank_step];
-    lane_acc_q_v1 <= lane_acc_q[bank_step];
-    lane_sum_r_v1 <= lane_sum_r[bank_step];
-    lane_sum_i_v1 <= lane_sum_i[bank_step];
-    lane_armed_v1 <= lane_armed[bank_step];
-    lane_sat_v1   <= lane_sat[bank_step];
+    lane_pk_v1    <= bank_pp + lane_offset;
+    lane_prev_v1  <= lane_prev_rd;
+    lane_acc_i_v1 <= lane_acc_i_rd;
+    lane_acc_q_v1 <= lane_acc_q_rd;
+    lane_sum_r_v1 <= lane_sum_r_rd;
+    lane_sum_i_v1 <= lane_sum_i_rd;
+    lane_armed_v1 <= |(lane_armed & lane_group_mask);
+    lane_sat_v1   <= |(lane_sat & lane_group_mask);
     lane_wi_v1    <= bank_wi;
     lane_wq_v1    <= bank_wq;
   end
@@ -266,15 +294,17 @@ module jnd_codeless_lane #(
     lane_sat_v4     <= lane_sat_v3 || (!lane_end_v3 && (lane_over_i || lane_over_q));
   end
 
+  // Products in two parts: the 17 by 8 and 17 by 9 (16 by 8 and 16 by 8)
+  // products in stage 4 and their sums in stage 5, because a whole product in
+  // one cycle misses the clock
   reg                    lane_valid_v5;
   reg        [      2:0] lane_group_v5;
   reg                    lane_square_v5;
-  // Read only in the lane that holds delay 10
-  /* verilator lint_off UNUSEDSIGNAL */
   reg                    lane_clear_v5;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [     31:0] lane_re_v5;
-  reg signed [     31:0] lane_ab_v5;
+  reg signed [     25:0] lane_re_lo_v5;
+  reg signed [     25:0] lane_re_hi_v5;
+  reg signed [     24:0] lane_ab_lo_v5;
+  reg signed [     24:0] lane_ab_hi_v5;
   reg        [SUM_W-1:0] lane_sum_r_v5;
   reg        [SUM_W-1:0] lane_sum_i_v5;
   reg                    lane_sat_v5;
@@ -291,26 +321,32 @@ module jnd_codeless_lane #(
     lane_group_v5  <= lane_group_v4;
     lane_square_v5 <= lane_square_v4;
     lane_clear_v5  <= lane_clear_v4;
-    lane_re_v5     <= lane_sum_ab_v4 * lane_diff_ab_v4;
-    lane_ab_v5     <= lane_a_v4 * lane_b_v4;
+    lane_re_lo_v5  <= lane_sum_ab_v4 * $signed({1'b0, lane_diff_ab_v4[7:0]});
+    lane_re_hi_v5  <= lane_sum_ab_v4 * $signed(lane_diff_ab_v4[16:8]);
+    lane_ab_lo_v5  <= lane_a_v4 * $signed({1'b0, lane_b_v4[7:0]});
+    lane_ab_hi_v5  <= lane_a_v4 * $signed(lane_b_v4[15:8]);
     lane_sum_r_v5  <= lane_sum_r_v4;
     lane_sum_i_v5  <= lane_sum_i_v4;
     lane_sat_v5    <= lane_sat_v4;
   end
 
-  // Integration sums, added in 24-bit halves and saturated
-  wire [SUM_W-1:0] lane_add_r = lane_square_v5 ? {{(SUM_W - 32) {lane_re_v5[31]}}, lane_re_v5} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] lane_add_i = lane_square_v5 ?
-      {{(SUM_W - 32) {lane_ab_v5[31]}}, lane_ab_v5[30:0], 1'b0} : {SUM_W{1'b0}};
+  // Both products fit 32 bits, since |a*a - b*b| and |a*b| stay below 2^30
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [33:0] lane_re_full = {{8{lane_re_lo_v5[25]}}, lane_re_lo_v5} + {lane_re_hi_v5, 8'd0};
+  wire signed [32:0] lane_ab_full = {{8{lane_ab_lo_v5[24]}}, lane_ab_lo_v5} + {lane_ab_hi_v5, 8'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg lane_valid_v6;
   reg [2:0] lane_group_v6;
-  reg [HALF_W:0] lane_lo_r_v6;
-  reg [HALF_W:0] lane_lo_i_v6;
-  reg [SUM_W-1:0] lane_base_r_v6;
-  reg [SUM_W-1:0] lane_base_i_v6;
-  reg [SUM_W-1:0] lane_add_r_v6;
-  reg [SUM_W-1:0] lane_add_i_v6;
+  reg lane_square_v6;
+  // Read only in the lane that holds delay 10
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg lane_clear_v6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [31:0] lane_re_v6;
+  reg signed [31:0] lane_ab_v6;
+  reg [SUM_W-1:0] lane_sum_r_v6;
+  reg [SUM_W-1:0] lane_sum_i_v6;
   reg lane_sat_v6;
 
   always @(posedge clk or negedge rst_n) begin
@@ -323,38 +359,73 @@ module jnd_codeless_lane #(
 
   always @(posedge clk) begin
     lane_group_v6  <= lane_group_v5;
-    lane_lo_r_v6   <= {1'b0, lane_sum_r_v5[HALF_W-1:0]} + {1'b0, lane_add_r[HALF_W-1:0]};
-    lane_lo_i_v6   <= {1'b0, lane_sum_i_v5[HALF_W-1:0]} + {1'b0, lane_add_i[HALF_W-1:0]};
-    lane_base_r_v6 <= lane_sum_r_v5;
-    lane_base_i_v6 <= lane_sum_i_v5;
-    lane_add_r_v6  <= lane_add_r;
-    lane_add_i_v6  <= lane_add_i;
+    lane_square_v6 <= lane_square_v5;
+    lane_clear_v6  <= lane_clear_v5;
+    lane_re_v6     <= lane_re_full[31:0];
+    lane_ab_v6     <= lane_ab_full[31:0];
+    lane_sum_r_v6  <= lane_sum_r_v5;
+    lane_sum_i_v6  <= lane_sum_i_v5;
     lane_sat_v6    <= lane_sat_v5;
   end
 
-  wire [HALF_W-1:0] lane_hi_r = lane_base_r_v6[SUM_W-1:HALF_W] + lane_add_r_v6[SUM_W-1:HALF_W] +
-      {{(HALF_W - 1) {1'b0}}, lane_lo_r_v6[HALF_W]};
-  wire [HALF_W-1:0] lane_hi_i = lane_base_i_v6[SUM_W-1:HALF_W] + lane_add_i_v6[SUM_W-1:HALF_W] +
-      {{(HALF_W - 1) {1'b0}}, lane_lo_i_v6[HALF_W]};
-  wire lane_ovf_r = (lane_base_r_v6[SUM_W-1] == lane_add_r_v6[SUM_W-1]) &&
-      (lane_hi_r[HALF_W-1] != lane_base_r_v6[SUM_W-1]);
-  wire lane_ovf_i = (lane_base_i_v6[SUM_W-1] == lane_add_i_v6[SUM_W-1]) &&
-      (lane_hi_i[HALF_W-1] != lane_base_i_v6[SUM_W-1]);
+  // Integration sums, added in 24-bit halves and saturated
+  wire [SUM_W-1:0] lane_add_r = lane_square_v6 ? {{(SUM_W - 32) {lane_re_v6[31]}}, lane_re_v6} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] lane_add_i = lane_square_v6 ?
+      {{(SUM_W - 32) {lane_ab_v6[31]}}, lane_ab_v6[30:0], 1'b0} : {SUM_W{1'b0}};
+
+  reg lane_valid_v7;
+  reg [2:0] lane_group_v7;
+  reg [HALF_W:0] lane_lo_r_v7;
+  reg [HALF_W:0] lane_lo_i_v7;
+  reg [SUM_W-1:0] lane_base_r_v7;
+  reg [SUM_W-1:0] lane_base_i_v7;
+  reg [SUM_W-1:0] lane_add_r_v7;
+  reg [SUM_W-1:0] lane_add_i_v7;
+  reg lane_sat_v7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_v7 <= 1'b0;
+    end else begin
+      lane_valid_v7 <= lane_valid_v6;
+    end
+  end
 
   always @(posedge clk) begin
-    if (lane_valid_v6) begin
-      lane_sum_r[lane_group_v6] <= lane_ovf_r ? (lane_base_r_v6[SUM_W-1] ? SUM_MIN : SUM_MAX) :
-          {lane_hi_r, lane_lo_r_v6[HALF_W-1:0]};
-      lane_sum_i[lane_group_v6] <= lane_ovf_i ? (lane_base_i_v6[SUM_W-1] ? SUM_MIN : SUM_MAX) :
-          {lane_hi_i, lane_lo_i_v6[HALF_W-1:0]};
+    lane_group_v7  <= lane_group_v6;
+    lane_lo_r_v7   <= {1'b0, lane_sum_r_v6[HALF_W-1:0]} + {1'b0, lane_add_r[HALF_W-1:0]};
+    lane_lo_i_v7   <= {1'b0, lane_sum_i_v6[HALF_W-1:0]} + {1'b0, lane_add_i[HALF_W-1:0]};
+    lane_base_r_v7 <= lane_sum_r_v6;
+    lane_base_i_v7 <= lane_sum_i_v6;
+    lane_add_r_v7  <= lane_add_r;
+    lane_add_i_v7  <= lane_add_i;
+    lane_sat_v7    <= lane_sat_v6;
+  end
+
+  wire [HALF_W-1:0] lane_hi_r = lane_base_r_v7[SUM_W-1:HALF_W] + lane_add_r_v7[SUM_W-1:HALF_W] +
+      {{(HALF_W - 1) {1'b0}}, lane_lo_r_v7[HALF_W]};
+  wire [HALF_W-1:0] lane_hi_i = lane_base_i_v7[SUM_W-1:HALF_W] + lane_add_i_v7[SUM_W-1:HALF_W] +
+      {{(HALF_W - 1) {1'b0}}, lane_lo_i_v7[HALF_W]};
+  wire lane_ovf_r = (lane_base_r_v7[SUM_W-1] == lane_add_r_v7[SUM_W-1]) &&
+      (lane_hi_r[HALF_W-1] != lane_base_r_v7[SUM_W-1]);
+  wire lane_ovf_i = (lane_base_i_v7[SUM_W-1] == lane_add_i_v7[SUM_W-1]) &&
+      (lane_hi_i[HALF_W-1] != lane_base_i_v7[SUM_W-1]);
+
+  // The last write of a delay lands in the cycle before its next read
+  always @(posedge clk) begin
+    if (lane_valid_v7) begin
+      lane_sum_r[lane_group_v7] <= lane_ovf_r ? (lane_base_r_v7[SUM_W-1] ? SUM_MIN : SUM_MAX) :
+          {lane_hi_r, lane_lo_r_v7[HALF_W-1:0]};
+      lane_sum_i[lane_group_v7] <= lane_ovf_i ? (lane_base_i_v7[SUM_W-1] ? SUM_MIN : SUM_MAX) :
+          {lane_hi_i, lane_lo_i_v7[HALF_W-1:0]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_sat <= {GROUPS{1'b0}};
-    end else if (lane_valid_v6) begin
-      lane_sat[lane_group_v6] <= lane_sat_v6 || lane_ovf_r || lane_ovf_i;
+    end else if (lane_valid_v7) begin
+      lane_sat[lane_group_v7] <= lane_sat_v7 || lane_ovf_r || lane_ovf_i;
     end
   end
 
@@ -362,14 +433,14 @@ module jnd_codeless_lane #(
   generate
     if ((PROMPT_GROUP >= 0) && (PROMPT_GROUP < GROUPS)) begin : g_prompt
       reg [MON_CHIP_COUNT_W-1:0] lane_chips;
-      wire [MON_CHIP_COUNT_W-1:0] lane_chips_base = lane_clear_v5 ? {MON_CHIP_COUNT_W{1'b0}} : lane_chips;
+      wire [MON_CHIP_COUNT_W-1:0] lane_chips_base = lane_clear_v6 ? {MON_CHIP_COUNT_W{1'b0}} : lane_chips;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           lane_chips <= {MON_CHIP_COUNT_W{1'b0}};
-        end else if (lane_valid_v5 && (lane_group_v5 == PROMPT_STEP)) begin
+        end else if (lane_valid_v6 && (lane_group_v6 == PROMPT_STEP)) begin
           lane_chips <= lane_chips_base + {{(MON_CHIP_COUNT_W - 1) {1'b0}},
-              lane_square_v5 && (lane_chips_base != {MON_CHIP_COUNT_W{1'b1}})};
+              lane_square_v6 && (lane_chips_base != {MON_CHIP_COUNT_W{1'b1}})};
         end
       end
 

@@ -173,13 +173,19 @@ module jnd_codeless_loop (
       (lp_es_wide < -32'sd32767) ? 16'h8001 : lp_es_wide[15:0];
   reg lp_sll_zero;
 
-  // Shared multiplier, signed 17 by 17
+  // Shared multiplier, signed 17 by 17, in two cycles: the products with the
+  // low and high halves of b, then their sum. An operand pair set in finish
+  // step s gives its product in step s + 3.
   reg signed [16:0] lp_mul_a;
   reg signed [16:0] lp_mul_b;
+  reg signed [25:0] lp_mul_lo;
+  reg signed [25:0] lp_mul_hi;
   reg signed [33:0] lp_product;
 
   always @(posedge clk) begin
-    lp_product <= lp_mul_a * lp_mul_b;
+    lp_mul_lo  <= lp_mul_a * $signed({1'b0, lp_mul_b[7:0]});
+    lp_mul_hi  <= lp_mul_a * $signed(lp_mul_b[16:8]);
+    lp_product <= {{8{lp_mul_lo[25]}}, lp_mul_lo} + {lp_mul_hi, 8'd0};
   end
 
   // Filter terms: g(e, K, S) = (e * K) << S, taken modulo 2^48
@@ -220,7 +226,9 @@ module jnd_codeless_loop (
   reg  [47:0] lp_pres_product;
   reg  [31:0] lp_asym_lo;
   reg  [47:0] lp_asym_product;
-  wire [34:0] lp_asym_abs = loop_asym[34] ? (35'd0 - loop_asym) : loop_asym;
+  reg  [34:0] lp_asym_early;
+  reg  [34:0] lp_asym_late;
+  reg  [34:0] lp_asym_abs;
   wire [47:0] lp_power_level = {lp_power_min, 16'd0} >> loop_shift;
 
   // Sequencer
@@ -279,7 +287,7 @@ module jnd_codeless_loop (
         end
         LP_FINISH: begin
           lp_finish_step <= lp_finish_step + 1'b1;
-          if (lp_finish_step == 4'd9) begin
+          if (lp_finish_step == 4'd10) begin
             lp_state <= LP_DONE;
           end
         end
@@ -315,7 +323,8 @@ module jnd_codeless_loop (
           mon_upd_tag     <= loop_hdr_tag;
           mon_upd_apply   <= loop_hdr_n_end + MON_UPDATE_DELAY;
           loop_shift      <= lp_shift_new;
-          loop_asym       <= 35'd0;
+          lp_asym_early   <= 35'd0;
+          lp_asym_late    <= 35'd0;
           lp_sat          <= 1'b0;
         end
       end
@@ -332,9 +341,10 @@ module jnd_codeless_loop (
       end
       LP_COLLECT: begin
         if (lp_delay < PROMPT_DELAY) begin
-          loop_asym <= loop_asym - lp_mag_ext;
-        end else if (lp_delay > PROMPT_DELAY) begin
-          loop_asym <= loop_asym + lp_mag_ext;
+          lp_asym_early <= lp_asym_early + lp_mag_ext;
+        end
+        if (lp_delay > PROMPT_DELAY) begin
+          lp_asym_late <= lp_asym_late + lp_mag_ext;
         end
         if (lp_delay == 5'd0) begin
           lp_m_first <= lp_mag;
@@ -368,50 +378,54 @@ module jnd_codeless_loop (
       LP_FINISH: begin
         case (lp_finish_step)
           4'd0: begin
-            lp_mul_a <= {loop_ep16[15], loop_ep16};
-            lp_mul_b <= {lp_k_pll2[15], lp_k_pll2};
+            loop_asym <= lp_asym_late - lp_asym_early;
+            lp_mul_a  <= {loop_ep16[15], loop_ep16};
+            lp_mul_b  <= {lp_k_pll2[15], lp_k_pll2};
           end
           4'd1: begin
-            lp_mul_a <= {loop_ep16[15], loop_ep16};
-            lp_mul_b <= {lp_k_pll1[15], lp_k_pll1};
+            lp_asym_abs <= loop_asym[34] ? (35'd0 - loop_asym) : loop_asym;
+            lp_mul_a    <= {loop_ep16[15], loop_ep16};
+            lp_mul_b    <= {lp_k_pll1[15], lp_k_pll1};
           end
           4'd2: begin
-            lp_rate_term <= gain_term(lp_product, lp_s_pll2);
-            lp_mul_a     <= {loop_es16[15], loop_es16};
-            lp_mul_b     <= {lp_k_sll1[15], lp_k_sll1};
+            lp_mul_a <= {loop_es16[15], loop_es16};
+            lp_mul_b <= {lp_k_sll1[15], lp_k_sll1};
           end
           4'd3: begin
-            lp_step_term <= gain_term(lp_product, lp_s_pll1);
-            lp_rate_lo   <= {1'b0, lp_base_rate[23:0]} + {1'b0, lp_rate_term[23:0]};
+            lp_rate_term <= gain_term(lp_product, lp_s_pll2);
             lp_mul_a     <= {1'b0, lp_pres_thr};
             lp_mul_b     <= {1'b0, loop_m_off[15:0]};
           end
           4'd4: begin
+            lp_step_term <= gain_term(lp_product, lp_s_pll1);
+            lp_rate_lo   <= {1'b0, lp_base_rate[23:0]} + {1'b0, lp_rate_term[23:0]};
+            lp_mul_a     <= {1'b0, lp_pres_thr};
+            lp_mul_b     <= {2'b00, loop_m_off[30:16]};
+          end
+          4'd5: begin
             lp_tau_term <= lp_tau_full[31:0];
             loop_pll_rate <= {
               lp_base_rate[47:24] + lp_rate_term[47:24] + {23'd0, lp_rate_lo[24]}, lp_rate_lo[23:0]
             };
             lp_phase_lo <= {1'b0, lp_base_phase[23:0]} + {1'b0, lp_step_term[23:0]};
-            lp_mul_a <= {1'b0, lp_pres_thr};
-            lp_mul_b <= {2'b00, loop_m_off[30:16]};
+            lp_mul_a <= {1'b0, lp_asym_thr};
+            lp_mul_b <= {1'b0, loop_m_prompt[15:0]};
           end
-          4'd5: begin
+          4'd6: begin
             lp_pres_lo <= lp_product[31:0];
             loop_pll_phase <= {
               lp_base_phase[47:24] + lp_step_term[47:24] + {23'd0, lp_phase_lo[24]},
               lp_phase_lo[23:0]
             };
             mon_upd_step <= lp_step_term;
-            loop_tau <= lp_base_tau + lp_tau_term[31:0];
+            loop_tau <= lp_base_tau + lp_tau_term;
             lp_mul_a <= {1'b0, lp_asym_thr};
-            lp_mul_b <= {1'b0, loop_m_prompt[15:0]};
-          end
-          4'd6: begin
-            lp_pres_product <= {lp_product[31:0] + {16'd0, lp_pres_lo[31:16]}, lp_pres_lo[15:0]};
-            lp_mul_a        <= {1'b0, lp_asym_thr};
-            lp_mul_b        <= {3'b000, loop_m_prompt[29:16]};
+            lp_mul_b <= {3'b000, loop_m_prompt[29:16]};
           end
           4'd7: begin
+            lp_pres_product <= {lp_product[31:0] + {16'd0, lp_pres_lo[31:16]}, lp_pres_lo[15:0]};
+          end
+          4'd8: begin
             lp_asym_lo <= lp_product[31:0];
             if (!lp_pll_close) begin
               loop_pll_rate  <= 48'd0;
@@ -422,7 +436,7 @@ module jnd_codeless_loop (
               loop_tau <= 32'd0;
             end
           end
-          4'd8: begin
+          4'd9: begin
             lp_asym_product <= {lp_product[31:0] + {16'd0, lp_asym_lo[31:16]}, lp_asym_lo[15:0]};
           end
           default: begin

@@ -24,10 +24,9 @@ import codeless_ref as ref  # noqa: E402
 from jndmodel import defs  # noqa: E402
 
 TAP_LATENCY = defs.TAP_LATENCY
-# The front end decides on sample n in cycle 8n + TAP_LATENCY + 10, so events
-# before that cycle act before sample n
-DECISION_LAG = TAP_LATENCY + 10
-AID_CHANNEL = 13
+# The front end takes sample n's snapshot in cycle 8n + TAP_LATENCY + 9 and
+# decides on it two cycles later, so events before that cycle act before n
+DECISION_LAG = TAP_LATENCY + 11
 CODE_LEN = 100
 CHIP_RATIO = 2.5
 FAILURES = []
@@ -82,6 +81,7 @@ class Case:
         self.cos = False
         self.regs = {}
         self.min_records = 1
+        self.aid_channel = 13
 
     def program(self, sample, offset, value, phase=3):
         self.writes.append((sample, phase, offset, value))
@@ -89,7 +89,7 @@ class Case:
 
 def default_regs(case, pll=True, sll=True, length=1):
     return {
-        ref.AID: AID_CHANNEL,
+        ref.AID: case.aid_channel,
         ref.CHIP_RATIO: int(CHIP_RATIO * 4096),
         ref.CARR_RATIO: 0x8000,
         ref.CODE_OFFSET: 0,
@@ -130,6 +130,7 @@ def build_case(name, seed):
         case.cos = True
         case.half = 6
         case.samples = 30000
+        case.aid_channel = 63
         regs = default_regs(case, length=3)
         regs[ref.CARR_RATIO] = 0x8004
         regs[ref.CARR_OFFSET] = 0x1000_0000
@@ -153,6 +154,7 @@ def build_case(name, seed):
         # Stop and start of the aiding channel, a restart with a new
         # generation, a loss of lock, and a reprogramming mid-integration
         case.samples = 44000
+        case.aid_channel = 15
         enable(case, 40, default_regs(case))
         case.stops.append((9100, 9700))
         epochs = [n for n, tap in enumerate(make_stimulus(case, taps_only=True)) if tap.epoch]
@@ -164,6 +166,7 @@ def build_case(name, seed):
     elif name == "reset":
         # Reset in mid-integration, then programming again
         case.samples = 26000
+        case.aid_channel = 0
         enable(case, 40, default_regs(case))
         case.resets.append((12500, 37))
         enable(case, 12600, default_regs(case))
@@ -282,7 +285,7 @@ def event_list(case):
     for sample, cycles in case.resets:
         events.append((8 * sample + 1, "X", cycles, 0))
     for sample in case.lock_losses:
-        events.append((8 * sample + 4, "L", AID_CHANNEL, 0))
+        events.append((8 * sample + 4, "L", case.aid_channel, 0))
     # A few reads of the status and counters, away from everything else
     for sample in range(1000, case.samples, 3001):
         for offset in (ref.STATUS, ref.RECORD_COUNT, ref.BREAK_COUNT, ref.SLL_TAP, 0x40):
@@ -329,7 +332,7 @@ def run_reference(case, taps, conds, events):
 
 def write_files(case, work, taps, conds, events):
     with open(os.path.join(work, "samples.txt"), "w") as handle:
-        handle.write(f"{case.samples} {AID_CHANNEL} {case.ready_gap}\n")
+        handle.write(f"{case.samples} {case.aid_channel} {case.ready_gap}\n")
         for n in range(case.samples):
             words = []
             for rail in (0, 1):
