@@ -508,7 +508,7 @@ integration sums, their saturation flags and the prompt chip count as they
 stand before sample ``n_end`` is processed, clears them, and processes sample
 ``n_end`` into the new integration.
 
-Every integration must be longer than ``MON_UPDATE_DELAY`` (128) samples. One
+Every integration must be longer than ``MON_UPDATE_DELAY`` (256) samples. One
 aiding epoch is already far longer for every code in use (5,625 samples for a
 1,023-chip code at 10.23 Mcps).
 
@@ -650,7 +650,7 @@ Monitor timing
 
 The monitor needs no more than one sample in eight cycles on all 21 delays,
 so it never falls behind the sample grid. Entry 0 of a record is offered on
-``mon_sym_valid`` within ``MON_RECORD_BOUND`` (1,024) cycles after the tick of
+``mon_sym_valid`` within ``MON_RECORD_BOUND`` (2,048) cycles after the tick of
 sample ``n_end``, and the 26 entries follow in order, one in each cycle in which the symbol push is free. Entries
 wait while the loop pushes a symbol. An entry that reaches a full symbol FIFO
 is dropped and counted like a symbol (``DROP_COUNT``, ``QUEUE_FULL``), so
@@ -1390,7 +1390,7 @@ width of their place.
      - [47:0] ``PHI[n_end]``, the carrier phase that the run of this integration reached on ``n_end`` (before a restart on ``n_end`` sets it again)
 
 The loop states in entries 22 and 23 are those computed from this integration,
-which apply 128 samples after ``n_end``. Without ``PLL_CLOSE`` or
+which apply 256 samples after ``n_end``. Without ``PLL_CLOSE`` or
 ``SLL_CLOSE`` they stay 0.
 
 Acquisition record

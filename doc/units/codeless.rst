@@ -47,15 +47,15 @@ The rest of the window is a fixed schedule of steps after the snapshot:
    * - Step
      - Work
    * - 1
-     - 16 by 8 parts of the products of the chip ratio with the code phase and of the carrier ratio with the aiding rate; the sample index against the restart, start and update points; tap state and generation
+     - 16 by 4 parts (one ratio nibble each) of the products of the chip ratio with the code phase and of the carrier ratio with the aiding rate; the sample index against the restart, start and update points; tap state and generation
    * - 2
-     - start, break, abort, integration end and update apply decided; header of an ending integration taken; the parts added into 16 by 16 products
-   * - 3 to 6
-     - ``F``, ``PP``, the scaled rate ``RS`` and ``PHI`` of this sample, each 48-bit add in two 24-bit halves
-   * - 5 to 7
-     - ``PHI`` of the next sample, local-oscillator lookup, wipe-off products and sums
+     - start, break, abort, integration end and update apply decided; header of an ending integration taken; pairs of parts added
+   * - 3
+     - the pairs added into 16 by 16 products; ``PHI`` of this sample starts (low half)
+   * - 4 to 7
+     - ``F``, ``PP`` and the scaled rate ``RS``, each 48-bit add in two 24-bit halves; local-oscillator lookup, wipe-off products and sums
    * - 0
-     - the results go to the bank's input registers with the next snapshot
+     - ``PHI`` of the next sample finished, while the results go to the bank's input registers
 
 Run settings are copied into "in force" registers whenever no run is in
 progress and once more when a run starts, so a run never sees a register
@@ -105,7 +105,7 @@ with any chip rate below one chip per sample.
 
 On an integration end the lanes write the old sums into the dump buffer (21
 by 97 bits) in stage 1, and the bank forms the OR of ``A(x)`` over all of them
-as they pass. The buffer holds until the next end, which comes at least 128
+as they pass. The buffer holds until the next end, which comes at least 256
 samples later.
 
 Loop update
@@ -114,13 +114,15 @@ Loop update
 ``jnd_codeless_loop`` starts when the last delay has been dumped. It takes the
 normalization shift from the OR, then for each delay reads the buffer, shifts
 both sums (one barrel shift each) and runs the sequential CORDIC, which does
-one micro-rotation in two cycles (shift, then add) and is done after 33
-cycles. The magnitudes feed a running ``ASYM`` and the registers that the
-flags and the SLL need, so no table of 21 magnitudes is kept. A 22nd CORDIC
+one micro-rotation in three cycles (shift, low half, high half of the adds)
+and is done after 49 cycles. The magnitudes feed two running sums for
+``ASYM`` and the registers that the flags and the SLL need, so no table of 21
+magnitudes is kept. A 22nd CORDIC
 run gives the SLL angle. The filters and the three flag products share one
-17 by 17 multiplier over ten steps. In the unit bench the record's entry 0
-left at most 862 cycles after the tick of ``n_end``, against the bound of
-1,024, and the update's apply sample is decided 1,041 cycles after that tick.
+17 by 17 multiplier over eleven steps, each product in two cycles. In the
+unit bench the record's entry 0 left at most 1,217 cycles after the tick of
+``n_end``, against the bound of 2,048, and the update's apply sample is
+decided 2,066 cycles after that tick.
 
 The loop settings are read once, in the cycle the update starts. The filter
 state starts from 0 when the integration is the first of its run (the header's
@@ -143,9 +145,8 @@ Checker
 later and no answer without one; entries of type ``0x43``, held while waiting,
 in index order with one sequence number per record, and a record that starts
 with entry 0; the alarm only after an entry 0; exactly one tap of the aiding
-channel in every sample of a run (which caught a snapshot one cycle early for
-slot 7 while the bench was being written); an integration end only when the last update
-and record are done; one loop update per integration end, within 900 cycles;
+channel in every sample of a run; an integration end only when the last update
+and record are done; one loop update per integration end, within 1,500 cycles;
 and every update ahead of its apply sample.
 
 Unit bench

@@ -23,7 +23,7 @@ module jnd_codeless_chk (
 
   `include "jnd_defs.vh"
 
-  localparam int LOOP_BOUND = 900;
+  localparam int LOOP_BOUND = 1500;
 
   wire [7:0] entry_type = mon_sym_data[MON_TYPE_LSB+:8];
   wire [7:0] entry_index = mon_sym_data[MON_INDEX_LSB+:8];

@@ -51,11 +51,13 @@ module jnd_codeless_bank (
 
   // Phase offset of each lane's first delay: 10, 3 and -4 spacings
   reg [31:0] bank_base[0:LANES-1];
+  reg [31:0] bank_spacing_q;
 
   always @(posedge clk) begin
-    bank_base[0] <= {bank_spacing[28:0], 3'd0} + {bank_spacing[30:0], 1'b0};
-    bank_base[1] <= {bank_spacing[30:0], 1'b0} + bank_spacing;
-    bank_base[2] <= 32'd0 - {bank_spacing[29:0], 2'd0};
+    bank_spacing_q <= bank_spacing;
+    bank_base[0]   <= {bank_spacing[28:0], 3'd0} + {bank_spacing[30:0], 1'b0};
+    bank_base[1]   <= {bank_spacing[30:0], 1'b0} + bank_spacing;
+    bank_base[2]   <= 32'd0 - {bank_spacing[29:0], 2'd0};
   end
 
   // Lanes
@@ -87,7 +89,7 @@ module jnd_codeless_bank (
           .bank_sc_half     (bank_sc_half),
           .bank_cos         (bank_cos),
           .bank_chip_shift  (bank_chip_shift),
-          .bank_spacing     (bank_spacing),
+          .bank_spacing     (bank_spacing_q),
           .bank_offset_base (bank_base[gl]),
           .bank_reload      (bank_reload),
           .lane_dump_valid  (lane_dump_valid[gl]),

@@ -1,8 +1,8 @@
 // Sequential vectoring CORDIC of the codeless monitor, with the iteration of
 // the loop processor's CORDIC (16 micro-rotations, the same angle table). One
-// micro-rotation takes two cycles, the shifts in the first and the adds in
-// the second, so a vector takes 33 cycles from start to done. Inputs must lie
-// within plus or minus 2^29.
+// micro-rotation takes three cycles: the shifts, the low 16 bits of the adds
+// and the high 16 bits, so a vector takes 49 cycles from start to done.
+// Inputs must lie within plus or minus 2^29.
 module jnd_codeless_cordic (
     input  wire        clk,
     input  wire        rst_n,
@@ -15,6 +15,9 @@ module jnd_codeless_cordic (
 );
 
   localparam [3:0] LAST_ITERATION = 4'd15;
+  localparam [1:0] PHASE_SHIFT = 2'd0;
+  localparam [1:0] PHASE_LOW = 2'd1;
+  localparam [1:0] PHASE_HIGH = 2'd2;
 
   // Arctangent table, a full cycle is 2^32
   function [31:0] atan_step;
@@ -42,7 +45,7 @@ module jnd_codeless_cordic (
   endfunction
 
   reg                cordic_run;
-  reg                cordic_add_phase;
+  reg         [ 1:0] cordic_phase;
   reg         [ 3:0] cordic_index;
   reg signed  [31:0] cordic_xr;
   reg signed  [31:0] cordic_yr;
@@ -52,23 +55,23 @@ module jnd_codeless_cordic (
 
   wire signed [31:0] cordic_in_x = cordic_x;
   wire signed [31:0] cordic_in_y = cordic_y;
-  wire               cordic_last = cordic_add_phase && (cordic_index == LAST_ITERATION);
+  wire               cordic_last = (cordic_phase == PHASE_HIGH) && (cordic_index == LAST_ITERATION);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cordic_run       <= 1'b0;
-      cordic_add_phase <= 1'b0;
-      cordic_index     <= 4'd0;
-      cordic_done      <= 1'b0;
+      cordic_run   <= 1'b0;
+      cordic_phase <= PHASE_SHIFT;
+      cordic_index <= 4'd0;
+      cordic_done  <= 1'b0;
     end else begin
       cordic_done <= cordic_run && cordic_last;
       if (cordic_start) begin
-        cordic_run       <= 1'b1;
-        cordic_add_phase <= 1'b0;
-        cordic_index     <= 4'd0;
+        cordic_run   <= 1'b1;
+        cordic_phase <= PHASE_SHIFT;
+        cordic_index <= 4'd0;
       end else if (cordic_run) begin
-        cordic_add_phase <= !cordic_add_phase;
-        if (cordic_add_phase) begin
+        cordic_phase <= (cordic_phase == PHASE_HIGH) ? PHASE_SHIFT : cordic_phase + 1'b1;
+        if (cordic_phase == PHASE_HIGH) begin
           cordic_index <= cordic_index + 1'b1;
         end
         if (cordic_last) begin
@@ -78,11 +81,14 @@ module jnd_codeless_cordic (
     end
   end
 
-  // Half-plane rotation on start, then shift and add phases. The shift phase
-  // also takes the direction, and the add phase negates by inversion and a
-  // carry in, so no select follows the adders.
+  // Half-plane rotation on start, then the three phases. The shift phase also
+  // takes the direction, and the adds negate by inversion and a carry in, so
+  // no select follows an adder.
   reg         cordic_down;
   reg  [31:0] cordic_angle;
+  reg  [16:0] cordic_x_lo;
+  reg  [16:0] cordic_y_lo;
+  reg  [16:0] cordic_z_lo;
 
   wire [31:0] cordic_xs_dir = cordic_xs ^ {32{!cordic_down}};
   wire [31:0] cordic_ys_dir = cordic_ys ^ {32{cordic_down}};
@@ -99,15 +105,31 @@ module jnd_codeless_cordic (
         cordic_yr <= cordic_in_y;
         cordic_zr <= 32'd0;
       end
-    end else if (cordic_run && !cordic_add_phase) begin
-      cordic_xs    <= cordic_xr >>> cordic_index;
-      cordic_ys    <= cordic_yr >>> cordic_index;
-      cordic_down  <= cordic_yr[31];
-      cordic_angle <= atan_step(cordic_index);
     end else if (cordic_run) begin
-      cordic_xr <= cordic_xr + cordic_ys_dir + {31'd0, cordic_down};
-      cordic_yr <= cordic_yr + cordic_xs_dir + {31'd0, !cordic_down};
-      cordic_zr <= cordic_zr + cordic_angle_dir + {31'd0, cordic_down};
+      case (cordic_phase)
+        PHASE_SHIFT: begin
+          cordic_xs    <= cordic_xr >>> cordic_index;
+          cordic_ys    <= cordic_yr >>> cordic_index;
+          cordic_down  <= cordic_yr[31];
+          cordic_angle <= atan_step(cordic_index);
+        end
+        PHASE_LOW: begin
+          cordic_x_lo <= {1'b0, cordic_xr[15:0]} + {1'b0, cordic_ys_dir[15:0]} + {16'd0, cordic_down};
+          cordic_y_lo <= {1'b0, cordic_yr[15:0]} + {1'b0, cordic_xs_dir[15:0]} + {16'd0, !cordic_down};
+          cordic_z_lo <= {1'b0, cordic_zr[15:0]} + {1'b0, cordic_angle_dir[15:0]} + {16'd0, cordic_down};
+        end
+        default: begin
+          cordic_xr <= {
+            cordic_xr[31:16] + cordic_ys_dir[31:16] + {15'd0, cordic_x_lo[16]}, cordic_x_lo[15:0]
+          };
+          cordic_yr <= {
+            cordic_yr[31:16] + cordic_xs_dir[31:16] + {15'd0, cordic_y_lo[16]}, cordic_y_lo[15:0]
+          };
+          cordic_zr <= {
+            cordic_zr[31:16] + cordic_angle_dir[31:16] + {15'd0, cordic_z_lo[16]}, cordic_z_lo[15:0]
+          };
+        end
+      endcase
     end
   end
 

@@ -278,6 +278,9 @@ module jnd_codeless_front #(
   reg mon_fresh_s1;
   reg [TAP_W-1:0] mon_tap_s1;
   reg [CS_W-1:0] mon_si_s1;
+  // Local copies of the ratios for the products, to keep their fanout low
+  reg [15:0] mon_chip_ratio_s1;
+  reg [15:0] mon_carr_ratio_s1;
   reg [CS_W-1:0] mon_sq_s1;
   reg mon_blank_s1;
 
@@ -291,72 +294,105 @@ module jnd_codeless_front #(
 
   always @(posedge clk) begin
     if (mon_snap) begin
-      mon_n_s1     <= mon_hist_count[COND_LAG];
-      mon_tap_s1   <= mon_hold_data;
-      mon_si_s1    <= mon_cap[CS_W*mon_input+:CS_W];
-      mon_sq_s1    <= mon_cap_q[CS_W*mon_input+:CS_W];
-      mon_blank_s1 <= mon_cap_blank[mon_input];
+      mon_n_s1          <= mon_hist_count[COND_LAG];
+      mon_chip_ratio_s1 <= inf_chip_ratio;
+      mon_carr_ratio_s1 <= inf_carr_ratio;
+      mon_tap_s1        <= mon_hold_data;
+      mon_si_s1         <= mon_cap[CS_W*mon_input+:CS_W];
+      mon_sq_s1         <= mon_cap_q[CS_W*mon_input+:CS_W];
+      mon_blank_s1      <= mon_cap_blank[mon_input];
     end
   end
 
-  wire       [CARR_PHASE_W-1:0] tap_phase = mon_tap_s1[TAP_CARR_PHASE_LSB+:CARR_PHASE_W];
-  wire       [ CARR_RATE_W-1:0] tap_rate = mon_tap_s1[TAP_CARR_RATE_LSB+:CARR_RATE_W];
-  wire       [            11:0] tap_chip = mon_tap_s1[TAP_CHIP_LSB+:12];
-  wire       [ CODE_FRAC_W-1:0] tap_frac = mon_tap_s1[TAP_CODE_FRAC_LSB+:CODE_FRAC_W];
-  wire                          tap_epoch = mon_tap_s1[TAP_EPOCH_LSB];
-  wire       [  CH_STATE_W-1:0] tap_state = mon_tap_s1[TAP_STATE_LSB+:CH_STATE_W];
-  wire       [       GEN_W-1:0] tap_gen = mon_tap_s1[TAP_GEN_LSB+:GEN_W];
+  wire [CARR_PHASE_W-1:0] tap_phase = mon_tap_s1[TAP_CARR_PHASE_LSB+:CARR_PHASE_W];
+  wire [ CARR_RATE_W-1:0] tap_rate = mon_tap_s1[TAP_CARR_RATE_LSB+:CARR_RATE_W];
+  wire [            11:0] tap_chip = mon_tap_s1[TAP_CHIP_LSB+:12];
+  wire [ CODE_FRAC_W-1:0] tap_frac = mon_tap_s1[TAP_CODE_FRAC_LSB+:CODE_FRAC_W];
+  wire                    tap_epoch = mon_tap_s1[TAP_EPOCH_LSB];
+  wire [  CH_STATE_W-1:0] tap_state = mon_tap_s1[TAP_STATE_LSB+:CH_STATE_W];
+  wire [       GEN_W-1:0] tap_gen = mon_tap_s1[TAP_GEN_LSB+:GEN_W];
 
   // Partial products of the chip and carrier ratios (step 1)
-  // Each 16 by 16 product is formed from two 16 by 8 halves in step 1 and
-  // added in step 2, because one full product per cycle misses the clock
-  reg        [            23:0] mon_chip_lo_lo_s2;
-  reg        [            23:0] mon_chip_lo_hi_s2;
-  reg        [            23:0] mon_chip_hi_lo_s2;
-  reg        [            23:0] mon_chip_hi_hi_s2;
-  reg        [            11:0] mon_chip_top_s2;
-  reg        [            23:0] mon_carr_lo_lo_s2;
-  reg        [            23:0] mon_carr_lo_hi_s2;
-  reg        [            23:0] mon_carr_mid_lo_s2;
-  reg        [            23:0] mon_carr_mid_hi_s2;
-  reg signed [            24:0] mon_carr_top_lo_s2;
-  reg signed [            24:0] mon_carr_top_hi_s2;
+  // Products of the ratios, each from four 16 by 4 parts (one ratio nibble
+  // each) in step 1, pairs of parts added in step 2 and the pairs in step 3,
+  // because a wider product per cycle misses the clock
+  function [19:0] part_unsigned;
+    input [15:0] operand;
+    input [3:0] nibble;
+    begin
+      part_unsigned = operand * nibble;
+    end
+  endfunction
+
+  function signed [20:0] part_signed;
+    input [15:0] operand;
+    input [3:0] nibble;
+    begin
+      part_signed = $signed(operand) * $signed({1'b0, nibble});
+    end
+  endfunction
+
+  reg        [19:0] mon_chip0_part_s2[0:3];
+  reg        [19:0] mon_chip1_part_s2[0:3];
+  reg        [11:0] mon_chip2_s2;
+  reg        [19:0] mon_carr0_part_s2[0:3];
+  reg        [19:0] mon_carr1_part_s2[0:3];
+  reg signed [20:0] mon_carr2_part_s2[0:3];
+  integer           nib;
 
   always @(posedge clk) begin
     if (mon_step == 3'd1) begin
-      mon_chip_lo_lo_s2  <= tap_frac[15:0] * inf_chip_ratio[7:0];
-      mon_chip_lo_hi_s2  <= tap_frac[15:0] * inf_chip_ratio[15:8];
-      mon_chip_hi_lo_s2  <= tap_frac[31:16] * inf_chip_ratio[7:0];
-      mon_chip_hi_hi_s2  <= tap_frac[31:16] * inf_chip_ratio[15:8];
-      mon_chip_top_s2    <= tap_chip[11:0] * inf_chip_ratio[11:0];
-      mon_carr_lo_lo_s2  <= tap_rate[15:0] * inf_carr_ratio[7:0];
-      mon_carr_lo_hi_s2  <= tap_rate[15:0] * inf_carr_ratio[15:8];
-      mon_carr_mid_lo_s2 <= tap_rate[31:16] * inf_carr_ratio[7:0];
-      mon_carr_mid_hi_s2 <= tap_rate[31:16] * inf_carr_ratio[15:8];
-      mon_carr_top_lo_s2 <= $signed(tap_rate[47:32]) * $signed({1'b0, inf_carr_ratio[7:0]});
-      mon_carr_top_hi_s2 <= $signed(tap_rate[47:32]) * $signed({1'b0, inf_carr_ratio[15:8]});
+      for (nib = 0; nib < 4; nib = nib + 1) begin
+        mon_chip0_part_s2[nib] <= part_unsigned(tap_frac[15:0], mon_chip_ratio_s1[4*nib+:4]);
+        mon_chip1_part_s2[nib] <= part_unsigned(tap_frac[31:16], mon_chip_ratio_s1[4*nib+:4]);
+        mon_carr0_part_s2[nib] <= part_unsigned(tap_rate[15:0], mon_carr_ratio_s1[4*nib+:4]);
+        mon_carr1_part_s2[nib] <= part_unsigned(tap_rate[31:16], mon_carr_ratio_s1[4*nib+:4]);
+        mon_carr2_part_s2[nib] <= part_signed(tap_rate[47:32], mon_carr_ratio_s1[4*nib+:4]);
+      end
+      mon_chip2_s2 <= tap_chip[11:0] * mon_chip_ratio_s1[11:0];
+    end
+  end
+
+  reg        [23:0] mon_chip0_pair_s3[0:1];
+  reg        [23:0] mon_chip1_pair_s3[0:1];
+  reg        [11:0] mon_chip2_s3;
+  reg        [23:0] mon_carr0_pair_s3[0:1];
+  reg        [23:0] mon_carr1_pair_s3[0:1];
+  reg signed [24:0] mon_carr2_pair_s3[0:1];
+  integer           pair;
+
+  always @(posedge clk) begin
+    if (mon_step == 3'd2) begin
+      for (pair = 0; pair < 2; pair = pair + 1) begin
+        mon_chip0_pair_s3[pair] <= {4'd0, mon_chip0_part_s2[2*pair]} + {mon_chip0_part_s2[2*pair+1], 4'd0};
+        mon_chip1_pair_s3[pair] <= {4'd0, mon_chip1_part_s2[2*pair]} + {mon_chip1_part_s2[2*pair+1], 4'd0};
+        mon_carr0_pair_s3[pair] <= {4'd0, mon_carr0_part_s2[2*pair]} + {mon_carr0_part_s2[2*pair+1], 4'd0};
+        mon_carr1_pair_s3[pair] <= {4'd0, mon_carr1_part_s2[2*pair]} + {mon_carr1_part_s2[2*pair+1], 4'd0};
+        mon_carr2_pair_s3[pair] <= {{4{mon_carr2_part_s2[2*pair][20]}}, mon_carr2_part_s2[2*pair]} +
+            {mon_carr2_part_s2[2*pair+1], 4'd0};
+      end
+      mon_chip2_s3 <= mon_chip2_s2;
     end
   end
 
   // Bits below the result and above 2^32 (chip) or 2^48 (carrier) fall away
   /* verilator lint_off UNUSEDSIGNAL */
-  reg        [31:0] mon_chip_pp0_s3;
-  reg        [31:0] mon_chip_pp1_s3;
-  reg        [31:0] mon_carr_pp0_s3;
-  reg signed [32:0] mon_carr_pp2_s3;
+  reg        [31:0] mon_chip_pp0_s4;
+  reg        [31:0] mon_chip_pp1_s4;
+  reg        [31:0] mon_carr_pp0_s4;
+  reg signed [32:0] mon_carr_pp2_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg        [11:0] mon_chip_pp2_s3;
-  reg        [31:0] mon_carr_pp1_s3;
+  reg        [11:0] mon_chip_pp2_s4;
+  reg        [31:0] mon_carr_pp1_s4;
 
   always @(posedge clk) begin
-    if (mon_step == 3'd2) begin
-      mon_chip_pp0_s3 <= {8'd0, mon_chip_lo_lo_s2} + {mon_chip_lo_hi_s2, 8'd0};
-      mon_chip_pp1_s3 <= {8'd0, mon_chip_hi_lo_s2} + {mon_chip_hi_hi_s2, 8'd0};
-      mon_chip_pp2_s3 <= mon_chip_top_s2;
-      mon_carr_pp0_s3 <= {8'd0, mon_carr_lo_lo_s2} + {mon_carr_lo_hi_s2, 8'd0};
-      mon_carr_pp1_s3 <= {8'd0, mon_carr_mid_lo_s2} + {mon_carr_mid_hi_s2, 8'd0};
-      mon_carr_pp2_s3 <= {{8{mon_carr_top_lo_s2[24]}}, mon_carr_top_lo_s2} +
-          {mon_carr_top_hi_s2, 8'd0};
+    if (mon_step == 3'd3) begin
+      mon_chip_pp0_s4 <= {8'd0, mon_chip0_pair_s3[0]} + {mon_chip0_pair_s3[1], 8'd0};
+      mon_chip_pp1_s4 <= {8'd0, mon_chip1_pair_s3[0]} + {mon_chip1_pair_s3[1], 8'd0};
+      mon_chip_pp2_s4 <= mon_chip2_s3;
+      mon_carr_pp0_s4 <= {8'd0, mon_carr0_pair_s3[0]} + {mon_carr0_pair_s3[1], 8'd0};
+      mon_carr_pp1_s4 <= {8'd0, mon_carr1_pair_s3[0]} + {mon_carr1_pair_s3[1], 8'd0};
+      mon_carr_pp2_s4 <= {{8{mon_carr2_pair_s3[0][24]}}, mon_carr2_pair_s3[0]} + {mon_carr2_pair_s3[1], 8'd0};
     end
   end
 
@@ -567,53 +603,54 @@ module jnd_codeless_front #(
   end
 
   // Chip phase: F = (pp0 >> 12) + (pp1 << 4) + (pp2 << 20), then the offsets
-  reg [31:0] mon_f_part_s4;
-  reg [31:0] mon_f_s5;
-  reg [31:0] mon_pp_part_s6;
-  reg [31:0] mon_pp_s7;
+  reg [31:0] mon_f_part_s5;
+  reg [31:0] mon_f_s6;
+  reg [31:0] mon_pp_part_s7;
+  reg [31:0] mon_pp_s8;
 
   always @(posedge clk) begin
     case (mon_step)
-      3'd3: mon_f_part_s4 <= {12'd0, mon_chip_pp0_s3[31:12]} + {mon_chip_pp1_s3[27:0], 4'd0};
-      3'd4: mon_f_s5 <= mon_f_part_s4 + {mon_chip_pp2_s3, 20'd0};
-      3'd5: mon_pp_part_s6 <= mon_f_s5 + inf_code_offset;
-      3'd6: mon_pp_s7 <= mon_pp_part_s6 + mon_tau_use_s4;
+      3'd4: mon_f_part_s5 <= {12'd0, mon_chip_pp0_s4[31:12]} + {mon_chip_pp1_s4[27:0], 4'd0};
+      3'd5: mon_f_s6 <= mon_f_part_s5 + {mon_chip_pp2_s4, 20'd0};
+      3'd6: mon_pp_part_s7 <= mon_f_s6 + inf_code_offset;
+      3'd7: mon_pp_s8 <= mon_pp_part_s7 + mon_tau_use_s4;
       default: ;
     endcase
   end
 
   // Scaled aiding rate: RS = (pp0 >> 15) + (pp1 << 1) + (pp2 << 17) mod 2^48,
   // added in 24-bit halves, then the PLL's rate correction
-  wire [47:0] mon_rs_term0 = {31'd0, mon_carr_pp0_s3[31:15]};
-  wire [47:0] mon_rs_term1 = {15'd0, mon_carr_pp1_s3, 1'b0};
-  wire [47:0] mon_rs_term2 = {mon_carr_pp2_s3[30:0], 17'd0};
-  reg  [24:0] mon_rs_a_lo_s4;
-  reg  [23:0] mon_rs_a_hi_s5;
-  reg  [24:0] mon_rs_lo_s5;
-  reg  [23:0] mon_rs_hi_s6;
-  reg  [24:0] mon_adv_lo_s6;
-  reg  [23:0] mon_adv_hi_s7;
+  wire [47:0] mon_rs_term0 = {31'd0, mon_carr_pp0_s4[31:15]};
+  wire [47:0] mon_rs_term1 = {15'd0, mon_carr_pp1_s4, 1'b0};
+  wire [47:0] mon_rs_term2 = {mon_carr_pp2_s4[30:0], 17'd0};
+  reg  [24:0] mon_rs_a_lo_s5;
+  reg  [23:0] mon_rs_a_hi_s6;
+  reg  [24:0] mon_rs_lo_s6;
+  reg  [23:0] mon_rs_hi_s7;
+  reg  [24:0] mon_adv_lo_s7;
+  reg  [23:0] mon_adv_hi_s8;
 
   always @(posedge clk) begin
     case (mon_step)
-      3'd3: mon_rs_a_lo_s4 <= {1'b0, mon_rs_term0[23:0]} + {1'b0, mon_rs_term1[23:0]};
-      3'd4: begin
-        mon_rs_a_hi_s5 <= mon_rs_term0[47:24] + mon_rs_term1[47:24] + {23'd0, mon_rs_a_lo_s4[24]};
-        mon_rs_lo_s5   <= {1'b0, mon_rs_a_lo_s4[23:0]} + {1'b0, mon_rs_term2[23:0]};
-      end
+      3'd4: mon_rs_a_lo_s5 <= {1'b0, mon_rs_term0[23:0]} + {1'b0, mon_rs_term1[23:0]};
       3'd5: begin
-        mon_rs_hi_s6  <= mon_rs_a_hi_s5 + mon_rs_term2[47:24] + {23'd0, mon_rs_lo_s5[24]};
-        mon_adv_lo_s6 <= {1'b0, mon_rs_lo_s5[23:0]} + {1'b0, mon_rate_use_s4[23:0]};
+        mon_rs_a_hi_s6 <= mon_rs_term0[47:24] + mon_rs_term1[47:24] + {23'd0, mon_rs_a_lo_s5[24]};
+        mon_rs_lo_s6   <= {1'b0, mon_rs_a_lo_s5[23:0]} + {1'b0, mon_rs_term2[23:0]};
       end
-      3'd6: mon_adv_hi_s7 <= mon_rs_hi_s6 + mon_rate_use_s4[47:24] + {23'd0, mon_adv_lo_s6[24]};
+      3'd6: begin
+        mon_rs_hi_s7  <= mon_rs_a_hi_s6 + mon_rs_term2[47:24] + {23'd0, mon_rs_lo_s6[24]};
+        mon_adv_lo_s7 <= {1'b0, mon_rs_lo_s6[23:0]} + {1'b0, mon_rate_use_s4[23:0]};
+      end
+      3'd7: mon_adv_hi_s8 <= mon_rs_hi_s7 + mon_rate_use_s4[47:24] + {23'd0, mon_adv_lo_s7[24]};
       default: ;
     endcase
   end
 
-  // Carrier phase of this sample and of the next
+  // Carrier phase of this sample, and of the next one, which is finished in
+  // step 0 of the next sample's window
   reg [24:0] mon_phi_lo_s4;
   reg [23:0] mon_phi_hi_s5;
-  reg [24:0] mon_nx_lo_s7;
+  reg [24:0] mon_nx_lo_s8;
 
   wire [47:0] mon_phi_base = mon_start_q ? tap_phase : mon_phi_next;
   wire [47:0] mon_phi_add = mon_start_q ? {inf_carr_offset, 16'd0} : (mon_apply_s3 ? upd_step : 48'd0);
@@ -629,9 +666,9 @@ module jnd_codeless_front #(
           tau_inf  <= mon_tau_use_s4;
           rate_inf <= mon_rate_use_s4;
         end
-        3'd7: begin
-          mon_phi_next[23:0]  <= mon_nx_lo_s7[23:0];
-          mon_phi_next[47:24] <= mon_phi_hi_s5 + mon_adv_hi_s7 + {23'd0, mon_nx_lo_s7[24]};
+        3'd0: begin
+          mon_phi_next[23:0]  <= mon_nx_lo_s8[23:0];
+          mon_phi_next[47:24] <= mon_phi_hi_s5 + mon_adv_hi_s8 + {23'd0, mon_nx_lo_s8[24]};
         end
         default: ;
       endcase
@@ -642,7 +679,7 @@ module jnd_codeless_front #(
     case (mon_step)
       3'd3: mon_phi_lo_s4 <= {1'b0, mon_phi_base[23:0]} + {1'b0, mon_phi_add[23:0]};
       3'd4: mon_phi_hi_s5 <= mon_phi_base[47:24] + mon_phi_add[47:24] + {23'd0, mon_phi_lo_s4[24]};
-      3'd6: mon_nx_lo_s7 <= {1'b0, mon_phi_lo_s4[23:0]} + {1'b0, mon_adv_lo_s6[23:0]};
+      3'd7: mon_nx_lo_s8 <= {1'b0, mon_phi_lo_s4[23:0]} + {1'b0, mon_adv_lo_s7[23:0]};
       default: ;
     endcase
   end
@@ -703,7 +740,7 @@ module jnd_codeless_front #(
         mon_bank_valid <= mon_valid_s3;
         mon_bank_start <= mon_start_q;
         mon_bank_dump  <= mon_dump_s3;
-        mon_bank_pp    <= mon_pp_s7;
+        mon_bank_pp    <= mon_pp_s8;
         mon_bank_wi    <= mon_wi_s8;
         mon_bank_wq    <= mon_wq_s8;
       end

@@ -156,7 +156,6 @@ module jnd_codeless_loop (
   reg lp_sat;
 
   wire [29:0] lp_mag = lp_cordic_mag[29:0];
-  wire signed [34:0] lp_mag_ext = {5'd0, lp_mag};
 
   // Discriminators: eP16 = angP >>> 17, and the SLL vector of the early and
   // late magnitudes
@@ -229,7 +228,62 @@ module jnd_codeless_loop (
   reg  [34:0] lp_asym_early;
   reg  [34:0] lp_asym_late;
   reg  [34:0] lp_asym_abs;
+  reg  [18:0] lp_asym_diff_lo;
+  reg  [18:0] lp_asym_abs_lo;
   wire [47:0] lp_power_level = {lp_power_min, 16'd0} >> loop_shift;
+
+  // Sums of the early and late magnitudes for ASYM, added in two halves in the
+  // two cycles after each magnitude
+  reg         lp_acc_go;
+  reg         lp_acc_hi;
+  reg         lp_acc_early;
+  reg         lp_acc_late;
+  reg  [29:0] lp_acc_mag;
+  reg         lp_acc_carry_early;
+  reg         lp_acc_carry_late;
+
+  wire [18:0] lp_acc_early_lo = {1'b0, lp_asym_early[17:0]} + {1'b0, lp_acc_mag[17:0]};
+  wire [18:0] lp_acc_late_lo = {1'b0, lp_asym_late[17:0]} + {1'b0, lp_acc_mag[17:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_acc_go <= 1'b0;
+      lp_acc_hi <= 1'b0;
+    end else begin
+      lp_acc_go <= (lp_state == LP_COLLECT);
+      lp_acc_hi <= lp_acc_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lp_state == LP_IDLE) begin
+      if (loop_dump_done) begin
+        lp_asym_early <= 35'd0;
+        lp_asym_late  <= 35'd0;
+      end
+    end else if (lp_state == LP_COLLECT) begin
+      lp_acc_mag   <= lp_mag;
+      lp_acc_early <= (lp_delay < PROMPT_DELAY);
+      lp_acc_late  <= (lp_delay > PROMPT_DELAY);
+    end else if (lp_acc_go) begin
+      if (lp_acc_early) begin
+        lp_asym_early[17:0] <= lp_acc_early_lo[17:0];
+      end
+      if (lp_acc_late) begin
+        lp_asym_late[17:0] <= lp_acc_late_lo[17:0];
+      end
+      lp_acc_carry_early <= lp_acc_early_lo[18];
+      lp_acc_carry_late  <= lp_acc_late_lo[18];
+    end else if (lp_acc_hi) begin
+      if (lp_acc_early) begin
+        lp_asym_early[34:18] <= lp_asym_early[34:18] + {5'd0, lp_acc_mag[29:18]} +
+            {16'd0, lp_acc_carry_early};
+      end
+      if (lp_acc_late) begin
+        lp_asym_late[34:18] <= lp_asym_late[34:18] + {5'd0, lp_acc_mag[29:18]} + {16'd0, lp_acc_carry_late};
+      end
+    end
+  end
 
   // Sequencer
   assign loop_rd_delay = lp_delay;
@@ -323,8 +377,6 @@ module jnd_codeless_loop (
           mon_upd_tag     <= loop_hdr_tag;
           mon_upd_apply   <= loop_hdr_n_end + MON_UPDATE_DELAY;
           loop_shift      <= lp_shift_new;
-          lp_asym_early   <= 35'd0;
-          lp_asym_late    <= 35'd0;
           lp_sat          <= 1'b0;
         end
       end
@@ -340,12 +392,7 @@ module jnd_codeless_loop (
         lp_y        <= lp_y_full[31:0];
       end
       LP_COLLECT: begin
-        if (lp_delay < PROMPT_DELAY) begin
-          lp_asym_early <= lp_asym_early + lp_mag_ext;
-        end
-        if (lp_delay > PROMPT_DELAY) begin
-          lp_asym_late <= lp_asym_late + lp_mag_ext;
-        end
+
         if (lp_delay == 5'd0) begin
           lp_m_first <= lp_mag;
         end
@@ -378,23 +425,31 @@ module jnd_codeless_loop (
       LP_FINISH: begin
         case (lp_finish_step)
           4'd0: begin
-            loop_asym <= lp_asym_late - lp_asym_early;
-            lp_mul_a  <= {loop_ep16[15], loop_ep16};
-            lp_mul_b  <= {lp_k_pll2[15], lp_k_pll2};
+            lp_asym_diff_lo <= {1'b0, lp_asym_late[17:0]} - {1'b0, lp_asym_early[17:0]};
+            lp_mul_a        <= {loop_ep16[15], loop_ep16};
+            lp_mul_b        <= {lp_k_pll2[15], lp_k_pll2};
           end
           4'd1: begin
-            lp_asym_abs <= loop_asym[34] ? (35'd0 - loop_asym) : loop_asym;
-            lp_mul_a    <= {loop_ep16[15], loop_ep16};
-            lp_mul_b    <= {lp_k_pll1[15], lp_k_pll1};
+            loop_asym <= {
+              lp_asym_late[34:18] - lp_asym_early[34:18] - {16'd0, lp_asym_diff_lo[18]},
+              lp_asym_diff_lo[17:0]
+            };
+            lp_mul_a <= {loop_ep16[15], loop_ep16};
+            lp_mul_b <= {lp_k_pll1[15], lp_k_pll1};
           end
           4'd2: begin
+            lp_asym_abs_lo <= loop_asym[34] ? ({1'b0, ~loop_asym[17:0]} + 19'd1) : {1'b0, loop_asym[17:0]};
             lp_mul_a <= {loop_es16[15], loop_es16};
             lp_mul_b <= {lp_k_sll1[15], lp_k_sll1};
           end
           4'd3: begin
+            lp_asym_abs <= {
+              loop_asym[34] ? (~loop_asym[34:18] + {16'd0, lp_asym_abs_lo[18]}) : loop_asym[34:18],
+              lp_asym_abs_lo[17:0]
+            };
             lp_rate_term <= gain_term(lp_product, lp_s_pll2);
-            lp_mul_a     <= {1'b0, lp_pres_thr};
-            lp_mul_b     <= {1'b0, loop_m_off[15:0]};
+            lp_mul_a <= {1'b0, lp_pres_thr};
+            lp_mul_b <= {1'b0, loop_m_off[15:0]};
           end
           4'd4: begin
             lp_step_term <= gain_term(lp_product, lp_s_pll1);
