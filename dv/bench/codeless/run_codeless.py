@@ -366,6 +366,14 @@ def simulate(case, work, seed, two_state):
     check("SIM DONE errors 0" in text, "simulation did not finish cleanly")
 
 
+def hex_value(text):
+    """A logged value, or the text itself when it holds unknown bits."""
+    try:
+        return int(text, 16)
+    except ValueError:
+        return text
+
+
 def read_log(work):
     entries, alarms, answers = [], [], []
     path = os.path.join(work, "sim_log.txt")
@@ -374,11 +382,11 @@ def read_log(work):
     for line in open(path):
         parts = line.split()
         if parts[0] == "E":
-            entries.append((int(parts[1]), int(parts[3], 16), int(parts[2], 16)))
+            entries.append((int(parts[1]), hex_value(parts[3]), hex_value(parts[2])))
         elif parts[0] == "A":
             alarms.append(int(parts[1]))
         elif parts[0] == "P":
-            answers.append((int(parts[1]), int(parts[2]), int(parts[3], 16)))
+            answers.append((int(parts[1]), hex_value(parts[2]), hex_value(parts[3])))
     return entries, alarms, answers
 
 
@@ -390,13 +398,13 @@ def compare(case, records, ref_answers, entries, alarms, answers):
     for (cycle, word0, word1), (record, index, (exp0, exp1)) in zip(entries, expected):
         if (word0, word1) != (exp0, exp1):
             if shown < 6:
-                check(False, f"record n_end {record['n_end']} entry {index}: got {word0:016x} {word1:016x}, "
+                check(False, f"record n_end {record['n_end']} entry {index}: got {word0} {word1}, "
                              f"expected {exp0:016x} {exp1:016x}")
             shown += 1
     check(shown == 0, f"{shown} entries differ")
 
     # Entry 0 of each record within the bound of its n_end, alarms the cycle after
-    firsts = [cycle for cycle, word0, _ in entries if (word0 >> 48) & 0xFF == 0]
+    firsts = [cycle for cycle, word0, _ in entries if isinstance(word0, int) and (word0 >> 48) & 0xFF == 0]
     for record, cycle in zip(records, firsts):
         latency = cycle - 8 * record["n_end"]
         check(latency <= defs.MON_RECORD_BOUND, f"record of n_end {record['n_end']} after {latency} cycles")
