@@ -138,6 +138,17 @@ taken, so the 26 entries go out back to back whenever the symbol push is free.
 The sequence number of a record is latched when it starts, and ``MONITOR_ALARM``
 pulses in the cycle after entry 0 is taken.
 
+In the block
+------------
+
+``jnd_top`` instantiates the monitor in a generate block under
+``CODELESS_EN``, so a build without it keeps none of its logic and reports it
+absent in ``CAPS``. The monitor's answers are OR-ed into the unit register bus
+without a register, because the host registers them itself. Record entries
+join the DMA's symbol push in cycles in which the loop pushes no symbol
+(``mon_sym_ready = !sym_valid``), and the DMA sees the loop's data whenever
+the loop pushes.
+
 Checker
 -------
 

@@ -2,7 +2,7 @@
 bind jnd_codeless jnd_codeless_chk u_codeless_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .tb_sample_count (tb_sample_count),
+    .tb_sample_count (tb_sample_count[31:0]),
     .unit_req_valid  (unit_req_valid),
     .unit_req_sel    (unit_req_sel),
     .mon_rsp_valid   (mon_rsp_valid),

@@ -2,7 +2,7 @@
 module jnd_codeless_chk (
     input logic         clk,
     input logic         rst_n,
-    input logic [ 63:0] tb_sample_count,
+    input logic [ 31:0] tb_sample_count,
     input logic         unit_req_valid,
     input logic [  1:0] unit_req_sel,
     input logic         mon_rsp_valid,
@@ -55,12 +55,12 @@ module jnd_codeless_chk (
   else $error("jnd_codeless %m: entry dropped or changed while waiting");
 
   a_entry_index :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_sym_valid |-> entry_index < MON_ENTRIES)
+  assert property (@(posedge clk) disable iff (!rst_n) mon_sym_valid |-> int'(entry_index) < MON_ENTRIES)
   else $error("jnd_codeless %m: entry index %0d", entry_index);
 
   a_entry_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_taken && (entry_index < MON_ENTRIES - 1) |=>
+      entry_taken && (int'(entry_index) < MON_ENTRIES - 1) |=>
       mon_sym_valid && (entry_index == $past(
       entry_index
   ) + 8'd1) && (entry_seq == $past(
@@ -70,7 +70,7 @@ module jnd_codeless_chk (
 
   a_record_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_taken && (entry_index == MON_ENTRIES - 1) |=> !mon_sym_valid || (entry_index == 8'd0))
+      entry_taken && (int'(entry_index) == MON_ENTRIES - 1) |=> !mon_sym_valid || (entry_index == 8'd0))
   else $error("jnd_codeless %m: record does not start with entry 0");
 
   a_alarm_entry0 :
@@ -131,7 +131,7 @@ module jnd_codeless_chk (
 
   a_update_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) mon_upd_valid |-> $signed(
-      mon_upd_apply - tb_sample_count[31:0]
+      mon_upd_apply - tb_sample_count
   ) > 2)
   else $error("jnd_codeless %m: update for sample %0d is too late", mon_upd_apply);
 

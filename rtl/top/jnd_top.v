@@ -205,10 +205,13 @@ module jnd_top #(
   // issue bound, and the checker asserts that it never fires.
   wire [             NUM_ENGINES-1:0] eng_mbox_overrun;
 
-  // Codeless taps and dump spacing events, unused until the codeless monitor and
-  // the host's spacing counter are connected
+  // Dump spacing events, unused until the host's spacing counter is connected
   /* verilator lint_off UNUSEDSIGNAL */
   wire [             NUM_ENGINES-1:0] eng_spacing;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Codeless taps, read only by the codeless monitor, which a build can leave out
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NUM_ENGINES-1:0] eng_tap_valid;
   wire [      SLOT_W*NUM_ENGINES-1:0] eng_tap_slot;
   wire [       TAP_W*NUM_ENGINES-1:0] eng_tap_data;
@@ -518,18 +521,87 @@ module jnd_top #(
   // off until they land. The notch and the codeless monitor are reported absent
   // whatever the build parameters ask for until then.
   localparam integer NOTCH_BUILT = 0;
-  localparam integer CODELESS_BUILT = 0;
+  localparam integer CODELESS_BUILT = 1;
 
   // Outputs toward those units, read by nobody yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   host_ho_done;
+  wire [HO_RESULT_W-1:0] host_ho_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Unit register bus, read only by the codeless monitor so far
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   unit_req_valid;
   wire [ UNIT_SEL_W-1:0] unit_req_sel;
   wire                   unit_req_write;
   wire [            7:0] unit_req_addr;
   wire [           31:0] unit_req_wdata;
-  wire                   host_ho_done;
-  wire [HO_RESULT_W-1:0] host_ho_result;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                   unit_rsp_valid;
+  wire                   unit_rsp_err;
+  wire [           31:0] unit_rsp_rdata;
+
+  // Codeless monitor
+  wire                   mon_rsp_valid;
+  wire                   mon_rsp_err;
+  wire [           31:0] mon_rsp_rdata;
+  wire                   mon_sym_valid;
+  wire [          127:0] mon_sym_data;
+  // Read only by the monitor, which a build can leave out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   mon_sym_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   mon_ev_alarm;
+
+  generate
+    if (CODELESS_EN != 0) begin : g_codeless
+      jnd_codeless #(
+          .NUM_ENGINES(NUM_ENGINES)
+      ) u_codeless (
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .tb_tick          (tb_tick),
+          .tb_sample_count  (tb_sample_count),
+          .cond_i           (cond_i),
+          .cond_q           (cond_q),
+          .cond_blank       (cond_blank),
+          .eng_tap_valid    (eng_tap_valid),
+          .eng_tap_slot     (eng_tap_slot),
+          .eng_tap_data     (eng_tap_data),
+          .loop_lock_loss   (loop_lock_loss),
+          .loop_lock_loss_ch(loop_lock_loss_ch),
+          .unit_req_valid   (unit_req_valid),
+          .unit_req_sel     (unit_req_sel),
+          .unit_req_write   (unit_req_write),
+          .unit_req_addr    (unit_req_addr),
+          .unit_req_wdata   (unit_req_wdata),
+          .mon_rsp_valid    (mon_rsp_valid),
+          .mon_rsp_err      (mon_rsp_err),
+          .mon_rsp_rdata    (mon_rsp_rdata),
+          .mon_sym_valid    (mon_sym_valid),
+          .mon_sym_data     (mon_sym_data),
+          .mon_sym_ready    (mon_sym_ready),
+          .mon_ev_alarm     (mon_ev_alarm)
+      );
+    end else begin : g_no_codeless
+      assign mon_rsp_valid = 1'b0;
+      assign mon_rsp_err   = 1'b0;
+      assign mon_rsp_rdata = 32'd0;
+      assign mon_sym_valid = 1'b0;
+      assign mon_sym_data  = 128'd0;
+      assign mon_ev_alarm  = 1'b0;
+    end
+  endgenerate
+
+  // Only the addressed unit answers, and the host registers the answer
+  assign unit_rsp_valid = mon_rsp_valid;
+  assign unit_rsp_err   = mon_rsp_err;
+  assign unit_rsp_rdata = mon_rsp_rdata;
+
+  // Monitor record entries join the symbol push; the loop's symbols go first
+  wire         dma_sym_valid = sym_valid || mon_sym_valid;
+  wire [127:0] dma_sym_data = sym_valid ? sym_data : mon_sym_data;
+  assign mon_sym_ready = !sym_valid;
 
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
@@ -643,9 +715,9 @@ module jnd_top #(
       .unit_req_write    (unit_req_write),
       .unit_req_addr     (unit_req_addr),
       .unit_req_wdata    (unit_req_wdata),
-      .unit_rsp_valid    (1'b0),
-      .unit_rsp_err      (1'b0),
-      .unit_rsp_rdata    (32'd0),
+      .unit_rsp_valid    (unit_rsp_valid),
+      .unit_rsp_err      (unit_rsp_err),
+      .unit_rsp_rdata    (unit_rsp_rdata),
       .acq_ho_valid      (1'b0),
       .acq_ho_ch         ({CHANNEL_W{1'b0}}),
       .acq_ho_words      (768'd0),
@@ -653,7 +725,7 @@ module jnd_top #(
       .host_ho_result    (host_ho_result),
       .meas_drop         (meas_drop),
       .blank_ev_sat      (4'd0),
-      .mon_ev_alarm      (1'b0),
+      .mon_ev_alarm      (mon_ev_alarm),
       .host_q_base       (host_q_base),
       .host_q_size       (host_q_size),
       .host_q_read_idx   (host_q_read_idx),
@@ -678,8 +750,8 @@ module jnd_top #(
       .meas_data       (meas_data),
       .meas_last       (meas_last),
       .meas_ready      (meas_ready),
-      .sym_valid       (sym_valid),
-      .sym_data        (sym_data),
+      .sym_valid       (dma_sym_valid),
+      .sym_data        (dma_sym_data),
       .acq_valid       (1'b0),
       .acq_data        (256'd0),
       .host_q_base     (host_q_base),
