@@ -199,6 +199,15 @@ are covered. The cases are:
    * - ``echo_verilator``
      - ``spoof_echo`` under Verilator
 
-The bench does not test the tap of an absent engine, reads of loop settings
-written in the cycles of an update (order free), or the top-level merge into
-the symbol queue.
+The bench does not test the tap of an absent engine or reads of loop settings
+written in the cycles of an update (order free).
+
+At the top level, ``top_codeless_smoke`` aids the monitor with a tracked
+channel through the real engine taps and host, and checks the register window,
+the framing of every entry in the symbol ring, one record per aiding epoch and
+the peak of the shape at the prompt. Its satellite sends the pilot alone: with
+data and pilot of equal power in quadrature, as the other top-level cases
+render them, the complex square of each chip is ``2j*d*p``, whose sign changes
+from chip to chip, and the sums average to nothing. The same holds for any
+monitored component that shares its carrier with another one of similar power
+in quadrature, so the monitored component must dominate its carrier phase.
