@@ -209,5 +209,7 @@ the peak of the shape at the prompt. Its satellite sends the pilot alone: with
 data and pilot of equal power in quadrature, as the other top-level cases
 render them, the complex square of each chip is ``2j*d*p``, whose sign changes
 from chip to chip, and the sums average to nothing. The same holds for any
-monitored component that shares its carrier with another one of similar power
-in quadrature, so the monitored component must dominate its carrier phase.
+other component of similar power in quadrature that shares the monitored
+component's chip timing and subcarrier. A component with another subcarrier
+mostly cancels in the chip sums already ("Codeless Processing of BOC Modulated
+Signals", section II).
