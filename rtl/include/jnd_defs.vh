@@ -86,6 +86,8 @@ localparam integer NUM_PROFILES = 8;
 localparam integer PROFILE_W = 3;
 localparam integer UPDATE_DELAY = 84;
 localparam integer START_LEAD = 64;
+localparam integer DUMP_SPACING_MIN = 100;
+localparam integer SYNC_SPACING_MIN = 2560;
 
 // Channel state
 localparam integer CH_STATE_W = 2;
