@@ -126,6 +126,11 @@ class Case:
         signal = amplitude * signal * np.exp(1j * theta)
         if until is not None:
             signal[until:] = 0
+        self.add_waveform(fe_input, signal, sigma)
+
+    def add_waveform(self, fe_input, signal, sigma=2.0):
+        """Adds a complex waveform (one value per front-end period) to an input and requantizes it."""
+        periods = self.fe_periods
         entry = self.fe[fe_input]
         if "signal" not in entry:
             entry["signal"] = np.zeros(periods, np.complex128)
@@ -430,3 +435,55 @@ class Satellite:
                                   code_rate=code_rate_word(self.rate), start_frac=frac, start_phase=phase_word,
                                   start_sample=start, pilot_len=pilot_len, data_len=data_len, warm=warm,
                                   cfg_extra=cfg_extra)
+
+
+def exact_doppler(doppler_hz):
+    """The Doppler that a carrier rate word gives exactly, so an open-loop channel stays on the signal."""
+    return carrier_rate_word(doppler_hz) * SAMPLE_RATE / (1 << 48)
+
+
+class MonitoredComponent:
+    """A component with a random code that the receiver does not know, sent with a satellite's open-service code.
+
+    Its chips start on the satellite's code epochs, chip_ratio monitored chips to one open-service
+    chip, with a square subcarrier of sc_half half periods per chip (cosine phased with cos). Each
+    path is a dict with amplitude, phase (radians, against the satellite's carrier), delay (monitored
+    chips) and optionally start and until (front-end periods), so a delayed or weaker copy is one
+    more path on the same code.
+    """
+
+    def __init__(self, satellite, chip_ratio, sc_half, cos=False, paths=(), seed=0, fe_input=None):
+        self.satellite = satellite
+        self.chip_ratio = chip_ratio
+        self.sc_half = sc_half
+        self.cos = cos
+        self.paths = list(paths)
+        self.seed = seed
+        self.fe_input = satellite.fe_input if fe_input is None else fe_input
+
+    def render(self, case):
+        sat = self.satellite
+        periods = case.fe_periods
+        n = np.arange(periods) + case.defs.FE_DELAY - sat.epoch_sample
+        chips = n * sat.rate * self.chip_ratio
+        length = int(np.ceil(np.abs(chips).max())) + 64
+        bits = np.random.default_rng(self.seed).integers(0, 2, 2 * length)
+        theta = 2 * np.pi * (sat.doppler * (np.arange(periods) + case.defs.FE_DELAY) / SAMPLE_RATE) + sat.phase
+        total = np.zeros(periods, np.complex128)
+        for path in self.paths:
+            x = chips - path.get("delay", 0.0)
+            index = np.floor(x).astype(np.int64)
+            within = x - index
+            code = 1.0 - 2.0 * bits[index % len(bits)]
+            sub = 1.0 - 2.0 * (np.floor(within * self.sc_half + (0.5 if self.cos else 0.0)).astype(np.int64) % 2)
+            wave = path["amplitude"] * code * sub * np.exp(1j * (theta + path.get("phase", 0.0)))
+            wave[:path.get("start", 0)] = 0
+            if path.get("until") is not None:
+                wave[path["until"]:] = 0
+            total += wave
+        case.add_waveform(self.fe_input, total)
+
+    def carrier_cycles(self, sample, path=0):
+        """Carrier phase of a path in cycles at a processed sample, as the monitor's NCO would show it."""
+        sat = self.satellite
+        return sat.doppler * sample / SAMPLE_RATE + (sat.phase + self.paths[path].get("phase", 0.0)) / (2 * np.pi)

@@ -12,6 +12,7 @@ import os
 import sys
 
 from . import defs, regs
+from .codeless import entry_diffs
 from .meas import SET_BYTES, SYMBOL_BYTES, RingStream, read_bursts
 from .top import replay
 
@@ -56,6 +57,69 @@ def compare_set(expected_set, words, report):
             report(f"epoch {sample} channel {ch} (model state {capture.state}, gen {capture.gen}): " + "; ".join(diffs))
             problems += 1
     return problems
+
+
+def monitor_records(entries, report, prefix):
+    """Whole monitor records (26 entries in index order, one sequence number) from the entries in
+    ring order; an entry out of place is reported, and the trailing record may be cut short."""
+    records = []
+    current = []
+    for offset, words in entries:
+        index = (words[0] >> defs.MON_INDEX_LSB) & 0xFF
+        seq = words[1] >> defs.MON_SEQ_LSB
+        if index == 0:
+            if current:
+                report(f"{prefix}: monitor record {current[0][1][1] >> defs.MON_SEQ_LSB} at ring offset "
+                       f"{current[0][0]:#x} has {len(current)} entries, then a new record starts")
+            current = [(offset, words)]
+        elif not current or index != len(current) or seq != current[0][1][1] >> defs.MON_SEQ_LSB:
+            report(f"{prefix}: monitor entry {index} of sequence {seq} at ring offset {offset:#x} is out of place")
+            current = []
+            continue
+        else:
+            current.append((offset, words))
+        if len(current) == defs.MON_ENTRIES:
+            records.append((current[0][0], [w for _, pair in current for w in pair]))
+            current = []
+    return records, current
+
+
+def compare_monitor(number, segment, entries, margin, report):
+    """Monitor records in the symbol ring against the model, record by record; returns how many matched."""
+    prefix = f"segment {number}"
+    monitor = segment.monitor
+    if monitor is None:
+        if entries:
+            report(f"{prefix}: {len(entries)} monitor entries in a build without the monitor")
+        return 0
+    records, partial = monitor_records(entries, report, prefix)
+    expected = {r.n_end: r for r in monitor.records}
+    found = set()
+    compared = 0
+    for offset, words in records:
+        n_end = words[0] & ((1 << 48) - 1)
+        record = expected.get(n_end)
+        if record is None:
+            report(f"{prefix}: monitor record at ring offset {offset:#x} ends on sample {n_end}, which the model "
+                   f"does not have (model ends {[r.n_end for r in monitor.records[:6]]}...)")
+            continue
+        if n_end in found:
+            report(f"{prefix}: monitor record ending on {n_end} written twice")
+        found.add(n_end)
+        compared += 1
+        diffs = entry_diffs(record.words(), words)
+        if diffs:
+            report(f"{prefix}: monitor record {record.seq} ending on {n_end} (flags {record.flags:#x}): "
+                   + "; ".join(diffs[:8]) + (f"; {len(diffs) - 8} more" if len(diffs) > 8 else ""))
+    limit = segment.end_sample - margin
+    if partial:
+        n_end = partial[0][1][0] & ((1 << 48) - 1)
+        if n_end <= limit:
+            report(f"{prefix}: monitor record ending on {n_end} stops after {len(partial)} entries")
+    for record in monitor.records:
+        if record.n_end not in found and record.n_end <= limit:
+            report(f"{prefix}: monitor record {record.seq} ending on {record.n_end} not in memory")
+    return compared
 
 
 def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
@@ -135,12 +199,16 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
                 out(f"note: segment {number}: epochs {[s.sample for s in missing]} not in memory, "
                     f"within EPOCH_DROP_COUNT {allowed}")
 
-        # symbols
+        # symbols, with the monitor's entries among them
         expected_symbols = {(s["sample"], s["channel"]): s["words"] for s in segment.symbols}
         seen_symbols = set()
+        entries = []
         if 1 in streams:
             for offset, words in streams[1].records:
                 key = (words[0] & ((1 << 48) - 1), (words[0] >> 48) & 0x3F)
+                if (words[0] >> 56) == defs.REC_TYPE_MONITOR:
+                    entries.append((offset, words))
+                    continue
                 if (words[0] >> 56) != defs.REC_TYPE_SYMBOL:
                     report(f"segment {number}: record at symbol ring offset {offset:#x} has type {words[0] >> 56:#x}")
                     continue
@@ -156,6 +224,7 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
             for key in expected_symbols:
                 if key not in seen_symbols and key[0] <= segment.end_sample - margin:
                     report(f"segment {number}: symbol of channel {key[1]} at sample {key[0]} not in memory")
+            compared += compare_monitor(number, segment, entries, margin, report)
 
     out(f"check: {compared} records compared, {reported[0]} mismatches")
     if reported[0]:

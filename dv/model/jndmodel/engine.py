@@ -18,6 +18,8 @@ effect from m + 1. An UpdateEvent gives the update and the dump sample it was co
 it applies at dump + UPDATE_DELAY. One that arrives in that sample or later (after its tick, so
 after the capture point) is late and applies from arrival + 1.
 `loop` is an optional callable(dump) -> (Update or None, symbol or None) called at every dump.
+With `tap=TapRecord(end)` set on the ChannelSim before run(), the channel's codeless tap of
+every sample is kept (the state at the start of the sample, as the monitor sees it).
 """
 
 from dataclasses import dataclass, field
@@ -80,8 +82,46 @@ class ChannelResult:
     cancelled_samples: list = field(default_factory=list)
 
 
+class TapRecord:
+    """The codeless tap of one channel on every sample: state at the start of the sample."""
+
+    def __init__(self, count):
+        self.count = count
+        self.phase = np.zeros(count, dtype=np.uint64)
+        self.rate = np.zeros(count, dtype=np.int64)
+        self.chip = np.zeros(count, dtype=np.int64)
+        self.frac = np.zeros(count, dtype=np.int64)
+        self.epoch = np.zeros(count, dtype=bool)
+        self.state = np.full(count, defs.CH_IDLE, dtype=np.int64)
+        self.gen = np.zeros(count, dtype=np.int64)
+        self.input = np.zeros(count, dtype=np.int64)
+
+    def control(self, n0, n1, state, gen):
+        n1 = min(n1, self.count)
+        self.state[n0:n1] = state
+        self.gen[n0:n1] = gen
+
+    def active(self, n0, phase, rate, chip, frac, input_select, epoch_first):
+        n1 = min(n0 + len(phase), self.count)
+        if n1 <= n0:
+            return
+        used = n1 - n0
+        self.phase[n0:n1] = phase[:used]
+        self.rate[n0:n1] = rate
+        self.chip[n0:n1] = chip[:used]
+        self.frac[n0:n1] = frac[:used]
+        self.input[n0:n1] = input_select
+        if epoch_first:
+            self.epoch[n0] = True
+
+
 def code_rate_in_force(rate):
     return defs.CODE_RATE_MAX if rate > defs.CODE_RATE_MAX else rate
+
+
+def wrap48(value):
+    value &= MASK48
+    return value - (1 << 48) if value >> 47 else value
 
 
 def saturating_add(acc, values, bound):
@@ -121,6 +161,8 @@ class ChannelSim:
         self.stage_pending = None
         self.ctx = None
         self.result = ChannelResult(channel)
+        self.tap = None
+        self.epoch_first = False
 
     # channel start and code set-up
     def _load_codes(self, memory):
@@ -146,6 +188,7 @@ class ChannelSim:
         self.code_rate = ctx.code_rate
         self._load_warm(ctx)
         self.first_epoch = True
+        self.epoch_first = True
         self._restart_all()
         self.first_pending = True
 
@@ -384,6 +427,9 @@ class ChannelSim:
         s_i = self.samples.i[source, n0:n1]
         s_q = self.samples.q[source, n0:n1]
         blank = self.samples.blank[source, n0:n1]
+        if self.tap is not None:
+            self.tap.active(n0, phi, wrap48(self.carr_rate), chip, frac, source, self.epoch_first)
+        self.epoch_first = False
         cos, sin = COS[lo_index], SIN[lo_index]
         w_i = s_i * cos + s_q * sin
         w_q = s_q * cos - s_i * sin
@@ -488,11 +534,14 @@ class ChannelSim:
                 if left is not None:
                     limits.append(n + left)
             stop = max(min(limits), n + 1)
+            if self.tap is not None:
+                self.tap.control(n, stop, self.state, self.gen)
             if self.state == defs.CH_ACTIVE:
                 self._process(n, stop)
                 if self.chip >= self.code_len:
                     self.chip -= self.code_len
                     edge_pending = True
+                    self.epoch_first = True
             n = stop
         self.end = end
         return self.result

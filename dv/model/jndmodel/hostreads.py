@@ -1,6 +1,6 @@
 """Expected values of the host's register reads, where the model can give them without timing doubt."""
 
-from . import defs, regs
+from . import codeless, defs, regs
 
 ID_VALUE = regs.ID_VALUE
 VERSION_VALUE = regs.VERSION_VALUE
@@ -26,6 +26,8 @@ def readback_masks():
     for profile in range(defs.NUM_PROFILES):
         for word in range(regs.PROF_WORDS):
             masks[regs.profile_word(profile, word)] = 0xFFFFFFFF
+    for offset, mask in codeless.MASKS.items():
+        masks[regs.CODELESS_WINDOW + offset] = mask
     return masks
 
 

@@ -13,9 +13,10 @@ import os
 import numpy as np
 
 from . import defs, regs
+from .codeless import Monitor, check_reads, monitor_writes
 from .codes import CodeCache, CodeMemory, TimedMemory
 from .cond import CondSamples, CondSetting, FeInput, condition, read_fe
-from .engine import ChannelSim, Command
+from .engine import ChannelSim, Command, TapRecord
 from .hostreads import ReadModel
 from .meas import RecordSet
 
@@ -103,6 +104,7 @@ class SegmentResult:
     problems: list = field(default_factory=list)
     notes: list = field(default_factory=list)
     epoch_samples: list = field(default_factory=list)
+    monitor: object = None
 
 
 @dataclass
@@ -270,6 +272,7 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
     total_samples = param_int(params, "samples", 0)
     phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
     engines = num_engines or param_int(params, "num_engines", defs.MAX_ENGINES)
+    codeless = bool(param_int(params, "codeless", 1))
     fes = [read_fe(os.path.join(case_dir, f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
     marks = [float(v) for v in params.get("time_mark", [])]
     segments = read_host_log(host_log or os.path.join(case_dir, "host_log.txt"))
@@ -282,11 +285,11 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
             end_sample = max(segment.end_cycle, 0) // defs.CLK_PER_SAMPLE
         else:
             end_sample = max(total_samples - segment.release // defs.CLK_PER_SAMPLE, 0)
-        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory))
+        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, codeless))
     return Expected(results, params, segments)
 
 
-def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory):
+def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, codeless=True):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
@@ -312,9 +315,13 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     captures = {}
     sims = {}
     loops = {}
+    writes, aiding, problems = monitor_writes(segment.accesses, codeless)
+    result.problems.extend(problems)
     for ch in range(defs.NUM_CHANNELS):
         plan = host.commands.get(ch, [])
         sim = ChannelSim(ch, samples, memory, cache, engines)
+        if codeless and ch in aiding:
+            sim.tap = TapRecord(end_sample)
         sims[ch] = sim
         loop = loop_factory(ch, host) if (loop_factory and plan) else None
         loops[ch] = loop
@@ -338,6 +345,15 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
             if accepted_channel == ch and sim.pending_at(access.sample) is True:
                 result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered OKAY "
                                        f"while the model has a commit or restart pending at sample {access.sample}")
+
+    if codeless:
+        losses = {ch: [event[2] for event in getattr(loops[ch], "events", []) if event[0] == "lock_loss"]
+                  for ch in aiding if loops.get(ch) is not None}
+        taps = {ch: sims[ch].tap for ch in aiding}
+        result.monitor = Monitor(samples, taps, writes, losses, end_sample).run()
+        for text in result.monitor.ambiguous:
+            result.problems.append(f"monitor: {text}; the case must keep such writes apart")
+        result.problems.extend(check_reads(segment.accesses, result.monitor))
 
     # time marks of this segment, in segment cycles
     seg_marks = []

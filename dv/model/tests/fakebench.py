@@ -60,7 +60,13 @@ def write_axi_log(case_dir):
                 lines.append(f"{addr:08x} 0 " + " ".join(f"{w:016x}" for w in data))
         queue = segment.queues[1]
         if queue.start is not None:
-            symbols = [s["words"] for s in sorted(segment.symbols, key=lambda s: (s["sample"], s["channel"]))]
+            timed = [((s["sample"], s["channel"]), [s["words"]]) for s in segment.symbols]
+            if segment.monitor is not None:
+                # a monitor record's entries follow its end sample, one two-word entry each
+                for record in segment.monitor.records:
+                    words = record.words()
+                    timed.append(((record.n_end + 1, -1), [words[i:i + 2] for i in range(0, len(words), 2)]))
+            symbols = [entry for _, entries in sorted(timed, key=lambda t: t[0]) for entry in entries]
             for addr, data in bursts_for(queue.base, queue.size, queue.start, symbols):
                 lines.append(f"{addr:08x} 0 " + " ".join(f"{w:016x}" for w in data))
     with open(os.path.join(case_dir, "axi_writes.txt"), "w") as handle:
