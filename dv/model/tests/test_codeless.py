@@ -503,3 +503,51 @@ def test_cordic_angle_of_squared_phase_is_twice_the_phase():
         x, y = int(1e8 * math.cos(angle)), int(1e8 * math.sin(angle))
         e_p16 = cordic(x, y)[0] >> 17
         assert abs(e_p16 / 65536 - phase) < 2e-4
+
+
+def test_tap_record_follows_the_channel_state_of_every_sample():
+    """The tap that the monitor follows is the channel's state at the start of each sample, the
+    same moment as a measurement capture: compared here with a capture on every sample, through a
+    start, loop updates, a restart with an input change and a stop."""
+    from jndmodel.codes import CodeMemory, e5b_like
+    from jndmodel.context import make_words
+    from jndmodel.engine import ChannelSim, Command, UpdateEvent
+    from jndmodel.records import Update
+
+    count = 3000
+    samples = random_samples(count, 21)
+    code = e5b_like(0x0A5, 0x1F3, code_len=50)
+    words = make_words(code, cfg=1 << defs.CFG_INPUT_LSB, carr_rate=-(3 << 36), code_rate=int(0.37 * (1 << 30)),
+                       start_frac=0x4000_0000, start_phase=0x1234_5678, start_sample=200)
+    moved = list(words)
+    moved[defs.CTX_CFG] = 2 << defs.CFG_INPUT_LSB
+    moved[defs.CTX_CARR_RATE_LO] = 1 << 30
+    commands = [Command(100, "START", words), Command(1500, "RESTART", moved), Command(2600, "STOP")]
+    sim = ChannelSim(3, samples, CodeMemory())
+    sim.tap = TapRecord(count)
+
+    def loop(dump):
+        return Update(channel=3, gen=dump.gen, carr_rate=dump.carr_rate + 1000, code_rate=dump.code_rate + 5000,
+                      status=0), None
+
+    result = sim.run(count, commands, captures=range(count), loop=loop)
+    tap = sim.tap
+    captures = {c.sample: c for c in result.captures}
+    restart = [d.sample for d in result.dumps if d.sample > 1500][0]
+    for n in range(count):
+        capture = captures[n]
+        assert (tap.state[n], tap.gen[n]) == (capture.state, capture.gen), n
+        if capture.state != defs.CH_ACTIVE:
+            assert not tap.epoch[n] and tap.chip[n] == 0 and tap.phase[n] == 0
+            continue
+        assert (int(tap.phase[n]), int(tap.rate[n]) & M48, int(tap.chip[n]), int(tap.frac[n])) \
+            == (capture.phase, capture.carr_rate, capture.chip, capture.frac), n
+        previous = captures[n - 1]
+        if previous.state != defs.CH_ACTIVE:
+            epoch = True
+        else:
+            step = 4 * min(previous.code_rate, defs.CODE_RATE_MAX)
+            epoch = previous.chip + ((previous.frac + step) >> 32) >= 50
+        assert bool(tap.epoch[n]) == epoch, n
+        assert tap.input[n] == (2 if n >= restart else 1), n
+    assert sum(tap.epoch) >= 17
