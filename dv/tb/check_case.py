@@ -342,6 +342,8 @@ def check_symbols(directory, check):
     count = 0
     for index in range(0, len(words), 2):
         word = words[index]
+        if check.get("monitor_entries") and field(word, 56, 8) == 0x43:
+            continue
         if field(word, 56, 8) != 0x53:
             raise Failure(f"symbol record {index // 2} has type {field(word, 56, 8):#x}")
         channel = field(word, 48, 6)
@@ -392,6 +394,56 @@ def check_ring_bursts(directory, check):
     if count == 0:
         raise Failure("no burst in the ring")
     return f"{count} bursts inside the ring"
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def monitor_records(directory, ring_base, ring_size, segment=0):
+    """Monitor records in the symbol ring, decoded from whole runs of entries 0 to 25 in write order."""
+    sys.path.insert(0, str(REPO / "dv" / "tb"))
+    from tbcase import load_localparams
+    d = load_localparams("jnd_defs.vh")
+    words = []
+    for burst in bursts(directory):
+        if burst["resp"] == 0 and burst["segment"] == segment and ring_base <= burst["addr"] < ring_base + ring_size:
+            words.extend(burst["data"])
+    records = []
+    current = []
+    for index in range(0, len(words) - 1, 2):
+        word0, word1 = words[index], words[index + 1]
+        if word0 >> d.MON_TYPE_LSB != d.REC_TYPE_MONITOR:
+            continue
+        entry = field(word0, d.MON_INDEX_LSB, 8)
+        if entry == 0:
+            current = []
+        if entry != len(current):
+            current = []
+            continue
+        current.append((word0, word1))
+        if len(current) < d.MON_ENTRIES:
+            continue
+        header = current[0][1]
+        sums = current[d.MON_ENTRY_DELAY0:d.MON_ENTRY_DELAY0 + d.MON_DELAYS]
+        pll, sll, power, shape = (current[d.MON_ENTRY_PLL], current[d.MON_ENTRY_SLL], current[d.MON_ENTRY_POWER],
+                                  current[d.MON_ENTRY_SHAPE])
+        records.append(dict(
+            seq=header >> d.MON_SEQ_LSB, n_end=field(current[0][0], 0, 48),
+            channel=field(header, d.MON_HDR_CHANNEL_LSB, 6), gen=field(header, d.MON_HDR_GEN_LSB, 8),
+            int_len=field(header, d.MON_HDR_LEN_LSB, 5), first=field(header, d.MON_HDR_FIRST, 1),
+            pll_close=field(header, d.MON_HDR_PLL_CLOSE, 1), sll_close=field(header, d.MON_HDR_SLL_CLOSE, 1),
+            flags=field(header, d.MON_HDR_FLAGS_LSB, d.MON_FLAGS_W), shift=field(header, d.MON_HDR_SHIFT_LSB, 5),
+            chips=field(header, d.MON_HDR_CHIPS_LSB, 24),
+            sr=[signed(w0, 48) for w0, _ in sums], si=[signed(w1, 48) for _, w1 in sums],
+            sat=[field(w1, d.MON_DELAY_SAT, 1) for _, w1 in sums],
+            pll_rate=signed(pll[0], 48), pll_phase=signed(pll[1], 48), tau=field(sll[0], 0, 32),
+            e_p16=signed(field(sll[1], d.MON_SLL_EP_LSB, 16), 16), e_s16=signed(field(sll[1], d.MON_SLL_ES_LSB, 16), 16),
+            m_p=field(power[0], 0, 48), m_off=field(power[1], 0, 48), asym=signed(shape[0], 48),
+            phi_end=field(shape[1], 0, 48)))
+        current = []
+    return records
 
 
 def check_model(directory, check):

@@ -15,8 +15,8 @@ mkdir -p "$case_dir"
 RTL_DIR="$rtl" python3 dv/tb/gen_case.py "$name" "$case_dir" $seed
 
 # Build variant and random initial state come from the case
-options="$(python3 -c 'import json,sys; o=json.load(open(sys.argv[1])); print(o.get("build","default"), o.get("two_state","-"), o.get("seed",1))' "$case_dir/sim.json")"
-read -r variant two_state sim_seed <<<"$options"
+options="$(python3 -c 'import json,sys; o=json.load(open(sys.argv[1])); print(o.get("build","default"), o.get("two_state","-"), o.get("seed",1), o.get("engines","-"))' "$case_dir/sim.json")"
+read -r variant two_state sim_seed engines <<<"$options"
 for list in "jnd_$variant.f" jnd_macros.f jnd_checkers.f; do
   [ -f "$rtl/$list" ] || { echo "FAIL $name: $rtl/$list is missing"; exit 1; }
 done
@@ -32,6 +32,8 @@ if grep -q 'jnd_codeless.f' "$rtl/jnd_$variant.f"; then
 fi
 extra=()
 [ "$two_state" != "-" ] && extra=(--two-state "$two_state")
+# A long run may use fewer engines; the model reads the same number from params.txt
+[ "$engines" != "-" ] && sources+=("-GNUM_ENGINES=$engines")
 
 # The testbench reads and writes its files in the current directory
 status=0

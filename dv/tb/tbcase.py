@@ -276,6 +276,30 @@ class Case:
     def check(self, kind, **arguments):
         self.checks.append(dict(kind=kind, **arguments))
 
+    def build(self, variant="default", engines=None):
+        """Picks the build (rtl/jnd_VARIANT.f) and, for a shorter run, fewer engines than the default."""
+        self.sim_options["build"] = variant
+        self.params["codeless"] = int(variant not in ("no_codeless", "minimal"))
+        if engines is not None:
+            self.sim_options["engines"] = engines
+            self.params["num_engines"] = engines
+
+    # Codeless monitor
+    def monitor_reg(self, offset):
+        return self.reg.CODELESS_WINDOW + offset
+
+    def monitor(self, **settings):
+        """Writes monitor registers by name (ctrl, aid, chip_ratio, ..., alarm_mask), loop and alarm
+        settings first and MON_CTRL last, so the run starts once, after the last write."""
+        order = ["pll_k1", "pll_k2", "sll_k1", "sll_tap", "pres_thr", "asym_thr", "power_min", "alarm_mask",
+                 "aid", "chip_ratio", "carr_ratio", "code_offset", "carr_offset", "spacing", "subcarrier", "ctrl"]
+        unknown = set(settings) - set(order)
+        if unknown:
+            raise ValueError(f"unknown monitor settings {sorted(unknown)}")
+        for name in order:
+            if name in settings:
+                self.w(self.monitor_reg(getattr(self.reg, "MON_" + name.upper())), settings[name])
+
     # Output
     def write(self, directory):
         directory = Path(directory)
@@ -449,11 +473,12 @@ class MonitoredComponent:
     chip, with a square subcarrier of sc_half half periods per chip (cosine phased with cos). Each
     path is a dict with amplitude, phase (radians, against the satellite's carrier), delay (monitored
     chips) and optionally start and until (front-end periods), so a delayed or weaker copy is one
-    more path on the same code.
+    more path on the same code. The carrier is the satellite's times carrier_ratio.
     """
 
-    def __init__(self, satellite, chip_ratio, sc_half, cos=False, paths=(), seed=0, fe_input=None):
+    def __init__(self, satellite, chip_ratio, sc_half, cos=False, paths=(), seed=0, fe_input=None, carrier_ratio=1.0):
         self.satellite = satellite
+        self.carrier_ratio = carrier_ratio
         self.chip_ratio = chip_ratio
         self.sc_half = sc_half
         self.cos = cos
@@ -468,7 +493,8 @@ class MonitoredComponent:
         chips = n * sat.rate * self.chip_ratio
         length = int(np.ceil(np.abs(chips).max())) + 64
         bits = np.random.default_rng(self.seed).integers(0, 2, 2 * length)
-        theta = 2 * np.pi * (sat.doppler * (np.arange(periods) + case.defs.FE_DELAY) / SAMPLE_RATE) + sat.phase
+        frequency = sat.doppler * self.carrier_ratio
+        theta = 2 * np.pi * (frequency * (np.arange(periods) + case.defs.FE_DELAY) / SAMPLE_RATE) + sat.phase
         total = np.zeros(periods, np.complex128)
         for path in self.paths:
             x = chips - path.get("delay", 0.0)
@@ -486,4 +512,5 @@ class MonitoredComponent:
     def carrier_cycles(self, sample, path=0):
         """Carrier phase of a path in cycles at a processed sample, as the monitor's NCO would show it."""
         sat = self.satellite
-        return sat.doppler * sample / SAMPLE_RATE + (sat.phase + self.paths[path].get("phase", 0.0)) / (2 * np.pi)
+        frequency = sat.doppler * self.carrier_ratio
+        return frequency * sample / SAMPLE_RATE + (sat.phase + self.paths[path].get("phase", 0.0)) / (2 * np.pi)
