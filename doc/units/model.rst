@@ -38,13 +38,15 @@ Modules
    * - ``context``
      - channel window words and their fields, ``make_words`` for benches
    * - ``engine``
-     - ``ChannelSim``: correlation, integration, dumps, commands, updates, captures
+     - ``ChannelSim``: correlation, integration, dumps, commands, updates, captures, and the codeless tap (``TapRecord``)
    * - ``records``
      - dump records, updates and captures as dicts and as packed vectors
    * - ``loop``
      - CORDIC, discriminators, filters, lock detectors, C/N0, sync jobs, ladder, updates and symbols
    * - ``meas``
      - measurement record sets, symbol records, ring streams
+   * - ``codeless``
+     - the codeless monitor: runs, derived timing, the 21 squaring delays, the loop update, flags, monitor records and the reads of its window
    * - ``top``
      - ``replay(case_dir)``: a whole test case on the sample grid, per reset segment
    * - ``check``
@@ -160,16 +162,59 @@ below until the specification says otherwise.
      - saturates at ``2^21 - 1``
    * - Epochs before the measurement queue is enabled
      - need not be in memory
+   * - Monitor header field "integration length (``INT_LEN`` as read)"
+     - the length in force, with 0 read as 1 and values over 20 as 20
+   * - Loop and alarm settings used by a monitor update
+     - those written more than one sample before ``n_end``; a write from then until ``MON_RECORD_BOUND`` cycles after the tick of ``n_end`` is order free
+   * - ``PLL_RATE`` in ``PHI[n+1] = PHI[n] + RS[n] + PLL_RATE``
+     - the rate in force on sample ``n``, so the new rate first advances the apply sample itself
+   * - ``STEP`` without ``PLL_CLOSE``
+     - 0, so ``PHI`` gets no step
+   * - A reported loss of lock on the sample that ends an integration
+     - marks the integration that the sample begins
+
+Codeless monitor
+----------------
+
+The monitor follows the aiding channel's tap, which ``ChannelSim`` keeps for
+every sample when the replay names the channel in a ``MON_AID`` write (channel
+0 always). The tap is the channel's state at the start of each sample, the same
+moment as a capture, with the new-epoch flag on a start and after every code
+wrap. A channel that the build does not have stays idle in its tap.
+
+The replay takes the monitor's writes from the host log with ``m`` one cycle
+before the write response, because the monitor answers in the cycle before
+``bvalid``. Between two events (a write taking effect, an integration end, an
+update apply, a break or a reported loss of lock) the loop corrections are
+constant, so ``PHI``, the derived chip phases, the wipe-off and every delay's
+chip ends are computed for the whole stretch with NumPy. A delay whose chip
+sum or integration sum could reach its limit in the stretch is run sample by
+sample. At an integration end the model normalizes, runs the CORDIC of the loop
+model, updates the filters and the flags, and writes the record, whose
+``words()`` are the 26 entries. Losses of lock come from the loop model's events
+for the aiding channel, with the dump sample that caused them.
+
+The check gathers the monitor's entries from the symbol ring (type ``0x43``)
+into records of 26 entries with one sequence number, and compares each record
+with the model's record of the same ``n_end``, entry by entry. A record that
+ends within the end margin of a segment may be missing or cut short.
+``MON_STATUS``, ``MON_RECORD_COUNT`` and ``MON_BREAK_COUNT`` reads are checked
+where the timing leaves no doubt, the read-write registers of the window read
+back as written, and every access to the window must answer as its register
+map says (SLVERR for all of them when ``params.txt`` has ``codeless 0``).
 
 What is not modelled
 --------------------
 
-The fixed-point pulse blankers, the notches, acquisition and handoff, the
-codeless monitor, AGC statistics and the histogram, PPS, the ``irq`` lines, the
-queue-driven interrupt bits, the queue registers written by hardware,
-``LAST_DUMP`` and the loop debug window are not modelled. Records of a queue
-enabled more than once in one reset segment are compared only for the last
-configuration. Monitor records in the symbol queue are not recognized. An
+The fixed-point pulse blankers, the notches, acquisition and handoff, AGC
+statistics and the histogram, PPS, the ``irq`` lines, the queue-driven
+interrupt bits (``MONITOR_ALARM`` among them, which the codeless cases check
+themselves), the queue registers written by hardware, ``LAST_DUMP`` and the
+loop debug window are not modelled. Records of a queue enabled more than once
+in one reset segment are compared only for the last configuration. Monitor
+entries dropped by a full symbol FIFO are not modelled, so a case must keep the
+FIFO from filling. A loop or alarm setting written while an update may be
+computed (order free) is reported as a problem of the case. An
 LFSR code is generated chip by chip at about two million chips a second, so a
 code near the 2^25-chip limit takes about 40 s to prepare.
 
@@ -181,7 +226,13 @@ references: the E5b polynomials are primitive and Berlekamp-Massey (galois)
 recovers their product from the generated chips, truncation and ``A_SHORT``
 follow the register sequences, dumps and accumulators match a scalar
 sample-by-sample reading of the correlation rules (BOC, wipe, long stage,
-two-chip advances, blanked samples), dump samples follow the code NCO in
+two-chip advances, blanked samples), the codeless monitor's records match a
+scalar sample-by-sample reading of its specification (random settings, rate
+steps, blanked samples, clamped squares, saturated chip sums, breaks,
+restarts, a loss of lock and writes in mid-run), a noise-free component gives
+the squared subcarrier correlation across the 21 delays, the discriminators
+read a known carrier error and code lead, the tap equals a capture on every
+sample, the record entries follow the field layout, dump samples follow the code NCO in
 closed form, carrier cycles follow the Doppler, the conditioning matches a
 scalar reading, the CORDIC and the dB table follow ``atan2`` and
 ``10*log10``, secondary and bit sync find a known offset, the prompt SNR of the
@@ -189,4 +240,5 @@ signal generator is ``2*C/N0*T``, the floating-point blanker restores the
 prompt SNR under 3% DME duty, a reset moves every strobe phase by the release
 cycle, and the check fails on a flipped bit, a
 missing record and an empty memory while it accepts a record written again
-after an error response.
+after an error response, and fails on a flipped bit, a lost entry and a missing
+monitor record.
