@@ -29,10 +29,11 @@ Front end
 
 The front end picks the aiding channel's tap from the engine that owns it and
 holds it in a register. The tap of slot ``s`` for sample ``n`` arrives
-``TAP_LATENCY + s`` cycles after tick ``n``, which is 8 to 15 cycles, so we
-take a snapshot ``TAP_LATENCY + 8`` cycles after the tick. At that point the
-hold register has sample ``n``'s tap for every slot and none of sample
-``n + 1``. The conditioned samples are captured two cycles after each tick (as
+``TAP_LATENCY + s`` cycles after tick ``n`` (8 to 15 cycles) and is in the
+hold register two cycles later, so we take a snapshot ``TAP_LATENCY + 9``
+cycles after the tick. At that point the hold register has sample ``n``'s tap
+for every slot, and slot 0 of sample ``n + 1``, picked in the same cycle,
+lands only after it. The conditioned samples are captured two cycles after each tick (as
 the engines do) into a two-deep history, and the snapshot takes the entry of
 the same sample. A fresh bit tells whether a tap came in since the last
 snapshot, so a channel with no tap reads as idle.
@@ -46,15 +47,15 @@ The rest of the window is a fixed schedule of steps after the snapshot:
    * - Step
      - Work
    * - 1
-     - six 16 by 16 partial products (chip ratio times the code phase, carrier ratio times the aiding rate); the sample index against the restart, start and update points; tap state and generation
+     - 16 by 4 parts (one ratio nibble each) of the products of the chip ratio with the code phase and of the carrier ratio with the aiding rate; the sample index against the restart, start and update points; tap state and generation
    * - 2
-     - start, break, abort, integration end and update apply decided; header of an ending integration taken; first partial sums
-   * - 3 to 5
-     - ``F``, ``PP``, the scaled rate ``RS`` and ``PHI`` of this sample, each 48-bit add in two 24-bit halves
-   * - 5 to 7
-     - ``PHI`` of the next sample, local-oscillator lookup, wipe-off products and sums
+     - start, break, abort, integration end and update apply decided; header of an ending integration taken; pairs of parts added
+   * - 3
+     - the pairs added into 16 by 16 products; ``PHI`` of this sample starts (low half)
+   * - 4 to 7
+     - ``F``, ``PP`` and the scaled rate ``RS``, each 48-bit add in two 24-bit halves; local-oscillator lookup, wipe-off products and sums
    * - 0
-     - the results go to the bank's input registers with the next snapshot
+     - ``PHI`` of the next sample finished, while the results go to the bank's input registers
 
 Run settings are copied into "in force" registers whenever no run is in
 progress and once more when a run starts, so a run never sees a register
@@ -73,7 +74,7 @@ Delay bank
 
 The 21 delays sit in three lanes of seven (``jnd_codeless_lane``). In each
 window a lane visits one delay per cycle, in cycles 0 to 6, and cycle 7 is
-free. A visit is a seven-stage read-modify-write:
+free. A visit is an eight-stage read-modify-write:
 
 .. list-table::
    :header-rows: 1
@@ -89,9 +90,9 @@ free. A visit is a seven-stage read-modify-write:
      - sign applied to the sample; chip sums shifted and clamped for the square
    * - 3
      - chip sums added and saturated, written; ``a + b`` and ``a - b``
-   * - 4
-     - ``(a + b)(a - b)`` and ``a*b``, 17 by 17 and 16 by 16
-   * - 5, 6
+   * - 4, 5
+     - ``(a + b)(a - b)`` and ``a*b``, each as two products with halves of one operand, then their sum
+   * - 6, 7
      - integration sums added in 24-bit halves, saturated and written
 
 The last write of a delay lands in the cycle before its next read, so a lane
@@ -104,7 +105,7 @@ with any chip rate below one chip per sample.
 
 On an integration end the lanes write the old sums into the dump buffer (21
 by 97 bits) in stage 1, and the bank forms the OR of ``A(x)`` over all of them
-as they pass. The buffer holds until the next end, which comes at least 128
+as they pass. The buffer holds until the next end, which comes at least 256
 samples later.
 
 Loop update
@@ -113,13 +114,15 @@ Loop update
 ``jnd_codeless_loop`` starts when the last delay has been dumped. It takes the
 normalization shift from the OR, then for each delay reads the buffer, shifts
 both sums (one barrel shift each) and runs the sequential CORDIC, which does
-one micro-rotation in two cycles (shift, then add) and is done after 33
-cycles. The magnitudes feed a running ``ASYM`` and the registers that the
-flags and the SLL need, so no table of 21 magnitudes is kept. A 22nd CORDIC
+one micro-rotation in three cycles (shift, low half, high half of the adds)
+and is done after 49 cycles. The magnitudes feed two running sums for
+``ASYM`` and the registers that the flags and the SLL need, so no table of 21
+magnitudes is kept. A 22nd CORDIC
 run gives the SLL angle. The filters and the three flag products share one
-17 by 17 multiplier over ten steps. In the unit bench the record's entry 0
-left at most 862 cycles after the tick of ``n_end``, against the bound of
-1,024, and the update's apply sample is decided 1,041 cycles after that tick.
+17 by 17 multiplier over eleven steps, each product in two cycles. In the
+unit bench the record's entry 0 left at most 1,217 cycles after the tick of
+``n_end``, against the bound of 2,048, and the update's apply sample is
+decided 2,066 cycles after that tick.
 
 The loop settings are read once, in the cycle the update starts. The filter
 state starts from 0 when the integration is the first of its run (the header's
@@ -143,7 +146,7 @@ later and no answer without one; entries of type ``0x43``, held while waiting,
 in index order with one sequence number per record, and a record that starts
 with entry 0; the alarm only after an entry 0; exactly one tap of the aiding
 channel in every sample of a run; an integration end only when the last update
-and record are done; one loop update per integration end, within 900 cycles;
+and record are done; one loop update per integration end, within 1,500 cycles;
 and every update ahead of its apply sample.
 
 Unit bench
@@ -155,7 +158,10 @@ every other slot of all eight engines, and a monitored BOC component with a
 random code at 2.5 times the aiding chip rate. ``codeless_ref.py`` is a NumPy
 reference written from the specification, and ``run_codeless.py`` compares
 every entry of every record, every alarm and every register answer with it.
-The symbol push is busy one cycle in eight at random. The cases are:
+The symbol push is busy one cycle in eight at random. The aiding channel is
+channel 13 (engine 1, slot 5), or 63, 15 and 0 in the ``long``,
+``aiding_events`` and ``reset`` cases, so the first and last slot and engine
+are covered. The cases are:
 
 .. list-table::
    :header-rows: 1

@@ -282,8 +282,8 @@ localparam integer MON_ASYM_W = 35;
 localparam integer MON_ERR_W = 16;
 localparam integer MON_GAIN_W = 16;
 localparam integer MON_GAIN_SHIFT_W = 5;
-localparam integer MON_UPDATE_DELAY = 128;
-localparam integer MON_RECORD_BOUND = 1024;
+localparam integer MON_UPDATE_DELAY = 256;
+localparam integer MON_RECORD_BOUND = 2048;
 localparam integer MON_SEQ_W = 8;
 localparam integer MON_FLAGS_W = 5;
 localparam integer MON_FLAG_ABSENT = 0;
@@ -344,5 +344,16 @@ localparam integer AXIL_ADDR_W = 16;
 localparam integer AXIL_DATA_W = 32;
 localparam [1:0] RESP_OKAY = 2'b00;
 localparam [1:0] RESP_SLVERR = 2'b10;
+
+// Unit register bus: window select width, and cycles from a request to its
+// answer, at most
+localparam integer UNIT_SEL_W = 2;
+localparam integer UNIT_RSP_MAX = 16;
+
+// Handoff load results
+localparam integer HO_RESULT_W = 2;
+localparam [HO_RESULT_W-1:0] HO_STARTED = 2'd0;
+localparam [HO_RESULT_W-1:0] HO_BUSY = 2'd1;
+localparam [HO_RESULT_W-1:0] HO_REFUSED = 2'd2;
 
 /* verilator lint_on UNUSEDPARAM */
