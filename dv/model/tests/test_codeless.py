@@ -131,7 +131,7 @@ class ScalarMonitor:
                         running = False
                         pending = None
                     else:
-                        pending = (n + 128, update)
+                        pending = (n + defs.MON_UPDATE_DELAY, update)
                         first, marked, epochs = 0, False, 0
                         sums = [[0, 0] for _ in range(21)]
                         sat = [False] * 21
@@ -272,8 +272,8 @@ def test_records_match_scalar_reading(seed):
     values[regs.MON_SPACING] = int(rng.integers(0, 1 << 28))
     values[regs.MON_CARR_RATIO] = int(rng.integers(0x7000, 0x9000))
     values[regs.MON_SLL_TAP] = int(rng.integers(0, 12))
-    # a 100-chip aiding code near 0.6 chips per sample, with a 2.5 chip ratio: 250 monitored chips per epoch
-    tap = synthetic_tap(count, 100, int(0.6 * (1 << 30)) + 77, int(rng.integers(-1 << 40, 1 << 40)),
+    # a 200-chip aiding code near 0.6 chips per sample, with a 2.5 chip ratio: 500 monitored chips per epoch
+    tap = synthetic_tap(count, 200, int(0.6 * (1 << 30)) + 77, int(rng.integers(-1 << 40, 1 << 40)),
                         rate_steps=[(900, int(rng.integers(-1 << 40, 1 << 40)), int(0.61 * (1 << 30)))])
     samples = random_samples(count, seed)
     model = Monitor(samples, {0: tap}, settings_writes(values), end=count).run()
@@ -286,7 +286,7 @@ def test_square_clamp_and_chip_sum_saturation_set_the_flag():
     samples = CondSamples(np.full((4, 46000), 31), np.full((4, 46000), -32), np.zeros((4, 46000), dtype=bool))
     # chips of about 430 samples of full-scale input need the 16-bit clamp before squaring
     values = settled({regs.MON_CTRL: 0x501, regs.MON_CHIP_RATIO: 0x0010, regs.MON_SUBCARRIER: 1})
-    tap = synthetic_tap(count, 100, int(0.6 * (1 << 30)), 0)
+    tap = synthetic_tap(count, 200, int(0.6 * (1 << 30)), 0)
     model = Monitor(samples, {0: tap}, settings_writes(values), end=count).run()
     compare(model.records, ScalarMonitor(samples, tap, values).run(count))
     assert all(r.sat[10] and r.flags & (1 << defs.MON_FLAG_SATURATED) for r in model.records[1:])
@@ -316,7 +316,7 @@ def test_breaks_restarts_and_lock_loss():
     values = settled({regs.MON_CTRL: 0x107})
     # stopped at 1210 and started again at 1500 (new generation), a generation change at 3100 on an
     # epoch, and a loss of lock reported for the dump on an epoch at 3906
-    tap = synthetic_tap(count, 100, int(0.6 * (1 << 30)), 1 << 38, stops=[(1210, 1500, 2), (3100, 3100, 3)])
+    tap = synthetic_tap(count, 200, int(0.6 * (1 << 30)), 1 << 38, stops=[(1210, 1500, 2), (3100, 3100, 3)])
     samples = random_samples(count, 7)
     epochs = np.flatnonzero(tap.epoch)
     loss = int(epochs[epochs > 3800][0])
@@ -335,7 +335,7 @@ def test_breaks_restarts_and_lock_loss():
 def test_writes_restart_the_run_and_loop_settings_do_not():
     count = 4200
     values = settled({regs.MON_CTRL: 0x107})
-    tap = synthetic_tap(count, 100, int(0.6 * (1 << 30)), 1 << 38)
+    tap = synthetic_tap(count, 200, int(0.6 * (1 << 30)), 1 << 38)
     samples = random_samples(count, 9)
     epochs = [int(e) for e in np.flatnonzero(tap.epoch)]
     # the gain write lands 20 samples before an integration end, away from any update computation
@@ -354,7 +354,7 @@ def test_writes_restart_the_run_and_loop_settings_do_not():
     before = [r for r in result.records if restart <= r.n_end < gain_end]
     after = [r for r in result.records if gain_end <= r.n_end < 3002]
     assert before and after and not any(r.first for r in after)
-    assert before[-1].n_end + 1 >= gain_end - 170
+    assert before[-1].n_end >= gain_end - 340
     assert signed(after[0].pll_phase - before[-1].pll_phase, 48) == signed((after[0].e_p16 * 0x7000) << 16, 48)
     assert signed(before[-1].pll_phase - before[-2].pll_phase, 48) == signed((before[-1].e_p16 * 0x4000) << 16, 48)
 
@@ -362,7 +362,7 @@ def test_writes_restart_the_run_and_loop_settings_do_not():
 def test_update_applies_128_samples_after_the_end():
     count = 2000
     values = settled({regs.MON_CTRL: 0x103})
-    tap = synthetic_tap(count, 100, int(0.6 * (1 << 30)), 0, phase=0)
+    tap = synthetic_tap(count, 200, int(0.6 * (1 << 30)), 0, phase=0)
     samples = random_samples(count, 11)
     result = Monitor(samples, {0: tap}, settings_writes(values), end=count).run()
     first, second = result.records[:2]

@@ -5,7 +5,7 @@ import shutil
 
 import pytest
 
-from jndmodel import check, codes, context, defs, regs, siggen
+from jndmodel import check, codeless, codes, context, defs, regs, siggen
 from jndmodel.cases import Case
 from jndmodel.top import read_host_log, replay
 from fakebench import write_axi_log, write_host_log
@@ -42,7 +42,7 @@ def build_case(directory, present=True, reads=None):
         write_host_log(directory, {})
         first = replay(directory).segments[0]
         access = [a for a in first_accesses(directory) if a.addr == WINDOW + regs.MON_RECORD_COUNT][0]
-        count = sum(1 for r in first.monitor.records if r.n_end + 140 < access.sample)
+        count = sum(1 for r in first.monitor.records if r.n_end + codeless.RECORD_SAMPLES < access.sample)
         reads = {WINDOW + regs.MON_CTRL: 0x107, WINDOW + regs.MON_RECORD_COUNT: count}
     write_host_log(directory, reads)
     return write_axi_log(directory)

@@ -75,8 +75,9 @@ def build(case):
     case.w(case.monitor_reg(reg.MON_CODE_OFFSET), round(0.01 * 2 ** 32))
     case.rv(case.monitor_reg(reg.MON_STATUS))
 
-    # a loop gain 40 samples before an integration ends changes the next update and nothing else
-    case.wait(epoch_after(sat, REPROGRAM + 600) - 40)
+    # a loop gain 15 samples before an integration ends changes its update and nothing else; the
+    # update before was computed by the record bound, 256 samples after its integration ended
+    case.wait(epoch_after(sat, REPROGRAM + 600) - 15)
     case.w(case.monitor_reg(reg.MON_SLL_K1), SLL_K1 // 2)
 
     # the aiding channel stopped, then started again with a new generation

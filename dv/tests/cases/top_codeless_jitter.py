@@ -14,7 +14,7 @@ on every sample from the records (PHI on n_end, the PLL rate and the step from e
 measured phase error of each integration is the mean of truth minus PHI over its samples, modulo
 half a cycle. sigma_d is the spread of eP16 less that error (G_d = 1 for eP16 in cycles), and
 2*B_eq*T_c is the summed squared response of the mean phase error to one unit of discriminator
-noise, for the loop as built with its update 128 samples into the next integration.
+noise, for the loop as built with its update MON_UPDATE_DELAY samples after the integration end.
 """
 
 import math
@@ -25,7 +25,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import (MonitoredComponent, Satellite, carrier_rate_word, code_rate_word, exact_doppler,  # noqa: E402
-                    plain_secondary, E5B_CHIP_RATE, SAMPLE_RATE)
+                    load_localparams, plain_secondary, E5B_CHIP_RATE, SAMPLE_RATE)
 from top_e5b_track import fast_lock_profile  # noqa: E402
 from top_codeless_pullin import PLL_K1, PLL_K2  # noqa: E402
 
@@ -41,7 +41,7 @@ MONITOR_PHASE = -0.9
 SETTLE = 20
 UPDATES = 400
 TOLERANCE = 0.15
-UPDATE_DELAY = 128
+UPDATE_DELAY = load_localparams("jnd_defs.vh").MON_UPDATE_DELAY
 SWITCH = SAMPLES - 700
 
 
