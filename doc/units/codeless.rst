@@ -138,6 +138,17 @@ taken, so the 26 entries go out back to back whenever the symbol push is free.
 The sequence number of a record is latched when it starts, and ``MONITOR_ALARM``
 pulses in the cycle after entry 0 is taken.
 
+In the block
+------------
+
+``jnd_top`` instantiates the monitor in a generate block under
+``CODELESS_EN``, so a build without it keeps none of its logic and reports it
+absent in ``CAPS``. The monitor's answers are OR-ed into the unit register bus
+without a register, because the host registers them itself. Record entries
+join the DMA's symbol push in cycles in which the loop pushes no symbol
+(``mon_sym_ready = !sym_valid``), and the DMA sees the loop's data whenever
+the loop pushes.
+
 Checker
 -------
 
@@ -188,6 +199,17 @@ are covered. The cases are:
    * - ``echo_verilator``
      - ``spoof_echo`` under Verilator
 
-The bench does not test the tap of an absent engine, reads of loop settings
-written in the cycles of an update (order free), or the top-level merge into
-the symbol queue.
+The bench does not test the tap of an absent engine or reads of loop settings
+written in the cycles of an update (order free).
+
+At the top level, ``top_codeless_smoke`` aids the monitor with a tracked
+channel through the real engine taps and host, and checks the register window,
+the framing of every entry in the symbol ring, one record per aiding epoch and
+the peak of the shape at the prompt. Its satellite sends the pilot alone: with
+data and pilot of equal power in quadrature, as the other top-level cases
+render them, the complex square of each chip is ``2j*d*p``, whose sign changes
+from chip to chip, and the sums average to nothing. The same holds for any
+other component of similar power in quadrature that shares the monitored
+component's chip timing and subcarrier. A component with another subcarrier
+mostly cancels in the chip sums already ("Codeless Processing of BOC Modulated
+Signals", section II).
