@@ -432,6 +432,8 @@ class Monitor:
                     if mode == "run":
                         result.aborts.append(n)
                         result.run_spans.append((run["start"], n))
+                    elif mode == "wait" and n > waiting_from:
+                        result.waiting_spans.append((waiting_from, n))
                     pending = None
                     run = None
                     mode = "wait" if registers.enable else "off"

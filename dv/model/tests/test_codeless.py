@@ -551,3 +551,18 @@ def test_tap_record_follows_the_channel_state_of_every_sample():
         assert bool(tap.epoch[n]) == epoch, n
         assert tap.input[n] == (2 if n >= restart else 1), n
     assert sum(tap.epoch) >= 17
+
+
+def test_waiting_spans_run_through_writes():
+    """MON_STATUS shows waiting from an abort until the next run, across further writes, and stops
+    at a disable."""
+    count = 3000
+    values = settled({regs.MON_CTRL: 0x101})
+    tap = synthetic_tap(count, 200, int(0.6 * (1 << 30)), 0)
+    writes = settings_writes(values) + [Write(600, regs.MON_AID, 5), Write(900, regs.MON_SPACING, 1 << 20),
+                                        Write(1400, regs.MON_AID, 0), Write(2400, regs.MON_CTRL, 0)]
+    result = Monitor(random_samples(count, 3), {0: tap}, writes, end=count).run()
+    restart = min(int(e) for e in np.flatnonzero(tap.epoch) if e >= 1402)
+    assert result.waiting_spans == [(0, 3), (602, 902), (902, 1402), (1402, restart)]
+    assert result.run_spans == [(3, 602), (restart, 2402)]
+    assert not result.breaks

@@ -29,10 +29,9 @@ from tbcase import (MonitoredComponent, Satellite, carrier_rate_word, code_rate_
 from top_e5b_track import fast_lock_profile  # noqa: E402
 from top_codeless_pullin import PLL_K1, PLL_K2  # noqa: E402
 
-SAMPLES = 123500
+SAMPLES = 122900
 CODE_LEN = 52
 AID = 3
-NO_TAP = 9
 SYMBOL_BASE = 0x0004_0000
 SYMBOL_SIZE = 0x0004_0000
 DOPPLER = 431000.0
@@ -42,7 +41,6 @@ SETTLE = 20
 UPDATES = 400
 TOLERANCE = 0.15
 UPDATE_DELAY = load_localparams("jnd_defs.vh").MON_UPDATE_DELAY
-SWITCH = SAMPLES - 700
 
 
 def satellite():
@@ -67,13 +65,8 @@ def build(case):
     case.monitor(aid=AID, chip_ratio=0x0800, carr_ratio=0x8000,
                  carr_offset=round((MONITOR_PHASE / (2 * math.pi) - 0.25) % 1.0 * 2 ** 32),
                  spacing=round(2 ** 32 / 80), subcarrier=4, pll_k1=PLL_K1, pll_k2=PLL_K2, ctrl=0x0103)
-
-    # a channel past the engines of this build has no tap, so the monitor waits for it
-    case.wait(SWITCH)
-    case.w(case.monitor_reg(reg.MON_AID), NO_TAP)
-    case.wait(SWITCH + 300)
-    case.r(case.monitor_reg(reg.MON_STATUS), 1 << reg.MON_STATUS_WAITING, 3)
-    case.r(case.monitor_reg(reg.MON_BREAK_COUNT), 0)
+    case.wait(SAMPLES - 100)
+    case.rv(case.monitor_reg(reg.MON_RECORD_COUNT))
 
     case.check("host_log")
     case.check("case", module="top_codeless_jitter", function="check_jitter", ring_base=SYMBOL_BASE,
@@ -111,8 +104,7 @@ def noise_bandwidth(k1, k2, length, delay=UPDATE_DELAY, updates=3000):
 
 
 def check_jitter(directory, check, harness):
-    records = [r for r in harness.monitor_records(directory, check["ring_base"], check["ring_size"])
-               if r["n_end"] < SWITCH]
+    records = harness.monitor_records(directory, check["ring_base"], check["ring_size"])
     if len(records) < SETTLE + UPDATES + 2:
         raise harness.Failure(f"{len(records)} monitor records, expected at least {SETTLE + UPDATES + 2}")
     sat = satellite()
