@@ -1,9 +1,12 @@
 """The aiding channel changed by a MON_AID write: to an idle channel, to a channel the build does not have, and back.
 
 MON_AID is a run setting, so each write abandons the run before sample m + 2 and the monitor
-waits for the new channel. A write is no break: MON_BREAK_COUNT must stay 0. The idle channel is
-started later and the run begins on its start sample, a channel past the engines of this build
-has no tap and keeps the monitor waiting, and the last write brings back the first channel. The
+waits for the new channel. A write is no break: MON_BREAK_COUNT must stay 0. The first write is
+answered so that m + 2 is the sample that would end an integration, which must then give no record
+(the collision table of the specification). The idle channel is started later and the run begins
+on its start sample, a channel past the engines of this build has no tap and keeps the monitor
+waiting, and the last write brings back the first channel. Both channels hold the exact rates of
+the open-service signal (loop gains 0), so their epochs fall where the stimulus puts them. The
 reduced build with one engine (channels 0 to 7) keeps the run short.
 """
 
@@ -15,6 +18,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import (MonitoredComponent, Satellite, code_rate_word, exact_doppler, plain_secondary,  # noqa: E402
                     E5B_CHIP_RATE)
 from top_e5b_track import fast_lock_profile  # noqa: E402
+from top_codeless_events import epoch_after  # noqa: E402
 
 SAMPLES = 6000
 CODE_LEN = 52
@@ -38,15 +42,17 @@ def build(case):
     sat.render(case)
     MonitoredComponent(sat, chip_ratio=0.5, sc_half=4, paths=[dict(amplitude=1.5, phase=-0.9)], seed=17).render(case)
     sec = plain_secondary(case)
-    case.profile(0, fast_lock_profile())
+    case.profile(0, [0] * 8 + fast_lock_profile()[8:])
     case.queue(1, SYMBOL_BASE, SYMBOL_SIZE)
     start, frac, phase = sat.aligned_start(450)
-    case.start_channel(FIRST, sat.words(case, start, frac, phase, sec, doppler_error=10.0))
+    case.start_channel(FIRST, sat.words(case, start, frac, phase, sec))
     case.monitor(aid=FIRST, chip_ratio=0x0800, carr_ratio=0x8000,
                  carr_offset=round((-0.9 / (2 * math.pi) - 0.25) % 1.0 * 2 ** 32), spacing=round(2 ** 32 / 80),
                  subcarrier=4, ctrl=0x0101)
 
-    case.wait(TO_IDLE)
+    # the write is answered about nine cycles after the WAIT sample begins, so the monitor's m is the
+    # sample after it and m + 2 the open-service epoch; the check below makes sure of that
+    case.wait(epoch_after(sat, TO_IDLE) - 3)
     case.w(case.monitor_reg(reg.MON_AID), SECOND)
     case.wait(TO_IDLE + 300)
     case.r(case.monitor_reg(reg.MON_STATUS), 1 << reg.MON_STATUS_WAITING, 3)
@@ -54,7 +60,7 @@ def build(case):
 
     case.wait(SECOND_START - 150)
     start, frac, phase = sat.aligned_start(SECOND_START)
-    case.start_channel(SECOND, sat.words(case, start, frac, phase, sec, doppler_error=-10.0))
+    case.start_channel(SECOND, sat.words(case, start, frac, phase, sec))
 
     case.wait(TO_ABSENT)
     case.w(case.monitor_reg(reg.MON_AID), NO_TAP)
@@ -78,6 +84,14 @@ def check_runs(directory, check, harness):
     records = harness.monitor_records(directory, check["ring_base"], check["ring_size"])
     runs = [(r["channel"], r["n_end"]) for r in records if r["first"]]
     text = f"{len(records)} records, runs (channel, first record's end) {runs}"
+
+    # the first MON_AID write must abandon the run on the sample that would end its integration
+    write = [e for e in harness.host_log(directory) if e["command"] == "W" and e["addr"] == 0x0904][1]
+    abort = (write["cycle"] - 1) // 8 + 2
+    first_run = [r["n_end"] for r in records if r["channel"] == FIRST and r["n_end"] < abort]
+    if len(first_run) < 2 or abort - first_run[-1] != first_run[-1] - first_run[-2]:
+        raise harness.Failure(f"the first switch takes effect on sample {abort}, not on the integration end "
+                              f"after {first_run[-2:]}, so the case no longer tests that collision")
     if [channel for channel, _ in runs] != [FIRST, SECOND, FIRST]:
         raise harness.Failure("expected runs on the first channel, the second and the first again: " + text)
     if any(TO_ABSENT + 2 < r["n_end"] < BACK + 2 for r in records):
