@@ -24,19 +24,19 @@ RESET_CYCLES = 11
 RESET_AFTER = 2200
 
 
-def satellite():
-    sat = Satellite(3, (0x0456, 0x1234), (0x0321, 0x0FED), CODE_LEN, exact_doppler(97000.0), 200, phase=1.3)
+def satellite(fe_input=3):
+    sat = Satellite(fe_input, (0x0456, 0x1234), (0x0321, 0x0FED), CODE_LEN, exact_doppler(97000.0), 200, phase=1.3)
     sat.rate = code_rate_word(E5B_CHIP_RATE) / (1 << 30)
     return sat
 
 
-def program(case, sat, channel, earliest, offset, ctrl):
+def program(case, sat, channel, earliest, offset, ctrl, aid_extra=0):
     case.profile(0, fast_lock_profile())
     case.queue(1, SYMBOL_BASE, SYMBOL_SIZE)
     sec = plain_secondary(case)
     start, frac, phase = sat.aligned_start(earliest, offset)
     case.start_channel(channel, sat.words(case, start, frac, phase, sec, doppler_error=15.0))
-    case.monitor(aid=channel, chip_ratio=0x0800, carr_ratio=0x8000,
+    case.monitor(aid=channel | aid_extra, chip_ratio=0x0800, carr_ratio=0x8000,
                  carr_offset=round((-0.4 / (2 * math.pi) - 0.25) % 1.0 * 2 ** 32), spacing=round(2 ** 32 / 80),
                  subcarrier=4, ctrl=ctrl)
 
@@ -46,6 +46,8 @@ def build(case):
     case.noise(SAMPLES + 64)
     sat = satellite()
     sat.render(case)
+    copy = satellite(2)
+    copy.render(case)
     MonitoredComponent(sat, chip_ratio=0.5, sc_half=4, paths=[dict(amplitude=1.5, phase=-0.4)], seed=16).render(case)
 
     program(case, sat, 62, 420, 0, 0x0101)
@@ -61,7 +63,7 @@ def build(case):
         case.r(case.monitor_reg(offset), 0)
     # WAIT then RESET puts cycle 0 of the new count at 8 * reset_sample + 3 + RESET_CYCLES
     released = (8 * reset_sample + 3 + RESET_CYCLES) // 8
-    program(case, sat, 7, 300, released, 0x0201)
+    program(case, copy, 7, 300, released, 0x0201, (3 << reg.MON_AID_INPUT_LSB) | (1 << reg.MON_AID_OWN_INPUT))
     case.wait(SAMPLES - released - 100)
     case.rv(case.monitor_reg(reg.MON_RECORD_COUNT))
     case.rv(case.monitor_reg(reg.MON_STATUS))
@@ -82,4 +84,10 @@ def check_sequence(directory, check, harness):
             raise harness.Failure(f"records {name} the reset have sequence numbers {[r['seq'] for r in records]}")
     if {r["channel"] for r in after} != {7} or {r["int_len"] for r in after} != {2}:
         raise harness.Failure("records after the reset do not follow the new programming")
-    return f"{len(before)} records before the reset and {len(after)} after it, each numbered from 0"
+    # the monitored component is on input 3 only, so the prompt stands out only if OWN_INPUT took it
+    prompt = sum(r["m_p"] << r["shift"] for r in after[1:])
+    far = sum(r["m_off"] << r["shift"] for r in after[1:])
+    if prompt < 2 * far:
+        raise harness.Failure(f"after the reset the prompt ({prompt}) is not twice delays 0 and 20 together ({far})")
+    return (f"{len(before)} records before the reset and {len(after)} after it, each numbered from 0; after it the "
+            f"prompt is {prompt / max(far, 1):.1f} times delays 0 and 20 together")
