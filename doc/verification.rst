@@ -273,6 +273,38 @@ seconds together, about 5 minutes of wall time two at a time.
      - Reset in mid-tracking, then both channels restarted on the other satellite: records of both reset periods against the model (DR-2)
      - restart after reset on a new satellite
      - 18 s
+   * - ``top_codeless_shape``
+     - Passive codeless monitoring of a BOC component with a random code (half the aiding chip rate, four subcarrier half periods a chip) on a carrier 1.0625 times the aiding one, aided by channel 13 warm-started locked: every monitor record and symbol against the model, the records among the symbols, FIRST, the mean 21-delay shape peaking at the prompt and a steady carrier phase
+     - blanked samples in a run, loop symbols and monitor entries in one queue
+     - 31 s
+   * - ``top_codeless_pullin``
+     - Codeless PLL and SLL closed from a replica 0.05 monitored chip ahead and a carrier 0.1 cycle behind, with an aiding channel that holds exact rates: over the last 10 of 32 records the carrier error stays within 0.04 cycle (0.02 on average) and the replica within 0.02 chip (0.01 on average), records against the model
+     - 
+     - 29 s
+   * - ``top_codeless_spoof``
+     - A clean component, then a copy 0.08 chip late, then neither: no flag while clean, ASYMMETRY alone with the copy, POWER_LOW always and ABSENT on most records without the component, ``MONITOR_ALARM`` clear before and set after, records against the model
+     - 
+     - 25 s
+   * - ``top_codeless_jitter``
+     - Phase jitter of the codeless PLL against ``(sigma_d/G_d)*sqrt(2*B_eq*T_c)`` over 400 updates, with the conditions in the case's docstring, on the build with one engine; ``PHI`` rebuilt from the records must reach the next record's value; 426 records against the model
+     - 
+     - 42 s
+   * - ``top_codeless_events``
+     - Under a running monitor: a run setting in mid-integration, a loop gain between updates, the aiding channel stopped and started again, a restart apply and a loss of lock (``AID_LOCK_LOST``): runs, generations, ``MON_STATUS``, ``MON_BREAK_COUNT`` and ``MON_RECORD_COUNT`` against the model
+     - break on a generation change, loss of lock mid-run
+     - 20 s
+   * - ``top_codeless_reset``
+     - Reset 70 samples after an integration ends, the window read as reset in the first access after it, the monitor programmed again with ``OWN_INPUT``: sequence numbers from 0 in both reset periods, records against the model
+     - reset in mid-integration, first access after reset
+     - 20 s
+   * - ``top_codeless_aid_switch``
+     - ``MON_AID`` written to an idle channel (on the sample that ends an integration), to a channel the one-engine build lacks and back: no break, waiting until the new channel runs, records against the model
+     - write on an integration end, channel without a tap
+     - 10 s
+   * - ``top_codeless_absent_build``
+     - ``top_e5b_track`` on the build without the monitor: CAPS without it, every access to 0x0900 SLVERR with reads of 0, tracking and records against the model
+     - 
+     - 19 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -284,6 +316,13 @@ directly. We check that every one of 64 coincident updates is in force on the
 apply sample (its capture on that sample shows the new rates) and that no
 update was late, which bounds the latency by 84 samples plus the slot offset,
 679 cycles.
+
+The codeless PLL's jitter figure is the ratio of the measured phase jitter to
+``(sigma_d/G_d)*sqrt(2*B_eq*T_c)`` ("Codeless Processing of BOC Modulated
+Signals", section III-B), with ``sigma_d`` and the phase error taken from the
+records and the stimulus and ``2*B_eq*T_c`` from the loop as built. The
+specification sets no target for it, so the case holds it to the 15% of the
+PLL jitter target. With 400 updates the ratio itself scatters by about 8%.
 
 .. list-table::
    :header-rows: 1
@@ -297,6 +336,10 @@ update was late, which bounds the latency by 84 samples plus the slot offset,
      - 9,000 cycles
      - 678 cycles
      - ``top_64ch_epoch``
+   * - Codeless PLL phase jitter against the linear bound, 400 updates
+     - within 15%
+     - ratio 0.901
+     - ``top_codeless_jitter``
    * - Dump to NCO update, 64 channels on one sample
      - 700 cycles
      - at most 679 cycles (no late update, all applied on dump + 84)
@@ -386,7 +429,7 @@ the testbench alone. No test has run under Verilator with the whole design,
 because its C++ build did not finish within 45 minutes on this machine, so the
 bench was run under Verilator only against a stand-in of the top outside the
 repository. Not covered at the top level are acquisition and handoff, the
-blanker, the notch and the codeless monitor (not built), secondary and bit sync
+blanker and the notch (not built), secondary and bit sync
 reached by the loop itself (covered on the loop bench), accumulator saturation
 (covered on the engine bench), the loop debug window, a full symbol FIFO, and
 epochs closer than 4,096 samples.
