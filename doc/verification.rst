@@ -322,7 +322,8 @@ The codeless PLL's jitter figure is the ratio of the measured phase jitter to
 Signals", section III-B), with ``sigma_d`` and the phase error taken from the
 records and the stimulus and ``2*B_eq*T_c`` from the loop as built. The
 specification sets no target for it, so the case holds it to the 15% of the
-PLL jitter target. With 400 updates the ratio itself scatters by about 8%.
+PLL jitter target. With 400 updates the ratio depends on the noise: model runs
+of the same case with the host timing shifted gave 0.90 to 1.14.
 
 .. list-table::
    :header-rows: 1
