@@ -4,8 +4,9 @@ The monitored BOC component is clean at first, so no record may carry a flag. Fr
 copy of it 0.08 chip late and 0.8 times as strong is added, as a spoofer or a close echo would, and
 the records must show ASYMMETRY. From COPY_UNTIL both are gone while the open-service signal stays,
 as when a spoofer sends only the open-service signal, and the records must show POWER_LOW, and
-ABSENT on most of them. The alarm is enabled for these flags, so INT_STATUS bit 21 must be clear while the
-component is clean and set after the copy appears. Monitoring is passive, and the aiding channel's
+ABSENT on most of them. The alarm is enabled for these flags, so INT_STATUS bit 21 must be clear
+while the component is clean and set after the copy appears, and irq[3], with only that bit
+enabled, must first rise after the copy appears. Monitoring is passive, and the aiding channel's
 loop gains are 0 so that it holds the exact rates of the open-service signal.
 """
 
@@ -47,6 +48,7 @@ def build(case):
     sec = plain_secondary(case)
     case.profile(0, [0] * 8 + fast_lock_profile()[8:])
     case.queue(1, SYMBOL_BASE, SYMBOL_SIZE)
+    case.w(reg.REG_INT_ENABLE, 1 << ALARM_BIT)
     start, frac, phase = sat.aligned_start(450)
     case.start_channel(AID, sat.words(case, start, frac, phase, sec))
     case.monitor(aid=AID, chip_ratio=0x0800, carr_ratio=0x8000, carr_offset=round((0.3 / (2 * math.pi) - 0.25) % 1.0
@@ -117,4 +119,10 @@ def check_alarm(directory, check, harness):
     if seen != [0, 1, 1]:
         raise harness.Failure(f"MONITOR_ALARM (bit {ALARM_BIT}) read {seen} before the copy, after it and at the "
                               f"end, expected [0, 1, 1]")
-    return "MONITOR_ALARM clear while clean, set after the copy, and set again after a clear"
+    # with only MONITOR_ALARM enabled, irq[3] must first rise after the copy appears
+    rises = [int(t[0]) for t in harness.read_lines(directory / "irq_log.txt") if int(t[1], 16) >> 3 & 1]
+    if not rises or rises[0] < 8 * CLEAN_UNTIL:
+        raise harness.Failure(f"irq[3] first high at cycle {rises[0] if rises else None}, expected after cycle "
+                              f"{8 * CLEAN_UNTIL}")
+    return (f"MONITOR_ALARM clear while clean, set after the copy, and set again after a clear; irq[3] first "
+            f"high at cycle {rises[0]}")
