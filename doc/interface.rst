@@ -245,6 +245,8 @@ pre-guard). The quantities are:
      - post-guard count, 8 bits, reset 0
    * - ``N``
      - training count, 18 bits, reset 0
+   * - ``R``
+     - excess count, 12 bits, 0 to ``BLANK_RUN_MAX`` (2,048), reset 0
 
 In period ``t`` the blanker presents sample ``y = x[t - 128]`` to the notch,
 replaced by 0 and flagged when ``u[t - 128]`` or ``o[t - 128]`` is set. Then it
@@ -261,32 +263,57 @@ works through these steps, in this order:
    of several crossings merge.
 3. Counting. If ``o[t - 128]`` is set, ``BLANK_COUNT`` increments (it stays at
    ``2^32 - 1``) and the duty count of the current window increments.
-4. Estimate. If ``EN`` is set and ``y`` is not flagged,
-   ``S = S - (S >> k) + p`` with ``p`` the power of ``y``. Otherwise ``S``
-   holds.
-5. Training. If ``N`` is not 0 it decreases by 1.
+4. Estimate. If ``EN`` is set, ``u[t - 128]`` is clear, and either
+   ``o[t - 128]`` is clear or ``R`` is ``BLANK_RUN_MAX``,
+   ``S = S - (S >> k) + p`` with ``p`` the power of ``x[t - 128]`` as it came
+   in (before any replacement by 0). Otherwise ``S`` holds.
+5. Excess. If ``o[t - 128]`` is set, ``R`` increases by 1 unless it is
+   ``BLANK_RUN_MAX``. If ``o[t - 128]`` and ``u[t - 128]`` are both clear,
+   ``R`` decreases by 1 unless it is 0. Otherwise ``R`` holds.
+6. Training. If ``N`` is not 0 it decreases by 1.
 
 A presented sample is final, because a crossing can mark at most
-``BLANK_PRE_MAX`` (127) samples back. Only samples that reach the notch
-unflagged update the estimate, which therefore lags the detection by 128
-samples. Samples already blanked upstream (a missing strobe) are never tested
-and never update ``S``, but the blanker still marks them when they fall in a
-window. ``S`` cannot overflow. It stays below ``2^(k+11) + 2^k``, and below
+``BLANK_PRE_MAX`` (127) samples back. In normal operation only samples that
+reach the notch unflagged update the estimate, which therefore lags the
+detection by 128 samples. Samples already blanked upstream (a missing
+strobe) are never tested and never update ``S``, but the blanker still marks
+them when they fall in a window. ``S`` cannot overflow. It stays below ``2^(k+11) + 2^k``, and below
 ``2^27`` even after a write of any 27-bit value.
 
 Clearing ``EN`` stops new crossings and freezes ``S``, but a window already
 marked is still blanked and a running post-guard runs out. With ``EN`` clear
 and no window open the blanker is a delay of 128 samples.
 
+Recovery. Because blanked samples do not update ``S``, an estimate far below
+the real floor would otherwise blank nearly every sample for good. That
+happens after reset (``S`` is 0, so every sample of nonzero power crosses),
+after a change of ``k`` without a new ``BLANK_FLOOR``, and after a step up in
+the noise. The excess count ``R`` rises by one for every presented sample this
+blanker marked and falls by one for every sample presented unflagged. Once it
+reaches ``BLANK_RUN_MAX`` the marked samples update ``S`` as well, with their
+power as they came in, until an unflagged sample brings ``R`` below the
+limit. ``S`` then climbs towards the floor with the usual time constant of
+``2^k`` samples, fewer samples cross, and ``R`` falls back. For example, after
+reset with ``EN`` set, a steady noise input is blanked for at least the first
+2,048 samples that reach the notch before the estimate starts to learn.
+Samples from missing strobes count neither way, and no register reads or
+writes ``R``. A DME pulse pair 20 dB above
+the noise crosses a threshold of 8.0 for about 950 samples at 56.25 MS/s (two
+pulses of 3.5 us, 12 us apart), about 1,330 with both guards at their
+largest. So a pair raises ``R`` by less than ``BLANK_RUN_MAX``, and the quiet
+time between pairs at 3% duty (about 13,000 samples on average) brings it
+back to 0. Only pairs that overlap closely enough to blank 2,048 samples more
+than they leave clear reach the estimate.
+
 Training. A ``BLANK_CTRL`` write with ``TRAIN`` set loads ``N = 4 * 2^k`` in
 the period in which the write takes effect, using the ``k`` of that write. For
 those ``4 * 2^k`` periods nothing crosses, and the estimate learns the floor
-from every unflagged sample. After reset ``S`` is 0, and with ``S`` at 0 every
-sample of nonzero power crosses the threshold, so software either trains the
-estimate or writes ``BLANK_FLOOR`` before it relies on the blanker. A pulse
-inside the training period raises the estimate for a while. The blanker then
-still catches pulses more than about ``T`` times that level, and the estimate
-settles back because the blanked samples no longer update it.
+from every unflagged sample. Software should still train the estimate or write
+``BLANK_FLOOR`` before it relies on the blanker, because the recovery above
+blanks a few thousand good samples first. A pulse inside the training period
+raises the estimate for a while. The blanker then still catches pulses more
+than about ``T`` times that level, and the estimate settles back because the
+blanked samples no longer update it.
 
 Duty. The duty count covers windows of ``2^w`` periods (``w`` from 8 to 24,
 other values act as 24). The first window begins with period 0 after reset,
