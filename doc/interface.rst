@@ -246,7 +246,7 @@ pre-guard). The quantities are:
    * - ``N``
      - training count, 18 bits, reset 0
    * - ``R``
-     - excess count, 12 bits, 0 to ``BLANK_RUN_MAX`` (2,048), reset 0
+     - excess count, 14 bits, 0 to ``BLANK_RUN_MAX`` (8,192), reset 0
 
 In period ``t`` the blanker presents sample ``y = x[t - 128]`` to the notch,
 replaced by 0 and flagged when ``u[t - 128]`` or ``o[t - 128]`` is set. Then it
@@ -295,15 +295,20 @@ power as they came in, until an unflagged sample brings ``R`` below the
 limit. ``S`` then climbs towards the floor with the usual time constant of
 ``2^k`` samples, fewer samples cross, and ``R`` falls back. For example, after
 reset with ``EN`` set, a steady noise input is blanked for at least the first
-2,048 samples that reach the notch before the estimate starts to learn.
-Samples from missing strobes count neither way, and no register reads or
-writes ``R``. A DME pulse pair 20 dB above
-the noise crosses a threshold of 8.0 for about 950 samples at 56.25 MS/s (two
+8,192 samples (146 us) that reach the notch before the estimate starts to
+learn. Samples from missing strobes count neither way, and no register reads
+or writes ``R``.
+
+The limit is set well above what DME leaves. A pulse pair 20 dB above the
+noise crosses a threshold of 8.0 for about 950 samples at 56.25 MS/s (two
 pulses of 3.5 us, 12 us apart), about 1,330 with both guards at their
-largest. So a pair raises ``R`` by less than ``BLANK_RUN_MAX``, and the quiet
-time between pairs at 3% duty (about 13,000 samples on average) brings it
-back to 0. Only pairs that overlap closely enough to blank 2,048 samples more
-than they leave clear reach the estimate.
+largest, and the quiet time between pairs at 3% duty (about 13,000 samples on
+average) brings ``R`` back down. Pairs arrive at random, though, and with the
+largest guards a few of them close together, plus the noise crossings, can
+raise ``R`` to several thousand. The unit bench case
+``front_blanker_dme_recovery`` plays 10 ms of such pulses with the largest
+guards, a threshold of 8.0 and ``k`` = 6, reports the peak of ``R`` and
+requires that the recovery never acts.
 
 Training. A ``BLANK_CTRL`` write with ``TRAIN`` set loads ``N = 4 * 2^k`` in
 the period in which the write takes effect, using the ``k`` of that write. For
