@@ -47,6 +47,8 @@ bind jnd_blanker jnd_blanker_chk u_blanker_chk (
     .own_line_q     (own_line_q),
     .filled_q       (filled_q),
     .count_q        (count_q),
+    .run_q          (run_q),
+    .floor_q        (floor_q),
     .blank_ev_sat   (blank_ev_sat),
     .blank_rsp_valid(blank_rsp_valid),
     .blank_rsp_rdata(blank_rsp_rdata)

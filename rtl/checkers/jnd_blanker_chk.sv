@@ -16,10 +16,16 @@ module jnd_blanker_chk #(
     input logic [126:0] own_line_q,
     input logic [  6:0] filled_q,
     input logic [ 31:0] count_q,
+    input logic [ 13:0] run_q,
+    input logic [ 26:0] floor_q,
     input logic         blank_ev_sat,
     input logic         blank_rsp_valid,
     input logic [ 31:0] blank_rsp_rdata
 );
+
+  `include "jnd_defs.vh"
+
+  localparam logic [BLANK_RUN_W-1:0] RUN_MAX = BLANK_RUN_MAX[BLANK_RUN_W-1:0];
 
   default clocking @(posedge clk);
   endclocking
@@ -121,6 +127,36 @@ module jnd_blanker_chk #(
       count_q
   ) == 32'hFFFF_FFFE)
   else $error("jnd_blanker %m: saturation event with the count at %0d", count_q);
+
+  // Excess count and the estimate. A sample the blanker marked may update the
+  // floor only while the excess count is at its limit.
+  a_run_bounded :
+  assert property (run_q <= RUN_MAX)
+  else $error("jnd_blanker %m: excess count %0d beyond its limit", run_q);
+
+  a_run_steps :
+  assert property ($past(
+      rst_n
+  ) && run_q != $past(
+      run_q
+  ) |-> $past(
+      step_q[6]
+  ) && (run_q == $past(
+      run_q
+  ) + 1'b1 || run_q == $past(
+      run_q
+  ) - 1'b1))
+  else $error("jnd_blanker %m: excess count moved from %0d to %0d", $past(run_q), run_q);
+
+  a_marked_floor_held :
+  assert property ($past(
+      rst_n
+  ) && $past(
+      step_q[6] && out_own_q && run_q != RUN_MAX
+  ) |-> floor_q == $past(
+      floor_q
+  ))
+  else $error("jnd_blanker %m: a marked sample updated the floor below the excess limit");
 
   // Register answers
   a_rdata_idle_zero :

@@ -65,6 +65,7 @@ module jnd_blanker #(
   localparam [2:0] W_STATUS = BLANK_STATUS[4:2];
 
   localparam [BLANK_TOTAL_W-1:0] COUNT_MAX = {BLANK_TOTAL_W{1'b1}};
+  localparam [BLANK_RUN_W-1:0] RUN_MAX = BLANK_RUN_MAX[BLANK_RUN_W-1:0];
 
   // Phase steps as a one-hot ring, aligned on every tick
   reg [7:0] step_q;
@@ -296,8 +297,11 @@ module jnd_blanker #(
   // 4, marks and decay 5, update 6).
   reg [         CS_W-1:0] out_i_q;
   reg [         CS_W-1:0] out_q_q;
+  reg [         CS_W-1:0] out_raw_i_q;
+  reg [         CS_W-1:0] out_raw_q_q;
   reg                     out_flag_q;
   reg                     out_own_q;
+  reg                     out_upstream_q;
   reg [BLANK_POWER_W-1:0] power_in_q;
   reg [BLANK_POWER_W-1:0] power_out_q;
 
@@ -319,7 +323,7 @@ module jnd_blanker #(
       power_out_q <= {BLANK_POWER_W{1'b0}};
     end else begin
       power_in_q  <= power(cond_i, cond_q);
-      power_out_q <= power(out_i_q, out_q_q);
+      power_out_q <= power(out_raw_i_q, out_raw_q_q);
     end
   end
 
@@ -432,17 +436,23 @@ module jnd_blanker #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_addr_q <= {LINE_ADDR_W{1'b0}};
-      out_i_q      <= {CS_W{1'b0}};
-      out_q_q      <= {CS_W{1'b0}};
-      out_flag_q   <= 1'b1;
-      out_own_q    <= 1'b0;
+      write_addr_q   <= {LINE_ADDR_W{1'b0}};
+      out_i_q        <= {CS_W{1'b0}};
+      out_q_q        <= {CS_W{1'b0}};
+      out_raw_i_q    <= {CS_W{1'b0}};
+      out_raw_q_q    <= {CS_W{1'b0}};
+      out_flag_q     <= 1'b1;
+      out_own_q      <= 1'b0;
+      out_upstream_q <= 1'b1;
     end else if (step_q[PH_SHIFT]) begin
-      write_addr_q <= write_addr_q + 1'b1;
-      out_i_q      <= leave_flag ? {CS_W{1'b0}} : line_data[SAMPLE_W-1:CS_W];
-      out_q_q      <= leave_flag ? {CS_W{1'b0}} : line_data[CS_W-1:0];
-      out_flag_q   <= leave_flag;
-      out_own_q    <= own_line_q[LINE-1];
+      write_addr_q   <= write_addr_q + 1'b1;
+      out_i_q        <= leave_flag ? {CS_W{1'b0}} : line_data[SAMPLE_W-1:CS_W];
+      out_q_q        <= leave_flag ? {CS_W{1'b0}} : line_data[CS_W-1:0];
+      out_raw_i_q    <= line_data[SAMPLE_W-1:CS_W];
+      out_raw_q_q    <= line_data[CS_W-1:0];
+      out_flag_q     <= leave_flag;
+      out_own_q      <= own_line_q[LINE-1];
+      out_upstream_q <= upstream_line_q[LINE-1];
     end
   end
 
@@ -450,7 +460,30 @@ module jnd_blanker #(
   assign blank_out_q    = out_q_q;
   assign blank_out_flag = out_flag_q;
 
-  // Floor estimate, from the presented sample when it is not flagged
+  // Excess of own marks over clear samples. At its limit the estimate also
+  // learns from marked samples, so that a floor estimate far below the real
+  // floor cannot blank the input for good.
+  reg  [BLANK_RUN_W-1:0] run_q;
+  wire                   run_full = run_q == RUN_MAX;
+  wire                   floor_take;
+
+  assign floor_take = enable_q && !out_upstream_q && (!out_own_q || run_full);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= {BLANK_RUN_W{1'b0}};
+    end else if (step_q[PH_UPDATE]) begin
+      if (out_own_q) begin
+        if (!run_full) begin
+          run_q <= run_q + 1'b1;
+        end
+      end else if (!out_upstream_q && run_q != {BLANK_RUN_W{1'b0}}) begin
+        run_q <= run_q - 1'b1;
+      end
+    end
+  end
+
+  // Floor estimate, from the presented sample before blanking
   reg [BLANK_FLOOR_W-1:0] floor_leak_q;
   reg [BLANK_FLOOR_W-1:0] floor_decay_q;
 
@@ -462,7 +495,7 @@ module jnd_blanker #(
     end else begin
       floor_leak_q  <= floor_q >> shift_q;
       floor_decay_q <= floor_q - floor_leak_q;
-      if (step_q[PH_UPDATE] && enable_q && !out_flag_q) begin
+      if (step_q[PH_UPDATE] && floor_take) begin
         floor_q <= floor_decay_q + {{(BLANK_FLOOR_W - BLANK_POWER_W) {1'b0}}, power_out_q};
       end
       if (step_q[PH_SHIFT] && floor_stage_q) begin

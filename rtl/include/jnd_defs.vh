@@ -39,6 +39,8 @@ localparam integer BLANK_TRAIN_W = 18;
 localparam integer BLANK_TRAIN_SHIFT = 2;
 localparam integer BLANK_TOTAL_W = 32;
 localparam integer BLANK_DUTY_W = 25;
+localparam integer BLANK_RUN_MAX = 8192;
+localparam integer BLANK_RUN_W = 14;
 localparam integer DUTY_WINDOW_MIN = 8;
 localparam integer DUTY_WINDOW_MAX = 24;
 

@@ -22,9 +22,13 @@ def signed(value, bits):
 
 
 class Blanker:
-    """One blanker from reset. Writes are (period, offset, value) with period = m + 2."""
+    """One blanker from reset. Writes are (period, offset, value) with period = m + 2.
 
-    def __init__(self):
+    run_max=None leaves out the recovery rule, for cases that show the rule is needed.
+    """
+
+    def __init__(self, run_max=defs.BLANK_RUN_MAX):
+        self.run_max = run_max
         self.floor = 0
         self.post = 0
         self.train = 0
@@ -33,6 +37,7 @@ class Blanker:
         self.duty_last = 0
         self.duty_seq = 0
         self.window_pos = 0
+        self.excess = 0
         self.enable = 0
         self.shift = 0
         self.window = 24
@@ -92,7 +97,7 @@ class Blanker:
             if self.post:
                 self.post -= 1
 
-        # Counting, duty window, estimate and training
+        # Counting, duty window, estimate, excess and training
         if yo:
             if self.count == COUNT_MAX - 1:
                 self.events.append(t)
@@ -106,8 +111,13 @@ class Blanker:
         else:
             self.duty_count += yo
             self.window_pos += 1
-        if self.enable and not out_flag:
+        recovering = self.run_max is not None and self.excess == self.run_max
+        if self.enable and not yu and (not yo or recovering):
             self.floor = self.floor - (self.floor >> self.shift) + yi * yi + yq * yq
+        if yo:
+            self.excess = min(self.excess + 1, self.run_max or 0)
+        elif not yu:
+            self.excess = max(self.excess - 1, 0)
         if self.train:
             self.train -= 1
         return presented

@@ -14,8 +14,7 @@ BENCH = Path(__file__).resolve().parent
 ROOT = BENCH.parents[2]
 sys.path.insert(0, str(BENCH))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
-import front_ref  # noqa: E402
-from front_ref import Blanker, Notch, regs  # noqa: E402
+from front_ref import Blanker, Notch, defs, regs  # noqa: E402
 from jndmodel import blanker as dme  # noqa: E402
 from jndmodel import notch as project_notch  # noqa: E402
 
@@ -199,6 +198,81 @@ def case_blanker_random(seed):
     return case
 
 
+# Recovery from a low floor estimate. Each case plays steady noise into a
+# blanker whose estimate ends up far below the floor, and checks that the
+# output comes back after the excess count fills. The same stimulus through a
+# reference without the recovery rule must stay blanked, which shows that the
+# case needs the rule.
+RECOVERY_CTRL = 1 | (8 << 8)
+
+
+def noise_samples(case, sigmas):
+    values = np.concatenate([noise(case.rng, count, sigma) for count, sigma in sigmas])
+    i, q = quantize(values)
+    case.set_samples(i, q, np.zeros(len(values), bool))
+
+
+def case_blanker_recover_reset(seed):
+    case = Case(0, seed)
+    noise_samples(case, [(30000, 3.0)])
+    case.write(regs.BLANK_GUARD, 20 | (40 << 16))
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_CTRL, RECOVERY_CTRL | (6 << 4))
+    for period in range(1000, 29000, 1500):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        case.read(regs.BLANK_FLOOR)
+    case.recovery = {"after": 20000, "stuck_from": 4000}
+    return case
+
+
+def case_blanker_recover_step(seed):
+    case = Case(0, seed)
+    noise_samples(case, [(10000, 1.5), (30000, 6.0)])
+    case.write(regs.BLANK_GUARD, 40 | (60 << 16))
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_CTRL, RECOVERY_CTRL | 2 | (6 << 4))
+    for period in range(1000, 39000, 1500):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        case.read(regs.BLANK_FLOOR)
+    case.recovery = {"after": 30000, "stuck_from": 14000, "quiet_before": (2000, 10000)}
+    return case
+
+
+def case_blanker_recover_shift(seed):
+    case = Case(0, seed)
+    noise_samples(case, [(40000, 3.0)])
+    case.write(regs.BLANK_GUARD, 30 | (50 << 16))
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_CTRL, RECOVERY_CTRL | 2 | (3 << 4))
+    # a larger shift without a new floor leaves S 2^6 times too small
+    case.at(6000 * CYCLES)
+    case.write(regs.BLANK_CTRL, RECOVERY_CTRL | (9 << 4))
+    for period in range(1000, 39000, 1500):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        case.read(regs.BLANK_FLOOR)
+    case.recovery = {"after": 30000, "stuck_from": 10000, "quiet_before": (1000, 6000)}
+    return case
+
+
+def case_blanker_dme_recovery(seed):
+    """DME pulse pairs at 3 % duty, 20 dB above the noise, with both guards at their largest.
+    Training is followed by 10 ms of pulses, and the recovery rule must never act."""
+    case = Case(0, seed)
+    count = 570000
+    values = noise(case.rng, count, 3.0)
+    values = values + dme.dme_pairs(count, peak_power=2 * 9.0 * 100.0, duty=0.03, seed=seed, offset_hz=0.7e6)
+    i, q = quantize(values)
+    case.set_samples(i, q, np.zeros(count, bool))
+    case.write(regs.BLANK_GUARD, 127 | (255 << 16))
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_CTRL, 1 | 2 | (6 << 4) | (16 << 8))
+    for period in range(5000, count - 1000, 25000):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        read_all_blanker(case)
+    case.recovery = {"never": True}
+    return case
+
+
 # Notch cases
 
 def tones(case, count, specs, sigma):
@@ -297,6 +371,10 @@ CASES = {
     "blanker_mid_pulse": case_blanker_mid_pulse,
     "blanker_reset": case_blanker_reset,
     "blanker_random": case_blanker_random,
+    "blanker_recover_reset": case_blanker_recover_reset,
+    "blanker_recover_step": case_blanker_recover_step,
+    "blanker_recover_shift": case_blanker_recover_shift,
+    "blanker_dme_recovery": case_blanker_dme_recovery,
     "notch_tones": case_notch_tones,
     "notch_settings": case_notch_settings,
     "notch_reset": case_notch_reset,
@@ -322,8 +400,9 @@ def hex_signed(text):
 
 
 class Checker:
-    def __init__(self, unit):
+    def __init__(self, unit, recovery=None):
         self.unit = unit
+        self.recovery = recovery
         self.errors = []
         self.checked = {"samples": 0, "samples against the project model": 0, "reads": 0, "writes": 0,
                         "events": 0, "writes while blanking": 0, "resets while blanking": 0}
@@ -376,6 +455,9 @@ class Checker:
             elif kind == "E":
                 events.append(int(fields[2]))
         model = Blanker()
+        plain = Blanker(run_max=None)
+        excess_peak = 0
+        plain_flags = []
         for t in range(max(periods) + 1 if periods else 0):
             fields = periods.get(t)
             if fields is None:
@@ -385,9 +467,12 @@ class Checker:
             for offset, value in writes.get(t, []):
                 self.checked["writes while blanking"] += model.blanking(t)
                 model.write(offset, value)
+                plain.write(offset, value)
             before = model.live()
             presented = model.period(t, sample)
             after = model.live()
+            plain_flags.append(plain.period(t, sample)[2])
+            excess_peak = max(excess_peak, model.excess)
             logged = (hex_signed(fields[6]), hex_signed(fields[7]), fields[8] == "1")
             self.checked["samples"] += 1
             if logged != presented:
@@ -405,7 +490,44 @@ class Checker:
             self.fail(f"segment {segment}: saturation events at {events}, reference {model.events}")
         if periods and segment in self.segment_ends and model.blanking(max(periods)):
             self.checked["resets while blanking"] += 1
+        if self.recovery:
+            self.recovery_checks(segment, periods, plain_flags, excess_peak)
         self.project_blanker(segment, periods, writes, events)
+
+    def recovery_checks(self, segment, periods, plain_flags, excess_peak):
+        """Blanked share of the logged output, against limits that follow from the noise statistics."""
+        flags = np.array([periods[t][8] == "1" for t in range(len(plain_flags))])
+        plain_flags = np.array(plain_flags)
+        self.checked["recovery checks"] = self.checked.get("recovery checks", 0)
+        rule = self.recovery
+        if rule.get("never"):
+            # the rule never acted, so the output is that of a blanker without it
+            self.checked["recovery checks"] += 2
+            if excess_peak >= defs.BLANK_RUN_MAX:
+                self.fail(f"segment {segment}: the excess count reached {excess_peak} under DME pulses")
+            if not np.array_equal(flags, plain_flags):
+                first = int(np.argmax(flags != plain_flags))
+                self.fail(f"segment {segment} period {first}: the recovery rule changed the blanking of DME pulses")
+            print(f"DME case: excess count peak {excess_peak} of {defs.BLANK_RUN_MAX}, "
+                  f"blanked share {flags[defs.BLANK_DELAY:].mean():.4f}")
+            return
+        late = flags[rule["after"]:]
+        stuck = plain_flags[rule["stuck_from"]:]
+        self.checked["recovery checks"] += 2
+        # the recovered blanker cuts only the rare noise peaks, far below 10 %
+        if late.mean() > 0.10:
+            self.fail(f"segment {segment}: {late.mean():.3f} of the samples after {rule['after']} still blanked")
+        # without the rule the same input stays blanked
+        if stuck.mean() < 0.90:
+            self.fail(f"segment {segment}: without the rule only {stuck.mean():.3f} is blanked, "
+                      "so the case does not need the rule")
+        if "quiet_before" in rule:
+            low, high = rule["quiet_before"]
+            self.checked["recovery checks"] += 1
+            if flags[low:high].mean() > 0.10:
+                self.fail(f"segment {segment}: {flags[low:high].mean():.3f} blanked while the estimate was right")
+        print(f"recovery: blanked share {late.mean():.4f} after period {rule['after']}, "
+              f"{stuck.mean():.4f} without the rule, excess count peak {excess_peak}")
 
     def project_blanker(self, segment, periods, writes, events):
         """The same segment through the project model's blanker."""
@@ -538,7 +660,7 @@ def main():
         print(result.stdout[-3000:] + result.stderr[-3000:])
         print(f"TEST FAILED: {name}: the simulation did not pass (exit {result.returncode})")
         return 1
-    checker = Checker(case.unit)
+    checker = Checker(case.unit, getattr(case, "recovery", None))
     checker.run(parse(work / "unit.log"))
     summary = ", ".join(f"{count} {what}" for what, count in checker.checked.items())
     needs = {"blanker_mid_pulse": "writes while blanking", "blanker_reset": "resets while blanking"}
