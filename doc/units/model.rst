@@ -52,7 +52,7 @@ Modules
    * - ``siggen``
      - codes with Doppler, C/N0, noise, 4-bit quantization and strobe faults
    * - ``blanker``
-     - the pulse blanker bit for bit, the same blanker with a floating-point floor estimate (the SNR reference), DME X-mode pulse pairs and the pooled prompt SNR
+     - the pulse blanker bit for bit with its recovery from a low estimate, the same blanker with a floating-point floor estimate (the SNR reference), DME X-mode pulse pairs and the pooled prompt SNR
    * - ``notch``
      - the two notch sections bit for bit, with their frequency estimates
    * - ``hostreads``
@@ -193,7 +193,12 @@ signal generator is ``2*C/N0*T``, the blanker blanks from ``PRE`` before to
 ``POST`` after a crossing with windows that merge and survive a guard write,
 compares by multiplication, trains for ``4*2^k`` periods and settles its
 estimate where the fixed-point update says, never tests upstream-blanked
-samples, saturates its count with one event and counts duty per window, the
+samples, saturates its count with one event and counts duty per window, recovers
+from a low estimate after reset, after a ``FLOOR_SHIFT`` change and after a
+step up in noise exactly when the excess count fills (missing strobes outside a
+window holding it), follows a literal sample-by-sample reading of the steps on
+random input with writes, never fills the excess count with one DME pair or
+with pairs at 3% duty and guards of 40, the
 floating-point blanker follows the same rules and restores the prompt SNR
 under 3% DME duty, the notch coefficients follow the exponential, a section
 follows a floating-point filter with the same frequencies, a frequency write

@@ -13,6 +13,7 @@ DME_PAIR_SPACING = 12e-6
 
 COUNT_MAX = (1 << defs.BLANK_TOTAL_W) - 1
 FLOOR_MASK = (1 << defs.BLANK_FLOOR_W) - 1
+RUN_MAX = defs.BLANK_RUN_MAX
 
 
 def dme_pairs(count, peak_power, duty, seed=0, offset_hz=0.0, start=0):
@@ -66,6 +67,7 @@ class BlankerTrace:
     duty_seq: np.ndarray
     saturation_events: list = field(default_factory=list)
     crossings: int = 0
+    excess: np.ndarray = None
 
 
 class Blanker:
@@ -73,7 +75,7 @@ class Blanker:
 
     exact=False keeps the floor estimate in floating point (S - S/2^k instead of
     S - (S >> k)), which is the reference for the blanked prompt SNR. Everything else
-    follows the same steps.
+    follows the same steps, the recovery through the excess count included.
     """
 
     def __init__(self, exact=True):
@@ -86,6 +88,7 @@ class Blanker:
         self.count = 0
         self.post_left = 0
         self.train_left = 0
+        self.excess = 0
         self.duty_count = 0
         self.duty_reg = 0
         self.duty_seq = 0
@@ -141,7 +144,9 @@ class Blanker:
                 duty_seq[window_end] = self.duty_seq
             t = stop
         y_i, y_q, y_flag = _delayed(x_i, x_q, flag, count)
-        return y_i, y_q, y_flag, BlankerTrace(floor, total, np.zeros(count, dtype=bool), duty, duty_seq)
+        # nothing is ever marked, so the excess count stays at its reset value
+        return y_i, y_q, y_flag, BlankerTrace(floor, total, np.zeros(count, dtype=bool), duty, duty_seq,
+                                              excess=np.zeros(count, dtype=np.int64))
 
     def run(self, x_i, x_q, flag, count, writes=()):
         """Blanker periods 0 .. count-1 from reset on its input x[t] (arrays indexed by period t).
@@ -167,6 +172,7 @@ class Blanker:
         marks = bytearray(count + 1)
         writes = sorted(writes, key=lambda w: w.period)
         floor_trace, count_trace, train_trace, duty_trace, seq_trace, out_flag = [], [], [], [], [], []
+        excess_trace = []
         events = []
         crossings = 0
         exact = self.exact
@@ -183,6 +189,7 @@ class Blanker:
             divisor = 1 << shift
             threshold, pre, post = self.threshold, self.pre, self.post
             floor, total, post_left, train_left = self.floor, self.count, self.post_left, self.train_left
+            excess = self.excess
             duty_count, duty_reg, duty_seq = self.duty_count, self.duty_reg, self.duty_seq
             window_end = self.window_start + self.window_length - 1
             window_length = self.window_length
@@ -201,18 +208,28 @@ class Blanker:
                 j = t - delay
                 if j >= 0:
                     own = marks[j]
-                    blanked = own or upstream[j]
+                    missing = upstream[j]
+                    blanked = own or missing
                     if own:
                         if total < COUNT_MAX:
                             total += 1
                             if total == COUNT_MAX:
                                 events.append(t)
                         duty_count += 1
-                    if enabled and not blanked:
+
+                    # estimate, from own-marked samples too once the excess count is full
+                    if enabled and not missing and (not own or excess == RUN_MAX):
                         if exact:
                             floor = floor - (floor >> shift) + power[j]
                         else:
                             floor = floor - floor / divisor + power[j]
+
+                    # excess count
+                    if own:
+                        if excess < RUN_MAX:
+                            excess += 1
+                    elif not missing and excess:
+                        excess -= 1
                 else:
                     blanked = True
                 if train_left:
@@ -231,7 +248,9 @@ class Blanker:
                 train_trace.append(train_left != 0)
                 duty_trace.append(duty_reg)
                 seq_trace.append(duty_seq)
+                excess_trace.append(excess)
             self.floor, self.count, self.post_left, self.train_left = floor, total, post_left, train_left
+            self.excess = excess
             self.duty_count, self.duty_reg, self.duty_seq = duty_count, duty_reg, duty_seq
             self.window_start = window_end - window_length + 1
         out_flag = np.array(out_flag, dtype=bool)
@@ -244,7 +263,8 @@ class Blanker:
         y_q[out_flag] = 0
         trace = BlankerTrace(np.array(floor_trace, dtype=np.int64 if exact else np.float64),
                              np.array(count_trace, dtype=np.int64), np.array(train_trace, dtype=bool),
-                             np.array(duty_trace, dtype=np.int64), np.array(seq_trace, dtype=np.int64), events, crossings)
+                             np.array(duty_trace, dtype=np.int64), np.array(seq_trace, dtype=np.int64), events, crossings,
+                             np.array(excess_trace, dtype=np.int64))
         return y_i, y_q, out_flag, trace
 
 

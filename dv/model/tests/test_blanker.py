@@ -257,3 +257,215 @@ def test_disabled_blanker_keeps_written_state_and_counts_empty_windows():
     assert (trace.floor == np.where(periods < 700, 0, 12345)).all()
     assert (trace.count == np.where(periods < 900, 0, 77)).all()
     assert (y_i[DELAY:] == x_i[:-DELAY]).all() and not y_flag[DELAY:].any()
+
+
+# Recovery from a low estimate
+
+RUN_MAX = defs.BLANK_RUN_MAX
+
+
+def first_quiet_period(start, floor, power, shift, threshold, skipped=()):
+    """Period from which a steady input of `power` stops crossing, when the estimate `floor`
+    starts learning in period `start` and one update a period follows, except in `skipped`."""
+    t = start
+    while power << (shift + defs.BLANK_THRESHOLD_FRAC) > threshold * floor:
+        if t not in skipped:
+            floor = floor - (floor >> shift) + power
+        t += 1
+    return t, floor
+
+
+def test_recovery_after_reset_blanks_a_full_excess_count_then_learns():
+    count, shift, power = 6000, 4, 8
+    x_i, x_q, flag = constant(count, 2)
+    writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, THRESHOLD_8), BlankerWrite(0, regs.BLANK_CTRL, ctrl(1, shift))]
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    # sample n is presented in period n + 128 and finds the excess count at n, so the
+    # estimate first learns from sample 2048 in period 2176
+    learn = RUN_MAX + DELAY
+    stop, _ = first_quiet_period(learn, 0, power, shift, THRESHOLD_8)
+    assert (trace.floor[:learn] == 0).all() and trace.floor[learn] == power
+    assert list(np.nonzero(y_flag[DELAY:])[0]) == list(range(stop))
+    assert trace.count[-1] == stop
+    assert list(trace.excess[DELAY:learn]) == list(range(1, RUN_MAX + 1))
+    # the first clear sample, presented in period stop + 128, takes the count below the limit
+    assert (trace.excess[learn:stop + DELAY] == RUN_MAX).all() and trace.excess[stop + DELAY] == RUN_MAX - 1
+    assert trace.excess[stop + DELAY + RUN_MAX - 1] == 0 and (trace.excess[stop + DELAY + RUN_MAX - 1:] == 0).all()
+    assert power << shift <= trace.floor[-1] <= (power << shift) + power - 1
+
+
+def test_recovery_after_a_floor_shift_change_without_a_floor_write():
+    count, power, write = 9000, 8, 1000
+    x_i, x_q, flag = constant(count, 2)
+    writes = setup(0, 4, 0, 0, power << 4)
+    writes.append(BlankerWrite(write, regs.BLANK_CTRL, ctrl(1, 12)))
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    # the 128 samples in the delay line still learn, which takes the estimate only to about
+    # 1,140 of the 4,096 that stop the crossings with k = 12
+    floor = power << 4
+    for _ in range(DELAY):
+        floor = floor - (floor >> 12) + power
+    learn = write + DELAY + RUN_MAX
+    assert (trace.floor[write + DELAY - 1:learn] == floor).all()
+    stop, _ = first_quiet_period(learn, floor, power, 12, THRESHOLD_8)
+    assert list(np.nonzero(y_flag[DELAY:])[0]) == list(range(write, stop))
+    assert trace.excess.max() == RUN_MAX and trace.excess[-1] == 0
+
+
+def test_missing_strobes_hold_the_excess_count_and_never_feed_the_estimate():
+    count, shift, power = 7000, 8, 8
+    x_i, x_q, flag = constant(count, 2)
+    # unmarked (no guards) missing samples before and after the count fills
+    missing = list(range(100, 110)) + list(range(2070, 2075))
+    for n in missing:
+        x_i[n] = x_q[n] = 0
+        flag[n] = True
+    writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, THRESHOLD_8), BlankerWrite(0, regs.BLANK_CTRL, ctrl(1, shift))]
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    learn = RUN_MAX + 10 + DELAY
+    skipped = {n + DELAY for n in missing}
+    stop, _ = first_quiet_period(learn, 0, power, shift, THRESHOLD_8, skipped)
+    assert trace.floor[learn - 1] == 0 and trace.floor[learn] == power
+    assert (trace.excess[100 + DELAY:110 + DELAY] == 100).all()
+    flagged = np.nonzero(y_flag[DELAY:])[0]
+    assert list(flagged) == list(range(stop))
+    assert trace.count[-1] == stop - len(missing)
+    for period in skipped:
+        assert trace.floor[period] == trace.floor[period - 1]
+
+
+def test_missing_strobes_inside_a_guard_window_raise_the_excess_count():
+    count, shift = 3000, 8
+    x_i, x_q, flag = constant(count, 2)
+    flag[100:110] = True
+    x_i[100:110] = x_q[100:110] = 0
+    # the post-guard of sample 99 marks the missing samples
+    writes = setup(0, shift, 0, 20, 0)
+    _, _, _, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    assert list(trace.excess[DELAY:DELAY + 200]) == list(range(1, 201))
+
+
+def test_one_pulse_pair_never_fills_the_excess_count():
+    # one X-mode pair 20 dB over a steady floor of 32, both guards at their largest
+    count, shift = 6000, 10
+    sigma = blanker.DME_PULSE_WIDTH / (2 * math.sqrt(2 * math.log(2)))
+    t = (np.arange(count) - 1000) / siggen.SAMPLE_RATE
+    envelope = np.exp(-0.5 * (t / sigma) ** 2) + np.exp(-0.5 * ((t - blanker.DME_PAIR_SPACING) / sigma) ** 2)
+    pair = 4 + math.sqrt(100 * 32) * envelope
+    x_i = np.clip(np.round(pair), -32, 31).astype(np.int64)
+    x_q = np.full(count, 4, dtype=np.int64)
+    writes = setup(0, shift, 127, 255, 32 << shift)
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, np.zeros(count, bool), count, writes)
+    marked = int(y_flag[DELAY:].sum())
+    assert 1000 < marked < 1500 and trace.excess.max() == marked
+    assert (trace.floor == 32 << shift).all() and trace.excess[-1] == 0
+
+
+def test_dme_pairs_at_three_percent_never_fill_the_excess_count():
+    rng = np.random.default_rng(12)
+    count, shift = 400_000, 10
+    noise = rng.normal(0, 4, count) + 1j * rng.normal(0, 4, count)
+    pulses = blanker.dme_pairs(count, peak_power=100 * 32, duty=0.03, seed=8, offset_hz=1.3e6)
+    total = noise + pulses
+    x_i = np.clip(np.round(total.real), -32, 31).astype(np.int64)
+    x_q = np.clip(np.round(total.imag), -32, 31).astype(np.int64)
+    for pre, post in ((20, 20), (40, 40)):
+        writes = setup(0, shift, pre, post, 32 << shift)
+        _, _, y_flag, trace = Blanker().run(x_i, x_q, np.zeros(count, bool), count, writes)
+        assert 0.03 < y_flag[DELAY:].mean() < 0.1
+        assert 500 < trace.excess.max() < RUN_MAX
+
+
+def noise_step(count, step, low, high, seed):
+    rng = np.random.default_rng(seed)
+    sigma = np.where(np.arange(count) < step, low, high)
+    x_i = np.clip(np.round(rng.normal(0, 1, count) * sigma), -32, 31).astype(np.int64)
+    x_q = np.clip(np.round(rng.normal(0, 1, count) * sigma), -32, 31).astype(np.int64)
+    return x_i, x_q
+
+
+def test_recovery_after_a_step_up_in_noise():
+    count, shift, step = 60000, 8, 10000
+    x_i, x_q = noise_step(count, step, 4.0, 12.0, 3)
+    power = x_i * x_i + x_q * x_q
+    writes = setup(0, shift, 10, 10, 32 << shift)
+    for exact in (True, False):
+        _, _, y_flag, trace = Blanker(exact).run(x_i, x_q, np.zeros(count, bool), count, writes)
+        presented = y_flag[DELAY:]
+        assert presented[step:step + RUN_MAX].all()
+        assert trace.excess.max() == RUN_MAX and trace.excess[-1] < RUN_MAX
+        assert presented[-20000:].mean() < 0.01
+        assert abs(trace.floor[-1] / (1 << shift) / power[step:].mean() - 1) < 0.15
+
+
+def scalar_blanker(x_i, x_q, flag, count, writes):
+    """A literal sample-by-sample reading of the blanker's steps, for random checks."""
+    state = dict(ctrl=0, threshold=0, pre=0, post=0, floor=0, count=0, post_left=0, train=0, excess=0)
+    marks = [False] * count
+    flagged, floors, excesses, counts = [], [], [], []
+    for t in range(count):
+        for write in writes:
+            if write.period != t:
+                continue
+            if write.offset == regs.BLANK_CTRL:
+                state["ctrl"] = write.value
+                if write.value >> regs.BLANK_TRAIN & 1:
+                    state["train"] = 4 << ((write.value >> regs.BLANK_SHIFT_LSB) & 15)
+            elif write.offset == regs.BLANK_THRESHOLD:
+                state["threshold"] = write.value & 0x3FF
+            elif write.offset == regs.BLANK_GUARD:
+                state["pre"], state["post"] = write.value & 0x7F, (write.value >> 16) & 0xFF
+            elif write.offset == regs.BLANK_FLOOR:
+                state["floor"] = write.value & ((1 << 27) - 1)
+        enable = state["ctrl"] & 1
+        shift = (state["ctrl"] >> 4) & 15
+        power = int(x_i[t]) ** 2 + int(x_q[t]) ** 2
+        if enable and state["train"] == 0 and not flag[t] and power * 2 ** (shift + 4) > state["threshold"] * state["floor"]:
+            for j in range(max(t - state["pre"], 0), t + 1):
+                marks[j] = True
+            state["post_left"] = state["post"]
+        else:
+            if state["post_left"]:
+                marks[t] = True
+            state["post_left"] = max(state["post_left"] - 1, 0)
+        j = t - DELAY
+        if j >= 0:
+            own, upstream = marks[j], bool(flag[j])
+            if own:
+                state["count"] += 1
+            if enable and not upstream and (not own or state["excess"] == RUN_MAX):
+                state["floor"] += int(x_i[j]) ** 2 + int(x_q[j]) ** 2 - (state["floor"] >> shift)
+            if own:
+                state["excess"] = min(state["excess"] + 1, RUN_MAX)
+            elif not upstream:
+                state["excess"] = max(state["excess"] - 1, 0)
+            flagged.append(own or upstream)
+        else:
+            flagged.append(True)
+        if state["train"]:
+            state["train"] -= 1
+        floors.append(state["floor"])
+        excesses.append(state["excess"])
+        counts.append(state["count"])
+    return np.array(flagged), np.array(floors), np.array(excesses), np.array(counts)
+
+
+def test_recovery_follows_a_literal_reading_of_the_steps():
+    rng = np.random.default_rng(21)
+    count = 30000
+    x_i, x_q = noise_step(count, 12000, 2.0, 9.0, 4)
+    flag = rng.random(count) < 0.01
+    flag[5000:5100] = True
+    x_i[flag] = x_q[flag] = 0
+    writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, 0x060), BlankerWrite(0, regs.BLANK_GUARD, guard(5, 30)),
+              BlankerWrite(0, regs.BLANK_CTRL, ctrl(1, 6)),
+              BlankerWrite(7000, regs.BLANK_CTRL, ctrl(1, 9)),
+              BlankerWrite(9000, regs.BLANK_CTRL, ctrl(0, 9)),
+              BlankerWrite(9500, regs.BLANK_CTRL, ctrl(1, 5)),
+              BlankerWrite(20000, regs.BLANK_FLOOR, 3),
+              BlankerWrite(25000, regs.BLANK_CTRL, ctrl(1, 7, train=1))]
+    _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    flagged, floors, excesses, counts = scalar_blanker(x_i, x_q, flag, count, writes)
+    assert trace.excess.max() == RUN_MAX
+    assert (y_flag == flagged).all()
+    assert (trace.floor == floors).all() and (trace.excess == excesses).all() and (trace.count == counts).all()
