@@ -198,7 +198,7 @@ from a low estimate after reset, after a ``FLOOR_SHIFT`` change and after a
 step up in noise exactly when the excess count fills (missing strobes outside a
 window holding it), follows a literal sample-by-sample reading of the steps on
 random input with writes, never fills the excess count with one DME pair or
-with pairs at 3% duty and guards of 40, the
+with pairs at 3% duty and guards up to their largest, the
 floating-point blanker follows the same rules and restores the prompt SNR
 under 3% DME duty, the notch coefficients follow the exponential, a section
 follows a floating-point filter with the same frequencies, a frequency write

@@ -276,12 +276,12 @@ def first_quiet_period(start, floor, power, shift, threshold, skipped=()):
 
 
 def test_recovery_after_reset_blanks_a_full_excess_count_then_learns():
-    count, shift, power = 6000, 4, 8
+    count, shift, power = 2 * RUN_MAX + 1000, 4, 8
     x_i, x_q, flag = constant(count, 2)
     writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, THRESHOLD_8), BlankerWrite(0, regs.BLANK_CTRL, ctrl(1, shift))]
     _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
     # sample n is presented in period n + 128 and finds the excess count at n, so the
-    # estimate first learns from sample 2048 in period 2176
+    # estimate first learns from sample RUN_MAX in period RUN_MAX + 128
     learn = RUN_MAX + DELAY
     stop, _ = first_quiet_period(learn, 0, power, shift, THRESHOLD_8)
     assert (trace.floor[:learn] == 0).all() and trace.floor[learn] == power
@@ -295,7 +295,8 @@ def test_recovery_after_reset_blanks_a_full_excess_count_then_learns():
 
 
 def test_recovery_after_a_floor_shift_change_without_a_floor_write():
-    count, power, write = 9000, 8, 1000
+    power, write = 8, 1000
+    count = write + 2 * RUN_MAX + 2000
     x_i, x_q, flag = constant(count, 2)
     writes = setup(0, 4, 0, 0, power << 4)
     writes.append(BlankerWrite(write, regs.BLANK_CTRL, ctrl(1, 12)))
@@ -313,10 +314,10 @@ def test_recovery_after_a_floor_shift_change_without_a_floor_write():
 
 
 def test_missing_strobes_hold_the_excess_count_and_never_feed_the_estimate():
-    count, shift, power = 7000, 8, 8
+    count, shift, power = RUN_MAX + 3000, 8, 8
     x_i, x_q, flag = constant(count, 2)
     # unmarked (no guards) missing samples before and after the count fills
-    missing = list(range(100, 110)) + list(range(2070, 2075))
+    missing = list(range(100, 110)) + list(range(RUN_MAX + 22, RUN_MAX + 27))
     for n in missing:
         x_i[n] = x_q[n] = 0
         flag[n] = True
@@ -369,10 +370,10 @@ def test_dme_pairs_at_three_percent_never_fill_the_excess_count():
     total = noise + pulses
     x_i = np.clip(np.round(total.real), -32, 31).astype(np.int64)
     x_q = np.clip(np.round(total.imag), -32, 31).astype(np.int64)
-    for pre, post in ((20, 20), (40, 40)):
+    for pre, post in ((20, 20), (40, 40), (127, 255)):
         writes = setup(0, shift, pre, post, 32 << shift)
         _, _, y_flag, trace = Blanker().run(x_i, x_q, np.zeros(count, bool), count, writes)
-        assert 0.03 < y_flag[DELAY:].mean() < 0.1
+        assert 0.03 < y_flag[DELAY:].mean() < 0.25
         assert 500 < trace.excess.max() < RUN_MAX
 
 
