@@ -240,17 +240,17 @@ def case_blanker_recover_step(seed):
 
 def case_blanker_recover_shift(seed):
     case = Case(0, seed)
-    noise_samples(case, [(40000, 3.0)])
+    noise_samples(case, [(50000, 3.0)])
     case.write(regs.BLANK_GUARD, 30 | (50 << 16))
     case.write(regs.BLANK_THRESHOLD, 0x080)
-    case.write(regs.BLANK_CTRL, RECOVERY_CTRL | 2 | (3 << 4))
+    case.write(regs.BLANK_CTRL, RECOVERY_CTRL | 2 | (5 << 4))
     # a larger shift without a new floor leaves S 2^6 times too small
     case.at(6000 * CYCLES)
-    case.write(regs.BLANK_CTRL, RECOVERY_CTRL | (9 << 4))
-    for period in range(1000, 39000, 1500):
+    case.write(regs.BLANK_CTRL, RECOVERY_CTRL | (11 << 4))
+    for period in range(1000, 49000, 1500):
         case.at(period * CYCLES + int(case.rng.integers(8)))
         case.read(regs.BLANK_FLOOR)
-    case.recovery = {"after": 30000, "stuck_from": 10000, "quiet_before": (1000, 6000)}
+    case.recovery = {"after": 40000, "stuck_from": 10000, "quiet_before": (1000, 6000)}
     return case
 
 
