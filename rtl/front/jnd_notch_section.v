@@ -27,6 +27,9 @@ module jnd_notch_section (
 
   localparam integer PRODUCT_W = NOTCH_COEF_W + NOTCH_STATE_W;
   localparam integer SLICE_W = NOTCH_STATE_W / 3;
+  localparam integer NIBBLE_W = SLICE_W / 2;
+  localparam integer NIBBLES = 2 * 3;
+  localparam integer NIBBLE_PRODUCT_W = NOTCH_COEF_W + NIBBLE_W + 1;
   localparam integer PARTIAL_W = NOTCH_COEF_W + SLICE_W + 1;
   localparam integer SLICE_SUM_W = PARTIAL_W + 1;
   localparam integer SUM_W = PRODUCT_W + 1;
@@ -35,13 +38,19 @@ module jnd_notch_section (
   localparam integer ERR_W = W_W + 2;
   localparam integer GRAD_TAP_W = W_W - NOTCH_GRAD_SHIFT;
   localparam integer GRAD_W = CS_W + GRAD_TAP_W;
+  localparam integer RESULT_LOW_W = CS_W / 2;
+  localparam integer GRAD_HIGH_W = CS_W - RESULT_LOW_W + GRAD_TAP_W;
+  localparam integer GRAD_LOW_W = RESULT_LOW_W + 1 + GRAD_TAP_W;
   localparam integer DELTA_PRODUCT_W = NOTCH_RESIDUAL_W + 17;
   localparam integer DELTA_W = 9;
+  localparam integer DELTA_LOW_W = 4;
   localparam integer ROT_PRODUCT_W = NOTCH_COEF_W + DELTA_W;
+  localparam integer ROT_HIGH_W = NOTCH_COEF_W + DELTA_W - DELTA_LOW_W;
+  localparam integer ROT_LOW_W = NOTCH_COEF_W + DELTA_LOW_W + 1;
 
   localparam signed [SUM_W-1:0] SUM_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
   localparam signed [DELTA_PRODUCT_W-1:0] DELTA_HALF = 1 <<< (NOTCH_DELTA_SHIFT - 1);
-  localparam signed [ROT_PRODUCT_W-1:0] ROT_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
+  localparam signed [ROT_LOW_W:0] ROT_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
   localparam signed [ERR_W-1:0] OUT_HALF = 1 <<< (NOTCH_STATE_FRAC - 1);
   localparam signed [16:0] TWO_PI = NOTCH_TWO_PI[16:0];
   localparam signed [FEED_W:0] STATE_HIGH = (1 <<< (NOTCH_STATE_W - 1)) - 1;
@@ -50,9 +59,11 @@ module jnd_notch_section (
   localparam signed [ERR_W-NOTCH_STATE_FRAC-1:0] OUT_LOW = -(1 <<< (CS_W - 1));
 
   // Steps, by phase of the sample period
-  localparam integer PH_STATE = 4;
-  localparam integer PH_ROUND = 5;
-  localparam integer PH_GRADIENT = 6;
+  localparam integer PH_INPUT = 0;
+  localparam integer PH_STATE = 3;
+  localparam integer PH_ROUND = 4;
+  localparam integer PH_GRADIENT = 5;
+  localparam integer PH_GRADIENT_SUM = 6;
   localparam integer PH_SIGN = 7;
   localparam integer PH_STEP = 0;
   localparam integer PH_DELTA = 1;
@@ -88,6 +99,16 @@ module jnd_notch_section (
     end
   endfunction
 
+  // Two nibble products of one slice, the high one weighted by 2^4
+  function signed [PARTIAL_W-1:0] pair;
+    input signed [NIBBLE_PRODUCT_W-1:0] high;
+    input signed [NIBBLE_PRODUCT_W-1:0] low;
+    begin
+      pair = $signed({high, {NIBBLE_W{1'b0}}}) +
+          $signed({{NIBBLE_W{low[NIBBLE_PRODUCT_W-1]}}, low});
+    end
+  endfunction
+
   function signed [CS_W-1:0] saturate_out;
     input signed [ERR_W-NOTCH_STATE_FRAC-1:0] value;
     begin
@@ -105,8 +126,8 @@ module jnd_notch_section (
   // step is prepared as a signed word with the gradient's sign, so that the
   // update is one add.
   reg  [NOTCH_FREQ_W-1:0] freq_q;
-  reg                     sign_valid_q;
   reg  [NOTCH_FREQ_W-1:0] increment_q;
+  wire                    step_drop;
   reg  [             1:0] drop_q;
   wire [NOTCH_FREQ_W-1:0] step_up;
   wire [NOTCH_FREQ_W-1:0] step_down;
@@ -120,7 +141,10 @@ module jnd_notch_section (
   endgenerate
 
   // A load also drops the two steps still on their way, whose gradients
-  // were taken against the old frequency.
+  // were taken against the old frequency. The drop and the sign are folded
+  // into the increment one phase ahead, so the update itself is one add.
+  assign step_drop = (notch_step[PH_LOAD] && sec_freq_load) || drop_q != 2'd0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_q <= {NOTCH_FREQ_W{1'b0}};
@@ -128,11 +152,10 @@ module jnd_notch_section (
     end else if (notch_step[PH_LOAD] && sec_freq_load) begin
       freq_q <= sec_freq_value;
       drop_q <= 2'd2;
-    end else if (notch_step[PH_STEP]) begin
-      if (drop_q != 2'd0) begin
+    end else begin
+      freq_q <= freq_q + increment_q;
+      if (notch_step[PH_STEP] && drop_q != 2'd0) begin
         drop_q <= drop_q - 2'd1;
-      end else if (sign_valid_q) begin
-        freq_q <= freq_q + increment_q;
       end
     end
   end
@@ -145,18 +168,19 @@ module jnd_notch_section (
   reg signed [NOTCH_COEF_W-1:0] table_sin_q;
   reg signed [DELTA_PRODUCT_W-1:0] delta_product_q;
   reg signed [DELTA_W-1:0] delta_q;
-  reg signed [ROT_PRODUCT_W-1:0] rot_sin_q;
-  reg signed [ROT_PRODUCT_W-1:0] rot_cos_q;
+  reg signed [ROT_HIGH_W-1:0] rot_sin_high_q;
+  reg signed [ROT_HIGH_W-1:0] rot_cos_high_q;
+  reg signed [ROT_LOW_W:0] rot_sin_low_q;
+  reg signed [ROT_LOW_W:0] rot_cos_low_q;
   reg signed [NOTCH_COEF_W-1:0] rot_sin_round_q;
   reg signed [NOTCH_COEF_W-1:0] rot_cos_round_q;
-  reg signed [NOTCH_COEF_W-1:0] coef_cos_next_q;
-  reg signed [NOTCH_COEF_W-1:0] coef_sin_next_q;
   reg signed [NOTCH_COEF_W-1:0] coef_cos_q;
   reg signed [NOTCH_COEF_W-1:0] coef_sin_q;
   wire [NOTCH_TABLE_W-1:0] table_index;
   wire signed [NOTCH_RESIDUAL_W-1:0] residual;
-  wire [14:0] quarter_near;
-  wire [14:0] quarter_far;
+  reg [14:0] quarter_near_q;
+  reg [14:0] quarter_far_q;
+  reg [1:0] quadrant_q;
   reg signed [NOTCH_COEF_W-1:0] table_cos;
   reg signed [NOTCH_COEF_W-1:0] table_sin;
   // Only the bits above the rounding shifts are kept
@@ -165,137 +189,164 @@ module jnd_notch_section (
   wire signed [ROT_PRODUCT_W-1:0] rot_sin_rounded;
   wire signed [ROT_PRODUCT_W-1:0] rot_cos_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [DELTA_W-DELTA_LOW_W-1:0] delta_high;
+  wire signed [DELTA_LOW_W:0] delta_low;
 
   assign table_index = freq_q[NOTCH_FREQ_W-1-:NOTCH_TABLE_W];
   assign residual = {
     ~freq_q[NOTCH_FREQ_W-NOTCH_TABLE_W-1], freq_q[NOTCH_FREQ_W-NOTCH_TABLE_W-2-:NOTCH_RESIDUAL_W-1]
   };
-  assign quarter_near = notch_quarter(table_index[5:0]);
-  assign quarter_far = notch_quarter(~table_index[5:0]);
   assign delta_rounded = (delta_product_q + DELTA_HALF) >>> NOTCH_DELTA_SHIFT;
-  assign rot_sin_rounded = (rot_sin_q + ROT_HALF) >>> NOTCH_COEF_FRAC;
-  assign rot_cos_rounded = (rot_cos_q + ROT_HALF) >>> NOTCH_COEF_FRAC;
+  assign delta_high = delta_q[DELTA_W-1:DELTA_LOW_W];
+  assign delta_low = {1'b0, delta_q[DELTA_LOW_W-1:0]};
+  // The rounding half rides on the low product, so the round stage is one add
+  assign rot_sin_rounded = $signed(
+      {rot_sin_high_q, {DELTA_LOW_W{1'b0}}}
+          + {{(ROT_PRODUCT_W - ROT_LOW_W - 1) {rot_sin_low_q[ROT_LOW_W]}}, rot_sin_low_q}
+  ) >>> NOTCH_COEF_FRAC;
+  assign rot_cos_rounded = $signed(
+      {rot_cos_high_q, {DELTA_LOW_W{1'b0}}}
+          + {{(ROT_PRODUCT_W - ROT_LOW_W - 1) {rot_cos_low_q[ROT_LOW_W]}}, rot_cos_low_q}
+  ) >>> NOTCH_COEF_FRAC;
 
   always @(*) begin
-    case (table_index[7:6])
+    case (quadrant_q)
       2'd0: begin
-        table_cos = {1'b0, quarter_near};
-        table_sin = {1'b0, quarter_far};
+        table_cos = {1'b0, quarter_near_q};
+        table_sin = {1'b0, quarter_far_q};
       end
       2'd1: begin
-        table_cos = -{1'b0, quarter_far};
-        table_sin = {1'b0, quarter_near};
+        table_cos = -{1'b0, quarter_far_q};
+        table_sin = {1'b0, quarter_near_q};
       end
       2'd2: begin
-        table_cos = -{1'b0, quarter_near};
-        table_sin = -{1'b0, quarter_far};
+        table_cos = -{1'b0, quarter_near_q};
+        table_sin = -{1'b0, quarter_far_q};
       end
       default: begin
-        table_cos = {1'b0, quarter_far};
-        table_sin = -{1'b0, quarter_near};
+        table_cos = {1'b0, quarter_far_q};
+        table_sin = -{1'b0, quarter_near_q};
       end
     endcase
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      quarter_near_q  <= 15'd0;
+      quarter_far_q   <= 15'd0;
+      quadrant_q      <= 2'd0;
       table_cos_q     <= {NOTCH_COEF_W{1'b0}};
       table_sin_q     <= {NOTCH_COEF_W{1'b0}};
       delta_product_q <= {DELTA_PRODUCT_W{1'b0}};
       delta_q         <= {DELTA_W{1'b0}};
-      rot_sin_q       <= {ROT_PRODUCT_W{1'b0}};
-      rot_cos_q       <= {ROT_PRODUCT_W{1'b0}};
+      rot_sin_high_q  <= {ROT_HIGH_W{1'b0}};
+      rot_cos_high_q  <= {ROT_HIGH_W{1'b0}};
+      rot_sin_low_q   <= {(ROT_LOW_W + 1) {1'b0}};
+      rot_cos_low_q   <= {(ROT_LOW_W + 1) {1'b0}};
       rot_sin_round_q <= {NOTCH_COEF_W{1'b0}};
       rot_cos_round_q <= {NOTCH_COEF_W{1'b0}};
-      coef_cos_next_q <= {NOTCH_COEF_W{1'b0}};
-      coef_sin_next_q <= {NOTCH_COEF_W{1'b0}};
       coef_cos_q      <= {NOTCH_COEF_W{1'b0}};
       coef_sin_q      <= {NOTCH_COEF_W{1'b0}};
     end else begin
+      // Table look-up in phase 1, its quadrant in phase 2
       if (notch_step[PH_DELTA]) begin
-        table_cos_q     <= table_cos;
-        table_sin_q     <= table_sin;
+        quarter_near_q  <= notch_quarter(table_index[5:0]);
+        quarter_far_q   <= notch_quarter(~table_index[5:0]);
+        quadrant_q      <= table_index[7:6];
         delta_product_q <= residual * TWO_PI;
       end
       if (notch_step[PH_DELTA_ROUND]) begin
+        table_cos_q <= table_cos;
+        table_sin_q <= table_sin;
         delta_q <= delta_rounded[DELTA_W-1:0];
       end
       if (notch_step[PH_ROTATE]) begin
-        rot_sin_q <= table_sin_q * delta_q;
-        rot_cos_q <= table_cos_q * delta_q;
+        rot_sin_high_q <= table_sin_q * delta_high;
+        rot_cos_high_q <= table_cos_q * delta_high;
+        rot_sin_low_q  <= table_sin_q * delta_low + ROT_HALF;
+        rot_cos_low_q  <= table_cos_q * delta_low + ROT_HALF;
       end
       if (notch_step[PH_ROTATE_ROUND]) begin
         rot_sin_round_q <= rot_sin_rounded[NOTCH_COEF_W-1:0];
         rot_cos_round_q <= rot_cos_rounded[NOTCH_COEF_W-1:0];
       end
       if (notch_step[PH_COEF]) begin
-        coef_cos_next_q <= table_cos_q - rot_sin_round_q;
-        coef_sin_next_q <= table_sin_q + rot_cos_round_q;
-      end
-      if (notch_step[PH_LOAD]) begin
-        coef_cos_q <= coef_cos_next_q;
-        coef_sin_q <= coef_sin_next_q;
+        coef_cos_q <= table_cos_q - rot_sin_round_q;
+        coef_sin_q <= table_sin_q + rot_cos_round_q;
       end
     end
   end
 
-  // Filter. The rotation of the state is split at bit 12 of the state, so
-  // that each of its multiplies is 16 x 13 bits.
-  reg signed  [NOTCH_STATE_W-1:0] state_i_q;
-  reg signed  [NOTCH_STATE_W-1:0] state_q_q;
-  reg signed  [    PARTIAL_W-1:0] part_cr_q    [0:2];
-  reg signed  [    PARTIAL_W-1:0] part_si_q    [0:2];
-  reg signed  [    PARTIAL_W-1:0] part_sr_q    [0:2];
-  reg signed  [    PARTIAL_W-1:0] part_ci_q    [0:2];
-  reg signed  [  SLICE_SUM_W-1:0] slice_i_q    [0:2];
-  reg signed  [  SLICE_SUM_W-1:0] slice_q_q    [0:2];
+  // Filter
+  reg signed  [   NOTCH_STATE_W-1:0] state_i_q;
+  reg signed  [   NOTCH_STATE_W-1:0] state_q_q;
+  reg signed  [   NOTCH_STATE_W-1:0] rotate_i_q;
+  reg signed  [   NOTCH_STATE_W-1:0] rotate_q_q;
+  reg signed  [NIBBLE_PRODUCT_W-1:0] part_cr_q     [0:NIBBLES-1];
+  reg signed  [NIBBLE_PRODUCT_W-1:0] part_si_q     [0:NIBBLES-1];
+  reg signed  [NIBBLE_PRODUCT_W-1:0] part_sr_q     [0:NIBBLES-1];
+  reg signed  [NIBBLE_PRODUCT_W-1:0] part_ci_q     [0:NIBBLES-1];
+  reg signed  [     SLICE_SUM_W-1:0] slice_i_q     [        0:2];
+  reg signed  [     SLICE_SUM_W-1:0] slice_q_q     [        0:2];
   // Bits below the rounding shift are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [        SUM_W-1:0] sum_i_q;
-  reg signed  [        SUM_W-1:0] sum_q_q;
+  reg signed  [           SUM_W-1:0] sum_i_q;
+  reg signed  [           SUM_W-1:0] sum_q_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [          W_W-1:0] rot_i_q;
-  reg signed  [          W_W-1:0] rot_q_q;
-  reg signed  [       FEED_W-1:0] feed_i_q;
-  reg signed  [       FEED_W-1:0] feed_q_q;
-  reg signed  [         CS_W-1:0] result_i_q;
-  reg signed  [         CS_W-1:0] result_q_q;
-  reg signed  [       GRAD_W-1:0] grad_a_q;
-  reg signed  [       GRAD_W-1:0] grad_b_q;
-  reg         [         CS_W-1:0] out_i_q;
-  reg         [         CS_W-1:0] out_q_q;
-  reg                             out_flag_q;
-  wire signed [         CS_W-1:0] in_i;
-  wire signed [         CS_W-1:0] in_q;
-  wire signed [        SLICE_W:0] state_i_slice[0:2];
-  wire signed [        SLICE_W:0] state_q_slice[0:2];
-  wire signed [         FEED_W:0] drive_i;
-  wire signed [         FEED_W:0] drive_q;
+  reg signed  [             W_W-1:0] rot_i_q;
+  reg signed  [             W_W-1:0] rot_q_q;
+  reg signed  [             W_W-1:0] pole_i_q;
+  reg signed  [             W_W-1:0] pole_q_q;
+  reg signed  [          FEED_W-1:0] feed_i_q;
+  reg signed  [          FEED_W-1:0] feed_q_q;
+  reg signed  [            CS_W-1:0] result_i_q;
+  reg signed  [            CS_W-1:0] result_q_q;
+  reg signed  [     GRAD_HIGH_W-1:0] grad_a_high_q;
+  reg signed  [     GRAD_HIGH_W-1:0] grad_b_high_q;
+  reg signed  [      GRAD_LOW_W-1:0] grad_a_low_q;
+  reg signed  [      GRAD_LOW_W-1:0] grad_b_low_q;
+  reg signed  [          GRAD_W-1:0] grad_a_q;
+  reg signed  [          GRAD_W-1:0] grad_b_q;
+  reg         [            CS_W-1:0] out_i_q;
+  reg         [            CS_W-1:0] out_q_q;
+  reg                                out_flag_q;
+  reg signed  [            CS_W-1:0] input_i_q;
+  reg signed  [            CS_W-1:0] input_q_q;
+  reg                                input_flag_q;
+  wire signed [          NIBBLE_W:0] state_i_nibble[0:NIBBLES-1];
+  wire signed [          NIBBLE_W:0] state_q_nibble[0:NIBBLES-1];
+  wire signed [            FEED_W:0] drive_i;
+  wire signed [            FEED_W:0] drive_q;
   // Only the bits above the rounding shift are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [        ERR_W-1:0] out_round_i;
-  wire signed [        ERR_W-1:0] out_round_q;
+  wire signed [           ERR_W-1:0] out_round_i;
+  wire signed [           ERR_W-1:0] out_round_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [   GRAD_TAP_W-1:0] tap_i;
-  wire signed [   GRAD_TAP_W-1:0] tap_q;
-  wire signed [          W_W-1:0] rot_next_i;
-  wire signed [          W_W-1:0] rot_next_q;
-  wire signed [          W_W-1:0] pole_i;
-  wire signed [          W_W-1:0] pole_q;
+  wire signed [      GRAD_TAP_W-1:0] tap_i;
+  wire signed [      GRAD_TAP_W-1:0] tap_q;
+  wire signed [             W_W-1:0] rot_next_i;
+  wire signed [             W_W-1:0] rot_next_q;
+  wire signed [             W_W-1:0] pole_i;
+  wire signed [             W_W-1:0] pole_q;
 
-  assign in_i = sec_in_i;
-  assign in_q = sec_in_q;
-  // The state in three 8-bit slices, the top one signed, so that each
-  // rotation product is 16 x 9 bits
-  assign state_i_slice[0] = {1'b0, state_i_q[SLICE_W-1:0]};
-  assign state_q_slice[0] = {1'b0, state_q_q[SLICE_W-1:0]};
-  assign state_i_slice[1] = {1'b0, state_i_q[2*SLICE_W-1:SLICE_W]};
-  assign state_q_slice[1] = {1'b0, state_q_q[2*SLICE_W-1:SLICE_W]};
-  assign state_i_slice[2] = {state_i_q[NOTCH_STATE_W-1], state_i_q[NOTCH_STATE_W-1:2*SLICE_W]};
-  assign state_q_slice[2] = {state_q_q[NOTCH_STATE_W-1], state_q_q[NOTCH_STATE_W-1:2*SLICE_W]};
-  assign drive_i = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {in_i[CS_W-1]}}, in_i, {NOTCH_STATE_FRAC{1'b0}}}
+  // The state in six 4-bit nibbles, the top one signed, so that each
+  // rotation product is 16 x 5 bits. Pairs of nibbles make the three slices.
+  genvar nibble;
+  generate
+    for (nibble = 0; nibble < NIBBLES - 1; nibble = nibble + 1) begin : g_nibble
+      assign state_i_nibble[nibble] = {1'b0, rotate_i_q[nibble*NIBBLE_W+:NIBBLE_W]};
+      assign state_q_nibble[nibble] = {1'b0, rotate_q_q[nibble*NIBBLE_W+:NIBBLE_W]};
+    end
+  endgenerate
+  assign state_i_nibble[NIBBLES-1] = {
+    rotate_i_q[NOTCH_STATE_W-1], rotate_i_q[NOTCH_STATE_W-1-:NIBBLE_W]
+  };
+  assign state_q_nibble[NIBBLES-1] = {
+    rotate_q_q[NOTCH_STATE_W-1], rotate_q_q[NOTCH_STATE_W-1-:NIBBLE_W]
+  };
+  assign drive_i = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {input_i_q[CS_W-1]}}, input_i_q, {NOTCH_STATE_FRAC{1'b0}}}
       + {feed_i_q[FEED_W-1], feed_i_q};
-  assign drive_q = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {in_q[CS_W-1]}}, in_q, {NOTCH_STATE_FRAC{1'b0}}}
+  assign drive_q = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {input_q_q[CS_W-1]}}, input_q_q, {NOTCH_STATE_FRAC{1'b0}}}
       + {feed_q_q[FEED_W-1], feed_q_q};
   assign out_round_i = {{(ERR_W - NOTCH_STATE_W) {state_i_q[NOTCH_STATE_W-1]}}, state_i_q}
       - {{(ERR_W - W_W) {rot_i_q[W_W-1]}}, rot_i_q} + OUT_HALF;
@@ -309,54 +360,92 @@ module jnd_notch_section (
   assign pole_q = rot_next_q >>> sec_radius;
 
   integer slice;
+  integer part;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_i_q <= {NOTCH_STATE_W{1'b0}};
-      state_q_q <= {NOTCH_STATE_W{1'b0}};
+      state_i_q  <= {NOTCH_STATE_W{1'b0}};
+      state_q_q  <= {NOTCH_STATE_W{1'b0}};
+      rotate_i_q <= {NOTCH_STATE_W{1'b0}};
+      rotate_q_q <= {NOTCH_STATE_W{1'b0}};
+      for (part = 0; part < NIBBLES; part = part + 1) begin
+        part_cr_q[part] <= {NIBBLE_PRODUCT_W{1'b0}};
+        part_si_q[part] <= {NIBBLE_PRODUCT_W{1'b0}};
+        part_sr_q[part] <= {NIBBLE_PRODUCT_W{1'b0}};
+        part_ci_q[part] <= {NIBBLE_PRODUCT_W{1'b0}};
+      end
       for (slice = 0; slice < 3; slice = slice + 1) begin
-        part_cr_q[slice] <= {PARTIAL_W{1'b0}};
-        part_si_q[slice] <= {PARTIAL_W{1'b0}};
-        part_sr_q[slice] <= {PARTIAL_W{1'b0}};
-        part_ci_q[slice] <= {PARTIAL_W{1'b0}};
         slice_i_q[slice] <= {SLICE_SUM_W{1'b0}};
         slice_q_q[slice] <= {SLICE_SUM_W{1'b0}};
       end
-      sum_i_q      <= {SUM_W{1'b0}};
-      sum_q_q      <= {SUM_W{1'b0}};
-      rot_i_q      <= {W_W{1'b0}};
-      rot_q_q      <= {W_W{1'b0}};
-      feed_i_q     <= {FEED_W{1'b0}};
-      feed_q_q     <= {FEED_W{1'b0}};
-      result_i_q   <= {CS_W{1'b0}};
-      result_q_q   <= {CS_W{1'b0}};
-      grad_a_q     <= {GRAD_W{1'b0}};
-      grad_b_q     <= {GRAD_W{1'b0}};
-      sign_valid_q <= 1'b0;
-      increment_q  <= {NOTCH_FREQ_W{1'b0}};
-      out_i_q      <= {CS_W{1'b0}};
-      out_q_q      <= {CS_W{1'b0}};
-      out_flag_q   <= 1'b1;
+      sum_i_q       <= {SUM_W{1'b0}};
+      sum_q_q       <= {SUM_W{1'b0}};
+      rot_i_q       <= {W_W{1'b0}};
+      rot_q_q       <= {W_W{1'b0}};
+      pole_i_q      <= {W_W{1'b0}};
+      pole_q_q      <= {W_W{1'b0}};
+      feed_i_q      <= {FEED_W{1'b0}};
+      feed_q_q      <= {FEED_W{1'b0}};
+      result_i_q    <= {CS_W{1'b0}};
+      result_q_q    <= {CS_W{1'b0}};
+      grad_a_high_q <= {GRAD_HIGH_W{1'b0}};
+      grad_b_high_q <= {GRAD_HIGH_W{1'b0}};
+      grad_a_low_q  <= {GRAD_LOW_W{1'b0}};
+      grad_b_low_q  <= {GRAD_LOW_W{1'b0}};
+      grad_a_q      <= {GRAD_W{1'b0}};
+      grad_b_q      <= {GRAD_W{1'b0}};
+      increment_q   <= {NOTCH_FREQ_W{1'b0}};
+      out_i_q       <= {CS_W{1'b0}};
+      out_q_q       <= {CS_W{1'b0}};
+      out_flag_q    <= 1'b1;
+      input_i_q     <= {CS_W{1'b0}};
+      input_q_q     <= {CS_W{1'b0}};
+      input_flag_q  <= 1'b1;
     end else begin
-      // The rotation runs free on every cycle, without enables. State and
-      // coefficients hold from phase 7 to phase 4, so the partial products,
-      // full products, sums and the rotated state w have settled by phases
-      // 0, 1, 2 and 3, and w holds until phase 0 of the next period.
+      // The sample is taken in from the port in phase 0, so that the state
+      // update of phase 3 starts from a register.
+      if (notch_step[PH_INPUT]) begin
+        input_i_q    <= sec_in_i;
+        input_q_q    <= sec_in_q;
+        input_flag_q <= sec_in_flag;
+      end
+
+      // The rotation runs free on every cycle, without enables: a copy of the
+      // state, the nibble products, the slices, the full sum, then w with its
+      // pole term, then the feedback. The coefficients change at the end of
+      // phase 5 and the state at the end of phase 3, so w has settled by
+      // phase 2 of the next period and the feedback by phase 3, and w holds
+      // until the end of phase 0 after that. The copy keeps the fanout of
+      // the state registers off the multipliers.
+      rotate_i_q <= state_i_q;
+      rotate_q_q <= state_q_q;
+      for (part = 0; part < NIBBLES; part = part + 1) begin
+        part_cr_q[part] <= coef_cos_q * state_i_nibble[part];
+        part_si_q[part] <= coef_sin_q * state_q_nibble[part];
+        part_sr_q[part] <= coef_sin_q * state_i_nibble[part];
+        part_ci_q[part] <= coef_cos_q * state_q_nibble[part];
+      end
       for (slice = 0; slice < 3; slice = slice + 1) begin
-        part_cr_q[slice] <= coef_cos_q * state_i_slice[slice];
-        part_si_q[slice] <= coef_sin_q * state_q_slice[slice];
-        part_sr_q[slice] <= coef_sin_q * state_i_slice[slice];
-        part_ci_q[slice] <= coef_cos_q * state_q_slice[slice];
-        slice_i_q[slice] <= part_cr_q[slice] - part_si_q[slice];
-        slice_q_q[slice] <= part_sr_q[slice] + part_ci_q[slice];
+        slice_i_q[slice] <= pair(
+            part_cr_q[2*slice+1], part_cr_q[2*slice]
+        ) - pair(
+            part_si_q[2*slice+1], part_si_q[2*slice]
+        );
+        slice_q_q[slice] <= pair(
+            part_sr_q[2*slice+1], part_sr_q[2*slice]
+        ) + pair(
+            part_ci_q[2*slice+1], part_ci_q[2*slice]
+        );
       end
       sum_i_q  <= join_slices(slice_i_q[2][SLICE_SUM_W-2:0], slice_i_q[1], slice_i_q[0]) + SUM_HALF;
       sum_q_q  <= join_slices(slice_q_q[2][SLICE_SUM_W-2:0], slice_q_q[1], slice_q_q[0]) + SUM_HALF;
 
       rot_i_q  <= rot_next_i;
       rot_q_q  <= rot_next_q;
-      feed_i_q <= {rot_next_i[W_W-1], rot_next_i} - {pole_i[W_W-1], pole_i};
-      feed_q_q <= {rot_next_q[W_W-1], rot_next_q} - {pole_q[W_W-1], pole_q};
+      pole_i_q <= pole_i;
+      pole_q_q <= pole_q;
+      feed_i_q <= {rot_i_q[W_W-1], rot_i_q} - {pole_i_q[W_W-1], pole_i_q};
+      feed_q_q <= {rot_q_q[W_W-1], rot_q_q} - {pole_q_q[W_W-1], pole_q_q};
 
       // A blanked sample keeps the state turning at the estimate, and a
       // disabled section keeps it at zero.
@@ -364,7 +453,7 @@ module jnd_notch_section (
         if (!sec_enable) begin
           state_i_q <= {NOTCH_STATE_W{1'b0}};
           state_q_q <= {NOTCH_STATE_W{1'b0}};
-        end else if (sec_in_flag) begin
+        end else if (input_flag_q) begin
           state_i_q <= saturate_state({{2{rot_i_q[W_W-1]}}, rot_i_q});
           state_q_q <= saturate_state({{2{rot_q_q[W_W-1]}}, rot_q_q});
         end else begin
@@ -376,18 +465,39 @@ module jnd_notch_section (
         result_i_q <= saturate_out(out_round_i[ERR_W-1:NOTCH_STATE_FRAC]);
         result_q_q <= saturate_out(out_round_q[ERR_W-1:NOTCH_STATE_FRAC]);
       end
+      // Gradient products from the two halves of each output rail
       if (notch_step[PH_GRADIENT]) begin
-        grad_a_q <= result_i_q * tap_q;
-        grad_b_q <= result_q_q * tap_i;
+        grad_a_high_q <= $signed(result_i_q[CS_W-1:RESULT_LOW_W]) * tap_q;
+        grad_b_high_q <= $signed(result_q_q[CS_W-1:RESULT_LOW_W]) * tap_i;
+        grad_a_low_q  <= $signed({1'b0, result_i_q[RESULT_LOW_W-1:0]}) * tap_q;
+        grad_b_low_q  <= $signed({1'b0, result_q_q[RESULT_LOW_W-1:0]}) * tap_i;
       end
+      if (notch_step[PH_GRADIENT_SUM]) begin
+        grad_a_q <= $signed(
+            {grad_a_high_q, {RESULT_LOW_W{1'b0}}}
+        ) + $signed(
+            {{(GRAD_W - GRAD_LOW_W) {grad_a_low_q[GRAD_LOW_W-1]}}, grad_a_low_q}
+        );
+        grad_b_q <= $signed(
+            {grad_b_high_q, {RESULT_LOW_W{1'b0}}}
+        ) + $signed(
+            {{(GRAD_W - GRAD_LOW_W) {grad_b_low_q[GRAD_LOW_W-1]}}, grad_b_low_q}
+        );
+      end
+      // The increment is zero outside phase 0, so the frequency adds it on
+      // every cycle without an enable.
+      increment_q <= {NOTCH_FREQ_W{1'b0}};
       if (notch_step[PH_SIGN]) begin
-        sign_valid_q <= sec_enable && !sec_in_flag && grad_a_q != grad_b_q;
-        increment_q  <= (grad_a_q < grad_b_q) ? step_up : step_down;
+        if (!sec_enable || input_flag_q || grad_a_q == grad_b_q || step_drop) begin
+          increment_q <= {NOTCH_FREQ_W{1'b0}};
+        end else begin
+          increment_q <= (grad_a_q < grad_b_q) ? step_up : step_down;
+        end
         if (!sec_enable) begin
-          out_i_q    <= sec_in_i;
-          out_q_q    <= sec_in_q;
-          out_flag_q <= sec_in_flag;
-        end else if (sec_in_flag) begin
+          out_i_q    <= input_i_q;
+          out_q_q    <= input_q_q;
+          out_flag_q <= input_flag_q;
+        end else if (input_flag_q) begin
           out_i_q    <= {CS_W{1'b0}};
           out_q_q    <= {CS_W{1'b0}};
           out_flag_q <= 1'b1;
