@@ -51,7 +51,12 @@ bind jnd_blanker jnd_blanker_chk u_blanker_chk (
     .floor_q        (floor_q),
     .blank_ev_sat   (blank_ev_sat),
     .blank_rsp_valid(blank_rsp_valid),
-    .blank_rsp_rdata(blank_rsp_rdata)
+    .blank_rsp_err  (blank_rsp_err),
+    .blank_rsp_rdata(blank_rsp_rdata),
+    .answer_write_q (answer_write_q),
+    .answer_word_q  (answer_word_q),
+    .commit_valid_q (commit_valid_q),
+    .commit_word_q  (commit_word_q)
 );
 
 bind jnd_top jnd_front_chk #(

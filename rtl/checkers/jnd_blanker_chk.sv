@@ -20,7 +20,12 @@ module jnd_blanker_chk #(
     input logic [ 26:0] floor_q,
     input logic         blank_ev_sat,
     input logic         blank_rsp_valid,
-    input logic [ 31:0] blank_rsp_rdata
+    input logic         blank_rsp_err,
+    input logic [ 31:0] blank_rsp_rdata,
+    input logic         answer_write_q,
+    input logic [  2:0] answer_word_q,
+    input logic         commit_valid_q,
+    input logic [  2:0] commit_word_q
 );
 
   `include "jnd_defs.vh"
@@ -158,7 +163,16 @@ module jnd_blanker_chk #(
   ))
   else $error("jnd_blanker %m: a marked sample updated the floor below the excess limit");
 
-  // Register answers
+  // Register answers. A write is taken only with its own answer, and the
+  // answer and commit registers are known from the first cycle out of reset.
+  a_write_answered :
+  assert property (answer_write_q |-> blank_rsp_valid && !blank_rsp_err)
+  else $error("jnd_blanker %m: write taken without an answer");
+
+  a_commit_known :
+  assert property (!$isunknown({answer_write_q, answer_word_q, commit_valid_q, commit_word_q}))
+  else $error("jnd_blanker %m: answer or commit register unknown");
+
   a_rdata_idle_zero :
   assert property (!blank_rsp_valid |-> blank_rsp_rdata == 32'd0)
   else $error("jnd_blanker %m: read data %h outside an answer", blank_rsp_rdata);

@@ -15,5 +15,7 @@ bind jnd_notch_section jnd_notch_chk u_notch_chk (
     .sec_out_q   (sec_out_q),
     .sec_out_flag(sec_out_flag),
     .drive_i     (drive_i),
-    .drive_q     (drive_q)
+    .drive_q     (drive_q),
+    .grad_a_q    (grad_a_q),
+    .grad_b_q    (grad_b_q)
 );

@@ -12,7 +12,9 @@ module jnd_notch_chk (
     input logic [ 5:0] sec_out_q,
     input logic        sec_out_flag,
     input logic [28:0] drive_i,
-    input logic [28:0] drive_q
+    input logic [28:0] drive_q,
+    input logic [24:0] grad_a_q,
+    input logic [24:0] grad_b_q
 );
 
   default clocking @(posedge clk);
@@ -33,6 +35,12 @@ module jnd_notch_chk (
   a_blank_is_zero :
   assert property (sec_out_flag |-> sec_out_i == 6'd0 && sec_out_q == 6'd0)
   else $error("jnd_notch %m: blanked output %0d,%0d is not zero", sec_out_i, sec_out_q);
+
+  // Every register of the gradient step is reset, so it is known from the
+  // first cycle out of reset, not only once the first sample has filled it
+  a_gradient_known :
+  assert property (!$isunknown({grad_a_q, grad_b_q}))
+  else $error("jnd_notch %m: gradient unknown");
 
   a_sample_known :
   assert property (!$isunknown({sec_out_i, sec_out_q, sec_out_flag}))
