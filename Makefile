@@ -14,7 +14,7 @@ PNR_TOP ?= jnd_cond
 FILTER ?=
 
 # Units whose mutants run in CI
-MUTANT_UNITS := timebase cond meas code engine loop host codeless
+MUTANT_UNITS := timebase cond meas code engine loop host codeless blanker notch_section
 
 include tools/tools.mk
 include dv/bench/front/bench.mk
