@@ -591,6 +591,36 @@ survivor.
      - datapath
      - killed
      - ``host_dma_s1``
+   * - M035
+     - blanker
+     - control
+     - killed by a new checker property (answer and commit registers known out of reset)
+     - ``front_blanker_random_s1``
+   * - M036
+     - blanker
+     - control
+     - killed
+     - ``front_blanker_random_s1``
+   * - M037
+     - blanker
+     - datapath
+     - killed
+     - ``front_blanker_pulses_s1``
+   * - M038
+     - blanker
+     - datapath
+     - killed by a new checker property (a write is taken only with its answer)
+     - ``front_blanker_pulses_s1``
+   * - M039
+     - notch_section
+     - control
+     - killed by a new checker property (gradient known out of reset)
+     - ``front_notch_settings_s1``
+   * - M040
+     - notch_section
+     - datapath
+     - killed
+     - ``front_notch_tones``
 
 The four new tests check points that the older ones left open. The first AGC
 window after a reset, with ``COND_CTRL`` never written, must count from empty
@@ -600,6 +630,19 @@ and must grant and answer nothing and keep every output known. A shadow write
 to one channel must not be refused while a command of another channel waits
 for its apply sample. The host interface must not request the code RAMs in
 reset or before the first host access.
+
+The rows M035 to M040 were drawn later over the blanker (module ``blanker``)
+and the notch sections (module ``notch_section``), two control and two
+datapath rows for the blanker and one of each for the notch. Three of them
+survived their tests at first. M035 leaves the blanker's answer word without a
+reset value and M039 the notch's first gradient product, and both registers
+are written again before anything reads them. So we added checker properties
+that every register of the blanker's answer and commit path and both
+gradient registers are known from the first cycle out of reset. M038 resets
+the blanker's write flag to one, which commits a write of zeros to
+``BLANK_CTRL`` after reset and shifts the first duty window by two periods.
+Every bench writes ``BLANK_CTRL`` before it reads a window, so the checker
+now also asserts that a write is taken only together with its own answer.
 
 M021 is killed because the loop bench stops on an unknown value in its log,
 not by a compared field. M026 is killed by the watchdog of the DMA bench.

@@ -196,9 +196,15 @@ tick:
    * - 5
      - marks, post-guard count, ``S - (S >> k)``
    * - 6
-     - estimate update, count and saturation event, duty window, training count, buffer read
+     - estimate update, excess count, count and saturation event, duty window, training count, buffer read
    * - 7
-     - buffer write, mark and flag shift, output register, settings and written values made active
+     - buffer write, mark and flag shift, output register and its unblanked copy, settings and written values made active
+
+The estimate takes the power of the presented sample from a copy of the
+output register that is never zeroed, because a marked sample updates it
+while the excess count is at ``BLANK_RUN_MAX``. The excess count is a 14-bit
+register next to the estimate. Both change in phase 6, and the estimate reads
+the count from before that update, as the specification orders the steps.
 
 The threshold product is split into slices because a 10 x 27 multiply with
 the comparison behind it does not fit one cycle. ``T * S`` stays below
@@ -220,9 +226,18 @@ Adaptive notch
 ``jnd_notch`` holds the register slice of one input and two
 ``jnd_notch_section`` instances in cascade. Each section works on one sample
 per period and has its output register loaded at the end of phase 7, which
-gives the one-sample delay per section. The filter state, 24 bits per rail,
-must be rotated by ``c + js`` once per sample. Its multiplies are split at
-bit 12 of the state, so that each is 16 x 13 bits.
+gives the one-sample delay per section. It takes its input sample into a
+register in phase 0, so no path runs from the port to the state.
+
+The filter state, 24 bits per rail, must be rotated by ``c + js`` once per
+sample. The rotation runs free on every cycle, without enables, behind a copy
+of the state: 16 x 5 products of the coefficients and 4-bit nibbles of the
+state, the three slice sums (each one 4-operand add), the full sum with
+rounding, ``w`` with ``w >>> R``, and the feedback ``w - (w >>> R)``. The
+coefficients change at the end of phase 5 and the state at the end of phase
+3, so ``w`` has settled by phase 2 and the feedback by phase 3, and ``w``
+holds until the end of phase 0 of the next period. The copy of the state
+keeps the fanout of the state registers off the multipliers.
 
 .. list-table::
    :header-rows: 1
@@ -232,34 +247,36 @@ bit 12 of the state, so that each is 16 x 13 bits.
      - Filter, for this sample
      - Frequency and coefficients, for the next sample
    * - 0
-     - eight 16 x 13 partial products of ``c``, ``s`` and the state
+     - input sample registered
      - ``F = F + step`` (one 32-bit add)
    * - 1
-     - the four full products
-     - table look-up, ``d * 51472``
+     - 
+     - quarter-wave look-up, ``d * 51472``
    * - 2
-     - ``w`` sums with rounding
-     - ``delta`` rounding
+     - ``w`` settled
+     - quadrant signs of the table values, ``delta`` rounding
    * - 3
-     - ``w``, ``w - (w >>> R)``
-     - ``Sn * delta``, ``Cn * delta``
-   * - 4
      - new state (saturated, held at ``w`` on a blanked sample, 0 when disabled)
+     - ``Sn * delta``, ``Cn * delta``, each as two 16 x 5 products, the rounding half added to the low one
+   * - 4
+     - output ``sat6((v - w + 128) >>> 8)``
      - rounding of both products
    * - 5
-     - output ``sat6((v - w + 128) >>> 8)``
-     - ``c``, ``s``
+     - gradient products of the high and low 3 bits of each output rail
+     - ``c``, ``s``, loaded straight into the filter
    * - 6
-     - the two gradient products
+     - gradient sums
      - 
    * - 7
      - sign of the gradient and the signed step word, output register
-     - coefficients moved to the filter
+     - 
 
 The frequency register holds ``F`` of the sample after the one being
 filtered. The step of sample ``t`` is prepared at phase 7 as ``+2^STEP`` or
 ``-2^STEP`` and added at phase 0 of the next period, which is the
-specification's two-sample delay. A ``FREQ`` write is loaded at the end of the
+specification's two-sample delay. The step word is zero in every other phase
+and whenever the step is dropped, so the frequency adds it on every cycle
+without an enable. A ``FREQ`` write is loaded at the end of the
 period in which it is committed, one period ahead of the other settings,
 because the coefficients of a sample are worked out during the period before
 it. The load also drops the two steps still in flight. The quarter-wave table
@@ -341,8 +358,8 @@ record tables.
      - the same run, with every conditioned sample compared with the model's conditioning (``dv/model``)
      - fails on one sample of 3,932. After ``DC_SHIFT`` drops from 6 to 0 the model gives -462, which a 6-bit sample cannot hold, and the design gives the saturated -32. The interface specification must say what happens there.
    * - ``tb_front_unit`` with the blanker (``front_blanker_*``)
-     - DME pulse pairs in noise with 2 % missing samples, training, all eight registers read at random phases, a count written near its limit and the saturation event, writes of every setting while a pulse is blanked (guards from 5/10 to 127/255, thresholds 0x020 to 0x3FF, the enable cleared and set, the floor and count replaced), a reset while a pulse is blanked with an access in the first cycle after it, random settings and writes, a random start of the unit's registers
-     - every presented sample, answer and event matches the bench reference (``front_ref.py``) and the project model; the random case also runs in Verilator
+     - DME pulse pairs in noise with 2 % missing samples, training, all eight registers read at random phases, a count written near its limit and the saturation event, writes of every setting while a pulse is blanked (guards from 5/10 to 127/255, thresholds 0x020 to 0x3FF, the enable cleared and set, the floor and count replaced), a reset while a pulse is blanked with an access in the first cycle after it, random settings and writes, a random start of the unit's registers, recovery from a floor estimate of 0 after reset, from a noise step of 12 dB and from a ``FLOOR_SHIFT`` change of 6 without a new floor, and 10 ms of DME pulse pairs at 3 % duty with the largest guards (seeds 1 and 2)
+     - every presented sample, answer and event matches the bench reference (``front_ref.py``) and the project model; the random case also runs in Verilator. In the recovery cases, at most 10 % of the samples are still blanked at the end, and a reference without the rule keeps at least 90 % blanked. In the DME cases the rule never acts (the excess count peaked at 3,209 and 2,590 of 8,192).
    * - ``tb_front_unit`` with the notch (``front_notch_*``)
      - two tones with blanked stretches and frequency reads, random control and frequency writes with probes of unmapped offsets and of the other windows, a reset in mid-run with an access in the first cycle after it, a full-scale input at ``R`` = 8, a random start
      - every presented sample and answer matches the bench reference and the project model; the two-tone case also runs in Verilator
@@ -368,7 +385,9 @@ first tick after reset count in the AGC window. It shows only in a window of
 ``2^24`` samples after reset without a ``COND_CTRL`` write, which we did not
 simulate. The project's mutant table was not drawn for these units yet.
 
-Synthesis of each unit alone at 450 MHz, slow corner, gives:
+Synthesis of each unit alone at 450 MHz, slow corner, gives the figures
+below. The blanker and notch rows are from ``make synth TOP=jnd_blanker`` and
+``make synth TOP=jnd_notch``.
 
 .. list-table::
    :header-rows: 1
@@ -391,20 +410,26 @@ Synthesis of each unit alone at 450 MHz, slow corner, gives:
      - 388
      - 112 ps
    * - ``jnd_blanker``
-     - 10,270
-     - 2,641
-     - 295 ps
+     - 10,376
+     - 2,668
+     - 196 ps
    * - ``jnd_notch`` (two sections)
-     - 14,605
-     - 2,120
-     - -78 ps, missed
+     - 17,706
+     - 3,004
+     - 155 ps
 
-The notch misses the clock in this synthesis although its estimate of the
-layout meets it with 2 ps to spare. The late paths are its 16 x 9 rotation
-products, the 16 x 9 coefficient products and the gradient products, each
-alone in its stage. We split the rotation twice (16 x 24, then 16 x 13, then
-16 x 9) and the figure moved only from -95 to -78 ps, so the fix is still
-open. The blanker's products and its floor update met the clock once their
+The notch first missed the clock by 78 ps. Its late paths were the 16 x 9
+rotation and coefficient products and the gradient products, each alone in its
+stage, and the frequency update behind the fanout of its phase enable. We
+moved the coefficient load from phase 7 to phase 5 and the state update from
+phase 4 to phase 3, which gives the rotation five stages and the gradient two,
+split the products to 16 x 5, registered the input sample and a copy of the
+state, and folded the step's enable into the step word. The samples, flags
+and frequency reads are unchanged, and the notch benches pass bit for bit
+against the same reference. Synthesis trades spare time for area, so the
+worst paths are now the 16 x 5 rotation products, at 155 ps.
+
+The blanker's products and its floor update met the clock once their
 registers ran free of enables.
 
 The blanker and notch benches compare the register timing exactly: a write
