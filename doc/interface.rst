@@ -866,6 +866,13 @@ the run ends before sample ``m + 2`` and no new one starts. An abandoned
 integration gives no record and its sums are discarded. An integration that
 ended on or before ``m + 1`` still gives its record.
 
+The new run uses the settings as written from its first sample on, and the
+tap of the channel in ``AID_CH`` as written. This holds on sample ``m + 2``
+itself. For example, when ``m + 2`` is the sample that would end an
+integration, that integration gives no record, and if the channel as written
+shows ``E`` on ``m + 2`` the new run starts there. A write is never a break,
+so it leaves ``MON_BREAK_COUNT`` unchanged.
+
 A run starts with ``PHI`` from the tap, ``tau``, ``PLL_RATE`` and
 ``PLL_PHASE`` at 0, the run settings copied, the aiding generation latched,
 and a pending loop update discarded. The first record of a run has the
@@ -1906,7 +1913,9 @@ Collisions
    * - loop symbol and monitor entry in one cycle
      - the symbol is pushed, the entry waits for the next free cycle
    * - monitor run setting written mid-integration
-     - the run is abandoned before sample ``m + 2`` without a record, and restarts on the next aiding epoch
+     - the run is abandoned before sample ``m + 2`` without a record, and restarts on the first epoch on or after ``m + 2`` of the channel as written
+   * - monitor run setting whose ``m + 2`` is the sample that ends an integration
+     - no record for that integration, no break counted, and the new run can start on ``m + 2``
    * - monitor loop or alarm setting written while an update is computed
      - order free: the update uses the old or the new value
    * - aiding channel break on the sample that ends an integration
