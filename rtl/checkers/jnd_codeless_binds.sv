@@ -13,6 +13,7 @@ bind jnd_codeless jnd_codeless_chk u_codeless_chk (
     .mon_tap_snapshot(mon_tap_snapshot),
     .mon_tap_pick    (mon_tap_pick),
     .mon_running     (mon_running),
+    .mon_break_event (mon_break_event),
     .bank_dump_done  (bank_dump_done),
     .loop_busy       (loop_busy),
     .loop_done       (loop_done),

@@ -13,6 +13,7 @@ module jnd_codeless_chk (
     input logic         mon_tap_snapshot,
     input logic         mon_tap_pick,
     input logic         mon_running,
+    input logic         mon_break_event,
     input logic         bank_dump_done,
     input logic         loop_busy,
     input logic         loop_done,
@@ -79,24 +80,36 @@ module jnd_codeless_chk (
   ))
   else $error("jnd_codeless %m: alarm not after an entry 0");
 
-  // One tap of the aiding channel per sample. A tap picked in the snapshot
-  // cycle belongs to the next sample.
+  // One tap of the aiding channel in every sample that a run keeps, starts
+  // or breaks on, checked once the sample is decided (three cycles after its
+  // snapshot). A tap picked in the snapshot cycle belongs to the next sample.
+  // The sample on which a write abandons the run is picked from the new
+  // channel and is not checked.
   int picks;
+  int sample_picks;
+  logic [2:0] snapshot_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      picks <= 0;
-    end else if (mon_tap_snapshot) begin
-      picks <= mon_tap_pick ? 1 : 0;
-    end else if (mon_tap_pick) begin
-      picks <= picks + 1;
+      picks        <= 0;
+      sample_picks <= 0;
+      snapshot_age <= 3'd0;
+    end else begin
+      snapshot_age <= {snapshot_age[1:0], mon_tap_snapshot};
+      if (mon_tap_snapshot) begin
+        picks        <= mon_tap_pick ? 1 : 0;
+        sample_picks <= picks;
+      end else if (mon_tap_pick) begin
+        picks <= picks + 1;
+      end
     end
   end
 
-  // A change of the aiding channel while no run is in progress may see two
   a_tap_once :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_tap_snapshot && mon_running |-> picks == 1)
-  else $error("jnd_codeless %m: %0d taps of the aiding channel in one sample of a run", picks);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot_age[2] && (mon_running || mon_break_event) |-> sample_picks == 1)
+  else
+    $error("jnd_codeless %m: %0d taps of the aiding channel in one sample of a run", sample_picks);
 
   // One loop update per integration, finished within its bound
   int update_age;

@@ -147,6 +147,10 @@ module jnd_codeless_front #(
   localparam integer HIST_DEPTH = COND_LAG + 1;
   localparam integer CAPTURE_W = 2 * NUM_INPUTS * CS_W + NUM_INPUTS;
   localparam integer SAMPLE_W = 48;
+  localparam integer PICK_LEAD = TAP_LATENCY - 1;
+  localparam integer PICK_PHASE_INT = PICK_LEAD % CLK_PER_SAMPLE;
+  localparam [2:0] PICK_PHASE = PICK_PHASE_INT[2:0];
+  localparam [31:0] PICK_LAG = PICK_LEAD / CLK_PER_SAMPLE;
 
   // Phase of the sample grid, 0 in the tick cycle
   reg [2:0] mon_grid_phase;
@@ -159,46 +163,32 @@ module jnd_codeless_front #(
     end
   end
 
-  wire [ 2:0] mon_step = mon_grid_phase - SNAP_PHASE;
-  wire        mon_snap = (mon_step == 3'd0);
+  wire [2:0] mon_step = mon_grid_phase - SNAP_PHASE;
+  wire mon_snap = (mon_step == 3'd0);
 
-  // Run settings in force
-  reg  [31:0] inf_ctrl;
-  reg  [31:0] inf_aid;
-  reg  [15:0] inf_chip_ratio;
-  reg  [15:0] inf_carr_ratio;
-  reg  [31:0] inf_code_offset;
-  reg  [31:0] inf_carr_offset;
-  reg  [31:0] inf_spacing;
-  reg  [31:0] inf_subcarrier;
-  reg         run_q;
-  reg         mon_start_s2;
+  // Run settings. A sample uses three copies of them, each changed only
+  // where no sample of a run is using it: the pick channel before a sample's
+  // first slot is compared, the snapshot settings at the decision of the
+  // sample before, and the settings in force at the sample's own decision.
+  reg [CHANNEL_W-1:0] pick_channel;
+  reg [31:0] snap_ctrl;
+  reg [31:0] snap_aid;
+  reg [15:0] snap_chip_ratio;
+  reg [15:0] snap_carr_ratio;
+  reg [31:0] snap_code_offset;
+  reg [31:0] snap_carr_offset;
+  reg [31:0] snap_spacing;
+  reg [31:0] snap_subcarrier;
+  reg [31:0] inf_ctrl;
+  reg [CHANNEL_W-1:0] inf_channel;
+  reg [31:0] inf_code_offset;
+  reg [31:0] inf_carr_offset;
+  reg [31:0] inf_spacing;
+  reg [31:0] inf_subcarrier;
+  reg run_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inf_ctrl        <= 32'd0;
-      inf_aid         <= 32'd0;
-      inf_chip_ratio  <= 16'd0;
-      inf_carr_ratio  <= 16'd0;
-      inf_code_offset <= 32'd0;
-      inf_carr_offset <= 32'd0;
-      inf_spacing     <= 32'd0;
-      inf_subcarrier  <= 32'd0;
-    end else if (!run_q || mon_start_s2) begin
-      inf_ctrl        <= mon_reg_ctrl;
-      inf_aid         <= mon_reg_aid;
-      inf_chip_ratio  <= mon_reg_chip_ratio;
-      inf_carr_ratio  <= mon_reg_carr_ratio;
-      inf_code_offset <= mon_reg_code_offset;
-      inf_carr_offset <= mon_reg_carr_offset;
-      inf_spacing     <= mon_reg_spacing;
-      inf_subcarrier  <= mon_reg_subcarrier;
-    end
-  end
-
-  wire [CHANNEL_W-1:0] inf_channel = inf_aid[MON_AID_CH_LSB+:CHANNEL_W];
-  wire [ENGINE_W-1:0] inf_engine = inf_channel[CHANNEL_W-1:SLOT_W];
-  wire [SLOT_W-1:0] inf_slot = inf_channel[SLOT_W-1:0];
+  wire [ENGINE_W-1:0] pick_engine = pick_channel[CHANNEL_W-1:SLOT_W];
+  wire [SLOT_W-1:0] pick_slot = pick_channel[SLOT_W-1:0];
   wire [4:0] inf_len_field = inf_ctrl[MON_CTRL_INT_LEN_LSB+:INT_LEN_W];
   wire [4:0] inf_len = (inf_len_field == 5'd0) ? 5'd1 :
       (inf_len_field > LEN_MAX) ? LEN_MAX : inf_len_field;
@@ -216,8 +206,8 @@ module jnd_codeless_front #(
     mon_pick_hit  = 1'b0;
     mon_pick_data = {TAP_W{1'b0}};
     for (eng = 0; eng < NUM_ENGINES; eng = eng + 1) begin
-      if (inf_engine == eng[ENGINE_W-1:0]) begin
-        mon_pick_hit  = eng_tap_valid[eng] && (eng_tap_slot[SLOT_W*eng+:SLOT_W] == inf_slot);
+      if (pick_engine == eng[ENGINE_W-1:0]) begin
+        mon_pick_hit  = eng_tap_valid[eng] && (eng_tap_slot[SLOT_W*eng+:SLOT_W] == pick_slot);
         mon_pick_data = eng_tap_data[TAP_W*eng+:TAP_W];
       end
     end
@@ -270,8 +260,8 @@ module jnd_codeless_front #(
   wire [CAPTURE_W-1:0] mon_cap = mon_hist_sample[COND_LAG];
   wire [NUM_INPUTS*CS_W-1:0] mon_cap_q = mon_cap[NUM_INPUTS*CS_W+:NUM_INPUTS*CS_W];
   wire [NUM_INPUTS-1:0] mon_cap_blank = mon_cap[2*NUM_INPUTS*CS_W+:NUM_INPUTS];
-  wire [INPUT_SEL_W-1:0] mon_input = inf_aid[MON_AID_OWN_INPUT] ?
-      inf_aid[MON_AID_INPUT_LSB+:INPUT_SEL_W] : mon_hold_data[TAP_INPUT_LSB+:INPUT_SEL_W];
+  wire [INPUT_SEL_W-1:0] mon_input = snap_aid[MON_AID_OWN_INPUT] ?
+      snap_aid[MON_AID_INPUT_LSB+:INPUT_SEL_W] : mon_hold_data[TAP_INPUT_LSB+:INPUT_SEL_W];
 
   // Snapshot of one sample
   reg [SAMPLE_W-1:0] mon_n_s1;
@@ -295,8 +285,8 @@ module jnd_codeless_front #(
   always @(posedge clk) begin
     if (mon_snap) begin
       mon_n_s1          <= mon_hist_count[COND_LAG];
-      mon_chip_ratio_s1 <= inf_chip_ratio;
-      mon_carr_ratio_s1 <= inf_carr_ratio;
+      mon_chip_ratio_s1 <= snap_chip_ratio;
+      mon_carr_ratio_s1 <= snap_carr_ratio;
       mon_tap_s1        <= mon_hold_data;
       mon_si_s1         <= mon_cap[CS_W*mon_input+:CS_W];
       mon_sq_s1         <= mon_cap_q[CS_W*mon_input+:CS_W];
@@ -417,30 +407,35 @@ module jnd_codeless_front #(
   reg  [     47:0] upd_step;
 
   reg              mon_abort_due_s2;
+  reg              mon_abort_next_s2;
   reg              mon_start_ok_s2;
   reg              mon_apply_due_s2;
   reg              mon_active_s2;
   reg              mon_gen_ok_s2;
 
-  // Only the signs of the differences are used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [     31:0] mon_abort_diff = mon_n_s1[31:0] - abort_at;
+  // Only the sign of the difference is used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [     31:0] mon_start_diff = mon_n_s1[31:0] - start_after;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire             mon_abort_hit = abort_pending && !mon_abort_diff[31];
+  wire             mon_start_hit = !start_wait || !mon_start_diff[31];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_abort_due_s2 <= 1'b0;
-      mon_start_ok_s2  <= 1'b0;
-      mon_apply_due_s2 <= 1'b0;
-      mon_active_s2    <= 1'b0;
-      mon_gen_ok_s2    <= 1'b0;
+      mon_abort_due_s2  <= 1'b0;
+      mon_abort_next_s2 <= 1'b0;
+      mon_start_ok_s2   <= 1'b0;
+      mon_apply_due_s2  <= 1'b0;
+      mon_active_s2     <= 1'b0;
+      mon_gen_ok_s2     <= 1'b0;
     end else if (mon_step == 3'd1) begin
-      mon_abort_due_s2 <= abort_pending && !mon_abort_diff[31];
-      mon_start_ok_s2  <= !start_wait || !mon_start_diff[31];
-      mon_apply_due_s2 <= upd_pending && (upd_tag == mon_tag) && (upd_apply == mon_n_s1[31:0]);
-      mon_active_s2    <= mon_fresh_s1 && (tap_state == CH_ACTIVE);
-      mon_gen_ok_s2    <= (tap_gen == mon_run_gen);
+      mon_abort_due_s2  <= mon_abort_hit;
+      mon_abort_next_s2 <= abort_pending && (mon_abort_diff == 32'hFFFF_FFFF);
+      mon_start_ok_s2   <= mon_start_hit;
+      mon_apply_due_s2  <= upd_pending && (upd_tag == mon_tag) && (upd_apply == mon_n_s1[31:0]);
+      mon_active_s2     <= mon_fresh_s1 && (tap_state == CH_ACTIVE);
+      mon_gen_ok_s2     <= (tap_gen == mon_run_gen);
     end
   end
 
@@ -465,7 +460,6 @@ module jnd_codeless_front #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q           <= 1'b0;
-      mon_start_s2    <= 1'b0;
       mon_valid_s3    <= 1'b0;
       mon_start_q     <= 1'b0;
       mon_dump_s3     <= 1'b0;
@@ -476,11 +470,9 @@ module jnd_codeless_front #(
       mon_tag         <= 8'd0;
       mon_run_gen     <= {GEN_W{1'b0}};
     end else begin
-      mon_start_s2    <= 1'b0;
       mon_break_event <= 1'b0;
       if (mon_step == 3'd2) begin
         run_q           <= mon_keep || mon_start;
-        mon_start_s2    <= mon_start;
         mon_valid_s3    <= mon_keep || mon_start;
         mon_start_q     <= mon_start;
         mon_dump_s3     <= mon_end;
@@ -501,6 +493,70 @@ module jnd_codeless_front #(
     end
   end
 
+  // Pick channel, loaded before slot 0 of sample n is compared. The run
+  // state then covers only samples up to n - 2, which is enough, because a
+  // sample that starts a run follows no write by less than two samples.
+  wire [31:0] pick_sample = tb_sample_count[31:0] - PICK_LAG;
+  // Only the sign of the difference is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] pick_abort_diff = pick_sample - abort_at;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pick_free = !run_q || (abort_pending && !pick_abort_diff[31]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_channel <= {CHANNEL_W{1'b0}};
+    end else if ((mon_grid_phase == PICK_PHASE) && pick_free) begin
+      pick_channel <= mon_reg_aid[MON_AID_CH_LSB+:CHANNEL_W];
+    end
+  end
+
+  // Snapshot settings of the next sample, unless the run goes on into it
+  wire snap_load = (mon_step == 3'd2) && (!(mon_keep || mon_start) || mon_abort_next_s2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_ctrl        <= 32'd0;
+      snap_aid         <= 32'd0;
+      snap_chip_ratio  <= 16'd0;
+      snap_carr_ratio  <= 16'd0;
+      snap_code_offset <= 32'd0;
+      snap_carr_offset <= 32'd0;
+      snap_spacing     <= 32'd0;
+      snap_subcarrier  <= 32'd0;
+    end else if (snap_load) begin
+      snap_ctrl        <= mon_reg_ctrl;
+      snap_aid         <= mon_reg_aid;
+      snap_chip_ratio  <= mon_reg_chip_ratio;
+      snap_carr_ratio  <= mon_reg_carr_ratio;
+      snap_code_offset <= mon_reg_code_offset;
+      snap_carr_offset <= mon_reg_carr_offset;
+      snap_spacing     <= mon_reg_spacing;
+      snap_subcarrier  <= mon_reg_subcarrier;
+    end
+  end
+
+  // Settings in force, taken from this sample's snapshot settings unless the
+  // run goes on. The bank may still be visiting the sample before with them,
+  // which matters only to an integration that an abort discards.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inf_ctrl        <= 32'd0;
+      inf_channel     <= {CHANNEL_W{1'b0}};
+      inf_code_offset <= 32'd0;
+      inf_carr_offset <= 32'd0;
+      inf_spacing     <= 32'd0;
+      inf_subcarrier  <= 32'd0;
+    end else if ((mon_step == 3'd2) && !mon_keep) begin
+      inf_ctrl        <= snap_ctrl;
+      inf_channel     <= snap_aid[MON_AID_CH_LSB+:CHANNEL_W];
+      inf_code_offset <= snap_code_offset;
+      inf_carr_offset <= snap_carr_offset;
+      inf_spacing     <= snap_spacing;
+      inf_subcarrier  <= snap_subcarrier;
+    end
+  end
+
   // Loss-of-lock mark of the integration in progress
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -513,8 +569,11 @@ module jnd_codeless_front #(
   end
 
   // Restart and start points from register writes. The write is answered in
-  // this cycle, so m is the sample count now.
+  // this cycle, so m is the sample count now. A write in the cycle that takes
+  // the pending abort sets the next one, so it is never lost.
   wire [31:0] mon_write_point = tb_sample_count[31:0] + 32'd2;
+  wire mon_abort_take = (mon_step == 3'd1) && mon_abort_hit;
+  wire mon_start_take = (mon_step == 3'd1) && mon_start_hit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -523,17 +582,17 @@ module jnd_codeless_front #(
       start_wait    <= 1'b0;
       start_after   <= 32'd0;
     end else if (mon_run_write) begin
-      if (!abort_pending) begin
-        abort_pending <= 1'b1;
-        abort_at      <= mon_write_point;
+      if (!abort_pending || mon_abort_take) begin
+        abort_at <= mon_write_point;
       end
-      start_wait  <= 1'b1;
-      start_after <= mon_write_point;
-    end else if (mon_step == 3'd2) begin
-      if (mon_abort_due_s2) begin
+      abort_pending <= 1'b1;
+      start_wait    <= 1'b1;
+      start_after   <= mon_write_point;
+    end else begin
+      if (mon_abort_take) begin
         abort_pending <= 1'b0;
       end
-      if (mon_start_ok_s2) begin
+      if (mon_start_take) begin
         start_wait <= 1'b0;
       end
     end
