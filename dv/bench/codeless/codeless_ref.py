@@ -90,6 +90,7 @@ class Monitor:
         self.state_phase = 0
         self.state_tau = 0
         self.phi_next = 0
+        self.log = []
 
     # Registers
     def write(self, offset, value, m):
@@ -141,20 +142,24 @@ class Monitor:
         self.prev = np.zeros(DELAYS, np.int64)
         self.chips = 0
 
-    def sample(self, n, tap, cond):
-        """Process sample n. tap is a Tap or None; cond is ((i, q, blank) x 4).
-        Returns the record of an integration that ends on n, or None."""
+    def sample(self, n, tap_of, cond):
+        """Process sample n. tap_of(channel) gives that channel's Tap or None;
+        cond is ((i, q, blank) x 4). Returns the record of an integration that
+        ends on n, or None. The run follows the channel it started on, and a
+        start looks at the channel in the registers."""
         ctrl = self.regs[CTRL]
-        active = tap is not None and tap.state == ACTIVE
         low = n & M32
         abort_due = self.abort_pending and signed(low - self.abort_at, 32) >= 0
         start_ok = (not self.start_wait) or signed(low - self.start_after, 32) >= 0
         cont = False
         if self.run:
+            tap = tap_of(self.inf[AID] & 0x3F)
+            active = tap is not None and tap.state == ACTIVE
             if abort_due:
-                pass
+                self.log.append(("abort", n))
             elif not active or tap.gen != self.run_gen:
                 self.break_count = min(self.break_count + 1, M32)
+                self.log.append(("break", n))
             else:
                 cont = True
         length = 0
@@ -163,6 +168,9 @@ class Monitor:
             length = clamp((self.inf[CTRL] >> 8) & 0x1F, 1, 20)
             end = tap.epoch and (self.epochs + 1 == length)
         restart = end and self.marked
+        if not cont or restart:
+            tap = tap_of(self.regs[AID] & 0x3F)
+            active = tap is not None and tap.state == ACTIVE
         start = (not cont or restart) and bool(ctrl & 1) and start_ok and active and tap.epoch
         keep = cont and not restart
         if abort_due:
@@ -182,8 +190,10 @@ class Monitor:
             self.epochs += int(tap.epoch)
         if restart:
             self.break_count = min(self.break_count + 1, M32)
+            self.log.append(("break", n))
         if start:
             self._start(n, tap)
+            self.log.append(("start", n))
             phi = (tap.phase + (self.inf[CARR_OFFSET] << 16)) & M48
         elif keep:
             phi = self.phi_next

@@ -82,6 +82,9 @@ class Case:
         self.regs = {}
         self.min_records = 1
         self.aid_channel = 13
+        self.second_channel = None  # a second aiding channel, on the first one's epochs
+        self.end_writes = []        # (register, integration end, side of the end)
+        self.read_samples = []      # first samples of the status reads, if not the default
 
     def program(self, sample, offset, value, phase=3):
         self.writes.append((sample, phase, offset, value))
@@ -179,6 +182,43 @@ def build_case(name, seed):
         case.samples = 54000
         enable(case, 40, default_regs(case, pll=False, sll=False))
         case.min_records = 2
+    elif name == "end_writes":
+        # Run-setting writes whose effect point m + 2 lands one sample before,
+        # on and one sample after an integration end, for every run setting.
+        # The second channel has its epochs where the first has, so a write on
+        # the end sample restarts the run on that very sample.
+        case.code_rate = 0.25
+        case.samples = 31000
+        case.second_channel = 42
+        regs = default_regs(case)
+        enable(case, 40, regs)
+        second = case.second_channel
+        spacing = [int(value * 2 ** 32) for value in (0.011, 0.014, 0.0125)]
+        plan = [
+            (ref.AID, [second, case.aid_channel | 0x1000 | (3 << 8), second]),
+            (ref.CTRL, [0x0103, 0x0105, 0x0107]),
+            (ref.CHIP_RATIO, [10244, 10240, 10244]),
+            (ref.CARR_RATIO, [0x8004, 0x7FFC, 0x8000]),
+            (ref.CODE_OFFSET, [0x0800_0000, 0xF800_0000, 0x1000_0000]),
+            (ref.CARR_OFFSET, [0x4000_0000, 0x1000_0000, 0xC000_0000]),
+            (ref.SPACING, spacing),
+            (ref.SUBCARRIER, [4 | (1 << 16), 4 | 0x100, 4]),
+        ]
+        epochs = [n for n, tap in enumerate(make_stimulus(case, taps_only=True)) if tap.epoch]
+        first = next(index for index, n in enumerate(epochs) if n >= 40 + len(regs) + 2)
+        event = 0
+        for offset, values in plan:
+            for side, value in zip((-1, 0, 1), values):
+                # three epochs apart, so the run is in progress at the next end
+                end = epochs[first + 2 + 3 * event]
+                case.program(end + side - 2, offset, value)
+                case.end_writes.append((offset, end, side))
+                # status and counters read after the record is out and
+                # before the next end, as the record bound and 400-sample
+                # epochs allow
+                case.read_samples.append(end + 250)
+                event += 1
+        case.min_records = 40
     else:
         raise SystemExit(f"unknown case {name}")
     return case
@@ -232,6 +272,15 @@ def make_stimulus(case, taps_only=False):
         phase = (phase + carr_rate) & ref.M48
     if taps_only:
         return taps
+    # The second channel shares the first one's code timing, with its own
+    # carrier, generation and input
+    second = []
+    for tap in taps:
+        other = AidTap((tap.phase + 0x4000_0000_0000) & ref.M48, (tap.rate + 12345) & ref.M48, tap.chip, tap.frac,
+                       tap.epoch, tap.state, tap.gen ^ 0x80, 2)
+        other.code_rate = tap.code_rate
+        second.append(other)
+    case.second_taps = second
     # Epoch boundaries where a restart is asked must already be epoch starts
     for sample in case.restarts:
         assert taps[sample].epoch, "restart must fall on an epoch start"
@@ -287,7 +336,8 @@ def event_list(case):
     for sample in case.lock_losses:
         events.append((8 * sample + 4, "L", case.aid_channel, 0))
     # A few reads of the status and counters, away from everything else
-    for sample in range(1000, case.samples, 3001):
+    reads = case.read_samples if case.read_samples else range(1000, case.samples, 3001)
+    for sample in reads:
         for offset in (ref.STATUS, ref.RECORD_COUNT, ref.BREAK_COUNT, ref.SLL_TAP, 0x40):
             events.append((8 * sample + 5 + 3 * (offset & 0xF), "R", offset, 0))
             sample += 1
@@ -298,6 +348,7 @@ def event_list(case):
 
 def run_reference(case, taps, conds, events):
     monitor = ref.Monitor()
+    case.monitor = monitor
     records = []
     answers = []
     pending = sorted(events, key=lambda event: event[0])
@@ -318,9 +369,11 @@ def run_reference(case, taps, conds, events):
             elif kind == "L":
                 monitor.lock_loss(a)
             index += 1
-        tap = taps[n]
+        channels = {case.aid_channel: taps[n]}
+        if case.second_channel is not None:
+            channels[case.second_channel] = case.second_taps[n]
         cond = [(int(conds[n, k, 0]), int(conds[n, k, 1]), int(conds[n, k, 2])) for k in range(4)]
-        record = monitor.sample(n, tap, cond)
+        record = monitor.sample(n, channels.get, cond)
         if record:
             records.append(record)
     return records, answers
@@ -332,7 +385,8 @@ def run_reference(case, taps, conds, events):
 
 def write_files(case, work, taps, conds, events):
     with open(os.path.join(work, "samples.txt"), "w") as handle:
-        handle.write(f"{case.samples} {case.aid_channel} {case.ready_gap}\n")
+        second = -1 if case.second_channel is None else case.second_channel
+        handle.write(f"{case.samples} {case.aid_channel} {case.ready_gap} {second}\n")
         for n in range(case.samples):
             words = []
             for rail in (0, 1):
@@ -341,7 +395,8 @@ def write_files(case, work, taps, conds, events):
                     value |= (int(conds[n, k, rail]) & 0x3F) << (6 * k)
                 words.append(f"{value:06x}")
             blank = sum(int(conds[n, k, 2]) << k for k in range(4))
-            handle.write(f"{words[0]} {words[1]} {blank:x} {pack_tap(taps[n]):050x}\n")
+            other = 0 if case.second_channel is None else pack_tap(case.second_taps[n])
+            handle.write(f"{words[0]} {words[1]} {blank:x} {pack_tap(taps[n]):050x} {other:050x}\n")
     with open(os.path.join(work, "events.txt"), "w") as handle:
         for cycle, kind, a, b in events:
             handle.write(f"{cycle} {kind} {a} {b}\n")
@@ -438,6 +493,17 @@ def case_checks(case, records):
         check(all(flag & 8 for flag in flags), f"SATURATED not raised: {flags}")
     if case.name == "aiding_events":
         check(any(flag & 16 for flag in flags), f"AID_LOCK_LOST never raised: {flags}")
+    if case.name == "end_writes":
+        log = case.monitor.log
+        ends = {record["n_end"] for record in records}
+        check(not any(kind == "break" for kind, _ in log), f"a write counted as a break: {log}")
+        for offset, end, side in case.end_writes:
+            point = end + side
+            name = f"write of {offset:#04x} taking effect on {point} (integration end {end})"
+            check(("abort", point) in log, f"{name} abandons no run")
+            check((end in ends) == (side > 0), f"{name}: the record of that end is {'missing' if side > 0 else 'written'}")
+            if side <= 0:
+                check(("start", end) in log, f"{name}: the run does not start again on the end sample")
     for record in records:
         print(f"  n_end {record['n_end']:6d} flags {record['flags']:02x} eP16 {record['ep16']:6d} "
               f"eS16 {record['es16']:6d} tau {record['tau']:08x} M_P {record['mags'][10]}")

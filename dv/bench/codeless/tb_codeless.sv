@@ -16,10 +16,12 @@ module tb_codeless;
   int samples;
   int aid_channel;
   int ready_gap;
+  int second_channel;
   logic [NUM_INPUTS*CS_W-1:0] stim_i[MAX_SAMPLES];
   logic [NUM_INPUTS*CS_W-1:0] stim_q[MAX_SAMPLES];
   logic [NUM_INPUTS-1:0] stim_blank[MAX_SAMPLES];
   logic [TAP_W-1:0] stim_tap[MAX_SAMPLES];
+  logic [TAP_W-1:0] stim_second[MAX_SAMPLES];
 
   int ev_cycle[MAX_EVENTS];
   string ev_kind[MAX_EVENTS];
@@ -102,10 +104,12 @@ module tb_codeless;
     end
     fd = $fopen({case_dir, "/samples.txt"}, "r");
     if (fd == 0) $fatal(1, "tb_codeless: cannot open %s/samples.txt", case_dir);
-    code = $fscanf(fd, "%d %d %d\n", samples, aid_channel, ready_gap);
+    code = $fscanf(fd, "%d %d %d %d\n", samples, aid_channel, ready_gap, second_channel);
+    if (code != 4) $fatal(1, "tb_codeless: bad header in %s/samples.txt", case_dir);
     for (int n = 0; n < samples; n++) begin
-      code = $fscanf(fd, "%h %h %h %h\n", stim_i[n], stim_q[n], stim_blank[n], stim_tap[n]);
-      if (code != 4) $fatal(1, "tb_codeless: bad sample line %0d", n);
+      code = $fscanf(fd, "%h %h %h %h %h\n", stim_i[n], stim_q[n], stim_blank[n], stim_tap[n],
+                     stim_second[n]);
+      if (code != 5) $fatal(1, "tb_codeless: bad sample line %0d", n);
     end
     $fclose(fd);
     fd = $fopen({case_dir, "/events.txt"}, "r");
@@ -146,7 +150,7 @@ module tb_codeless;
     end
 
     // Every engine shows one slot per cycle, slot s of sample n at
-    // 8n + TAP_LATENCY + s
+    // 8n + TAP_LATENCY + s. Channels other than the aiding ones show noise.
     slot = (cycle - TAP_LATENCY) % 8;
     n = (cycle - TAP_LATENCY - slot) / 8;
     for (int e = 0; e < NE; e++) begin
@@ -154,6 +158,8 @@ module tb_codeless;
       eng_tap_slot[3*e+:3] = 3'(slot);
       if ((8 * e + slot) == aid_channel && n < samples && n >= 0) begin
         eng_tap_data[TAP_W*e+:TAP_W] = stim_tap[n];
+      end else if ((8 * e + slot) == second_channel && n < samples && n >= 0) begin
+        eng_tap_data[TAP_W*e+:TAP_W] = stim_second[n];
       end else begin
         for (int w = 0; w < TAP_W; w += 32) begin
           eng_tap_data[TAP_W*e+w+:32] = $urandom();
