@@ -57,12 +57,43 @@ The rest of the window is a fixed schedule of steps after the snapshot:
    * - 0
      - ``PHI`` of the next sample finished, while the results go to the bank's input registers
 
-Run settings are copied into "in force" registers whenever no run is in
-progress and once more when a run starts, so a run never sees a register
-change. A write of a run setting sets an abort point and a start point at
+A write of a run setting sets an abort point and a start point at
 ``m + 2``, where ``m`` is the sample count in the answer cycle. The abort
 point is the first pending one and the start point the last, so a burst of
 writes ends the run at the first write and starts again only after the last.
+Both points are taken in step 1, and a write answered in that same cycle sets
+the next abort point, so it is never lost.
+
+The run settings reach a sample through three copies, because the work on one
+sample spans three sample windows and overlaps its neighbours':
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Copy
+     - Loaded
+     - Used for
+   * - pick channel
+     - the cycle before slot 0 of sample ``n`` is compared
+     - the tap pick of sample ``n``
+   * - snapshot settings
+     - step 2 of sample ``n - 1``
+     - the ratios and the input select at the snapshot of ``n``
+   * - settings in force
+     - step 2 of sample ``n``, from the snapshot settings
+     - the decisions and header, the offsets, and the bank
+
+Each copy loads from the registers (or the one before) only for a sample that
+the run in progress does not go on into: no run, a break, or the abort point
+of a write. So every sample of a run, including the one that starts it, sees
+one set of settings, and a run that starts on the abort point itself (a write
+landing on an aiding epoch) already takes the new channel's tap there. The
+pick channel is loaded before the sample before has been decided. That is
+safe because a sample that starts a run comes at least two samples after the
+last write. The bank can still be visiting the last sample before an abort
+when the settings in force change, which touches only the integration that
+the abort discards.
 
 A loop update arrives from the loop with the run tag of its integration and
 its apply sample. It is applied only if the tag still matches when that sample
@@ -156,7 +187,9 @@ Checker
 later and no answer without one; entries of type ``0x43``, held while waiting,
 in index order with one sequence number per record, and a record that starts
 with entry 0; the alarm only after an entry 0; exactly one tap of the aiding
-channel in every sample of a run; an integration end only when the last update
+channel in every sample that a run keeps, starts or breaks on (checked after
+the sample's decision, so the sample on which a write abandons the run, whose
+tap already comes from the new channel, is not checked); an integration end only when the last update
 and record are done; one loop update per integration end, within 1,500 cycles;
 and every update ahead of its apply sample.
 
@@ -172,7 +205,9 @@ every entry of every record, every alarm and every register answer with it.
 The symbol push is busy one cycle in eight at random. The aiding channel is
 channel 13 (engine 1, slot 5), or 63, 15 and 0 in the ``long``,
 ``aiding_events`` and ``reset`` cases, so the first and last slot and engine
-are covered. The cases are:
+are covered. The ``end_writes`` case adds channel 42 as a second aiding
+channel, on the first one's code timing with its own carrier, generation and
+input, and its reference follows the channel that each run started on. The cases are:
 
 .. list-table::
    :header-rows: 1
@@ -194,6 +229,8 @@ are covered. The cases are:
      - reset in mid-integration, programming again, and the sequence numbers from 0
    * - ``saturation``
      - chip sums clamped before squaring raise ``SATURATED``
+   * - ``end_writes``
+     - every run setting written three times, so that ``m + 2`` is one sample before, on and one sample after an integration end, with ``MON_AID`` switching between two channels with the same epochs: no break is counted, only the write after the end leaves its record, and a write on or before the end restarts the run on the end sample
    * - ``basic_random_init``
      - ``basic`` from a random initial state
    * - ``echo_verilator``
