@@ -230,7 +230,7 @@ input, and its reference follows the channel that each run started on. The cases
    * - ``saturation``
      - chip sums clamped before squaring raise ``SATURATED``
    * - ``end_writes``
-     - every run setting written three times, so that ``m + 2`` is one sample before, on and one sample after an integration end, with ``MON_AID`` switching between two channels with the same epochs: no break is counted, only the write after the end leaves its record, and a write on or before the end restarts the run on the end sample
+     - every run setting written three times, so that ``m + 2`` is one sample before, on and one sample after an integration end, with ``MON_AID`` switching between two channels with the same epochs: no break is counted, only the write after the end leaves its record, and a write on or before the end restarts the run on the end sample. A last write is answered in the cycle that takes the abort of the write before it, and must still abandon the run restarted on that end sample
    * - ``basic_random_init``
      - ``basic`` from a random initial state
    * - ``echo_verilator``

@@ -75,8 +75,7 @@ class Monitor:
     def reset(self):
         self.regs = {offset: 0 for offset in MASKS}
         self.run = False
-        self.abort_pending = False
-        self.abort_at = 0
+        self.abort_points = []
         self.start_wait = False
         self.start_after = 0
         self.seq = 0
@@ -98,9 +97,7 @@ class Monitor:
             return True
         self.regs[offset] = value & MASKS[offset]
         if offset in RUN_SETTINGS:
-            if not self.abort_pending:
-                self.abort_pending = True
-                self.abort_at = (m + 2) & M32
+            self.abort_points.append((m + 2) & M32)
             self.start_wait = True
             self.start_after = (m + 2) & M32
         return False
@@ -149,7 +146,8 @@ class Monitor:
         start looks at the channel in the registers."""
         ctrl = self.regs[CTRL]
         low = n & M32
-        abort_due = self.abort_pending and signed(low - self.abort_at, 32) >= 0
+        abort_due = any(signed(low - point, 32) >= 0 for point in self.abort_points)
+        self.abort_points = [point for point in self.abort_points if signed(low - point, 32) < 0]
         start_ok = (not self.start_wait) or signed(low - self.start_after, 32) >= 0
         cont = False
         if self.run:
@@ -173,8 +171,6 @@ class Monitor:
             active = tap is not None and tap.state == ACTIVE
         start = (not cont or restart) and bool(ctrl & 1) and start_ok and active and tap.epoch
         keep = cont and not restart
-        if abort_due:
-            self.abort_pending = False
         if start_ok:
             self.start_wait = False
         apply = (keep and self.pending is not None and self.pending["tag"] == self.tag

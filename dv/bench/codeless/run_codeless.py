@@ -27,6 +27,9 @@ TAP_LATENCY = defs.TAP_LATENCY
 # The front end takes sample n's snapshot in cycle 8n + TAP_LATENCY + 9 and
 # decides on it two cycles later, so events before that cycle act before n
 DECISION_LAG = TAP_LATENCY + 11
+# A write acts on sample n when it is answered before n's step 1, the cycle
+# before the decision, and its request comes two cycles before the answer
+WRITE_LAG = DECISION_LAG - 3
 CODE_LEN = 100
 CHIP_RATIO = 2.5
 FAILURES = []
@@ -188,7 +191,8 @@ def build_case(name, seed):
         # The second channel has its epochs where the first has, so a write on
         # the end sample restarts the run on that very sample.
         case.code_rate = 0.25
-        case.samples = 31000
+        # ends on the record of the epoch at 31852
+        case.samples = 32100
         case.second_channel = 42
         regs = default_regs(case)
         enable(case, 40, regs)
@@ -218,6 +222,14 @@ def build_case(name, seed):
                 # epochs allow
                 case.read_samples.append(end + 250)
                 event += 1
+        # A second write answered in the cycle in which the first one's abort
+        # is taken: the run restarted on the end sample must still be
+        # abandoned at the second write's m + 2
+        end = epochs[first + 2 + 3 * event]
+        case.program(end - 2, ref.SPACING, spacing[0])
+        case.program(end + 2, ref.CARR_OFFSET, 0x2000_0000, phase=WRITE_LAG - 8 * 2)
+        case.race_write = (end, end + 4, epochs[first + 3 + 3 * event])
+        case.read_samples.append(end + 250)
         case.min_records = 40
     else:
         raise SystemExit(f"unknown case {name}")
@@ -357,6 +369,8 @@ def run_reference(case, taps, conds, events):
         decision = 8 * n + DECISION_LAG
         while index < len(pending) and pending[index][0] < decision:
             cycle, kind, a, b = pending[index]
+            if kind == "W" and cycle >= 8 * n + WRITE_LAG:
+                break
             answer = cycle + 2
             if kind == "W":
                 err = monitor.write(a, b, answer // 8)
@@ -504,6 +518,10 @@ def case_checks(case, records):
             check((end in ends) == (side > 0), f"{name}: the record of that end is {'missing' if side > 0 else 'written'}")
             if side <= 0:
                 check(("start", end) in log, f"{name}: the run does not start again on the end sample")
+        end, abort, restart = case.race_write
+        check([("abort", end), ("start", end), ("abort", abort), ("start", restart)] ==
+              [event for event in log if end <= event[1] <= restart],
+              f"a write in the cycle that takes an abort is lost: {[e for e in log if end <= e[1] <= restart]}")
     for record in records:
         print(f"  n_end {record['n_end']:6d} flags {record['flags']:02x} eP16 {record['ep16']:6d} "
               f"eS16 {record['es16']:6d} tau {record['tau']:08x} M_P {record['mags'][10]}")
