@@ -89,9 +89,9 @@ the run in progress does not go on into: no run, a break, or the abort point
 of a write. So every sample of a run, including the one that starts it, sees
 one set of settings, and a run that starts on the abort point itself (a write
 landing on an aiding epoch) already takes the new channel's tap there. The
-pick channel is loaded before the sample before has been decided. That is
-safe because a sample that starts a run comes at least two samples after the
-last write. The bank can still be visiting the last sample before an abort
+pick channel of sample ``n`` is loaded before sample ``n - 1`` has been
+decided. That is safe because a sample that starts a run comes at least two
+samples after the last write, so both samples see the same registers. The bank can still be visiting the last sample before an abort
 when the settings in force change, which touches only the integration that
 the abort discards.
 
@@ -189,8 +189,8 @@ in index order with one sequence number per record, and a record that starts
 with entry 0; the alarm only after an entry 0; exactly one tap of the aiding
 channel in every sample that a run keeps, starts or breaks on (checked after
 the sample's decision, so the sample on which a write abandons the run, whose
-tap already comes from the new channel, is not checked); an integration end only when the last update
-and record are done; one loop update per integration end, within 1,500 cycles;
+tap already comes from the new channel, is not checked); an integration end
+only when the last update and record are done; one loop update per integration end, within 1,500 cycles;
 and every update ahead of its apply sample.
 
 Unit bench
@@ -207,7 +207,8 @@ channel 13 (engine 1, slot 5), or 63, 15 and 0 in the ``long``,
 ``aiding_events`` and ``reset`` cases, so the first and last slot and engine
 are covered. The ``end_writes`` case adds channel 42 as a second aiding
 channel, on the first one's code timing with its own carrier, generation and
-input, and its reference follows the channel that each run started on. The cases are:
+input, and its reference follows the channel that each run started on. The
+cases are:
 
 .. list-table::
    :header-rows: 1
