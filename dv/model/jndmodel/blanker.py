@@ -263,8 +263,8 @@ class Blanker:
         y_q[out_flag] = 0
         trace = BlankerTrace(np.array(floor_trace, dtype=np.int64 if exact else np.float64),
                              np.array(count_trace, dtype=np.int64), np.array(train_trace, dtype=bool),
-                             np.array(duty_trace, dtype=np.int64), np.array(seq_trace, dtype=np.int64), events, crossings,
-                             np.array(excess_trace, dtype=np.int64))
+                             np.array(duty_trace, dtype=np.int64), np.array(seq_trace, dtype=np.int64), events,
+                             crossings, np.array(excess_trace, dtype=np.int64))
         return y_i, y_q, out_flag, trace
 
 

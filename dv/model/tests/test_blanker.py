@@ -421,7 +421,8 @@ def scalar_blanker(x_i, x_q, flag, count, writes):
         enable = state["ctrl"] & 1
         shift = (state["ctrl"] >> 4) & 15
         power = int(x_i[t]) ** 2 + int(x_q[t]) ** 2
-        if enable and state["train"] == 0 and not flag[t] and power * 2 ** (shift + 4) > state["threshold"] * state["floor"]:
+        crosses = power * 2 ** (shift + 4) > state["threshold"] * state["floor"]
+        if enable and state["train"] == 0 and not flag[t] and crosses:
             for j in range(max(t - state["pre"], 0), t + 1):
                 marks[j] = True
             state["post_left"] = state["post"]
