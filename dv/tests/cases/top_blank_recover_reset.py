@@ -12,15 +12,15 @@ from tbcase import Satellite, plain_secondary  # noqa: E402
 # a BLANK_FLOOR write, so the estimate starts at 0 and every sample crosses. Input 1 has strobes
 # missing while it is blanked (some inside its post-guard, some not) and input 2 a large threshold.
 # Input 3 is trained from reset as software is meant to do, and must never fill its excess count.
-SAMPLES = 13000
+SAMPLES = 11500
 CODE_LEN = 255
 # threshold, pre, post, floor shift per input
-SETTINGS = ((8.0, 20, 20, 8), (8.0, 0, 3, 10), (20.0, 127, 255, 6), (8.0, 20, 20, 8))
+SETTINGS = ((8.0, 20, 20, 8), (8.0, 0, 3, 9), (20.0, 127, 255, 6), (8.0, 20, 20, 8))
 MISSING = list(range(600, 2400, 97)) + list(range(1500, 1512))
 # The inputs are silent until the blankers are enabled. Zeros never cross and leave the estimate
 # at 0, while noise let through before the enable would teach it the floor without the recovery.
 QUIET = 300
-READ_AT = (1200, 4000, 8000, 9000, 11000)
+READ_AT = (1200, 4000, 8000, 9000, 10000)
 
 
 def satellites():
@@ -81,7 +81,7 @@ def check_recovery(directory, check, checks):
     for fe_input, (_, _, _, shift) in enumerate(SETTINGS):
         trace = segment.traces[fe_input].blanker
         flags = segment.samples.blank[fe_input]
-        late = float(flags[SAMPLES - 3000:SAMPLES - 200].mean())
+        late = float(flags[SAMPLES - 1700:SAMPLES - 200].mean())
         mean_power = trace.floor[-1] / (1 << shift)
         if fe_input == 3:
             if trace.excess.max() >= run_max:

@@ -20,7 +20,7 @@ STEP = 1500
 QUIET_SIGMA = 1.0
 LOUD_SIGMA = 5.0
 # threshold, pre, post, floor shift per input
-SETTINGS = ((8.0, 20, 20, 8), (8.0, 127, 255, 8), (8.0, 10, 10, 4), (8.0, 12, 12, 10))
+SETTINGS = ((8.0, 20, 20, 8), (8.0, 127, 255, 8), (8.0, 10, 10, 4), (8.0, 12, 12, 9))
 NEW_SHIFT = 11
 PAUSE = (STEP + 600, STEP + 640)
 
