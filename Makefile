@@ -14,7 +14,7 @@ PNR_TOP ?= jnd_cond
 FILTER ?=
 
 # Units whose mutants run in CI
-MUTANT_UNITS := timebase cond meas code engine loop host
+MUTANT_UNITS := timebase cond meas code engine loop host codeless blanker notch_section
 
 include tools/tools.mk
 include dv/bench/front/bench.mk
@@ -50,6 +50,7 @@ lint:
 	  if [ ! -f $$list ]; then echo "lint $$build: $$list is missing"; status=1; continue; fi; \
 	  extra="$(LINT_EXTRA_LISTS)"; \
 	  if grep -q 'jnd_notch\.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_checkers_notch.f"; fi; \
+	  if grep -q 'jnd_codeless.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_codeless_checkers.f"; fi; \
 	  if verilator --lint-only -Wall --top-module $(TOP) -F $$list $$extra \
 	      > $(BUILD)/lint/$$build.verilator.log 2>&1; then \
 	    echo "lint $$build: verilator PASS"; \

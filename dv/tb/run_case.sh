@@ -29,6 +29,10 @@ sources=(
 )
 # Builds with notches also bind the notch checkers
 grep -q 'jnd_notch\.f' "$rtl/jnd_$variant.f" && sources+=(-F "$rtl/jnd_checkers_notch.f")
+# The codeless monitor's checker comes with the builds that have the monitor
+if grep -q 'jnd_codeless.f' "$rtl/jnd_$variant.f"; then
+  sources+=(-F "$rtl/jnd_codeless_checkers.f")
+fi
 extra=()
 [ "$two_state" != "-" ] && extra=(--two-state "$two_state")
 

@@ -155,6 +155,9 @@ module jnd_top #(
   reg                                  unit_rsp_valid;
   reg                                  unit_rsp_err;
   reg  [                         31:0] unit_rsp_rdata;
+  wire                                 mon_rsp_valid;
+  wire                                 mon_rsp_err;
+  wire [                         31:0] mon_rsp_rdata;
   wire [               NUM_INPUTS-1:0] blank_ev_sat;
 
   // Front-end chain of each input: conditioning, blanker, notch
@@ -294,9 +297,9 @@ module jnd_top #(
   end
 
   always @(*) begin
-    unit_rsp_valid = unit_spare_q;
-    unit_rsp_err   = unit_spare_q;
-    unit_rsp_rdata = 32'd0;
+    unit_rsp_valid = unit_spare_q | mon_rsp_valid;
+    unit_rsp_err   = unit_spare_q | mon_rsp_err;
+    unit_rsp_rdata = mon_rsp_rdata;
     for (unit = 0; unit < NUM_INPUTS; unit = unit + 1) begin
       unit_rsp_valid = unit_rsp_valid | blank_rsp_valid[unit] | notch_rsp_valid[unit];
       unit_rsp_err = unit_rsp_err | blank_rsp_err[unit] | notch_rsp_err[unit];
@@ -332,7 +335,7 @@ module jnd_top #(
 
   wire [             NUM_ENGINES-1:0] eng_spacing;
 
-  // Codeless taps, unused until the codeless monitor is connected
+  // Codeless taps, read only by the codeless monitor, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
   wire [             NUM_ENGINES-1:0] eng_tap_valid;
   wire [      SLOT_W*NUM_ENGINES-1:0] eng_tap_slot;
@@ -639,23 +642,72 @@ module jnd_top #(
   wire                     dma_q_full_event;
   wire                     dma_axi_error;
 
-  // The acquisition engine and the codeless monitor join the host's register
-  // bus, handoff port and events once they land. Until then the codeless
-  // monitor is reported absent whatever the build parameters ask for.
-  localparam integer CODELESS_BUILT = 0;
-
-  // Outputs toward the acquisition engine, read by nobody yet
+  // Outputs toward the acquisition engine, read by nobody until it lands
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   host_ho_done;
-  wire [HO_RESULT_W-1:0] host_ho_result;
+  wire                     host_ho_done;
+  wire [  HO_RESULT_W-1:0] host_ho_result;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Codeless monitor
+  wire                     mon_sym_valid;
+  wire [            127:0] mon_sym_data;
+  // Read only by the monitor, which a build can leave out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     mon_sym_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     mon_ev_alarm;
+
+  generate
+    if (CODELESS_EN != 0) begin : g_codeless
+      jnd_codeless #(
+          .NUM_ENGINES(NUM_ENGINES)
+      ) u_codeless (
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .tb_tick          (tb_tick),
+          .tb_sample_count  (tb_sample_count),
+          .cond_i           (front_i),
+          .cond_q           (front_q),
+          .cond_blank       (front_blank),
+          .eng_tap_valid    (eng_tap_valid),
+          .eng_tap_slot     (eng_tap_slot),
+          .eng_tap_data     (eng_tap_data),
+          .loop_lock_loss   (loop_lock_loss),
+          .loop_lock_loss_ch(loop_lock_loss_ch),
+          .unit_req_valid   (unit_req_valid),
+          .unit_req_sel     (unit_req_sel),
+          .unit_req_write   (unit_req_write),
+          .unit_req_addr    (unit_req_addr),
+          .unit_req_wdata   (unit_req_wdata),
+          .mon_rsp_valid    (mon_rsp_valid),
+          .mon_rsp_err      (mon_rsp_err),
+          .mon_rsp_rdata    (mon_rsp_rdata),
+          .mon_sym_valid    (mon_sym_valid),
+          .mon_sym_data     (mon_sym_data),
+          .mon_sym_ready    (mon_sym_ready),
+          .mon_ev_alarm     (mon_ev_alarm)
+      );
+    end else begin : g_no_codeless
+      assign mon_rsp_valid = 1'b0;
+      assign mon_rsp_err   = 1'b0;
+      assign mon_rsp_rdata = 32'd0;
+      assign mon_sym_valid = 1'b0;
+      assign mon_sym_data  = 128'd0;
+      assign mon_ev_alarm  = 1'b0;
+    end
+  endgenerate
+
+  // Monitor record entries join the symbol push; the loop's symbols go first
+  wire         dma_sym_valid = sym_valid || mon_sym_valid;
+  wire [127:0] dma_sym_data = sym_valid ? sym_data : mon_sym_data;
+  assign mon_sym_ready = !sym_valid;
 
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
       .ACQ_EN       (0),
       .BLANKER_EN   (1),
       .NOTCH_EN     (NOTCH_EN),
-      .CODELESS_EN  ((CODELESS_EN != 0 && CODELESS_BUILT != 0) ? 1 : 0),
+      .CODELESS_EN  (CODELESS_EN),
       .ACQ_LOG2N_MAX(ACQ_LOG2N_MAX)
   ) u_host (
       .clk               (clk),
@@ -772,7 +824,7 @@ module jnd_top #(
       .host_ho_result    (host_ho_result),
       .meas_drop         (meas_drop),
       .blank_ev_sat      (blank_ev_sat),
-      .mon_ev_alarm      (1'b0),
+      .mon_ev_alarm      (mon_ev_alarm),
       .host_q_base       (host_q_base),
       .host_q_size       (host_q_size),
       .host_q_read_idx   (host_q_read_idx),
@@ -797,8 +849,8 @@ module jnd_top #(
       .meas_data       (meas_data),
       .meas_last       (meas_last),
       .meas_ready      (meas_ready),
-      .sym_valid       (sym_valid),
-      .sym_data        (sym_data),
+      .sym_valid       (dma_sym_valid),
+      .sym_data        (dma_sym_data),
       .acq_valid       (1'b0),
       .acq_data        (256'd0),
       .host_q_base     (host_q_base),
