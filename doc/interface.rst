@@ -296,8 +296,8 @@ limit. ``S`` then climbs towards the floor with the usual time constant of
 ``2^k`` samples, fewer samples cross, and ``R`` falls back. For example, after
 reset with ``EN`` set, a steady noise input is blanked for at least the first
 8,192 samples (146 us) that reach the notch before the estimate starts to
-learn. Samples from missing strobes count neither way, and no register reads
-or writes ``R``.
+learn. Samples from missing strobes hold ``R`` unless the blanker marked them,
+and no register reads or writes ``R``.
 
 The limit is set well above what DME leaves. A pulse pair 20 dB above the
 noise crosses a threshold of 8.0 for about 950 samples at 56.25 MS/s (two
