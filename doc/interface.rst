@@ -892,10 +892,412 @@ been answered. A clear without a halt is ignored. The measurement queue's
 Other units (0x0600 to 0x0BFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The acquisition request window (0x0600), the blankers (0x0700 + 0x20·k), the
-notches (0x0800 + 0x20·k) and the codeless monitor (0x0900) are specified with
-their units. In a build without a unit its registers are unmapped, and
-``CAPS`` says which units the build has.
+The acquisition window (0x0600) is specified below. The blankers
+(0x0700 + 0x20·k), the notches (0x0800 + 0x20·k) and the codeless monitor
+(0x0900) are specified with their units. In a build without a unit its
+registers are unmapped, and ``CAPS`` says which units the build has.
+
+Acquisition window (0x0600)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The acquisition engine searches one code at a time over a grid of Doppler cells
+and code lags, reports every request in a result record on queue 2 and, when
+asked, hands a found satellite to an idle channel. Software fills the staging
+registers below and writes ``ACQ_PUSH``, which copies them into a request FIFO
+of four entries. The engine takes requests from the FIFO one at a time, in
+order. Writing a staging register never changes a request already pushed.
+
+Offsets are from 0x0600. Partial writes to the window are refused by the host
+(SLVERR) and never reach the engine. Offsets not listed are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``ACQ_CFG``
+     - RW
+     - [1:0] input, [6:4] ``QUANT_SHIFT`` (0 to 7), [11:8] ``LOG2N`` (12 to ``ACQ_LOG2N_MAX``), [21:16] ``SEGMENTS`` (1 to 63), [24] ``BOC``, [25] memory code
+   * - 0x04
+     - ``ACQ_RATE``
+     - RW
+     - resampling rate, points per sample, U1.31 (2^27 to 2^31)
+   * - 0x08
+     - ``ACQ_CODE_LEN``
+     - RW
+     - [24:0] primary code length in chips
+   * - 0x0C
+     - ``ACQ_A_TAPS``
+     - RW
+     - [24:0] register A taps (memory code: [9:0] ``BASE`` word)
+   * - 0x10
+     - ``ACQ_B_TAPS``
+     - RW
+     - [24:0]
+   * - 0x14
+     - ``ACQ_A_INIT``
+     - RW
+     - [24:0]
+   * - 0x18
+     - ``ACQ_B_INIT``
+     - RW
+     - [24:0]
+   * - 0x1C
+     - ``ACQ_CODE_GEN``
+     - RW
+     - [4:0] ``N_A``, [12:8] ``N_B``, [28:16] ``A_SHORT``
+   * - 0x20
+     - ``ACQ_CODE_RATE``
+     - RW
+     - replica chips per point, U2.30
+   * - 0x24
+     - ``ACQ_FINE_START``
+     - RW
+     - first fine frequency, signed, cycles per point times 2^32
+   * - 0x28
+     - ``ACQ_FINE_STEP``
+     - RW
+     - fine frequency step, same format
+   * - 0x2C
+     - ``ACQ_COARSE``
+     - RW
+     - [15:0] first coarse shift, [31:16] coarse step, signed, in bins
+   * - 0x30
+     - ``ACQ_CELLS``
+     - RW
+     - [7:0] fine count ``F`` (1 to 255), [23:16] coarse count ``C`` (1 to 255)
+   * - 0x34
+     - ``ACQ_PEAK``
+     - RW
+     - [15:0] ``THRESHOLD``, U4.12, [29:16] exclusion half-width ``Z`` in lags
+   * - 0x38
+     - ``ACQ_HO_CTRL``
+     - RW
+     - [5:0] handoff channel, [8] ``HO_EN``, [13:12] template
+   * - 0x3C
+     - ``ACQ_HO_MARGIN``
+     - RW
+     - handoff margin ``M``, samples after the stamp
+   * - 0x40
+     - ``ACQ_HO_SPP``
+     - RW
+     - samples per point, U8.24
+   * - 0x44
+     - ``ACQ_HO_OFFSET``
+     - RW
+     - signed time offset of the epoch estimate, samples times 2^24
+   * - 0x48
+     - ``ACQ_HO_PERIOD_LO``
+     - RW
+     - code period at zero code Doppler, samples, U24.24, bits [31:0]
+   * - 0x4C
+     - ``ACQ_HO_PERIOD_HI``
+     - RW
+     - [15:0] bits [47:32] of the same
+   * - 0x50
+     - ``ACQ_HO_PERIOD_K``
+     - RW
+     - signed change of the period with the carrier rate (below)
+   * - 0x54
+     - ``ACQ_HO_INV_PERIOD``
+     - RW
+     - 2^42 divided by the period in samples, rounded down
+   * - 0x58
+     - ``ACQ_HO_CODE_BASE``
+     - RW
+     - code rate at zero carrier rate, U2.30 chips per sample
+   * - 0x5C
+     - ``ACQ_HO_CODE_K``
+     - RW
+     - signed chip rate over carrier frequency, times 2^36
+   * - 0x60
+     - ``ACQ_PUSH``
+     - WO
+     - any write pushes the staging registers as one request
+   * - 0x64
+     - ``ACQ_CTRL``
+     - WO
+     - [0] abort the request in progress, [1] flush the FIFO, [2] empty the code-FFT cache
+   * - 0x68
+     - ``ACQ_TPL_ADDR``
+     - RW
+     - [5:0] template word address (template ``t``, word ``w`` at ``16t + w``)
+   * - 0x6C
+     - ``ACQ_TPL_DATA``
+     - RW
+     - a write stores the value at ``ACQ_TPL_ADDR``, a read returns the word there, and both increment ``ACQ_TPL_ADDR`` modulo 64
+   * - 0x70
+     - ``ACQ_STATUS``
+     - RO
+     - [2:0] requests waiting in the FIFO, [3] busy (a request is in progress), [6:4] stage (0 idle, 1 snapshot, 2 search, 3 rerun, 4 handoff, 5 abort), [31:16] sequence number of the request in progress or of the last one
+   * - 0x74
+     - ``ACQ_NEXT_SEQ``
+     - RO
+     - [15:0] sequence number that the next accepted push gets
+   * - 0x78
+     - ``ACQ_DONE_COUNT``
+     - RO
+     - result records produced
+   * - 0x7C
+     - ``ACQ_REFUSED_COUNT``
+     - RO
+     - pushes refused
+   * - 0x80
+     - ``ACQ_TRANSFORM_COUNT``
+     - RO
+     - code transforms computed (cache misses)
+   * - 0x84
+     - ``ACQ_CACHE``
+     - RO
+     - [7:0] occupied 4,096-word regions of the code-FFT cache, [15:8] regions that hold a memory code, [16] a code transform is running
+
+``ACQ_PUSH`` and ``ACQ_CTRL`` read as 0. Counters are 32 bits and saturate.
+Sequence numbers count accepted pushes from 0 after reset, modulo 2^16. The
+four handoff templates (64 words) are storage without reset.
+
+Requests
+^^^^^^^^
+
+A push is refused with SLVERR, and nothing is queued, ``ACQ_REFUSED_COUNT``
+incremented and no record written, when any of these holds:
+
+* the FIFO already holds four requests,
+* ``LOG2N`` is below 12 or above ``ACQ_LOG2N_MAX``,
+* ``SEGMENTS`` is 0, or the snapshot ``(SEGMENTS + 1) * N/2`` points exceeds
+  131,072 (so at most 63, 31, 15 and 7 segments at N = 4,096 to 32,768),
+* ``ACQ_RATE`` is below 2^27 or above 2^31,
+* ``F`` or ``C`` is 0.
+
+An accepted push answers OKAY and takes the next sequence number. The other
+fields are not checked at the push. The code fields act as for a channel code
+(``CODE_LEN`` of 0 or 1 acts as 2, stage counts of 0 or above 25 act as 25,
+``ACQ_CODE_RATE`` of 2.0 or more acts as ``0x7FFFFFFF``). A request whose
+first or last coarse shift lies outside ``-N/2`` to ``N/2 - 1`` is invalid: it
+is not searched and gives a record with status invalid when it reaches the
+head of the FIFO.
+
+A request starts when it is at the head of the FIFO and no other request is
+in progress, that is, after the previous request's record has been pushed.
+Its snapshot starts two samples after the sample count of the cycle in which it
+starts. A request pushed to an idle engine with an empty FIFO therefore has
+its stamp ``T0`` in ``m + 1`` to ``m + 3``, where ``m`` is the sample count
+when the push's write response is given. The record gives ``T0`` exactly.
+
+Abort and reset
+^^^^^^^^^^^^^^^
+
+Writing ``ACQ_CTRL`` with bit 0 set stops the request in progress, unless its
+handoff load request has already been raised, in which case the abort is
+ignored and the record gives the handoff's outcome. An aborted request writes a
+record with status aborted and its stamp, and all later fields 0, within
+``3N + 200`` cycles of the write (the FFT pipelines are drained first). Bit 1
+removes every request waiting in the FIFO, and each of them gets a record with
+status aborted and stamp 0, in FIFO order, after the record of the request in
+progress. Bit 2 empties the code-FFT cache. With no request in progress, bit 0
+does nothing. The write always answers OKAY.
+
+``rst_n`` empties the FIFO and the cache and ends the request in progress
+without a record, drops a held handoff load request (the host is reset with
+it), and clears the staging registers, counters and sequence numbers. The
+template words keep no defined value.
+
+Snapshot and resampler
+^^^^^^^^^^^^^^^^^^^^^^
+
+The snapshot holds ``P = (SEGMENTS + 1) * N/2`` points, where ``N`` is
+``2^LOG2N``. Sample ``n`` of an input is the conditioned sample that the
+channels process as sample ``n``, and a blanked sample counts as 0. The
+resampler starts at the stamp ``T0`` with phase ``phi = 0`` and sums
+``acc = 0`` per rail. For each sample from ``T0`` on, it adds the sample to
+``acc`` and ``ACQ_RATE`` to ``phi``. When ``phi`` reaches 2^31, it subtracts
+2^31 from ``phi``, stores the point ``q(acc)`` and clears ``acc``. So sample
+``T0 + i`` belongs to point ``floor(i * ACQ_RATE / 2^31)``, and a point sums 1
+to 16 samples. It stops after ``P`` points.
+
+With ``s = QUANT_SHIFT``, each rail of a point is
+``q(acc) = min(7, max(-8, floor((acc + h) / 2^s)))`` with ``h = 2^(s-1)``
+(``h = 0`` for ``s = 0``), a 4-bit signed value. Point ``x[p]`` is the
+complex value of point ``p``.
+
+Code replica and cache
+^^^^^^^^^^^^^^^^^^^^^^
+
+The replica ``v[n]`` has ``N`` points. For ``n < N/2`` a code NCO runs as a
+channel's prompt does, with chips per point in place of chips per sample:
+point 0 is chip 0 with fraction 0, the fraction adds ``4 * ACQ_CODE_RATE`` per
+point and its carry (0 to 2) advances the chip, which wraps to chip 0 after
+chip ``CODE_LEN - 1``. The chip comes from the request's code (LFSR or memory
+code, defined as for channels, including ``A_SHORT``), and
+``v[n] = (1 - 2*bit)``, times ``(1 - 2*fraction[31])`` with ``BOC`` set. For
+``n >= N/2``, ``v[n] = 0``. One primary period should span ``N/2`` points, so
+software sets ``ACQ_CODE_RATE`` to about ``CODE_LEN / (N/2)`` and
+``ACQ_RATE`` to match the code's chip rate.
+
+The engine transforms the replica once and keeps the conjugated transform in a
+code-FFT cache of ``2^ACQ_LOG2N_MAX`` words, in slots of ``N`` words (one code
+at 32,768, up to eight at 4,096). An entry is tagged with ``LOG2N``, ``BOC``,
+the memory-code bit and the code fields ``ACQ_CODE_LEN`` to
+``ACQ_CODE_RATE``. A request whose tag matches a valid entry uses it without a
+transform, and its record says so. Otherwise the engine computes a new entry
+during the snapshot and increments ``ACQ_TRANSFORM_COUNT``. The new entry
+takes the slot at or after the replacement pointer (in 4,096-word regions,
+rounded up to a multiple of ``N/4,096`` and wrapped), every entry that overlaps
+that slot is removed, and the pointer moves to the region after it. Any host
+write to the memory-code RAM removes every entry that holds a memory code,
+including one being computed, which is still used by its own request but not
+kept. A change of any tagged field is a different tag, so a changed code
+definition never hits an old entry.
+
+Search
+^^^^^^
+
+The cells are taken fine index outer and coarse index inner: for
+``i = 0 .. F-1`` and ``j = 0 .. C-1``, cell ``(i, j)`` has the fine frequency
+``f_i = ACQ_FINE_START + i * ACQ_FINE_STEP`` (modulo 2^32, signed) and the
+coarse shift ``s_j = first + j * step`` of ``ACQ_COARSE``. Segment ``g``
+(``0 .. SEGMENTS-1``) holds points ``g*N/2`` to ``g*N/2 + N - 1``, so a
+segment spans two primary periods and segments step by one period.
+
+For cell ``(i, j)`` and segment ``g``, the fine NCO mixes each point with the
+local-oscillator table of the conditioning, with phase 0 at the segment's
+first point: for ``m = 0 .. N-1``, ``theta = (m * f_i) mod 2^32``,
+``k = theta[31:27]`` and, with ``(xi, xq) = x[g*N/2 + m]``,
+``w[m] = (xi*C[k] + xq*S[k]) + j*(xq*C[k] - xi*S[k])``. The correlation over
+one period of lags is
+
+``y[tau] = sum over n = 0 .. N/2-1 of w[n + tau] * v[n] * exp(-j*2*pi*s_j*n/N)``
+
+for ``tau = 0 .. N/2-1``, which the engine computes as
+``N * ifft(fft(w) * conj(fft(v))[(k - s_j) mod N])``, the rotation of the
+cached transform giving the coarse shift. The surface of a cell is
+``V[tau] = (sum over segments of |y[tau]|^2) / 2^(2*LOG2N - 19)``, computed to
+within the rounding of the FFT pipelines (the SQNR floors are in
+``doc/units/acq.rst``). A segment's term is below 2^32, and ``V`` is kept to
+40 bits.
+
+A cell's peak is its largest ``V`` and the lowest lag that has it. The winning
+cell is the first cell, in search order, whose peak is larger than the peaks
+of all cells before it. Its values are ``PEAK`` and ``tau_p``. After the last
+cell the engine searches the winning cell again, and ``SECOND`` is its largest
+``V`` over the lags whose circular distance from the peak,
+``min(|tau - tau_p|, N/2 - |tau - tau_p|)``, is more than ``Z``, or 0 when there
+is no such lag. The satellite is found when
+``PEAK * 2^12 >= THRESHOLD * SECOND``. The comparison uses the full values.
+
+From the end of the snapshot to the handoff request or the record, a search
+takes at most ``((F*C + 1) * SEGMENTS + 6) * N + 2,000`` cycles. The figure
+measured for one search is given by ``make figures``.
+
+Handoff
+^^^^^^^
+
+A found request with ``HO_EN`` set hands the satellite to the handoff channel.
+All arithmetic below is on integers, two's complement where signed, and
+``floor`` rounds toward minus infinity. With ``L = LOG2N``, ``RATE`` =
+``ACQ_RATE`` and the winning cell ``(i, s)`` at lag ``tau_p``:
+
+1. Doppler in cycles per point times 2^32:
+   ``D = s * 2^(32-L) + f_i``.
+2. ``CARR_RATE = floor(D * RATE / 2^15)``, modulo 2^48.
+3. ``CODE_RATE = (ACQ_HO_CODE_BASE + floor(CARR_RATE * ACQ_HO_CODE_K / 2^54))``
+   modulo 2^32, with ``CARR_RATE`` signed.
+4. Period in samples times 2^24:
+   ``PER = ({ACQ_HO_PERIOD_HI, ACQ_HO_PERIOD_LO} + floor(CARR_RATE * ACQ_HO_PERIOD_K / 2^40))``
+   modulo 2^48, unsigned.
+5. Time of the code epoch found, from the stamp, in samples times 2^24:
+   ``a = tau_p * ACQ_HO_SPP + ACQ_HO_OFFSET`` (signed).
+6. ``MT = ACQ_HO_MARGIN * 2^24``. With ``DM = MT - a``, the estimate is
+   ``k0 = 0`` when ``DM <= 0`` and otherwise
+   ``k0 = floor(floor(DM / 2^24) * ACQ_HO_INV_PERIOD / 2^42)``.
+7. ``k`` is the first of ``k0 - 1`` (only when ``k0 >= 1``), ``k0`` and
+   ``k0 + 1`` for which ``t = a + k * PER`` is at least ``MT``, or ``k0 + 1``
+   when none is.
+8. ``START_SAMPLE = T0 + ceil(t / 2^24)`` (modulo 2^64), and the delay from the
+   epoch to that sample is ``delta = ceil(t / 2^24) * 2^24 - t`` (0 to
+   2^24 - 1).
+9. ``START_FRAC = floor(delta * CODE_RATE / 2^22)`` modulo 2^32, so a start
+   more than one chip after the epoch keeps only the fraction.
+
+The handoff load request carries the channel and its shadow words: words 0 to
+15 from the template named in ``ACQ_HO_CTRL`` as they stand when the request
+is raised, word 16 ``CARR_RATE[31:0]``, word 17 ``CARR_RATE[47:32]`` in
+[15:0], word 18 ``CODE_RATE``, word 19 ``START_FRAC``, word 20 (``START_PHASE``)
+0, words 21 and 22 ``START_SAMPLE``, and word 23 (``WARM``) 0. The search keeps
+no carrier phase, so the channel starts at phase 0 and its PLL pulls in. The
+host starts the channel as a ``START`` command would (see the handoff load
+port): an idle target starts, an armed or active target is left alone (target
+busy), and a start inside the lead or on a channel that the build does not
+have is refused. The template must describe the same code as the request.
+
+The margin counts from the stamp, so it must cover the snapshot
+(``P * ACQ_HO_SPP`` samples), the search time above divided by 8 and the
+start lead, or the start will be refused. For example, E5b (10,230 chips at
+10.23 Mcps, 56.25 MS/s input) at ``N = 32,768`` uses ``ACQ_RATE`` 625,499,948,
+``ACQ_CODE_RATE`` 670,433,280, ``ACQ_HO_SPP`` 57,600,000, a period of 56,250
+samples (``0xDB_BA00_0000``), ``ACQ_HO_INV_PERIOD`` 78,187,494,
+``ACQ_HO_CODE_K`` 582,368,447 (10.23 over 1,207.14) and ``ACQ_HO_PERIOD_K``
+-171,777,921 (the period's change per cycle per sample of carrier rate,
+times 2^16). A coarse bin is then 500 Hz.
+
+Result record
+^^^^^^^^^^^^^
+
+Every request that was accepted gives one record of four words on queue 2,
+pushed when the request ends. The DMA takes it or, with the queue's FIFO full,
+drops it (``DROP_COUNT`` of queue 2 and ``QUEUE_FULL``). A dropped record
+changes nothing else, and a handoff that was made stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Word
+     - Fields
+   * - 0
+     - [7:0] type ``0x41``, [10:8] status, [12] ``HO_EN``, [13] code transform taken from the cache, [15:14] input, [31:16] sequence number, [37:32] handoff channel, [43:40] value shift ``e``, [47:44] ``LOG2N``, [55:48] fine index ``i``, [61:56] ``SEGMENTS``
+   * - 1
+     - [47:0] stamp ``T0``, [63:48] coarse shift ``s`` (signed)
+   * - 2
+     - [31:0] ``PEAK >> e``, [63:32] ``SECOND >> e``
+   * - 3
+     - [47:0] ``START_SAMPLE``, [62:48] peak lag ``tau_p``
+
+The value shift ``e`` is the smallest shift that brings ``PEAK`` below 2^32.
+Other bits are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Status
+     - Name
+     - Meaning
+   * - 0
+     - found
+     - passed the threshold test, and the channel started when ``HO_EN`` is set
+   * - 1
+     - not found
+     - failed the threshold test, no handoff
+   * - 2
+     - target busy
+     - found, and the handoff target was armed or active and left alone
+   * - 3
+     - refused
+     - found, and the handoff was refused
+   * - 4
+     - aborted
+     - stopped by ``ACQ_CTRL``; only words 0 and 1 are filled
+   * - 5
+     - invalid
+     - coarse range outside the bins; only word 0 is filled
+
+``START_SAMPLE`` is the computed start whenever the handoff arithmetic ran
+(found with ``HO_EN``, statuses 0, 2 and 3), and 0 otherwise. The cell, lag,
+peak and second peak are given for statuses 0 to 3.
 
 Loop profiles (0x0C00 + 0x40·p)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -972,8 +1374,9 @@ the signal's), [5] wipe on, [6] long stage, [7] secondary or bit sync found,
 Acquisition and monitor records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The acquisition result (4 words, type ``0x41``) and the codeless monitor record
-(type ``0x43``) are specified with their units.
+The acquisition result (4 words, type ``0x41``) is specified with the
+acquisition window, and the codeless monitor record (type ``0x43``) with its
+unit.
 
 Dump record
 ~~~~~~~~~~~
@@ -1041,6 +1444,12 @@ Error cases
      - the queue halts before advancing ``WRITE_IDX``, ``AXI_ERROR``, ``Q_STATUS`` holds the response
    * - accumulator saturation
      - sticky flag in the dump, ``SATURATION``
+   * - acquisition push with the request FIFO full or a field out of range
+     - SLVERR, nothing queued, ``ACQ_REFUSED_COUNT`` + 1
+   * - acquisition request with a coarse shift outside the bins
+     - record with status invalid
+   * - acquisition record with the queue 2 FIFO full
+     - dropped, ``DROP_COUNT`` + 1, ``QUEUE_FULL``
 
 Collisions
 ----------
@@ -1071,3 +1480,9 @@ Collisions
      - order free: the issue uses the old or the new value
    * - ``READ_IDX`` write and a record written
      - order free; the fit check uses the value in force at the record's first burst
+   * - host memory-code write and an acquisition code transform
+     - the transform uses the words as it reads them, and its cache entry is not kept
+   * - handoff template write and a handoff request
+     - order free per word; the request copies the template when it is raised
+   * - acquisition abort and a handoff request already raised
+     - the abort is ignored, and the record gives the handoff's outcome

@@ -136,6 +136,69 @@
 #define JND_NOTCH(k)            (0x0800u + 0x20u * (k))
 #define JND_CODELESS_WINDOW     0x0900u
 
+/* Acquisition window */
+#define JND_ACQ_CFG             0x0600u
+#define JND_ACQ_RATE            0x0604u
+#define JND_ACQ_CODE_LEN        0x0608u
+#define JND_ACQ_A_TAPS          0x060Cu
+#define JND_ACQ_B_TAPS          0x0610u
+#define JND_ACQ_A_INIT          0x0614u
+#define JND_ACQ_B_INIT          0x0618u
+#define JND_ACQ_CODE_GEN        0x061Cu
+#define JND_ACQ_CODE_RATE       0x0620u
+#define JND_ACQ_FINE_START      0x0624u
+#define JND_ACQ_FINE_STEP       0x0628u
+#define JND_ACQ_COARSE          0x062Cu
+#define JND_ACQ_CELLS           0x0630u
+#define JND_ACQ_PEAK            0x0634u
+#define JND_ACQ_HO_CTRL         0x0638u
+#define JND_ACQ_HO_MARGIN       0x063Cu
+#define JND_ACQ_HO_SPP          0x0640u
+#define JND_ACQ_HO_OFFSET       0x0644u
+#define JND_ACQ_HO_PERIOD_LO    0x0648u
+#define JND_ACQ_HO_PERIOD_HI    0x064Cu
+#define JND_ACQ_HO_PERIOD_K     0x0650u
+#define JND_ACQ_HO_INV_PERIOD   0x0654u
+#define JND_ACQ_HO_CODE_BASE    0x0658u
+#define JND_ACQ_HO_CODE_K       0x065Cu
+#define JND_ACQ_PUSH            0x0660u
+#define JND_ACQ_CTRL            0x0664u
+#define JND_ACQ_TPL_ADDR        0x0668u
+#define JND_ACQ_TPL_DATA        0x066Cu
+#define JND_ACQ_STATUS          0x0670u
+#define JND_ACQ_NEXT_SEQ        0x0674u
+#define JND_ACQ_DONE_COUNT      0x0678u
+#define JND_ACQ_REFUSED_COUNT   0x067Cu
+#define JND_ACQ_TRANSFORM_COUNT 0x0680u
+#define JND_ACQ_CACHE           0x0684u
+
+#define JND_ACQ_CFG_INPUT(v)    ((v) & 0x3u)
+#define JND_ACQ_CFG_QUANT(v)    (((v) & 0x7u) << 4)
+#define JND_ACQ_CFG_LOG2N(v)    (((v) & 0xFu) << 8)
+#define JND_ACQ_CFG_SEGMENTS(v) (((v) & 0x3Fu) << 16)
+#define JND_ACQ_CFG_BOC         (1u << 24)
+#define JND_ACQ_CFG_MEM         (1u << 25)
+#define JND_ACQ_CELLS_VALUE(f, c) (((f) & 0xFFu) | (((c) & 0xFFu) << 16))
+#define JND_ACQ_PEAK_VALUE(t, z) (((t) & 0xFFFFu) | (((z) & 0x3FFFu) << 16))
+#define JND_ACQ_HO_CHANNEL(v)   ((v) & 0x3Fu)
+#define JND_ACQ_HO_EN           (1u << 8)
+#define JND_ACQ_HO_TEMPLATE(v)  (((v) & 0x3u) << 12)
+#define JND_ACQ_CTRL_ABORT      (1u << 0)
+#define JND_ACQ_CTRL_FLUSH      (1u << 1)
+#define JND_ACQ_CTRL_CACHE_CLEAR (1u << 2)
+#define JND_ACQ_STATUS_LEVEL(v) ((v) & 0x7u)
+#define JND_ACQ_STATUS_BUSY     (1u << 3)
+#define JND_ACQ_STATUS_STAGE(v) (((v) >> 4) & 0x7u)
+#define JND_ACQ_STATUS_SEQ(v)   (((v) >> 16) & 0xFFFFu)
+
+/* Acquisition result status (record word 0, bits 10:8) */
+#define JND_ACQ_FOUND           0u
+#define JND_ACQ_NOT_FOUND       1u
+#define JND_ACQ_TARGET_BUSY     2u
+#define JND_ACQ_REFUSED         3u
+#define JND_ACQ_ABORTED         4u
+#define JND_ACQ_INVALID         5u
+
 /* Loop profiles: 8 profiles of 16 words */
 #define JND_PROFILE(p, word)    (0x0C00u + 0x40u * (p) + 4u * (word))
 

@@ -72,6 +72,101 @@ localparam integer SCODE_WORD_W = 64;
 localparam integer SCODE_DEPTH = 128;
 localparam integer SCODE_ADDR_W = 7;
 
+// Acquisition
+localparam integer ACQ_LOG2N_MIN = 12;
+localparam integer ACQ_LOG2N_W = 4;
+localparam integer ACQ_SNAP_POINTS = 131072;
+localparam integer ACQ_SNAP_ADDR_W = 17;
+localparam integer ACQ_POINT_W = 4;
+localparam integer ACQ_FIFO_DEPTH = 4;
+localparam integer ACQ_FIFO_LEVEL_W = 3;
+localparam integer ACQ_RATE_W = 32;
+localparam integer ACQ_RATE_FRAC_W = 31;
+localparam [ACQ_RATE_W-1:0] ACQ_RATE_MIN = 32'h0800_0000;
+localparam [ACQ_RATE_W-1:0] ACQ_RATE_MAX = 32'h8000_0000;
+localparam integer ACQ_QUANT_W = 3;
+localparam integer ACQ_SEGMENTS_W = 6;
+localparam integer ACQ_COUNT_W = 8;
+localparam integer ACQ_COARSE_W = 16;
+localparam integer ACQ_FINE_W = 32;
+localparam integer ACQ_THRESHOLD_W = 16;
+localparam integer ACQ_THRESHOLD_FRAC_W = 12;
+localparam integer ACQ_ZONE_W = 14;
+localparam integer ACQ_LAG_W = 15;
+localparam integer ACQ_SURF_W = 40;
+localparam integer ACQ_SURF_BASE = 19;
+localparam integer ACQ_SEQ_W = 16;
+localparam integer ACQ_TPL_COUNT = 4;
+localparam integer ACQ_TPL_WORDS = 16;
+localparam integer ACQ_TPL_ADDR_W = 6;
+localparam integer ACQ_REGION_W = 12;
+localparam integer ACQ_MAX_REGIONS = 8;
+localparam integer ACQ_RSP_LATENCY = 2;
+localparam integer ACQ_START_LEAD = 2;
+
+// Acquisition request fields in ACQ_CFG, ACQ_CELLS, ACQ_PEAK and ACQ_HO_CTRL
+localparam integer ACFG_INPUT_LSB = 0;
+localparam integer ACFG_QUANT_LSB = 4;
+localparam integer ACFG_LOG2N_LSB = 8;
+localparam integer ACFG_SEGMENTS_LSB = 16;
+localparam integer ACFG_BOC = 24;
+localparam integer ACFG_MEM = 25;
+localparam integer ACELLS_FINE_LSB = 0;
+localparam integer ACELLS_COARSE_LSB = 16;
+localparam integer APEAK_THRESHOLD_LSB = 0;
+localparam integer APEAK_ZONE_LSB = 16;
+localparam integer AHO_CHANNEL_LSB = 0;
+localparam integer AHO_EN = 8;
+localparam integer AHO_TEMPLATE_LSB = 12;
+
+// Acquisition handoff arithmetic: fraction bits and shifts
+localparam integer ACQ_TIME_FRAC_W = 24;
+localparam integer ACQ_PERIOD_W = 48;
+localparam integer ACQ_CARR_SHIFT = 15;
+localparam integer ACQ_CODE_K_SHIFT = 54;
+localparam integer ACQ_PERIOD_K_SHIFT = 40;
+localparam integer ACQ_INV_PERIOD_SHIFT = 42;
+localparam integer ACQ_FRAC_SHIFT = 22;
+
+// Acquisition result status
+localparam integer ACQ_STATUS_W = 3;
+localparam [ACQ_STATUS_W-1:0] ACQ_FOUND = 3'd0;
+localparam [ACQ_STATUS_W-1:0] ACQ_NOT_FOUND = 3'd1;
+localparam [ACQ_STATUS_W-1:0] ACQ_TARGET_BUSY = 3'd2;
+localparam [ACQ_STATUS_W-1:0] ACQ_REFUSED = 3'd3;
+localparam [ACQ_STATUS_W-1:0] ACQ_ABORTED = 3'd4;
+localparam [ACQ_STATUS_W-1:0] ACQ_INVALID = 3'd5;
+
+// Acquisition stages in ACQ_STATUS
+localparam integer ACQ_STAGE_W = 3;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_IDLE = 3'd0;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_SNAPSHOT = 3'd1;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_SEARCH = 3'd2;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_RERUN = 3'd3;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_HANDOFF = 3'd4;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_ABORT = 3'd5;
+
+// Acquisition result record fields (bit offsets in the 256-bit record)
+localparam integer AREC_TYPE_LSB = 0;
+localparam integer AREC_STATUS_LSB = 8;
+localparam integer AREC_HO_EN = 12;
+localparam integer AREC_CACHED = 13;
+localparam integer AREC_INPUT_LSB = 14;
+localparam integer AREC_SEQ_LSB = 16;
+localparam integer AREC_CHANNEL_LSB = 32;
+localparam integer AREC_SHIFT_LSB = 40;
+localparam integer AREC_LOG2N_LSB = 44;
+localparam integer AREC_FINE_LSB = 48;
+localparam integer AREC_SEGMENTS_LSB = 56;
+localparam integer AREC_STAMP_LSB = 64;
+localparam integer AREC_STAMP_W = 48;
+localparam integer AREC_COARSE_LSB = 112;
+localparam integer AREC_PEAK_LSB = 128;
+localparam integer AREC_SECOND_LSB = 160;
+localparam integer AREC_START_LSB = 192;
+localparam integer AREC_LAG_LSB = 240;
+localparam integer AREC_W = 256;
+
 // Accumulators
 localparam integer NUM_ACC = 7;
 localparam integer ACC_W = 32;
