@@ -1,0 +1,174 @@
+// One radix-2 single-path delay feedback stage with a delay of L points. In
+// the first half of every 2L block the input goes into the delay line and the
+// line's output leaves; in the second half the butterfly adds the input to the
+// stored point, sends the sum on and stores the difference. Odd stages of a
+// radix-2^2 pair also rotate the input by -j (forward) or +j (inverse) in one
+// quarter of the blocks, which we fold into the choice of add or subtract.
+module jnd_acq_fft_bf #(
+    parameter integer LOG2N_MAX = 15,
+    parameter integer DATA_W = 16,
+    parameter integer FORWARD = 1,
+    parameter integer STAGE = 0,
+    parameter integer SCALE = 1
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire [       3:0] bf_log2n,
+    input  wire              bf_in_valid,
+    input  wire              bf_in_start,
+    input  wire [DATA_W-1:0] bf_in_re,
+    input  wire [DATA_W-1:0] bf_in_im,
+    output reg               bf_out_valid,
+    output reg               bf_out_start,
+    output reg  [DATA_W-1:0] bf_out_re,
+    output reg  [DATA_W-1:0] bf_out_im
+);
+
+  localparam integer LOG2N_MIN = 12;
+  localparam integer POS_W = LOG2N_MAX;
+  localparam integer SUM_W = DATA_W + 1;
+  localparam integer ROTATE = STAGE % 2;
+
+  // The forward delay shrinks with N, the inverse one is fixed
+  localparam integer DELAY_MAX_LOG2 = (FORWARD != 0) ? LOG2N_MAX - 1 - STAGE : STAGE;
+  localparam integer DELAY_MIN_LOG2 = (FORWARD == 0) ? STAGE :
+      (DELAY_MAX_LOG2 > LOG2N_MAX - LOG2N_MIN) ? DELAY_MAX_LOG2 - (LOG2N_MAX - LOG2N_MIN) : 0;
+
+  localparam [POS_W-1:0] POS_ZERO = {POS_W{1'b0}};
+  localparam [POS_W-1:0] POS_ONE = {{(POS_W - 1) {1'b0}}, 1'b1};
+  localparam [3:0] STAGE_ID = STAGE[3:0];
+
+  // Saturation of a sum to the data width
+  function [DATA_W-1:0] clamp;
+    input [SUM_W-1:0] value;
+    begin
+      if (value[SUM_W-1] != value[SUM_W-2]) begin
+        clamp = {value[SUM_W-1], {(DATA_W - 1) {!value[SUM_W-1]}}};
+      end else begin
+        clamp = value[DATA_W-1:0];
+      end
+    end
+  endfunction
+
+  // Convergent halving of a sum. A sum of 2^DATA_W - 1, reached when one
+  // operand is the most negative value negated, rounds up past the largest
+  // value, so the result saturates like the growth stages do.
+  function [DATA_W-1:0] halve;
+    input [SUM_W-1:0] value;
+    begin
+      halve =
+          clamp({value[SUM_W-1], value[SUM_W-1:1]} + {{(SUM_W - 1) {1'b0}}, value[0] & value[1]});
+    end
+  endfunction
+
+  function [DATA_W-1:0] scale_sum;
+    input [SUM_W-1:0] value;
+    begin
+      if (SCALE != 0) begin
+        scale_sum = halve(value);
+      end else begin
+        scale_sum = clamp(value);
+      end
+    end
+  endfunction
+
+  // a + b or a - b, one bit wider
+  function [SUM_W-1:0] add_sub;
+    input [DATA_W-1:0] a;
+    input [DATA_W-1:0] b;
+    input subtract;
+    begin
+      add_sub = {a[DATA_W-1], a} + ({b[DATA_W-1], b} ^ {SUM_W{subtract}}) +
+          {{(SUM_W - 1) {1'b0}}, subtract};
+    end
+  endfunction
+
+  // Delay of this frame size, one-hot, zero when the stage is not used
+  wire bf_bypass = (bf_log2n <= STAGE_ID);
+  wire [3:0] bf_delay_log2 = (FORWARD != 0) ? bf_log2n - 4'd1 - STAGE_ID : STAGE_ID;
+  wire [POS_W-1:0] bf_delay = bf_bypass ? POS_ZERO : (POS_ONE << bf_delay_log2);
+
+  // Position in the frame and the block half
+  reg [POS_W-1:0] bf_pos_q;
+  reg bf_pending_q;
+  wire [POS_W-1:0] bf_pos = bf_in_start ? POS_ZERO : bf_pos_q;
+  wire bf_second = |(bf_pos & bf_delay);
+  wire bf_quarter = (FORWARD != 0) ? |(bf_pos & (bf_delay << 1)) : |(bf_pos & (bf_delay >> 1));
+  wire bf_rotate = (ROTATE != 0) && bf_quarter;
+
+  // The output frame starts L points after the input frame
+  wire bf_start_out = bf_bypass ? bf_in_start : (bf_pending_q && (bf_pos == bf_delay));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_pos_q     <= POS_ZERO;
+      bf_pending_q <= 1'b0;
+      bf_out_valid <= 1'b0;
+      bf_out_start <= 1'b0;
+    end else begin
+      if (bf_in_valid) begin
+        bf_pos_q <= bf_pos + POS_ONE;
+        if (bf_in_start && !bf_bypass) begin
+          bf_pending_q <= 1'b1;
+        end else if (bf_start_out) begin
+          bf_pending_q <= 1'b0;
+        end
+      end
+      bf_out_valid <= bf_in_valid;
+      bf_out_start <= bf_in_valid && bf_start_out;
+    end
+  end
+
+  // Delay line
+  wire [2*DATA_W-1:0] bf_stored;
+  wire [2*DATA_W-1:0] bf_store;
+
+  jnd_acq_fft_delay #(
+      .POINT_W       (2 * DATA_W),
+      .DELAY_MAX_LOG2(DELAY_MAX_LOG2),
+      .DELAY_MIN_LOG2(DELAY_MIN_LOG2),
+      .DELAY_W       (POS_W)
+  ) u_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .dl_delay(bf_delay),
+      .dl_push (bf_in_valid && !bf_bypass),
+      .dl_din  (bf_store),
+      .dl_dout (bf_stored)
+  );
+
+  // Butterfly; the rotated input swaps its rails and one rail changes sign
+  wire [DATA_W-1:0] bf_a_re = bf_stored[DATA_W-1:0];
+  wire [DATA_W-1:0] bf_a_im = bf_stored[2*DATA_W-1:DATA_W];
+  wire [DATA_W-1:0] bf_b_re = bf_rotate ? bf_in_im : bf_in_re;
+  wire [DATA_W-1:0] bf_b_im = bf_rotate ? bf_in_re : bf_in_im;
+  wire bf_sub_re = bf_rotate && (FORWARD == 0);
+  wire bf_sub_im = bf_rotate && (FORWARD != 0);
+
+  wire [SUM_W-1:0] bf_sum_re = add_sub(bf_a_re, bf_b_re, bf_sub_re);
+  wire [SUM_W-1:0] bf_sum_im = add_sub(bf_a_im, bf_b_im, bf_sub_im);
+  wire [SUM_W-1:0] bf_diff_re = add_sub(bf_a_re, bf_b_re, !bf_sub_re);
+  wire [SUM_W-1:0] bf_diff_im = add_sub(bf_a_im, bf_b_im, !bf_sub_im);
+
+  assign bf_store = bf_second ? {scale_sum(
+      bf_diff_im
+  ), scale_sum(
+      bf_diff_re
+  )} : {bf_in_im, bf_in_re};
+
+  always @(posedge clk) begin
+    if (bf_in_valid) begin
+      if (bf_bypass) begin
+        bf_out_re <= bf_in_re;
+        bf_out_im <= bf_in_im;
+      end else if (bf_second) begin
+        bf_out_re <= scale_sum(bf_sum_re);
+        bf_out_im <= scale_sum(bf_sum_im);
+      end else begin
+        bf_out_re <= bf_a_re;
+        bf_out_im <= bf_a_im;
+      end
+    end
+  end
+
+endmodule
