@@ -1,5 +1,5 @@
-// Memory-code and secondary-code RAMs shared by the engines, the host and the
-// loop's sync engine. Each RAM grants one request per cycle in round-robin
+// Memory-code and secondary-code RAMs shared by the engines, the host, the
+// acquisition engine and the loop's sync engine. Each RAM grants one request per cycle in round-robin
 // order and answers two cycles after the grant with the requester's tag.
 module jnd_code_ram #(
     parameter integer NUM_ENGINES = 8
@@ -48,16 +48,24 @@ module jnd_code_ram #(
     output wire        host_sc_rsp_valid,
     output wire [63:0] host_sc_rdata,
 
+    // Acquisition memory-code port
+    input  wire        acq_mc_req_valid,
+    input  wire [ 9:0] acq_mc_req_addr,
+    input  wire [ 4:0] acq_mc_req_tag,
+    output wire        acq_mc_req_ready,
+    output wire        acq_mc_rsp_valid,
+    output wire [63:0] acq_mc_rsp_data,
+
     output wire mc_host_write_event
 );
 
   `include "jnd_defs.vh"
 
   localparam integer TAG_W = 5;
-  localparam integer MC_REQUESTERS = NUM_ENGINES + 1;
+  localparam integer MC_REQUESTERS = NUM_ENGINES + 2;
   localparam integer SC_REQUESTERS = NUM_ENGINES + 2;
 
-  // Memory-code RAM: engines, then the host
+  // Memory-code RAM: engines, then the host, then the acquisition engine
   wire [MC_REQUESTERS-1:0] mc_bank_ready;
   wire [MC_REQUESTERS-1:0] mc_bank_rsp_valid;
 
@@ -70,11 +78,11 @@ module jnd_code_ram #(
   ) u_mc_bank (
       .clk             (clk),
       .rst_n           (rst_n),
-      .bank_req_valid  ({host_mc_valid, mc_req_valid}),
-      .bank_req_addr   ({host_mc_addr, mc_req_addr}),
-      .bank_req_tag    ({{TAG_W{1'b0}}, mc_req_tag}),
-      .bank_req_write  ({host_mc_write, {NUM_ENGINES{1'b0}}}),
-      .bank_req_wdata  ({host_mc_wdata, {(NUM_ENGINES * MCODE_WORD_W) {1'b0}}}),
+      .bank_req_valid  ({acq_mc_req_valid, host_mc_valid, mc_req_valid}),
+      .bank_req_addr   ({acq_mc_req_addr, host_mc_addr, mc_req_addr}),
+      .bank_req_tag    ({acq_mc_req_tag, {TAG_W{1'b0}}, mc_req_tag}),
+      .bank_req_write  ({1'b0, host_mc_write, {NUM_ENGINES{1'b0}}}),
+      .bank_req_wdata  ({{MCODE_WORD_W{1'b0}}, host_mc_wdata, {(NUM_ENGINES * MCODE_WORD_W) {1'b0}}}),
       .bank_req_ready  (mc_bank_ready),
       .bank_rsp_valid  (mc_bank_rsp_valid),
       .bank_rsp_tag    (mc_rsp_tag),
@@ -87,6 +95,9 @@ module jnd_code_ram #(
   assign mc_rsp_valid = mc_bank_rsp_valid[NUM_ENGINES-1:0];
   assign host_mc_rsp_valid = mc_bank_rsp_valid[NUM_ENGINES];
   assign host_mc_rdata = mc_rsp_data;
+  assign acq_mc_req_ready = mc_bank_ready[NUM_ENGINES+1];
+  assign acq_mc_rsp_valid = mc_bank_rsp_valid[NUM_ENGINES+1];
+  assign acq_mc_rsp_data = mc_rsp_data;
 
   // Secondary RAM: engines, then the host, then the sync engine
   wire [SC_REQUESTERS-1:0] sc_bank_ready;

@@ -41,6 +41,10 @@ module tb_code_reset;
   wire sync_sc_req_ready;
   wire sync_sc_rsp_valid;
   wire [63:0] sync_sc_rsp_data;
+  logic acq_mc_req_valid = 1'b0;
+  wire acq_mc_req_ready;
+  wire acq_mc_rsp_valid;
+  wire [63:0] acq_mc_rsp_data;
   logic host_mc_valid = 1'b0;
   logic host_mc_write = 1'b0;
   logic [9:0] host_mc_addr = '0;
@@ -95,6 +99,12 @@ module tb_code_reset;
       .host_sc_ready      (host_sc_ready),
       .host_sc_rsp_valid  (host_sc_rsp_valid),
       .host_sc_rdata      (host_sc_rdata),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (10'd3),
+      .acq_mc_req_tag     (5'd0),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
       .mc_host_write_event(mc_host_write_event)
   );
 
@@ -190,13 +200,15 @@ module tb_code_reset;
               host_mc_rsp_valid,
               host_sc_ready,
               host_sc_rsp_valid,
+              acq_mc_req_ready,
+              acq_mc_rsp_valid,
               mc_host_write_event
             }
         ))
       fail("code RAM handshake unknown in reset");
     else if ({mc_req_ready, mc_rsp_valid, sc_req_ready, sc_rsp_valid, sync_sc_req_ready,
               sync_sc_rsp_valid, host_mc_ready, host_mc_rsp_valid, host_sc_ready,
-              host_sc_rsp_valid, mc_host_write_event} != '0)
+              host_sc_rsp_valid, acq_mc_req_ready, acq_mc_rsp_valid, mc_host_write_event} != '0)
       fail("code RAM grants or answers in reset");
     if ($isunknown(
             {
@@ -257,6 +269,7 @@ module tb_code_reset;
     mc_req_valid = '1;
     sc_req_valid = '1;
     sync_sc_req_valid = 1'b1;
+    acq_mc_req_valid = 1'b1;
     host_mc_valid = 1'b1;
     host_sc_valid = 1'b1;
     cg_op_valid = 1'b1;
@@ -270,6 +283,7 @@ module tb_code_reset;
     mc_req_valid = '0;
     sc_req_valid = '0;
     sync_sc_req_valid = 1'b0;
+    acq_mc_req_valid = 1'b0;
     host_mc_valid = 1'b0;
     host_sc_valid = 1'b0;
     cg_op_valid = 1'b0;
@@ -286,6 +300,7 @@ module tb_code_reset;
     // And a second reset is quiet again from its first cycle
     @(negedge clk);
     mc_req_valid = '1;
+    acq_mc_req_valid = 1'b1;
     host_mc_valid = 1'b1;
     cg_op_valid = 1'b1;
     rst_n = 1'b0;

@@ -71,6 +71,14 @@ module tb_codegen;
   logic [               4:0] sc_rsp_tag;
   logic [              63:0] sc_rsp_data;
 
+  // Acquisition port: reads at random while hammering, as the acquisition
+  // engine's memory-code replica would compete with the engines
+  logic                      acq_mc_req_valid = 1'b0;
+  logic [               9:0] acq_mc_req_addr = '0;
+  logic                      acq_mc_req_ready;
+  logic                      acq_mc_rsp_valid;
+  logic [              63:0] acq_mc_rsp_data;
+
   // Host and sync ports
   logic                      host_mc_valid = 1'b0;
   logic                      host_mc_write = 1'b0;
@@ -185,6 +193,12 @@ module tb_codegen;
       .host_sc_ready      (host_sc_ready),
       .host_sc_rsp_valid  (host_sc_rsp_valid),
       .host_sc_rdata      (host_sc_rdata),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (5'd0),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
       .mc_host_write_event(mc_host_write_event)
   );
 
@@ -315,6 +329,9 @@ module tb_codegen;
   bit          sc_read_busy      [       3];
   logic [ 6:0] sync_read_addr    [       3];
   bit          sync_read_busy    [       3];
+  logic [ 9:0] acq_read_addr     [       3];
+  bit          acq_read_busy     [       3];
+  int          acq_reads = 0;
 
   task automatic pick_mc();
     if (mc_script.size() > 0) begin
@@ -362,7 +379,9 @@ module tb_codegen;
     bit mc_granted;
     bit sc_granted;
     bit sync_granted;
+    bit acq_granted;
     mc_granted   = host_mc_valid && host_mc_ready;
+    acq_granted  = acq_mc_req_valid && acq_mc_req_ready;
     sc_granted   = host_sc_valid && host_sc_ready;
     sync_granted = sync_sc_req_valid && sync_sc_req_ready;
 
@@ -401,9 +420,28 @@ module tb_codegen;
              sc_shadow[sync_read_addr[1]]);
     end
     if (!rst_n) begin
+      // Nothing is checked in reset
+    end else if (acq_mc_rsp_valid !== acq_read_busy[1]) begin
+      errors++;
+      $error("acquisition response valid %b, expected %b", acq_mc_rsp_valid, acq_read_busy[1]);
+    end else if (acq_read_busy[1] && mc_known[acq_read_addr[1]] &&
+                 acq_mc_rsp_data !== mc_shadow[acq_read_addr[1]]) begin
+      errors++;
+      $error("acquisition read of %0d returned %h, written %h", acq_read_addr[1],
+             acq_mc_rsp_data, mc_shadow[acq_read_addr[1]]);
+    end
+    if (!rst_n) begin
       mc_granted   = 1'b0;
       sc_granted   = 1'b0;
       sync_granted = 1'b0;
+      acq_granted  = 1'b0;
+    end
+    acq_read_busy[1]  = acq_read_busy[0];
+    acq_read_addr[1]  = acq_read_addr[0];
+    acq_read_busy[0]  = acq_granted;
+    acq_read_addr[0]  = acq_mc_req_addr;
+    if (acq_granted) begin
+      acq_reads++;
     end
     mc_read_busy[1]   = mc_read_busy[0];
     mc_read_addr[1]   = mc_read_addr[0];
@@ -445,6 +483,7 @@ module tb_codegen;
       host_mc_valid = 1'b0;
       host_sc_valid = 1'b0;
       sync_sc_req_valid = 1'b0;
+      acq_mc_req_valid = 1'b0;
     end else begin
       if (!host_mc_valid || mc_granted) begin
         pick_mc();
@@ -455,6 +494,10 @@ module tb_codegen;
       if (!sync_sc_req_valid || sync_granted) begin
         sync_sc_req_valid = hammer;
         sync_sc_req_addr  = 7'($urandom_range(0, SC_DEPTH - 1));
+      end
+      if (!acq_mc_req_valid || acq_granted) begin
+        acq_mc_req_valid = hammer;
+        acq_mc_req_addr  = 10'($urandom_range(0, MC_DEPTH - 1));
       end
     end
   end
