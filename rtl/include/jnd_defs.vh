@@ -146,6 +146,29 @@ localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_RERUN = 3'd3;
 localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_HANDOFF = 3'd4;
 localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_ABORT = 3'd5;
 
+// Acquisition frame descriptor, from the feed to the product and the sums
+localparam integer ACQ_PASS_W = 2;
+localparam [ACQ_PASS_W-1:0] ACQ_PASS_TRANSFORM = 2'd0;
+localparam [ACQ_PASS_W-1:0] ACQ_PASS_MAIN = 2'd1;
+localparam [ACQ_PASS_W-1:0] ACQ_PASS_RERUN = 2'd2;
+localparam integer ADESC_PASS_LSB = 0;
+localparam integer ADESC_SEG_FIRST = 2;
+localparam integer ADESC_SEG_LAST = 3;
+localparam integer ADESC_CELL_LAST = 4;
+localparam integer ADESC_FINE_LSB = 8;
+localparam integer ADESC_COARSE_LSB = 16;
+localparam integer ADESC_FREQ_LSB = 32;
+localparam integer ADESC_W = 64;
+
+// Acquisition FFT widths and the replica amplitude
+localparam integer ACQ_FWD_IN_W = 10;
+localparam integer ACQ_FWD_OUT_W = 16;
+localparam integer ACQ_INV_IN_W = 20;
+localparam integer ACQ_INV_OUT_W = 24;
+localparam integer ACQ_REPLICA_AMP = 256;
+localparam integer ACQ_CACHE_W = 32;
+localparam integer ACQ_MAG_IN_W = 20;
+
 // Acquisition result record fields (bit offsets in the 256-bit record)
 localparam integer AREC_TYPE_LSB = 0;
 localparam integer AREC_STATUS_LSB = 8;

@@ -1,0 +1,355 @@
+// Register window of the acquisition engine. The staging registers are copied
+// into a request FIFO of four entries by a push, which we refuse when a field is
+// out of range or the FIFO is full. The FIFO's read register holds the request
+// in progress, because the control reads an entry again only after that
+// request's record. The handoff templates sit in a small RAM that the host
+// reaches through an address and data pair.
+module jnd_acq_regs #(
+    parameter integer LOG2N_MAX = 15
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Unit register bus
+    input  wire        unit_req_valid,
+    input  wire [ 1:0] unit_req_sel,
+    input  wire        unit_req_write,
+    input  wire [ 7:0] unit_req_addr,
+    input  wire [31:0] unit_req_wdata,
+    output reg         acq_rsp_valid,
+    output reg         acq_rsp_err,
+    output reg  [31:0] acq_rsp_rdata,
+
+    // Request FIFO
+    output reg  [  2:0] regs_fifo_level,
+    input  wire         ctl_fifo_pop,
+    output wire [783:0] regs_fifo_head,
+
+    // Commands
+    output reg regs_abort,
+    output reg regs_flush,
+    output reg regs_cache_clear,
+
+    // Template reads for a handoff; the host's own accesses go first
+    input  wire        ho_tpl_rd_valid,
+    input  wire [ 5:0] ho_tpl_rd_addr,
+    output wire        regs_tpl_rd_ready,
+    output wire [31:0] regs_tpl_rd_data,
+
+    // Status
+    input wire        ctl_busy,
+    input wire [ 2:0] ctl_stage,
+    input wire [15:0] ctl_seq,
+    input wire        rec_push,
+    input wire        cache_transform_start,
+    input wire [ 7:0] cache_occupied,
+    input wire [ 7:0] cache_memory,
+    input wire        cache_transform_busy
+);
+
+  `include "jnd_defs.vh"
+  `include "jnd_regs.vh"
+
+  localparam integer WORDS = ACQ_STAGING_WORDS;
+  localparam integer ENTRY_W = WORDS * 32 + ACQ_SEQ_W;
+  localparam [3:0] LOG2N_LOW = ACQ_LOG2N_MIN[3:0];
+  localparam [3:0] LOG2N_HIGH = LOG2N_MAX[3:0];
+  localparam [ACQ_FIFO_LEVEL_W-1:0] LEVEL_FULL = ACQ_FIFO_DEPTH[ACQ_FIFO_LEVEL_W-1:0];
+  localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  localparam [1:0] WINDOW_SEL = 2'd0;
+
+  // Named fields of each staging word
+  function [31:0] word_mask;
+    input [4:0] word;
+    reg [31:0] index;
+    begin
+      index = {27'd0, word};
+      case (index)
+        ACQW_CFG: word_mask = ACQ_CFG_MASK;
+        ACQW_CODE_LEN, ACQW_A_TAPS, ACQW_B_TAPS, ACQW_A_INIT, ACQW_B_INIT:
+        word_mask = ACQ_CODE_FIELD_MASK;
+        ACQW_CODE_GEN: word_mask = ACQ_CODE_GEN_MASK;
+        ACQW_CELLS: word_mask = ACQ_CELLS_MASK;
+        ACQW_PEAK: word_mask = ACQ_PEAK_MASK;
+        ACQW_HO_CTRL: word_mask = ACQ_HO_CTRL_MASK;
+        ACQW_HO_PERIOD_HI: word_mask = ACQ_PERIOD_HI_MASK;
+        default: word_mask = 32'hFFFF_FFFF;
+      endcase
+    end
+  endfunction
+
+  // Request stage: the access is registered before it is decoded
+  reg        rq_valid_s1;
+  reg        rq_write_s1;
+  reg [ 7:0] rq_addr_s1;
+  reg [31:0] rq_wdata_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_valid_s1 <= 1'b0;
+    end else begin
+      rq_valid_s1 <= unit_req_valid && (unit_req_sel == WINDOW_SEL);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (unit_req_valid) begin
+      rq_write_s1 <= unit_req_write;
+      rq_addr_s1  <= unit_req_addr;
+      rq_wdata_s1 <= unit_req_wdata;
+    end
+  end
+
+  // Decode
+  wire rq_staging = (rq_addr_s1[1:0] == 2'b00) && (rq_addr_s1 < ACQ_PUSH);
+  wire [4:0] rq_word = rq_addr_s1[6:2];
+  wire rq_push = rq_write_s1 && (rq_addr_s1 == ACQ_PUSH);
+  wire rq_ctrl = rq_write_s1 && (rq_addr_s1 == ACQ_CTRL);
+  wire rq_tpl_data = (rq_addr_s1 == ACQ_TPL_DATA);
+  wire rq_tpl_addr = (rq_addr_s1 == ACQ_TPL_ADDR);
+  wire rq_readable_ro = (rq_addr_s1 == ACQ_STATUS) || (rq_addr_s1 == ACQ_NEXT_SEQ) ||
+      (rq_addr_s1 == ACQ_DONE_COUNT) || (rq_addr_s1 == ACQ_REFUSED_COUNT) ||
+      (rq_addr_s1 == ACQ_TRANSFORM_COUNT) || (rq_addr_s1 == ACQ_CACHE);
+  wire rq_write_only = (rq_addr_s1 == ACQ_PUSH) || (rq_addr_s1 == ACQ_CTRL);
+  wire rq_mapped = rq_staging || rq_write_only || rq_tpl_data || rq_tpl_addr || rq_readable_ro;
+
+  // Staging registers
+  reg [31:0] stage_word[0:WORDS-1];
+  integer word_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
+        stage_word[word_index] <= 32'd0;
+      end
+    end else if (rq_valid_s1 && rq_write_s1 && rq_staging) begin
+      stage_word[rq_word] <= rq_wdata_s1 & word_mask(rq_word);
+    end
+  end
+
+  // Push checks, registered from the staging registers, which only change in
+  // the cycle after a write, while pushes come several cycles apart
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] stage_cfg = stage_word[ACQW_CFG];
+  wire [31:0] stage_rate = stage_word[ACQW_RATE];
+  wire [31:0] stage_cells = stage_word[ACQW_CELLS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] stage_log2n = stage_cfg[ACFG_LOG2N_LSB+:ACQ_LOG2N_W];
+  wire [6:0] stage_segments = {1'b0, stage_cfg[ACFG_SEGMENTS_LSB+:ACQ_SEGMENTS_W]};
+  reg [6:0] stage_segments_limit;
+  reg stage_ok;
+  wire stage_log2n_high_ok;
+
+  // Every size up to 15 exists in a full build, where the check falls away
+  generate
+    if (LOG2N_MAX < 15) begin : g_size_check
+      assign stage_log2n_high_ok = (stage_log2n <= LOG2N_HIGH);
+    end else begin : g_size_any
+      assign stage_log2n_high_ok = 1'b1;
+    end
+  endgenerate
+
+  always @(*) begin
+    case (stage_log2n)
+      4'd12:   stage_segments_limit = 7'd63;
+      4'd13:   stage_segments_limit = 7'd31;
+      4'd14:   stage_segments_limit = 7'd15;
+      default: stage_segments_limit = 7'd7;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_ok <= 1'b0;
+    end else begin
+      stage_ok <= (stage_log2n >= LOG2N_LOW) && stage_log2n_high_ok &&
+          (stage_segments != 7'd0) && (stage_segments <= stage_segments_limit) &&
+          (stage_rate >= ACQ_RATE_MIN) && (stage_rate <= ACQ_RATE_MAX) &&
+          (stage_cells[ACELLS_FINE_LSB+:ACQ_COUNT_W] != 8'd0) &&
+          (stage_cells[ACELLS_COARSE_LSB+:ACQ_COUNT_W] != 8'd0);
+    end
+  end
+
+  // Request FIFO: one port, so a push waits a cycle when the control pops
+  reg  [ENTRY_W-1:0] fifo_wdata;
+  reg  [        1:0] fifo_wr_ptr;
+  reg  [        1:0] fifo_rd_ptr;
+  reg  [ ACQ_SEQ_W-1:0] rq_next_seq;
+  reg                rq_push_wait;
+  wire               rq_push_now = (rq_valid_s1 && rq_push) || rq_push_wait;
+  wire               rq_push_ok = stage_ok && (regs_fifo_level != LEVEL_FULL);
+  wire               fifo_write = rq_push_now && rq_push_ok && !ctl_fifo_pop;
+  wire               rq_push_done = rq_push_now && !(rq_push_ok && ctl_fifo_pop);
+
+  always @(*) begin
+    for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
+      fifo_wdata[32*word_index+:32] = stage_word[word_index];
+    end
+    fifo_wdata[ENTRY_W-1-:ACQ_SEQ_W] = rq_next_seq;
+  end
+
+  jnd_ram_sp #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ACQ_FIFO_DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .ram_en   (fifo_write || ctl_fifo_pop),
+      .ram_we   (fifo_write),
+      .ram_addr (ctl_fifo_pop ? fifo_rd_ptr : fifo_wr_ptr),
+      .ram_wdata(fifo_wdata),
+      .ram_rdata(regs_fifo_head)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_wr_ptr     <= 2'd0;
+      fifo_rd_ptr     <= 2'd0;
+      regs_fifo_level <= {ACQ_FIFO_LEVEL_W{1'b0}};
+      rq_next_seq     <= {ACQ_SEQ_W{1'b0}};
+      rq_push_wait    <= 1'b0;
+    end else begin
+      rq_push_wait <= rq_push_now && rq_push_ok && ctl_fifo_pop;
+      if (fifo_write) begin
+        fifo_wr_ptr <= fifo_wr_ptr + 2'd1;
+        rq_next_seq <= rq_next_seq + 1'b1;
+      end
+      if (ctl_fifo_pop) begin
+        fifo_rd_ptr <= fifo_rd_ptr + 2'd1;
+      end
+      if (fifo_write && !ctl_fifo_pop) begin
+        regs_fifo_level <= regs_fifo_level + 1'b1;
+      end else if (ctl_fifo_pop && !fifo_write) begin
+        regs_fifo_level <= regs_fifo_level - 1'b1;
+      end
+    end
+  end
+
+  // Template RAM, host first
+  reg  [ACQ_TPL_ADDR_W-1:0] tpl_addr;
+  wire                      tpl_host = rq_valid_s1 && rq_tpl_data;
+  wire [              31:0] tpl_rdata;
+
+  jnd_ram_sp #(
+      .WIDTH(32),
+      .DEPTH(ACQ_TPL_COUNT * ACQ_TPL_WORDS)
+  ) u_templates (
+      .clk      (clk),
+      .ram_en   (tpl_host || ho_tpl_rd_valid),
+      .ram_we   (tpl_host && rq_write_s1),
+      .ram_addr (tpl_host ? tpl_addr : ho_tpl_rd_addr),
+      .ram_wdata(rq_wdata_s1),
+      .ram_rdata(tpl_rdata)
+  );
+
+  assign regs_tpl_rd_ready = !tpl_host;
+  assign regs_tpl_rd_data  = tpl_rdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_addr <= {ACQ_TPL_ADDR_W{1'b0}};
+    end else if (rq_valid_s1 && rq_tpl_addr && rq_write_s1) begin
+      tpl_addr <= rq_wdata_s1[ACQ_TPL_ADDR_W-1:0];
+    end else if (tpl_host) begin
+      tpl_addr <= tpl_addr + 1'b1;
+    end
+  end
+
+  // Commands
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_abort       <= 1'b0;
+      regs_flush       <= 1'b0;
+      regs_cache_clear <= 1'b0;
+    end else begin
+      regs_abort       <= rq_valid_s1 && rq_ctrl && rq_wdata_s1[ACTRL_ABORT];
+      regs_flush       <= rq_valid_s1 && rq_ctrl && rq_wdata_s1[ACTRL_FLUSH];
+      regs_cache_clear <= rq_valid_s1 && rq_ctrl && rq_wdata_s1[ACTRL_CACHE_CLEAR];
+    end
+  end
+
+  // Counters
+  reg [31:0] count_done;
+  reg [31:0] count_refused;
+  reg [31:0] count_transform;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_done      <= 32'd0;
+      count_refused   <= 32'd0;
+      count_transform <= 32'd0;
+    end else begin
+      if (rec_push && count_done != COUNT_MAX) begin
+        count_done <= count_done + 32'd1;
+      end
+      if (rq_push_done && !rq_push_ok && count_refused != COUNT_MAX) begin
+        count_refused <= count_refused + 32'd1;
+      end
+      if (cache_transform_start && count_transform != COUNT_MAX) begin
+        count_transform <= count_transform + 32'd1;
+      end
+    end
+  end
+
+  // Read data of the plain registers
+  reg [31:0] rq_rdata;
+
+  always @(*) begin
+    rq_rdata = 32'd0;
+    if (rq_staging) begin
+      rq_rdata = stage_word[rq_word];
+    end else begin
+      case (rq_addr_s1)
+        ACQ_TPL_ADDR: rq_rdata = {{(32 - ACQ_TPL_ADDR_W) {1'b0}}, tpl_addr};
+        ACQ_STATUS: begin
+          rq_rdata[ASTAT_LEVEL_LSB+:ACQ_FIFO_LEVEL_W] = regs_fifo_level;
+          rq_rdata[ASTAT_BUSY] = ctl_busy;
+          rq_rdata[ASTAT_STAGE_LSB+:ACQ_STAGE_W] = ctl_stage;
+          rq_rdata[ASTAT_SEQ_LSB+:ACQ_SEQ_W] = ctl_seq;
+        end
+        ACQ_NEXT_SEQ: rq_rdata = {{(32 - ACQ_SEQ_W) {1'b0}}, rq_next_seq};
+        ACQ_DONE_COUNT: rq_rdata = count_done;
+        ACQ_REFUSED_COUNT: rq_rdata = count_refused;
+        ACQ_TRANSFORM_COUNT: rq_rdata = count_transform;
+        ACQ_CACHE: begin
+          rq_rdata[7:0] = cache_occupied;
+          rq_rdata[ACACHE_MEM_LSB+:8] = cache_memory;
+          rq_rdata[ACACHE_TRANSFORM] = cache_transform_busy;
+        end
+        default: rq_rdata = 32'd0;
+      endcase
+    end
+  end
+
+  // Answers: template data reads a cycle later than the rest, and a push that
+  // met a pop a cycle later too
+  reg tpl_read_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_rsp_valid <= 1'b0;
+      acq_rsp_err   <= 1'b0;
+      acq_rsp_rdata <= 32'd0;
+      tpl_read_s2   <= 1'b0;
+    end else begin
+      tpl_read_s2   <= tpl_host && !rq_write_s1;
+      acq_rsp_valid <= 1'b0;
+      acq_rsp_err   <= 1'b0;
+      acq_rsp_rdata <= 32'd0;
+      if (tpl_read_s2) begin
+        acq_rsp_valid <= 1'b1;
+        acq_rsp_rdata <= tpl_rdata;
+      end else if (rq_push_done) begin
+        acq_rsp_valid <= 1'b1;
+        acq_rsp_err   <= !rq_push_ok;
+      end else if (rq_valid_s1 && !(rq_push || (rq_tpl_data && !rq_write_s1))) begin
+        acq_rsp_valid <= 1'b1;
+        if (!rq_mapped || (rq_write_s1 && rq_readable_ro)) begin
+          acq_rsp_err <= 1'b1;
+        end else if (!rq_write_s1) begin
+          acq_rsp_rdata <= rq_rdata;
+        end
+      end
+    end
+  end
+
+endmodule
