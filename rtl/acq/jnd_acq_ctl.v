@@ -116,11 +116,16 @@ module jnd_acq_ctl (
     end
   end
 
-  // Pipelines drain by flush steps once no more points come
+  // Through a search both pipelines take a step every cycle, a point or else
+  // a flush, so the inverse output runs without gaps and the surface buffer
+  // can keep its fixed read and write cycles. After a replica frame or an
+  // abort they drain by flush steps once no more points come.
+  wire stepping = (state == ST_SEARCH) || (state == ST_SEARCH_DRAIN) || (state == ST_RERUN) ||
+      (state == ST_RERUN_DRAIN);
   wire dif_quiet = drain_dif && !feed_busy && !feed_fft_valid && !code_busy && !ctl_feed_transform;
   wire dit_quiet = drain_dit && !dif_busy && !prod_busy && !prod_fft_valid;
-  assign ctl_dif_flush = dif_quiet && dif_busy;
-  assign ctl_dit_flush = dit_quiet && dit_busy;
+  assign ctl_dif_flush = stepping ? !feed_fft_valid : (dif_quiet && dif_busy);
+  assign ctl_dit_flush = stepping ? !prod_fft_valid : (dit_quiet && dit_busy);
   wire drained = !feed_busy && !dif_busy && !prod_busy && !dit_busy && !accum_busy &&
       !ctl_feed_search && !ctl_feed_rerun;
 
@@ -128,7 +133,7 @@ module jnd_acq_ctl (
       (state != ST_ABORT) && (state != ST_RECORD) && (state != ST_FLUSH_READ) &&
       (state != ST_POP) && (state != ST_READ);
   assign ctl_ho_abort = regs_abort && (state == ST_DECIDE);
-  assign ctl_busy = (state != ST_IDLE);
+  assign ctl_busy = (state != ST_IDLE) || ctl_rec_push;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,7 +2,7 @@
 // on as they come. For a search we walk the cells (fine index outer, coarse
 // index inner) and the segments of each cell, and stream every segment's N
 // snapshot points, one per cycle and back to back, through the fine NCO mixer.
-// Each frame's descriptor is pushed as its first point enters the pipeline.
+// Each frame's descriptor is pushed as its first point enters our pipeline.
 module jnd_acq_feed #(
     parameter integer LOG2N_MAX = 15
 ) (
@@ -206,27 +206,34 @@ module jnd_acq_feed #(
 
   assign transform_first = transform && code_point_valid && !transform_started;
 
-  // Point pipeline: s1 address out, s2 word in, s3 point and oscillator, s4 mix
+  // Point pipeline: s1 address out, s2 RAM, s3 word in, s4 point and
+  // oscillator, then the mix
   reg       point_s1;
   reg       point_s2;
   reg       point_s3;
+  reg       point_s4;
   reg       zero_s1;
   reg       zero_s2;
   reg       zero_s3;
+  reg       zero_s4;
   reg [1:0] lane_s1;
   reg [1:0] lane_s2;
+  reg [1:0] lane_s3;
   reg [4:0] phase_s1;
   reg [4:0] phase_s2;
+  reg [4:0] phase_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       point_s1 <= 1'b0;
       point_s2 <= 1'b0;
       point_s3 <= 1'b0;
+      point_s4 <= 1'b0;
     end else begin
       point_s1 <= walk;
       point_s2 <= point_s1;
       point_s3 <= point_s2;
+      point_s4 <= point_s3;
     end
   end
 
@@ -237,6 +244,9 @@ module jnd_acq_feed #(
     zero_s2  <= zero_s1;
     lane_s2  <= lane_s1;
     phase_s2 <= phase_s1;
+    zero_s3  <= zero_s2;
+    lane_s3  <= lane_s2;
+    phase_s3 <= phase_s2;
   end
 
   // Oscillator table, shared with the conditioning and the engines
@@ -244,34 +254,34 @@ module jnd_acq_feed #(
   wire [4:0] lo_sin;
 
   jnd_engine_lo u_lo (
-      .lo_index(phase_s2),
+      .lo_index(phase_s3),
       .lo_cos  (lo_cos),
       .lo_sin  (lo_sin)
   );
 
-  reg signed [3:0] point_i_s3;
-  reg signed [3:0] point_q_s3;
-  reg signed [4:0] lo_cos_s3;
-  reg signed [4:0] lo_sin_s3;
-  wire [7:0] lane_byte = snap_rd_data[8*lane_s2+:8];
+  reg signed [3:0] point_i_s4;
+  reg signed [3:0] point_q_s4;
+  reg signed [4:0] lo_cos_s4;
+  reg signed [4:0] lo_sin_s4;
+  wire [7:0] lane_byte = snap_rd_data[8*lane_s3+:8];
 
   always @(posedge clk) begin
-    zero_s3    <= zero_s2;
-    point_i_s3 <= lane_byte[3:0];
-    point_q_s3 <= lane_byte[7:4];
-    lo_cos_s3  <= lo_cos;
-    lo_sin_s3  <= lo_sin;
+    zero_s4    <= zero_s3;
+    point_i_s4 <= lane_byte[3:0];
+    point_q_s4 <= lane_byte[7:4];
+    lo_cos_s4  <= lo_cos;
+    lo_sin_s4  <= lo_sin;
   end
 
   // Mix with the conjugate oscillator: (i + jq)(C - jS)
-  wire signed [ACQ_FWD_IN_W-1:0] mix_re = point_i_s3 * lo_cos_s3 + point_q_s3 * lo_sin_s3;
-  wire signed [ACQ_FWD_IN_W-1:0] mix_im = point_q_s3 * lo_cos_s3 - point_i_s3 * lo_sin_s3;
+  wire signed [ACQ_FWD_IN_W-1:0] mix_re = point_i_s4 * lo_cos_s4 + point_q_s4 * lo_sin_s4;
+  wire signed [ACQ_FWD_IN_W-1:0] mix_im = point_q_s4 * lo_cos_s4 - point_i_s4 * lo_sin_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_fft_valid <= 1'b0;
     end else begin
-      feed_fft_valid <= point_s3 || (transform && code_point_valid);
+      feed_fft_valid <= point_s4 || (transform && code_point_valid);
     end
   end
 
@@ -279,7 +289,7 @@ module jnd_acq_feed #(
     if (transform) begin
       feed_fft_re <= code_point_zero ? 10'd0 : (code_point_neg ? REPLICA_MINUS : REPLICA_PLUS);
       feed_fft_im <= 10'd0;
-    end else if (zero_s3) begin
+    end else if (zero_s4) begin
       feed_fft_re <= 10'd0;
       feed_fft_im <= 10'd0;
     end else begin
@@ -288,6 +298,6 @@ module jnd_acq_feed #(
     end
   end
 
-  assign feed_busy = walk || point_s1 || point_s2 || point_s3 || feed_fft_valid;
+  assign feed_busy = walk || point_s1 || point_s2 || point_s3 || point_s4 || feed_fft_valid;
 
 endmodule

@@ -1,0 +1,202 @@
+// Checker bound into jnd_acq: the request FIFO, the unit bus answers, the
+// memory-code port, the handoff handshake, the result push and the
+// one-port RAM schedules inside the engine.
+module jnd_acq_chk (
+    input logic         clk,
+    input logic         rst_n,
+    // Unit bus
+    input logic         unit_req_valid,
+    input logic [  1:0] unit_req_sel,
+    input logic         acq_rsp_valid,
+    // Request FIFO
+    input logic [  2:0] regs_fifo_level,
+    input logic         fifo_write,
+    input logic         ctl_fifo_pop,
+    input logic         ctl_busy,
+    // Memory-code port
+    input logic         acq_mc_req_valid,
+    input logic [  9:0] acq_mc_req_addr,
+    input logic         acq_mc_req_ready,
+    input logic         acq_mc_rsp_valid,
+    // Handoff load port
+    input logic         acq_ho_valid,
+    input logic [  5:0] acq_ho_ch,
+    input logic [767:0] acq_ho_words,
+    input logic         host_ho_done,
+    // Result push
+    input logic         acq_valid,
+    input logic [255:0] acq_data,
+    // Pipelines and RAM schedules
+    input logic         feed_fft_valid,
+    input logic         ctl_dif_flush,
+    input logic         prod_fft_valid,
+    input logic         ctl_dit_flush,
+    input logic         snap_write,
+    input logic         feed_rd_valid,
+    input logic         cache_write,
+    input logic         cache_read,
+    input logic         sum_read,
+    input logic         sum_write,
+    input logic         mag_valid,
+    input logic [ 14:0] mag_lag
+);
+
+  `include "jnd_defs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Request FIFO
+  a_fifo_level :
+  assert property (regs_fifo_level <= ACQ_FIFO_DEPTH)
+  else $error("acq %m: FIFO level %0d", regs_fifo_level);
+
+  a_fifo_no_overflow :
+  assert property (fifo_write |-> regs_fifo_level < ACQ_FIFO_DEPTH || ctl_fifo_pop)
+  else $error("acq %m: push into a full FIFO");
+
+  a_fifo_no_underflow :
+  assert property (ctl_fifo_pop |-> regs_fifo_level != 0)
+  else $error("acq %m: pop of an empty FIFO");
+
+  a_fifo_level_step :
+  assert property (regs_fifo_level == $past(
+      regs_fifo_level
+  ) + $past(
+      fifo_write
+  ) - $past(
+      ctl_fifo_pop
+  ))
+  else $error("acq %m: FIFO level out of step with its pushes and pops");
+
+  // Every accepted push ends in exactly one record
+  int accepted;
+  int recorded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted <= 0;
+      recorded <= 0;
+    end else begin
+      accepted <= accepted + int'(fifo_write);
+      recorded <= recorded + int'(acq_valid);
+    end
+  end
+
+  a_records_balance :
+  assert property (accepted - recorded >= int'(regs_fifo_level) &&
+                   accepted - recorded <= int'(regs_fifo_level) + 1)
+  else
+    $error(
+        "acq %m: %0d pushes accepted, %0d records, %0d waiting", accepted, recorded, regs_fifo_level
+    );
+
+  a_idle_balanced :
+  assert property (!ctl_busy && !acq_valid |-> accepted - recorded == int'(regs_fifo_level))
+  else $error("acq %m: idle with a request neither waiting nor recorded");
+
+  // Unit bus: one answer per request, within the bus bound
+  localparam int RSP_MAX = 16;
+  int waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= 0;
+    end else if (unit_req_valid && unit_req_sel == 2'd0) begin
+      waiting <= 1;
+    end else if (acq_rsp_valid) begin
+      waiting <= 0;
+    end else if (waiting != 0) begin
+      waiting <= waiting + 1;
+    end
+  end
+
+  a_rsp_asked :
+  assert property (acq_rsp_valid |-> waiting != 0)
+  else $error("acq %m: answer without a request");
+
+  a_rsp_bound :
+  assert property (waiting <= RSP_MAX)
+  else $error("acq %m: no answer within %0d cycles", RSP_MAX);
+
+  // Memory-code port: the request holds until granted, one fetch at a time
+  a_mc_hold :
+  assert property (acq_mc_req_valid && !acq_mc_req_ready |=> acq_mc_req_valid &&
+                   $stable(acq_mc_req_addr))
+  else $error("acq %m: memory-code request dropped or changed before its grant");
+
+  int fetches;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetches <= 0;
+    end else begin
+      fetches <= fetches + int'(acq_mc_req_valid && acq_mc_req_ready) - int'(acq_mc_rsp_valid);
+    end
+  end
+
+  a_mc_one_fetch :
+  assert property (fetches <= 1 && fetches >= 0)
+  else $error("acq %m: %0d memory-code fetches outstanding", fetches);
+
+  // Handoff load port: held with its payload until the host decides
+  a_ho_hold :
+  assert property (acq_ho_valid && !host_ho_done |=> acq_ho_valid && $stable(acq_ho_ch) &&
+                   $stable(acq_ho_words))
+  else $error("acq %m: handoff request dropped or changed before the decision");
+
+  a_ho_done_asked :
+  assert property (host_ho_done |-> acq_ho_valid)
+  else $error("acq %m: handoff decision without a request");
+
+  a_ho_released :
+  assert property (host_ho_done |=> !acq_ho_valid)
+  else $error("acq %m: handoff request held after its decision");
+
+  // Result push: one-cycle records of the acquisition type and a known status
+  a_rec_pulse :
+  assert property (acq_valid |=> !acq_valid)
+  else $error("acq %m: records in consecutive cycles");
+
+  a_rec_type :
+  assert property (acq_valid |-> acq_data[7:0] == REC_TYPE_ACQ && acq_data[10:8] <= ACQ_INVALID)
+  else $error("acq %m: record type %02h status %0d", acq_data[7:0], acq_data[10:8]);
+
+  a_rec_known :
+  assert property (acq_valid |-> !$isunknown(acq_data))
+  else $error("acq %m: record with unknown bits");
+
+  // Flush steps only between points
+  a_dif_flush :
+  assert property (ctl_dif_flush |-> !feed_fft_valid)
+  else $error("acq %m: forward flush with a point");
+
+  a_dit_flush :
+  assert property (ctl_dit_flush |-> !prod_fft_valid)
+  else $error("acq %m: inverse flush with a point");
+
+  // One-port RAMs: never a read and a write in one cycle
+  a_snap_port :
+  assert property (!(snap_write && feed_rd_valid))
+  else $error("acq %m: snapshot written and read in one cycle");
+
+  a_cache_port :
+  assert property (!(cache_write && cache_read))
+  else $error("acq %m: cache written and read in one cycle");
+
+  a_sum_port :
+  assert property (!(sum_read && sum_write))
+  else $error("acq %m: surface buffer read and written in one cycle");
+
+  // The read and write parities of the surface buffer rely on lags arriving
+  // one per cycle through the first half of every frame
+  a_mag_contiguous :
+  assert property (mag_valid && mag_lag != 0 |-> $past(
+      mag_valid
+  ) && $past(
+      mag_lag
+  ) == mag_lag - 1)
+  else $error("acq %m: lag %0d not in the cycle after lag %0d", mag_lag, mag_lag - 1);
+
+endmodule
