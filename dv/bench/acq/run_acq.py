@@ -238,7 +238,7 @@ def check_search_record(scenario, log, record, request, push, label, expect_cach
     stamp = fields["stamp"]
     check(push["sample"] + 2 <= stamp <= push["sample"] + 3,
           "%s: stamp %d, push answered at sample %d" % (label, stamp, push["sample"]))
-    release = log["release"][-1]["line"]
+    release = [r["line"] for r in log["release"] if r["cycle"] <= push["cycle"]][-1]
     inp = request.input
     points_i, points_q = acq_ref.resample(scenario.samples_i[release:, inp], scenario.samples_q[release:, inp],
                                           scenario.blank[release:, inp], stamp, request)
@@ -353,6 +353,7 @@ def scenario_search(args):
             for word in range(24):
                 check(ho["words"][word] == expected[word], "handoff %d word %d: %08x, expected %08x"
                       % (index, word, ho["words"][word], expected[word]))
+    check_search_time(log["rec"][0], request, decode(log["rec"][0]), pushes[0])
     reads = [a for a in log["access"] if not a["write"]]
     check(reads[0]["data"] & 0x0F == 0, "status after the first record: %08x" % reads[0]["data"])
     check(reads[1]["data"] == 1, "transform count %d after one request" % reads[1]["data"])
@@ -362,13 +363,439 @@ def scenario_search(args):
     check(reads[5]["data"] == 2, "next sequence %d" % reads[5]["data"])
 
 
-SCENARIOS = {"search": scenario_search}
+def expect_short_record(record, request, seq, status, label, stamp=None):
+    """Aborted and invalid records: the request's own fields in word 0 and,
+    for an abort after the start, the stamp."""
+    fields = decode(record)
+    check(fields["type"] == 0x41 and fields["status"] == status,
+          "%s: type %02x status %d, expected status %d" % (label, fields["type"], fields["status"], status))
+    check(fields["seq"] == seq, "%s: sequence %d, expected %d" % (label, fields["seq"], seq))
+    check(fields["input"] == request.input and fields["log2n"] == request.log2n
+          and fields["segments"] == request.segments and fields["ho_en"] == request.ho_en
+          and fields["channel"] == request.ho_channel, "%s: request fields in word 0" % label)
+    check(fields["cached"] == 0 and fields["shift"] == 0 and fields["fine"] == 0
+          and fields["reserved0"] == 0, "%s: result fields in word 0 not 0" % label)
+    if stamp is None:
+        check(record["words"][1] == 0, "%s: word 1 %016x, expected 0" % (label, record["words"][1]))
+    else:
+        check(fields["stamp"] == stamp and fields["coarse"] == 0,
+              "%s: word 1 %016x, expected stamp %d" % (label, record["words"][1], stamp))
+    check(record["words"][2] == 0 and record["words"][3] == 0, "%s: words 2 and 3 not 0" % label)
+    return fields
+
+
+def memory_request(log2n, base, code_len, **extra):
+    half = 1 << (log2n - 1)
+    words = dict(CFG=(1 << 4) | (log2n << 8) | (1 << 16) | (1 << 25), RATE=1 << 31, CODE_LEN=code_len,
+                 A_TAPS=base, CODE_RATE=round(code_len / half * (1 << 30)), CELLS=1 | (1 << 16),
+                 PEAK=(1 << 12) | (3 << 16))
+    words.update(extra)
+    return Request(**words)
+
+
+def memory_chips(image, base, code_len):
+    code = acq_ref.Code(mem=True, a_taps=base)
+    return np.array(acq_ref.memory_epoch(code, code_len, code_len, image), dtype=np.int64)
+
+
+def scenario_cache(args):
+    """Code-FFT cache on a two-region build: a memory code found again in the
+    cache, a code-RAM write between two requests for the same code forcing a
+    new transform whose surface matches the new code (DR-12), eviction by
+    the replacement pointer and by a larger transform, a write while a
+    memory-code transform runs, and a clear."""
+    log2n = 12
+    s = Scenario("cache", 13, args.seed, 200000)
+    base = 1000
+    code_len = 1023
+    chips = memory_chips(s.mc_image, base, code_len)
+    chip_rate = code_len / 2048
+    s.signal(0, chips, chip_rate, 0.0, 3.0, 2.0, start_chip=100.5)
+    mem_a = memory_request(log2n, base, code_len)
+    lfsr_b = gold_request(log2n, 1, RATE=1 << 31, CELLS=1 | (1 << 16))
+    lfsr_b8k = gold_request(13, 1, RATE=1 << 31, CELLS=1 | (1 << 16))
+    new_word = s.mc_image[base + 3] ^ 0xFFFF_0000_FFFF_0000
+    plan = []
+
+    def request(req, cached, image, label, surface=True):
+        plan.append((req, cached, image, label, surface))
+        s.push(req)
+        s.add("WAITREC %d" % len(plan))
+        s.read(CACHE)
+        s.read(TRANSFORM_COUNT)
+
+    old_image = list(s.mc_image)
+    request(mem_a, 0, old_image, "memory code, first")
+    request(mem_a, 1, old_image, "memory code from the cache")
+    s.add("MCW %03x %016x" % (base + 3, new_word))
+    new_image = list(old_image)
+    new_image[base + 3] = new_word
+    request(mem_a, 0, new_image, "memory code after a code-RAM write")
+    request(lfsr_b, 0, new_image, "LFSR code into the other region")
+    request(mem_a, 1, new_image, "memory code still cached")
+    request(lfsr_b8k, 0, new_image, "8k LFSR code over both regions")
+    request(mem_a, 0, new_image, "memory code after the 8k eviction")
+    # A code-RAM write while the memory code is being transformed
+    plan.append((mem_a, 0, None, "memory code written during its transform", False))
+    s.write(CTRL, 4)
+    s.push(mem_a)
+    s.add("WAIT 60")
+    s.add("MCW %03x %016x" % (base + 3, new_word))
+    s.add("WAITREC %d" % len(plan))
+    s.read(CACHE)
+    s.read(TRANSFORM_COUNT)
+    request(mem_a, 0, new_image, "memory code after the spoiled transform")
+    s.write(CTRL, 4)
+    s.read(CACHE)
+    s.max_cycles = 4_000_000
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    if not check(len(log["rec"]) == len(plan), "%d records for %d requests" % (len(log["rec"]), len(plan))):
+        return
+    reads = [a["data"] for a in log["access"] if not a["write"]]
+    expected_cache = [0x0101, 0x0101, 0x0202, 0x0203, 0x0203, 0x0003, 0x0101, 0x0000, 0x0101]
+    expected_transforms = [1, 1, 2, 3, 3, 4, 5, 6, 7]
+    for index, (req, cached, image, label, surface) in enumerate(plan):
+        record = log["rec"][index]
+        fields = decode(record)
+        check(fields["cached"] == cached, "%s: cache bit %d, expected %d" % (label, fields["cached"], cached))
+        check(fields["seq"] == index, "%s: sequence %d" % (label, fields["seq"]))
+        if surface:
+            s.mc_image_at_transform[index] = image
+            check_search_record(s, log, record, req, pushes[index], label, cached)
+        check(reads[2 * index] & 0xFFFF == expected_cache[index],
+              "%s: ACQ_CACHE %08x, expected %04x" % (label, reads[2 * index], expected_cache[index]))
+        check(reads[2 * index + 1] == expected_transforms[index],
+              "%s: %d transforms, expected %d" % (label, reads[2 * index + 1], expected_transforms[index]))
+    check(reads[-1] & 0x1FFFF == 0, "ACQ_CACHE %08x after a clear" % reads[-1])
+
+
+def scenario_regs(args):
+    """Register window: staging masks, every push refusal, read-only and
+    unmapped addresses, the template window, a full FIFO, abort and flush,
+    aborts in every stage, an abort after the handoff request, invalid coarse
+    ranges, every handoff outcome, a failed test, and a reset in mid-search."""
+    log2n = 12
+    s = Scenario("regs", 13, args.seed, 400000)
+    chips = gold_chips()
+    s.signal(0, chips, 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    good = gold_request(log2n, 1, RATE=1 << 31)
+    ho_request = gold_request(log2n, 1, RATE=1 << 31, HO_CTRL=9 | (1 << 8) | (2 << 12), HO_MARGIN=30000)
+    ho_request.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(ho_request, 1023 / 2048 * 2).items()})
+    template = [0x5A000000 + 3 * k for k in range(16)]
+    expect = []          # records in order: (kind, request, seq, extra)
+    reads = []           # (label, expected data, expected err, mask)
+
+    def read(offset, label, value, err=0, mask=0xFFFFFFFF):
+        s.read(offset)
+        reads.append((label, offset, value, err, mask))
+
+    def staged(request):
+        for name in Request.NAMES:
+            s.write(name, request[name])
+
+    # Staging masks
+    masks = {"CFG": 0x033F0F73, "CODE_LEN": 0x01FFFFFF, "A_TAPS": 0x01FFFFFF, "B_TAPS": 0x01FFFFFF,
+             "A_INIT": 0x01FFFFFF, "B_INIT": 0x01FFFFFF, "CODE_GEN": 0x1FFF1F1F, "CELLS": 0x00FF00FF,
+             "PEAK": 0x3FFFFFFF, "HO_CTRL": 0x0000313F, "HO_PERIOD_HI": 0x0000FFFF}
+    for name in Request.NAMES:
+        s.write(name, 0xFFFFFFFF)
+        read(OFFSETS[name], "staging " + name, masks.get(name, 0xFFFFFFFF))
+
+    # Refused pushes
+    bad = [dict(CFG=(1 << 4) | (11 << 8) | (1 << 16)), dict(CFG=(1 << 4) | (14 << 8) | (1 << 16)),
+           dict(CFG=(1 << 4) | (12 << 8)), dict(CFG=(1 << 4) | (13 << 8) | (32 << 16)),
+           dict(RATE=(1 << 27) - 1), dict(RATE=(1 << 31) + 1), dict(CELLS=1 << 16), dict(CELLS=1)]
+    for variant in bad:
+        words = dict(good.words)
+        words.update(variant)
+        staged(Request(**words))
+        s.write(PUSH, 0)
+    read(REFUSED_COUNT, "refused count", len(bad))
+    read(NEXT_SEQ, "next sequence after refusals", 0)
+
+    # Read-only, unmapped and write-only addresses
+    s.write(STATUS, 1)
+    s.write(0x8C, 1)
+    read(0x88, "unmapped read", 0, 1)
+    read(0xFC, "unmapped read", 0, 1)
+    read(PUSH, "push reads 0", 0)
+    read(CTRL, "control reads 0", 0)
+
+    # Templates: the address wraps at 64
+    s.write(TPL_ADDR, 62)
+    for word in (0x11111111, 0x22222222, 0x33333333):
+        s.write(TPL_DATA, word)
+    read(TPL_ADDR, "template address after three writes", 1)
+    s.write(TPL_ADDR, 62)
+    for word in (0x11111111, 0x22222222, 0x33333333):
+        read(TPL_DATA, "template word", word)
+    s.template(2, template)
+
+    # A full FIFO, then abort and flush together
+    staged(good)
+    for _ in range(6):
+        s.write(PUSH, 0)
+    read(STATUS, "status with four waiting", 0x00000008 | 4, mask=0xFFFF000F)
+    read(NEXT_SEQ, "next sequence", 5)
+    read(REFUSED_COUNT, "refused count with a full FIFO", len(bad) + 1)
+    s.write(CTRL, 3)
+    s.add("WAITREC 5")
+    read(STATUS, "status after the flush", 0, mask=0x0000007F)
+    expect.append(("aborted", good, 0, "stamped"))
+    for seq in range(1, 5):
+        expect.append(("aborted", good, seq, None))
+
+    # Aborts in each stage, each followed by the clean case
+    seq = 5
+    for stage in (1, 2, 3):
+        s.push(good)
+        s.add("WAITSTAGE %d" % stage)
+        s.add("WAIT %d" % (200 if stage == 1 else 3000))
+        s.write(CTRL, 1)
+        s.add("WAITREC %d" % (len(expect) + 1))
+        expect.append(("aborted", good, seq, "stamped"))
+        seq += 1
+    s.add("HO 0 3")
+    s.push(ho_request)
+    s.add("WAITSTAGE 4")
+    s.write(CTRL, 1)
+    s.add("WAITREC %d" % (len(expect) + 1))
+    expect.append(("aborted", ho_request, seq, "stamped"))
+    seq += 1
+    # An abort after the handoff request is raised is ignored
+    s.add("HO 0 400")
+    s.push(ho_request)
+    s.add("WAITHO 1")
+    s.write(CTRL, 1)
+    s.add("WAITREC %d" % (len(expect) + 1))
+    expect.append(("full", ho_request, seq, 0))
+    seq += 1
+    for result in (1, 2):
+        s.add("HO %d 5" % result)
+        s.push(ho_request)
+        s.add("WAITREC %d" % (len(expect) + 1))
+        expect.append(("full", ho_request, seq, result))
+        seq += 1
+
+    # Invalid coarse ranges: the first shift, then the last
+    for coarse, cells in ((-2049 & 0xFFFF, 1 | (1 << 16)), (2040 | (5 << 16), 1 | (3 << 16))):
+        words = dict(good.words)
+        words.update(COARSE=coarse, CELLS=cells)
+        invalid = Request(**words)
+        s.push(invalid)
+        s.add("WAITREC %d" % (len(expect) + 1))
+        expect.append(("invalid", invalid, seq, None))
+        seq += 1
+
+    # Noise only, with a ratio of 16 to pass: not found
+    words = dict(good.words)
+    words.update(CFG=3 | (1 << 4) | (log2n << 8) | (1 << 16), PEAK=0xFFFF | (2 << 16))
+    noise = Request(**words)
+    s.push(noise)
+    s.add("WAITREC %d" % (len(expect) + 1))
+    expect.append(("full", noise, seq, None))
+    seq += 1
+    read(DONE_COUNT, "done count", len(expect))
+
+    # Reset in mid-search, then a clean request
+    s.push(good)
+    s.add("WAITSTAGE 2")
+    s.add("WAIT 500")
+    s.add("RESET 6")
+    for offset, label in ((STATUS, "status"), (NEXT_SEQ, "next sequence"), (DONE_COUNT, "done count"),
+                          (REFUSED_COUNT, "refused count"), (TRANSFORM_COUNT, "transform count"),
+                          (CACHE, "cache"), (OFFSETS["CFG"], "staging word"), (TPL_ADDR, "template address")):
+        read(offset, label + " after reset", 0)
+    s.push(good)
+    s.add("WAITREC 1")
+    expect.append(("full", good, 0, None))
+    s.max_cycles = 8_000_000
+
+    log = run(s, args.work, args.seed, args.two_state)
+    accesses = log["access"]
+    read_log = [a for a in accesses if not a["write"]]
+    if check(len(read_log) == len(reads), "%d reads logged, %d scripted" % (len(read_log), len(reads))):
+        for (label, offset, value, err, mask), got in zip(reads, read_log):
+            check(got["addr"] == offset and (got["data"] & mask) == (value & mask) and got["err"] == err,
+                  "%s: read %02x gave %08x err %d, expected %08x err %d"
+                  % (label, offset, got["data"], got["err"], value, err))
+    writes = [a for a in accesses if a["write"]]
+    pushes = [a for a in writes if a["addr"] == PUSH]
+    refused = [a for a in pushes if a["err"]]
+    check(len(refused) == len(bad) + 1, "%d pushes refused, expected %d" % (len(refused), len(bad) + 1))
+    check(all(a["err"] for a in writes if a["addr"] in (STATUS, 0x8C)), "read-only or unmapped write accepted")
+    for access in accesses:
+        check(access["latency"] <= 16, "answer after %d cycles" % access["latency"])
+    accepted = [a for a in pushes if not a["err"]]
+    if not check(len(log["rec"]) == len(expect), "%d records, expected %d" % (len(log["rec"]), len(expect))):
+        return
+    push_of_seq = {}
+    epoch = 0
+    for access in accepted:
+        if log["reset"] and access["cycle"] > log["reset"][0]:
+            epoch = 1
+        push_of_seq[(epoch, len([k for k in push_of_seq if k[0] == epoch]))] = access
+    epoch = 0
+    for index, (kind, request, seq, extra) in enumerate(expect):
+        record = log["rec"][index]
+        if log["reset"] and record["cycle"] > log["reset"][0]:
+            epoch = 1
+        push = push_of_seq[(epoch, seq)]
+        label = "record %d (%s, sequence %d)" % (index, kind, seq)
+        if kind == "aborted":
+            stamp = None
+            if extra == "stamped":
+                stamp = decode(record)["stamp"]
+                check(push["sample"] + 2 <= stamp <= push["sample"] + 3 or seq == 0,
+                      "%s: stamp %d for a push at sample %d" % (label, stamp, push["sample"]))
+            expect_short_record(record, request, seq, ABORTED, label, stamp)
+        elif kind == "invalid":
+            expect_short_record(record, request, seq, INVALID, label)
+        else:
+            fields, result = check_search_record(s, log, record, request, push, label,
+                                                 expect_cached=decode(record)["cached"],
+                                                 handoff_result=extra)
+            check(fields["seq"] == seq, "%s: sequence %d" % (label, fields["seq"]))
+            if result is not None:
+                ho = [h for h in log["ho"] if h["cycle"] < record["cycle"]][-1]
+                expected = acq_ref.handoff_words(request, template, result)
+                check(ho["ch"] == request.ho_channel and ho["words"] == expected,
+                      "%s: handoff words %s, expected %s" % (label, ho["words"], expected))
+    statuses = [decode(r)["status"] for r in log["rec"]]
+    check(statuses.count(TARGET_BUSY) == 1 and statuses.count(REFUSED) == 1,
+          "handoff outcomes in the records: %s" % statuses)
+    check(statuses[-2] == NOT_FOUND, "noise-only request: status %d" % statuses[-2])
+
+
+def boc_chips_signal(s, input_index, chips, chip_rate, doppler, amplitude, noise, start_chip, phase):
+    """A BOC(1,1) signal: the chip value times a square subcarrier of one
+    cycle per chip."""
+    n = np.arange(s.samples_i.shape[0])
+    position = start_chip + chip_rate * n
+    chip = chips[np.floor(position).astype(np.int64) % chips.size]
+    sub = np.floor(2 * position).astype(np.int64) & 1
+    value = (1 - 2 * chip) * (1 - 2 * sub) * amplitude * np.exp(1j * (2 * np.pi * doppler * n + phase))
+    value = value + noise * (s.rng.standard_normal(n.size) + 1j * s.rng.standard_normal(n.size))
+    s.samples_i[:, input_index] = np.clip(np.round(value.real), -32, 31)
+    s.samples_q[:, input_index] = np.clip(np.round(value.imag), -32, 31)
+
+
+def scenario_rotate(args):
+    """Coarse shifts at both ends of the bins, so the cache is read across its
+    wrap, on a BOC(1,1) signal: first near -N/2, then near +N/2."""
+    log2n = 12
+    s = Scenario("rotate", 12, args.seed, 80000)
+    chips = gold_chips()
+    rate = 0.5
+    chip_rate = 1023 / 2048 * rate
+    bin_rate = rate / (1 << log2n)
+    boc_chips_signal(s, 2, chips, chip_rate, -2045 * bin_rate, 3.0, 2.0, 640.7, 0.3)
+    low = gold_request(log2n, 1, CFG=2 | (1 << 4) | (log2n << 8) | (1 << 16) | (1 << 24),
+                       COARSE=(-2048 & 0xFFFF) | (3 << 16), CELLS=2 | (3 << 16),
+                       FINE_STEP=(1 << 32) // (2 << log2n), PEAK=(1 << 12) | (1 << 16))
+    s.push(low)
+    s.add("WAITREC 1")
+    s.add("WAITSAMPLE 24000")
+    boc_chips_signal_second = (2040 * bin_rate, 24000)
+    high = gold_request(log2n, 1, CFG=2 | (1 << 4) | (log2n << 8) | (1 << 16) | (1 << 24),
+                        COARSE=2038 | (2 << 16), CELLS=1 | (3 << 16), PEAK=(1 << 12) | (1 << 16))
+    s.push(high)
+    s.add("WAITREC 2")
+    # The second signal starts at sample 24,000 on the same input
+    first = boc_chips_signal_second[1]
+    n = np.arange(first, s.samples_i.shape[0])
+    position = 211.2 + chip_rate * (n - first)
+    chip = chips[np.floor(position).astype(np.int64) % chips.size]
+    sub = np.floor(2 * position).astype(np.int64) & 1
+    value = (1 - 2 * chip) * (1 - 2 * sub) * 3.0 * np.exp(1j * 2 * np.pi * boc_chips_signal_second[0] * (n - first))
+    value = value + 2.0 * (s.rng.standard_normal(n.size) + 1j * s.rng.standard_normal(n.size))
+    s.samples_i[first:, 2] = np.clip(np.round(value.real), -32, 31)
+    s.samples_q[first:, 2] = np.clip(np.round(value.imag), -32, 31)
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    if not check(len(log["rec"]) == 2, "%d records" % len(log["rec"])):
+        return
+    low_fields, _ = check_search_record(s, log, log["rec"][0], low, pushes[0], "near -N/2", 0)
+    high_fields, _ = check_search_record(s, log, log["rec"][1], high, pushes[1], "near +N/2", 1)
+    check(low_fields["coarse"] == -2045 and low_fields["fine"] == 0, "near -N/2: cell %d %d"
+          % (low_fields["fine"], low_fields["coarse"]))
+    check(high_fields["coarse"] == 2040, "near +N/2: coarse %d" % high_fields["coarse"])
+
+
+E5B_A = 0x2811
+E5B_B = 0x1325
+
+
+def scenario_large(args):
+    """One search at N = 16,384 or 32,768 on an E5b-like 10,230-chip code at
+    the specification's example rates, with the handoff arithmetic checked
+    on the E5b constants."""
+    log2n = args.log2n
+    s = Scenario("large", log2n, args.seed, 150000 if log2n == 15 else 90000)
+    half = 1 << (log2n - 1)
+    chip_rate = 10.23 / 56.25
+    code = acq_ref.Code(a_taps=E5B_A, b_taps=E5B_B, a_init=0x3FFF, b_init=0x1234, a_stages=14, b_stages=14)
+    chips = np.array(acq_ref.lfsr_epoch(code, 10230, 10230), dtype=np.int64)
+    points_per_sample = half / 56250.0
+    bin_rate = points_per_sample / (1 << log2n)
+    s.signal(0, chips, chip_rate, 3 * bin_rate, 2.0, 2.5, start_chip=4321.6, phase=1.1)
+    segments = 1 if log2n == 15 else 2
+    request = Request(CFG=(1 << 4) | (log2n << 8) | (segments << 16),
+                      RATE=round(points_per_sample * 2 ** 31), CODE_LEN=10230, A_TAPS=E5B_A, B_TAPS=E5B_B,
+                      A_INIT=0x3FFF, B_INIT=0x1234, CODE_GEN=14 | (14 << 8),
+                      CODE_RATE=round(10230 / half * 2 ** 30), COARSE=2 | (1 << 16), CELLS=1 | (2 << 16),
+                      PEAK=(2 << 12) | (3 << 16), HO_CTRL=33 | (1 << 8), HO_MARGIN=200000,
+                      HO_SPP=round(2 ** 24 / points_per_sample), HO_OFFSET=-(1 << 23),
+                      HO_PERIOD_LO=(56250 << 24) & 0xFFFFFFFF, HO_PERIOD_HI=(56250 << 24) >> 32,
+                      HO_PERIOD_K=-171777921, HO_INV_PERIOD=78187494, HO_CODE_BASE=195277846,
+                      HO_CODE_K=582368447)
+    template = [0xE5B00000 + k for k in range(16)]
+    s.template(0, template)
+    s.add("HO 0 2")
+    s.push(request)
+    s.add("WAITREC 1")
+    s.max_cycles = 6_000_000
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    if not check(len(log["rec"]) == 1 and len(log["ho"]) == 1, "%d records, %d handoffs"
+                 % (len(log["rec"]), len(log["ho"]))):
+        return
+    fields, result = check_search_record(s, log, log["rec"][0], request, pushes[0], "N = %d" % (1 << log2n),
+                                         0, handoff_result=0)
+    check(fields["coarse"] == 3, "coarse shift %d, the signal is at 3 bins" % fields["coarse"])
+    if result is not None:
+        expected = acq_ref.handoff_words(request, template, result)
+        check(log["ho"][0]["words"] == expected, "handoff words %s, expected %s" % (log["ho"][0]["words"], expected))
+        print("handoff: start sample %d, %d periods after the epoch found, code rate %08x"
+              % (result["start"], result["k"], result["code_rate"]))
+    check_search_time(log["rec"][0], request, fields, pushes[0])
+
+
+def check_search_time(record, request, fields, push):
+    """Cycles from the last snapshot sample to the record, against the
+    specification's bound ((F*C + 1) * SEGMENTS + 6) * N + 2,000."""
+    n_points = 1 << request.log2n
+    samples = -((-request.points() << 31) // request["RATE"])
+    snapshot_end = push["cycle"] + 8 * (fields["stamp"] + samples - push["sample"])
+    search = record["cycle"] - snapshot_end
+    bound = ((request.fine_count * request.coarse_count + 1) * request.segments + 6) * n_points + 2000
+    print("FIGURE acquisition search N=%d, %d cells, %d segments: %d cycles from the end of the snapshot "
+          "to the record (bound %d), %d from the push"
+          % (n_points, request.fine_count * request.coarse_count, request.segments, search, bound,
+             record["cycle"] - push["cycle"]))
+    check(search <= bound, "search took %d cycles, more than the bound %d" % (search, bound))
+
+
+SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenario_regs,
+             "rotate": scenario_rotate, "large": scenario_large}
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario", choices=sorted(SCENARIOS))
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--log2n", type=int, default=15)
     parser.add_argument("--two-state", type=int, default=None)
     parser.add_argument("--work", default=None)
     args = parser.parse_args()
@@ -376,7 +803,7 @@ def main():
     if not os.path.isabs(build):
         build = os.path.join(ROOT, build)
     if args.work is None:
-        args.work = os.path.join(build, "acq_unit", args.scenario + "_s%d" % args.seed)
+        args.work = os.path.join(build, "acq_unit", "%s_%d_s%d" % (args.scenario, args.log2n, args.seed))
     started = time.time()
     SCENARIOS[args.scenario](args)
     print("acq %s: %d failures, %.1f s" % (args.scenario, len(failures), time.time() - started))

@@ -315,6 +315,9 @@ module tb_acq;
       end else if (command == "WAITSTAGE") begin
         count = $fscanf(script_fd, "%d", value_a);
         while (u_dut.ctl_stage != value_a[2:0]) @(posedge clk);
+      end else if (command == "WAITHO") begin
+        count = $fscanf(script_fd, "%d", value_a);
+        while (ho_count < value_a) @(posedge clk);
       end else if (command == "HO") begin
         count = $fscanf(script_fd, "%d %d", ho_result_next, ho_delay_next);
       end else if (command == "GRANT") begin
