@@ -50,64 +50,88 @@ module jnd_acq_fft_bf #(
     end
   endfunction
 
-  // Convergent halving of a sum. A sum of 2^DATA_W - 1, reached when one
-  // operand is the most negative value negated, rounds up past the largest
-  // value, so the result saturates like the growth stages do.
-  function [DATA_W-1:0] halve;
-    input [SUM_W-1:0] value;
+  // a + b or a - b, saturated in a growth stage, or halved with convergent
+  // rounding in a halving stage. The halving adds the upper bits with a carry
+  // of up to two, made from the two low bits, so it takes one carry chain. A
+  // sum of 2^DATA_W - 1, reached when the subtrahend is the most negative
+  // value, rounds up past the largest value and saturates.
+  function [DATA_W-1:0] butterfly;
+    input [DATA_W-1:0] a;
+    input [DATA_W-1:0] b;
+    input subtract;
+    reg [DATA_W-1:0] operand;
+    reg carry_low;
+    reg sum_low;
+    reg round_up;
     begin
-      halve =
-          clamp({value[SUM_W-1], value[SUM_W-1:1]} + {{(SUM_W - 1) {1'b0}}, value[0] & value[1]});
-    end
-  endfunction
-
-  function [DATA_W-1:0] scale_sum;
-    input [SUM_W-1:0] value;
-    begin
+      operand = b ^ {DATA_W{subtract}};
       if (SCALE != 0) begin
-        scale_sum = halve(value);
+        carry_low = (a[0] & operand[0]) | (a[0] & subtract) | (operand[0] & subtract);
+        sum_low = a[0] ^ operand[0] ^ subtract;
+        round_up = sum_low & (a[1] ^ operand[1] ^ carry_low);
+        butterfly = clamp({{2{a[DATA_W-1]}}, a[DATA_W-1:1]} + {{2{operand[DATA_W-1]}}, operand[DATA_W-1:1]} +
+                          {{(SUM_W - 2) {1'b0}}, carry_low & round_up, carry_low ^ round_up});
       end else begin
-        scale_sum = clamp(value);
+        butterfly = clamp({a[DATA_W-1], a} + {operand[DATA_W-1], operand} +
+                          {{(SUM_W - 1) {1'b0}}, subtract});
       end
     end
   endfunction
 
-  // a + b or a - b, one bit wider
-  function [SUM_W-1:0] add_sub;
-    input [DATA_W-1:0] a;
-    input [DATA_W-1:0] b;
-    input subtract;
-    begin
-      add_sub = {a[DATA_W-1], a} + ({b[DATA_W-1], b} ^ {SUM_W{subtract}}) +
-          {{(SUM_W - 1) {1'b0}}, subtract};
-    end
-  endfunction
-
-  // Delay of this frame size, one-hot, zero when the stage is not used
-  wire bf_bypass = (bf_log2n <= STAGE_ID);
+  // Delay of this frame size, one-hot, zero when the stage is not used. We
+  // register it here to keep the size off every stage's critical path. The
+  // first point of a frame can reach stage 0 in the cycle that the size takes
+  // effect, so stage 0 may treat that one point with the old size. At position
+  // 0 the stage only passes out a stored point, which belongs to no frame, and
+  // stores the input, so the old size touches nothing of the new frame.
+  wire bf_bypass_next = (bf_log2n <= STAGE_ID);
   wire [3:0] bf_delay_log2 = (FORWARD != 0) ? bf_log2n - 4'd1 - STAGE_ID : STAGE_ID;
-  wire [POS_W-1:0] bf_delay = bf_bypass ? POS_ZERO : (POS_ONE << bf_delay_log2);
-
-  // Position in the frame and the block half
-  reg [POS_W-1:0] bf_pos_q;
-  reg bf_pending_q;
-  wire [POS_W-1:0] bf_pos = bf_in_start ? POS_ZERO : bf_pos_q;
-  wire bf_second = |(bf_pos & bf_delay);
-  wire bf_quarter = (FORWARD != 0) ? |(bf_pos & (bf_delay << 1)) : |(bf_pos & (bf_delay >> 1));
-  wire bf_rotate = (ROTATE != 0) && bf_quarter;
-
-  // The output frame starts L points after the input frame
-  wire bf_start_out = bf_bypass ? bf_in_start : (bf_pending_q && (bf_pos == bf_delay));
+  wire [POS_W-1:0] bf_delay_next = bf_bypass_next ? POS_ZERO : (POS_ONE << bf_delay_log2);
+  reg bf_bypass;
+  reg [POS_W-1:0] bf_delay;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bf_pos_q     <= POS_ZERO;
-      bf_pending_q <= 1'b0;
-      bf_out_valid <= 1'b0;
-      bf_out_start <= 1'b0;
+      bf_bypass <= 1'b0;
+      bf_delay  <= POS_ONE << DELAY_MAX_LOG2;
+    end else begin
+      bf_bypass <= bf_bypass_next;
+      bf_delay  <= bf_delay_next;
+    end
+  end
+
+  // Position in the frame, and the block half, rotation quarter and end of
+  // the first block for the next point, made a point ahead; a point that
+  // starts a frame is at position 0, where all three are clear
+  reg [POS_W-1:0] bf_pos_q;
+  reg bf_second_q;
+  reg bf_quarter_q;
+  reg bf_at_delay_q;
+  reg bf_pending_q;
+  wire [POS_W-1:0] bf_pos = bf_in_start ? POS_ZERO : bf_pos_q;
+  wire [POS_W-1:0] bf_pos_next = bf_pos + POS_ONE;
+  wire [POS_W-1:0] bf_quarter_bit = (FORWARD != 0) ? bf_delay << 1 : bf_delay >> 1;
+  wire bf_second = !bf_in_start && bf_second_q;
+  wire bf_rotate = (ROTATE != 0) && !bf_in_start && bf_quarter_q;
+
+  // The output frame starts L points after the input frame
+  wire bf_start_out = bf_bypass ? bf_in_start : (bf_pending_q && !bf_in_start && bf_at_delay_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_pos_q      <= POS_ZERO;
+      bf_second_q   <= 1'b0;
+      bf_quarter_q  <= 1'b0;
+      bf_at_delay_q <= 1'b0;
+      bf_pending_q  <= 1'b0;
+      bf_out_valid  <= 1'b0;
+      bf_out_start  <= 1'b0;
     end else begin
       if (bf_in_valid) begin
-        bf_pos_q <= bf_pos + POS_ONE;
+        bf_pos_q      <= bf_pos_next;
+        bf_second_q   <= |(bf_pos_next & bf_delay);
+        bf_quarter_q  <= |(bf_pos_next & bf_quarter_bit);
+        bf_at_delay_q <= (bf_pos_next == bf_delay);
         if (bf_in_start && !bf_bypass) begin
           bf_pending_q <= 1'b1;
         end else if (bf_start_out) begin
@@ -145,16 +169,12 @@ module jnd_acq_fft_bf #(
   wire bf_sub_re = bf_rotate && (FORWARD == 0);
   wire bf_sub_im = bf_rotate && (FORWARD != 0);
 
-  wire [SUM_W-1:0] bf_sum_re = add_sub(bf_a_re, bf_b_re, bf_sub_re);
-  wire [SUM_W-1:0] bf_sum_im = add_sub(bf_a_im, bf_b_im, bf_sub_im);
-  wire [SUM_W-1:0] bf_diff_re = add_sub(bf_a_re, bf_b_re, !bf_sub_re);
-  wire [SUM_W-1:0] bf_diff_im = add_sub(bf_a_im, bf_b_im, !bf_sub_im);
+  wire [DATA_W-1:0] bf_sum_re = butterfly(bf_a_re, bf_b_re, bf_sub_re);
+  wire [DATA_W-1:0] bf_sum_im = butterfly(bf_a_im, bf_b_im, bf_sub_im);
+  wire [DATA_W-1:0] bf_diff_re = butterfly(bf_a_re, bf_b_re, !bf_sub_re);
+  wire [DATA_W-1:0] bf_diff_im = butterfly(bf_a_im, bf_b_im, !bf_sub_im);
 
-  assign bf_store = bf_second ? {scale_sum(
-      bf_diff_im
-  ), scale_sum(
-      bf_diff_re
-  )} : {bf_in_im, bf_in_re};
+  assign bf_store = bf_second ? {bf_diff_im, bf_diff_re} : {bf_in_im, bf_in_re};
 
   always @(posedge clk) begin
     if (bf_in_valid) begin
@@ -162,8 +182,8 @@ module jnd_acq_fft_bf #(
         bf_out_re <= bf_in_re;
         bf_out_im <= bf_in_im;
       end else if (bf_second) begin
-        bf_out_re <= scale_sum(bf_sum_re);
-        bf_out_im <= scale_sum(bf_sum_im);
+        bf_out_re <= bf_sum_re;
+        bf_out_im <= bf_sum_im;
       end else begin
         bf_out_re <= bf_a_re;
         bf_out_im <= bf_a_im;

@@ -1,4 +1,4 @@
-// Twiddle multiplier between two radix-2^2 pairs, seven cycles long. From the
+// Twiddle multiplier between two radix-2^2 pairs, nine cycles long. From the
 // point's position in the frame we form its twiddle exponent, fold the angle
 // into the first eighth of the circle, read cosine and sine from the ROM and
 // unfold them, then multiply, add and round. Points whose exponent is zero,
@@ -23,13 +23,17 @@ module jnd_acq_fft_tw #(
 );
 
   localparam integer POS_W = LOG2N_MAX;
-  localparam integer LATENCY = 7;
+  localparam integer LATENCY = 9;
 
   // Angles count in 2^15 steps per turn, as the ROM does
   localparam integer ANGLE_W = 15;
   localparam integer ROM_ADDR_W = 13;
   localparam integer COEF_W = 16;
   localparam integer PROD_W = DATA_W + COEF_W;
+  localparam integer MULT_W = DATA_W + 2;
+  localparam integer NIBBLE_W = DATA_W + 4;
+  localparam integer BYTE_W = DATA_W + 8;
+  localparam integer CROSS_W = DATA_W + 9;
   localparam integer ROUND_W = PROD_W - (COEF_W - 1);
 
   // Forward pair k: bit TOP of the position scaled to LOG2N_MAX bits is k1
@@ -40,6 +44,10 @@ module jnd_acq_fft_tw #(
   localparam integer BLOCK_LOG2 = 2 * PAIR;
   localparam integer INV_SHIFT = ANGLE_W - BLOCK_LOG2 - 2;
   localparam integer INV_W = BLOCK_LOG2 + 2;
+  // Low angle bits that are always zero; the ROM address drops them so that
+  // the table shrinks to the angles this pair can use
+  localparam integer ZERO_BITS = (FORWARD != 0) ? FWD_SHIFT : (INV_SHIFT > 0) ? INV_SHIFT : 0;
+  localparam integer ADDR_ZERO = (ZERO_BITS > ROM_ADDR_W - 1) ? ROM_ADDR_W - 1 : ZERO_BITS;
   localparam integer INV_LOW = (INV_SHIFT < 0) ? -INV_SHIFT : 0;
   localparam integer INV_HIGH = (INV_W - 1 + INV_SHIFT > ANGLE_W - 1) ? ANGLE_W - 1 - INV_SHIFT : INV_W - 1;
 
@@ -63,6 +71,18 @@ module jnd_acq_fft_tw #(
     end
   end
 
+  // Frame size, registered here; its first point reaches a twiddle
+  // multiplier many cycles after a change
+  reg [3:0] tw_size;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tw_size <= SIZE_MAX;
+    end else begin
+      tw_size <= tw_log2n;
+    end
+  end
+
   // Exponent
   reg [ANGLE_W-1:0] tw_angle;
   reg tw_used;
@@ -71,7 +91,7 @@ module jnd_acq_fft_tw #(
   generate
     if (FORWARD != 0) begin : g_forward
       // n3 * (k1 + 2 k2) for positions k1 M/2 + k2 M/4 + n3, M = N / 4^k
-      wire [POS_W-1:0] tw_aligned = tw_pos << (SIZE_MAX - tw_log2n);
+      wire [POS_W-1:0] tw_aligned = tw_pos << (SIZE_MAX - tw_size);
       wire tw_k1 = tw_aligned[TOP];
       wire tw_k2 = tw_aligned[TOP-1];
       wire [TOP-2:0] tw_n3 = tw_aligned[TOP-2:0];
@@ -79,7 +99,7 @@ module jnd_acq_fft_tw #(
           ({1'b0, tw_n3, 1'b0} & {(TOP + 1) {tw_k2}});
 
       always @(*) begin
-        tw_used  = (tw_log2n >= FWD_MIN_LOG2N);
+        tw_used  = (tw_size >= FWD_MIN_LOG2N);
         tw_angle = {ANGLE_W{1'b0}};
         for (bit_index = 0; bit_index <= TOP; bit_index = bit_index + 1) begin
           tw_angle[bit_index+FWD_SHIFT] = tw_exponent[bit_index];
@@ -96,7 +116,7 @@ module jnd_acq_fft_tw #(
 
       // The last pair of an odd LOG2N_MAX sees even exponents only, and drops bit 0
       always @(*) begin
-        tw_used  = (tw_log2n >= INV_MIN_LOG2N);
+        tw_used  = (tw_size >= INV_MIN_LOG2N);
         tw_angle = {ANGLE_W{1'b0}};
         for (bit_index = INV_LOW; bit_index <= INV_HIGH; bit_index = bit_index + 1) begin
           tw_angle[bit_index+INV_SHIFT] = tw_exponent[bit_index];
@@ -135,16 +155,19 @@ module jnd_acq_fft_tw #(
 
   // Stage 2: octant and ROM address
   reg [2:0] tw_octant_s2;
-  reg [ROM_ADDR_W-1:0] tw_addr_s2;
+  reg [ROM_ADDR_W-1:ADDR_ZERO] tw_addr_s2;
   reg tw_unity_s2;
   reg [DATA_W-1:0] tw_re_s2;
   reg [DATA_W-1:0] tw_im_s2;
-  wire [ROM_ADDR_W-2:0] tw_residue = tw_angle_s1[ROM_ADDR_W-2:0];
+  wire [ROM_ADDR_W-1:0] tw_residue = {1'b0, tw_angle_s1[ROM_ADDR_W-2:0]};
   wire [ROM_ADDR_W-1:0] tw_eighth = {1'b1, {(ROM_ADDR_W - 1) {1'b0}}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ROM_ADDR_W-1:0] tw_addr = tw_angle_s1[ANGLE_W-3] ? tw_eighth - tw_residue : tw_residue;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     tw_octant_s2 <= tw_angle_s1[ANGLE_W-1:ANGLE_W-3];
-    tw_addr_s2 <= tw_angle_s1[ANGLE_W-3] ? tw_eighth - {1'b0, tw_residue} : {1'b0, tw_residue};
+    tw_addr_s2 <= tw_addr[ROM_ADDR_W-1:ADDR_ZERO];
     tw_unity_s2 <= tw_unity_s1;
     tw_re_s2 <= tw_re_s1;
     tw_im_s2 <= tw_im_s1;
@@ -158,9 +181,19 @@ module jnd_acq_fft_tw #(
   reg [DATA_W-1:0] tw_re_s3;
   reg [DATA_W-1:0] tw_im_s3;
 
+  wire [ROM_ADDR_W-1:0] tw_rom_addr;
+
+  generate
+    if (ADDR_ZERO > 0) begin : g_addr_zero
+      assign tw_rom_addr = {tw_addr_s2, {ADDR_ZERO{1'b0}}};
+    end else begin : g_addr_full
+      assign tw_rom_addr = tw_addr_s2;
+    end
+  endgenerate
+
   jnd_acq_twiddle u_rom (
       .clk        (clk),
-      .tw_rom_addr(tw_addr_s2),
+      .tw_rom_addr(tw_rom_addr),
       .tw_rom_cos (tw_rom_cos),
       .tw_rom_sin (tw_rom_sin)
   );
@@ -185,6 +218,10 @@ module jnd_acq_fft_tw #(
   reg tw_unity_s4;
   reg signed [DATA_W-1:0] tw_re_s4;
   reg signed [DATA_W-1:0] tw_im_s4;
+  reg [MULT_W-1:0] tw_re3_s4;
+  reg [MULT_W-1:0] tw_im3_s4;
+  wire [MULT_W-1:0] tw_re_wide = {{2{tw_re_s3[DATA_W-1]}}, tw_re_s3};
+  wire [MULT_W-1:0] tw_im_wide = {{2{tw_im_s3[DATA_W-1]}}, tw_im_s3};
 
   always @(posedge clk) begin
     tw_cos_s4 <= tw_cos_negate ? -tw_cos_mag : tw_cos_mag;
@@ -192,46 +229,141 @@ module jnd_acq_fft_tw #(
     tw_unity_s4 <= tw_unity_s3;
     tw_re_s4 <= tw_re_s3;
     tw_im_s4 <= tw_im_s3;
+    tw_re3_s4 <= tw_re_wide + {tw_re_wide[MULT_W-2:0], 1'b0};
+    tw_im3_s4 <= tw_im_wide + {tw_im_wide[MULT_W-2:0], 1'b0};
   end
 
-  // Stage 5: products
-  reg signed [PROD_W-1:0] tw_re_cos_s5;
-  reg signed [PROD_W-1:0] tw_im_sin_s5;
-  reg signed [PROD_W-1:0] tw_re_sin_s5;
-  reg signed [PROD_W-1:0] tw_im_cos_s5;
-  reg tw_unity_s5;
-  reg [DATA_W-1:0] tw_re_s5;
-  reg [DATA_W-1:0] tw_im_s5;
+  // Stages 5 to 8: the four products and their sums. Each coefficient is
+  // split into nibbles, so stage 5 holds sixteen data-by-nibble products,
+  // stage 6 the byte products, stage 7 the byte sums of the real and imaginary
+  // parts and stage 8 the whole sums. A nibble product adds two multiples of
+  // the data picked from 0, 1, 2 and 3 times it by two coefficient bits each,
+  // with 3 times the data made in stage 4. A 16 by 16 product in one cycle, and
+  // a 16 by 4 one built by synthesis, missed the clock at the slow corner. The
+  // products are re*cos, im*sin, re*sin and im*cos, in that order.
+  reg signed [NIBBLE_W-1:0] tw_nibble_s5[0:15];
+  reg signed [BYTE_W-1:0] tw_byte_s6[0:7];
+  reg signed [CROSS_W-1:0] tw_cross_s7[0:3];
+  reg signed [PROD_W-1:0] tw_sum_re_s8;
+  reg signed [PROD_W-1:0] tw_sum_im_s8;
+  reg [DATA_W-1:0] tw_re_q[5:8];
+  reg [DATA_W-1:0] tw_im_q[5:8];
+  reg [8:5] tw_unity_q;
+  integer product;
+  integer nibble;
 
+  wire [MULT_W-1:0] tw_once[0:3];
+  wire [MULT_W-1:0] tw_thrice[0:3];
+  wire [COEF_W-1:0] tw_coef[0:3];
+
+  assign tw_once[0]   = {{2{tw_re_s4[DATA_W-1]}}, tw_re_s4};
+  assign tw_once[1]   = {{2{tw_im_s4[DATA_W-1]}}, tw_im_s4};
+  assign tw_once[2]   = {{2{tw_re_s4[DATA_W-1]}}, tw_re_s4};
+  assign tw_once[3]   = {{2{tw_im_s4[DATA_W-1]}}, tw_im_s4};
+  assign tw_thrice[0] = tw_re3_s4;
+  assign tw_thrice[1] = tw_im3_s4;
+  assign tw_thrice[2] = tw_re3_s4;
+  assign tw_thrice[3] = tw_im3_s4;
+  assign tw_coef[0]   = tw_cos_s4;
+  assign tw_coef[1]   = tw_sin_s4;
+  assign tw_coef[2]   = tw_sin_s4;
+  assign tw_coef[3]   = tw_cos_s4;
+
+  // Data times a two-bit digit
+  function [MULT_W-1:0] multiple;
+    input [MULT_W-1:0] once;
+    input [MULT_W-1:0] thrice;
+    input [1:0] digit;
+    begin
+      case (digit)
+        2'd0: multiple = {MULT_W{1'b0}};
+        2'd1: multiple = once;
+        2'd2: multiple = {once[MULT_W-2:0], 1'b0};
+        default: multiple = thrice;
+      endcase
+    end
+  endfunction
+
+  // Data times a nibble; the top nibble of the coefficient is signed, so its
+  // upper digit is -2 or -1 when bit 3 is set, taken as the complement plus
+  // a carry into bit 2
+  function [NIBBLE_W-1:0] nibble_product;
+    input [MULT_W-1:0] once;
+    input [MULT_W-1:0] thrice;
+    input [3:0] bits;
+    input top;
+    reg [MULT_W-1:0] low;
+    reg [MULT_W-1:0] high;
+    reg negate;
+    reg [NIBBLE_W-3:0] upper;
+    begin
+      negate = top && bits[3];
+      low = multiple(once, thrice, bits[1:0]);
+      if (top) begin
+        high = multiple(once, thrice, {!bits[2] && bits[3], bits[2]}) ^ {MULT_W{negate}};
+      end else begin
+        high = multiple(once, thrice, bits[3:2]);
+      end
+      upper = {{2{low[MULT_W-1]}}, low[MULT_W-1:2]} + high + {{(NIBBLE_W - 3) {1'b0}}, negate};
+      nibble_product = {upper, low[1:0]};
+    end
+  endfunction
+
+  // Nibble products
   always @(posedge clk) begin
-    tw_re_cos_s5 <= tw_re_s4 * tw_cos_s4;
-    tw_im_sin_s5 <= tw_im_s4 * tw_sin_s4;
-    tw_re_sin_s5 <= tw_re_s4 * tw_sin_s4;
-    tw_im_cos_s5 <= tw_im_s4 * tw_cos_s4;
-    tw_unity_s5  <= tw_unity_s4;
-    tw_re_s5     <= tw_re_s4;
-    tw_im_s5     <= tw_im_s4;
+    for (product = 0; product < 4; product = product + 1) begin
+      for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+        tw_nibble_s5[4*product+nibble] <= nibble_product(
+            tw_once[product], tw_thrice[product], tw_coef[product][4*nibble+:4], nibble == 3);
+      end
+    end
   end
 
-  // Stage 6: sums; the twiddle magnitude is at most one, so they fit PROD_W bits
-  reg signed [PROD_W-1:0] tw_sum_re_s6;
-  reg signed [PROD_W-1:0] tw_sum_im_s6;
-  reg tw_unity_s6;
-  reg [DATA_W-1:0] tw_re_s6;
-  reg [DATA_W-1:0] tw_im_s6;
-
+  // Byte products
   always @(posedge clk) begin
-    tw_sum_re_s6 <= tw_re_cos_s5 - tw_im_sin_s5;
-    tw_sum_im_s6 <= tw_re_sin_s5 + tw_im_cos_s5;
-    tw_unity_s6  <= tw_unity_s5;
-    tw_re_s6     <= tw_re_s5;
-    tw_im_s6     <= tw_im_s5;
+    for (product = 0; product < 8; product = product + 1) begin
+      tw_byte_s6[product] <= {{4{tw_nibble_s5[2*product][NIBBLE_W-1]}}, tw_nibble_s5[2*product]} +
+          {tw_nibble_s5[2*product+1], 4'd0};
+    end
   end
 
-  // Stage 7: round half up, saturate
+  // Byte sums: real part re*cos - im*sin, imaginary part re*sin + im*cos
+  always @(posedge clk) begin
+    tw_cross_s7[0] <= {tw_byte_s6[0][BYTE_W-1], tw_byte_s6[0]} - {tw_byte_s6[2][BYTE_W-1], tw_byte_s6[2]};
+    tw_cross_s7[1] <= {tw_byte_s6[1][BYTE_W-1], tw_byte_s6[1]} - {tw_byte_s6[3][BYTE_W-1], tw_byte_s6[3]};
+    tw_cross_s7[2] <= {tw_byte_s6[4][BYTE_W-1], tw_byte_s6[4]} + {tw_byte_s6[6][BYTE_W-1], tw_byte_s6[6]};
+    tw_cross_s7[3] <= {tw_byte_s6[5][BYTE_W-1], tw_byte_s6[5]} + {tw_byte_s6[7][BYTE_W-1], tw_byte_s6[7]};
+  end
+
+  // Whole sums; the twiddle magnitude is at most one, so they fit PROD_W bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] tw_sum_re = tw_sum_re_s6;
-  wire [PROD_W-1:0] tw_sum_im = tw_sum_im_s6;
+  wire [PROD_W:0] tw_whole_re = {{(PROD_W + 1 - CROSS_W) {tw_cross_s7[0][CROSS_W-1]}}, tw_cross_s7[0]} +
+      {tw_cross_s7[1], 8'd0};
+  wire [PROD_W:0] tw_whole_im = {{(PROD_W + 1 - CROSS_W) {tw_cross_s7[2][CROSS_W-1]}}, tw_cross_s7[2]} +
+      {tw_cross_s7[3], 8'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    tw_sum_re_s8 <= tw_whole_re[PROD_W-1:0];
+    tw_sum_im_s8 <= tw_whole_im[PROD_W-1:0];
+  end
+
+  // Points that pass exactly
+  always @(posedge clk) begin
+    tw_re_q[5] <= tw_re_s4;
+    tw_im_q[5] <= tw_im_s4;
+    tw_unity_q[5] <= tw_unity_s4;
+    for (product = 6; product <= 8; product = product + 1) begin
+      tw_re_q[product] <= tw_re_q[product-1];
+      tw_im_q[product] <= tw_im_q[product-1];
+      tw_unity_q[product] <= tw_unity_q[product-1];
+    end
+  end
+
+  // Stage 9: round half up, saturate
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] tw_sum_re = tw_sum_re_s8;
+  wire [PROD_W-1:0] tw_sum_im = tw_sum_im_s8;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ROUND_W-1:0] tw_round_re = tw_sum_re[PROD_W-1:COEF_W-1] +
       {{(ROUND_W - 1) {1'b0}}, tw_sum_re[COEF_W-2]};
@@ -250,9 +382,9 @@ module jnd_acq_fft_tw #(
   endfunction
 
   always @(posedge clk) begin
-    if (tw_unity_s6) begin
-      tw_out_re <= tw_re_s6;
-      tw_out_im <= tw_im_s6;
+    if (tw_unity_q[8]) begin
+      tw_out_re <= tw_re_q[8];
+      tw_out_im <= tw_im_q[8];
     end else begin
       tw_out_re <= clamp(tw_round_re);
       tw_out_im <= clamp(tw_round_im);

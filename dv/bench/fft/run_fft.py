@@ -35,9 +35,9 @@ IN_W = {"fwd": 10, "inv": 12}
 OUT_W = 16
 
 # Pipeline latency in cycles beyond the N - 1 steps: input register, one per
-# stage, seven per twiddle multiplier and the output register
+# stage, nine per twiddle multiplier and the output register
 def latency_cycles(log2n_max):
-    return 1 + log2n_max + 7 * ((log2n_max - 1) // 2) + 1
+    return 1 + log2n_max + 9 * ((log2n_max - 1) // 2) + 1
 
 
 # SQNR floors in dB by input kind and log2 N, as stated in doc/units/acq.rst
