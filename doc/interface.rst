@@ -1290,14 +1290,18 @@ Other bits are 0.
      - found, and the handoff was refused
    * - 4
      - aborted
-     - stopped by ``ACQ_CTRL``; only words 0 and 1 are filled
+     - stopped by ``ACQ_CTRL``
    * - 5
      - invalid
-     - coarse range outside the bins; only word 0 is filled
+     - coarse range outside the bins
 
 ``START_SAMPLE`` is the computed start whenever the handoff arithmetic ran
 (found with ``HO_EN``, statuses 0, 2 and 3), and 0 otherwise. The cell, lag,
-peak and second peak are given for statuses 0 to 3.
+peak, second peak, value shift and cache bit are given for statuses 0 to 3.
+An aborted or invalid record carries only the request's own fields of word 0
+(``HO_EN``, input, sequence number, handoff channel, ``LOG2N`` and
+``SEGMENTS``) and, for an abort after the request started, its stamp in
+word 1. All its other bits are 0.
 
 Loop profiles (0x0C00 + 0x40·p)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1482,6 +1486,8 @@ Collisions
      - order free; the fit check uses the value in force at the record's first burst
    * - host memory-code write and an acquisition code transform
      - the transform uses the words as it reads them, and its cache entry is not kept
+   * - host memory-code write and a search that found its transform in the cache
+     - the search uses the transform it found, and the entry is removed
    * - handoff template write and a handoff request
      - order free per word; the request copies the template when it is raised
    * - acquisition abort and a handoff request already raised

@@ -1,6 +1,369 @@
 Acquisition engine
 ==================
 
+The acquisition engine (``jnd_acq``) takes requests from the host, searches
+one code at a time over a grid of Doppler cells and code lags by FFT
+correlation, writes one result record per request to DMA queue 2 and hands a
+found satellite to an idle channel. What it does at its registers and records
+is specified in ``doc/interface.rst`` (Acquisition window). This section
+explains how we built it, and the FFT pipelines that it uses are described in
+the next section.
+
+Structure
+---------
+
+.. code-block:: text
+
+   unit bus ─► regs ─► request FIFO ─► ctl ─────────────────────────────┐
+   cond_* ───► snap (resampler, snapshot RAM) ──┐                       │
+   code RAM ◄► code (replica) ──────────────────┤                       │
+                                                ▼                       │
+                     feed (fine NCO mix) ─► FFT DIF ─► prod ─► FFT DIT ─► accum
+                                                 ▲ cache ◄─┘          (sums, peaks)
+                                                                        │
+   host handoff port ◄─ handoff (ratio test, serial multiply-add) ◄─────┤
+   DMA queue 2 ◄─────── record ◄────────────────────────────────────────┘
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Module
+     - Lines
+     - Job
+   * - ``jnd_acq``
+     - 578
+     - Top of the unit: request fields, instances and wiring
+   * - ``jnd_acq_regs``
+     - 355
+     - Register decode, staging registers, push checks, request FIFO, templates, counters
+   * - ``jnd_acq_ctl``
+     - 357
+     - Request sequencing, drains, abort and flush
+   * - ``jnd_acq_snap``
+     - 264
+     - Resampler and snapshot RAM
+   * - ``jnd_acq_code``
+     - 311
+     - Code replica with its own LFSR pair and memory-code fetch
+   * - ``jnd_acq_cache``
+     - 247
+     - Code-FFT cache RAM, tags, lookup, allocation and invalidation
+   * - ``jnd_acq_feed``
+     - 303
+     - Forward FFT input: replica frames, or the cell and segment walk with the fine NCO mixer
+   * - ``jnd_acq_prod``
+     - 219
+     - Cache writes of a transform, and the product with the rotated cached transform
+   * - ``jnd_acq_accum``
+     - 404
+     - Magnitudes, the noncoherent sums in the surface buffer, cell peaks, winner and second peak
+   * - ``jnd_acq_handoff``
+     - 381
+     - Ratio test, handoff arithmetic, template copy and the load port
+   * - ``jnd_acq_muladd``
+     - 140
+     - Serial signed multiply-add used by the handoff
+   * - ``jnd_acq_record``
+     - 94
+     - Result record
+
+The request FIFO's read register holds the request in progress, because the
+control reads an entry again only after that request's record. So the
+request's fields need no second copy. The search itself streams, but the
+requests are sequential: a request starts when the previous one has pushed
+its record, because there is one snapshot.
+
+Sequence of a request
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Work
+   * - Start
+     - Pop and read the entry, then check the coarse range (one 8 x 16
+       multiply). The snapshot is started and the cache looked up in the
+       same cycle, two cycles later.
+   * - Snapshot
+     - ``STATUS`` stage 1. On a cache miss the replica frame goes through the
+       forward FFT into the cache meanwhile, and the pipeline is drained by
+       flush steps. The search starts when both are done.
+   * - Search
+     - Stage 2. Every cell and segment is one frame, fed back to back.
+   * - Drain
+     - Flush steps until both pipelines and the sums are empty, which takes
+       about 2N + 170 cycles. The winner is then known.
+   * - Rerun
+     - Stage 3. The winning cell again, with the lags near its peak left out,
+       then a second drain.
+   * - Decide
+     - Stage 4. Ratio test, handoff arithmetic and the load port.
+   * - Record
+     - One cycle on ``acq_valid``.
+
+Resampler and snapshot
+----------------------
+
+The resampler latches the conditioned sample two cycles after the tick, as
+the engines do, so its sample numbers are those of the channels. A sample
+takes eight cycles, so the sum, the NCO step, the rounding and the packing
+each get a cycle of their own. Four points (8 bits each, I in the low
+nibble) fill a 32-bit word, and the snapshot RAM is ``jnd_ram_sp`` of
+32,768 x 32, which maps to 16 ``fakeram7_2048x39`` macros. The snapshot is
+written only while it is taken and read only during the search, so the one
+port is never shared.
+
+Code replica
+------------
+
+We generate the replica with a small generator of our own rather than an
+instance of ``jnd_code_gen``. That generator holds eight slots of two codes
+(about 42,000 cells) and needs a port on the secondary-code RAM, while the
+replica needs one code stream at one point per cycle or less, and no
+secondary code. Ours steps one chip per cycle, and a point whose NCO carry is
+one or two chips waits for its steps, so a replica frame takes about
+N/2 (1 + chips per point) + N/2 cycles. It follows the channel code
+definition exactly (the same truncation, short cycle, stage clamps and memory
+words) and the bench compares its result through the surfaces. Memory codes
+keep the current and the next word, the next one fetched through the arbiter
+while the current one is used. The fetch of the next word can wait at most
+one word time, which at up to two chips per point is 32 points, far more
+than the arbiter's ten-requester round.
+
+Code-FFT cache
+--------------
+
+The cache RAM holds 2^LOG2N_MAX words of 32 bits (16-bit real and
+imaginary parts of the conjugated transform), 16 ``fakeram7_2048x39``
+macros at the default size. It is cut into regions of 4,096 words. Each
+region has a valid bit, a head bit, a memory-code bit, a size and, for a
+head, the 195-bit tag (``LOG2N``, ``BOC``, the memory bit, the code words
+and the code rate). A lookup compares all heads in one cycle and registers
+the result, a second cycle picks the hit or allocates a slot, so there is no
+loop over a RAM. The slot is the first one aligned to its size at or after
+the replacement pointer, every entry that overlaps it is removed, and the
+pointer moves past it. The new entry becomes valid at the commit after its
+transform, unless a clear, or a memory-code write while it holds a memory
+code, spoiled it in the meantime. An entry that a running search found stays
+in the RAM until another transform overwrites it, so a code-RAM write during
+a search changes nothing for that search.
+
+Search pipeline
+---------------
+
+During a search both FFT pipelines take a step in every cycle, a point when
+one is there and a flush step otherwise. So the inverse output, and with it
+the magnitude stream, runs without gaps, which the surface buffer relies on
+(the checker asserts it). After a replica frame or an abort the pipelines
+drain with flush steps only when nothing else comes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Stage
+     - Cycles
+     - Work
+   * - Feed walk
+     - 1
+     - Point, segment and cell counters, snapshot word address, NCO phase
+   * - Snapshot read
+     - 3
+     - RAM, its output register, then the lane and the LO table
+   * - Mix
+     - 2
+     - ``(i + jq)(C[k] - jS[k])``, 9 bits per rail, into a register
+   * - Forward FFT
+     - N - 1 steps + 80
+     - 10-bit input, 16-bit output, ``fft(x) * 2^-(log2 N - 6)``
+   * - Product
+     - 9
+     - Cache read at ``(k - s) mod N`` and its register, 16 x 8 partial
+       products, the four real products, their sums with the rounding half in
+       two halves, the shift, and the clip to 12 bits
+   * - Inverse FFT
+     - N - 1 steps + 80
+     - 12-bit input, 16-bit output, ``N ifft(X) * 2^-(log2 N - 4)``
+   * - Magnitude
+     - 6
+     - Magnitudes of the rails, squares from 8-bit halves, their sum in two
+       halves, then the scale of the surface
+   * - Sums
+     - 4
+     - Read, add, write of the surface buffer, and the pair's peak
+
+Frame descriptors (pass, segment flags, cell) wait in a queue of four at the
+forward output and another at the inverse output, popped by each frame's
+first output point.
+
+Scaling
+~~~~~~~
+
+The replica enters the forward pipeline as plus or minus 256, so a bin of
+the code transform keeps about 6 bits at N = 32,768 and its largest value
+stays below 2^14. The product of the two 16-bit spectra is shifted right by
+``P`` = 7, 6, 4 and 3 bits at N = 4,096 to 32,768, rounded half up and clipped
+to the 12 bits of the inverse input. Noise-like products then sit at about
+1/32 of full scale up to 8,192 points and 1/16 above. We chose the shifts
+from the fixed-point reference of the pipelines: with 1/8 of full scale, as
+the FFT bench tests, a strong signal's coherent products (whose largest bins
+reach ten times the rms) were clipped often enough to lower the noise floor of
+the surface by 0.6 to 0.8 dB, while one more bit of shift at the larger sizes
+left too few levels of noise in the inverse output. A wider inverse pipeline
+(20 bits in, 24 out) avoided both, but its twiddle multipliers missed the
+clock by 345 ps.
+
+The inverse output is then ``y * 2^(24 - 2 log2 N - P)``, where ``y`` is the
+correlation of the specification, with a noise rms of about 14 levels at every
+size. The surface term ``|y|^2 / 2^(2 log2 N - 19)`` is the sum of the squared
+rails shifted left by 9 bits up to 8,192 points and by 7 above. A term is
+clipped to 32 bits and the sums are 40 bits, which 63 segments cannot
+overflow. Checked against NumPy through the fixed-point reference of the
+pipelines, peaks and second peaks of strong, medium and weak signals stay
+within 0.1 dB at all sizes, except that a signal at the noise level can take
+its peak on another lag.
+
+Surface buffer
+~~~~~~~~~~~~~~
+
+The sums of N/2 lags sit in ``jnd_ram_sp`` with two lags per 80-bit word
+(8,192 x 80, 12 ``fakeram7_2048x39`` macros). The even lag reads its word,
+the odd one follows a cycle later, the RAM output is registered, the two sums
+are formed, and the word is written three cycles after its read. With lags
+arriving one per cycle, reads fall on one parity of cycles and writes on the
+other, so the one port does both. The first segment of a cell writes without
+reading.
+
+Peaks
+~~~~~
+
+In the last segment of a cell each written pair gives its larger lag (the
+even one on a tie), and a running maximum keeps the first largest lag of the
+cell. At the cell's end its peak replaces the winner only when it is larger,
+so the first cell with the largest peak wins. The rerun computes the same
+sums again for the winning cell, and its maximum leaves out the lags within
+the exclusion zone, circular over N/2.
+
+Handoff arithmetic
+------------------
+
+All steps of the specification run on one serial multiply-add,
+``R = C + A * B`` with 80-bit ``A``, 48-bit ``B`` and 128-bit ``C``. It sums
+17 x 17 signed partial products column by column, 16 result bits per
+column, so no stage holds more than a 17 x 17 multiply or a 40-bit add. An
+operation takes about 55 cycles, and the ratio test and the 13 handoff steps
+take about 800 cycles. Subtractions and comparisons are multiply-adds with
+``B`` = -1, and the choice between ``k0 - 1``, ``k0`` and ``k0 + 1`` needs
+only the signs of ``t0 - MT`` and ``t0 - PER - MT``. The 16 template words
+are then read from the template RAM, where host accesses go first, and the
+load request is held until the host decides.
+
+Abort and reset
+---------------
+
+An abort stops the snapshot, lets the replica generator and the feed finish
+their frames with zero points (a partial frame would leave the FFT framing
+out of step), discards every output, and drains both pipelines with flush
+steps. An entry being built in the cache is dropped. The record follows the
+drain, within ``3N + 200`` cycles. Reset clears all control state, the FIFO
+pointers and the cache tags' valid bits. The RAMs keep their contents, but
+nothing reads a RAM word that was not written after the reset.
+
+Timing of a search
+------------------
+
+From the end of the snapshot, a search of ``F x C`` cells and ``S``
+segments takes ``(F C S + S) N`` cycles of frames, two drains of about
+``2N + 170`` cycles, and about 800 cycles for the decision, or less than the
+bound of the specification, ``((F C + 1) S + 6) N + 2,000``. Measured on the
+unit bench:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Search
+     - Cycles after the snapshot
+     - Bound
+     - Test
+   * - N = 4,096, 14 cells, 2 segments
+     - 140,785
+     - 149,456
+     - ``acq_unit_search``
+   * - N = 16,384, 2 cells, 2 segments
+     - 165,403
+     - 198,608
+     - ``acq_unit_16k``
+   * - N = 32,768, 2 cells, 1 segment
+     - 230,979
+     - 296,912
+     - ``acq_unit_32k``
+
+The snapshot itself takes ``P / ACQ_RATE`` samples, eight cycles each: at
+32,768 points on the E5b rates of the specification that is 112,500 samples,
+900,000 cycles, so the search is a fifth of the whole request there.
+
+Verification
+------------
+
+The unit has its own bench in ``dv/bench/acq`` (tests ``acq_unit_*``). It
+plays conditioned samples on the sample grid, runs a register script on the
+unit bus, answers the memory-code port with random grants and the handoff
+port with scripted outcomes, and logs every answer, record and handoff
+request. ``run_acq.py`` checks the log against ``acq_ref.py``, which follows
+the interface specification: the resampler bit for bit from the samples, the
+replica from the channel code definition (the code generator bench's
+reference), the surfaces in floating point with ``numpy.fft``, and the
+handoff arithmetic on Python integers. Every full record must have the
+model's cell and lag, a peak and second peak within 0.5 dB, and the model's
+start sample and handoff words bit for bit. The checker
+``rtl/checkers/jnd_acq_chk.sv`` runs in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - What it checks
+     - Run time
+   * - ``acq_unit_search``
+     - A Gold code at N = 4,096, two segments, 2 x 7 cells, the winner an
+       early cell (DR-10), the handoff started and its words, then the same
+       request from the cache, the counters and the search time bound
+     - 20 s
+   * - ``acq_unit_search_random_init``
+     - The same from a random initial state of the unit
+     - 13 s
+   * - ``acq_unit_cache``
+     - On a two-region build: a memory code across the end of the code RAM
+       found again in the cache, a code-RAM write between two requests for it
+       forcing a new transform whose surface matches the new code (DR-12),
+       eviction by the pointer and by an 8,192-point transform, a write while
+       a memory code is transformed, a clear, and ``ACQ_CACHE`` after each
+     - 23 s
+   * - ``acq_unit_regs``
+     - Staging masks, each push refusal, read-only and unmapped addresses,
+       the template window, a full FIFO, abort with flush, an abort in each
+       stage and one after the handoff request, both invalid coarse ranges,
+       target busy and refused outcomes, a failed ratio test, a reset in
+       mid-search and the registers after it
+     - 18 s
+   * - ``acq_unit_rotate``
+     - A BOC(1,1) signal at coarse shifts near -N/2 and +N/2, so the cache
+       is read across its wrap
+     - 12 s
+   * - ``acq_unit_16k``, ``acq_unit_32k``
+     - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
+       those sizes, with the specification's E5b constants and the handoff
+     - 31 s each
+
+Run times are from one run of the list, two at a time. The unit bench was
+run in the simulator only, not in Verilator, so it adds nothing to line
+coverage yet.
+
 FFT pipelines
 -------------
 

@@ -98,8 +98,8 @@ Code RAMs
 
 The memory-code RAM (1,024 x 64) and the secondary RAM (128 x 64) each sit
 behind ``jnd_ram_sp`` with a round-robin arbiter. The memory-code arbiter serves
-the engines and the host, and the secondary arbiter serves the engines, the host
-and the sync engine. A request is granted in the cycle it is seen, the RAM is
+the engines, the host and the acquisition engine's replica, and the secondary
+arbiter serves the engines, the host and the sync engine. A request is granted in the cycle it is seen, the RAM is
 accessed in the next cycle, and the response comes two cycles after the grant.
 Neither RAM is reset.
 
@@ -139,14 +139,15 @@ later, 256 cycles after the one that raised the fetch. The fetch flag is set
 three cycles after that operation (the request is registered once on its way
 to the flags), so the word must land within 252 cycles of the flag.
 
-On the RAM side, the memory-code arbiter has nine requesters, so a held request
-is granted within nine cycles. Within an engine, next-word fetches of running
+On the RAM side, the memory-code arbiter has ten requesters, so a held request
+is granted within ten cycles. Within an engine, next-word fetches of running
 slots go ahead of the start fetches of loading slots, and each stream has at
 most one fetch outstanding. In the worst case all 16 streams of an engine raise
 their fetches together, behind one start fetch already waiting in the request
-register. The last of them is then granted within 17 x 9 = 153 cycles, and its
-word lands within 156 cycles of its flag, which leaves 96 cycles in hand. The
-host cannot take more than its own turn, however hard it drives its port.
+register. The last of them is then granted within 17 x 10 = 170 cycles, and its
+word lands within 173 cycles of its flag, which leaves 79 cycles in hand. The
+host and the acquisition engine cannot take more than their own turns, however
+hard they drive their ports.
 
 Starts use the same argument. A load raises at most four fetches per RAM, so
 eight slots loaded together queue 32 fetches per engine. On the secondary RAM,
@@ -204,8 +205,9 @@ on the prompt chips that the RTL produced.
      - pass
    * - ``mc_streams``
      - 128 memory-code streams at 2.0 chips per sample, all crossing words in
-       the same samples, with the host ports and the sync port busy
-     - pass, worst wait 120 cycles
+       the same samples, with the host ports, the acquisition port and the
+       sync port busy
+     - pass, worst wait 135 cycles
    * - ``mc_reload_storm``
      - One running slot per engine at 2.0 chips per sample while the other
        seven are loaded again every 250 to 252 cycles

@@ -386,8 +386,8 @@ module jnd_acq #(
   wire                 prod_cache_rd_valid;
   wire [LOG2N_MAX-1:0] prod_cache_rd_addr;
   wire [         31:0] cache_rd_data;
-  wire [         19:0] prod_fft_re;
-  wire [         19:0] prod_fft_im;
+  wire [         11:0] prod_fft_re;
+  wire [         11:0] prod_fft_im;
   wire                 prod_desc_valid;
   wire [         63:0] prod_desc;
 
@@ -452,8 +452,8 @@ module jnd_acq #(
 
   // Inverse FFT
   wire                 dit_out_valid;
-  wire [         23:0] dit_out_re;
-  wire [         23:0] dit_out_im;
+  wire [         15:0] dit_out_re;
+  wire [         15:0] dit_out_im;
   wire [LOG2N_MAX-1:0] dit_out_index;
   wire                 dit_out_first;
 

@@ -23,8 +23,8 @@ module jnd_acq_accum #(
 
     // Inverse FFT output
     input wire                 dit_out_valid,
-    input wire [         23:0] dit_out_re,
-    input wire [         23:0] dit_out_im,
+    input wire [         15:0] dit_out_re,
+    input wire [         15:0] dit_out_im,
     input wire [LOG2N_MAX-1:0] dit_out_index,
     input wire                 dit_out_first,
 
@@ -49,7 +49,6 @@ module jnd_acq_accum #(
   localparam integer LAG_W = ACQ_LAG_W;
   localparam integer PAIR_W = LOG2N_MAX - 2;
   localparam integer QUEUE_DEPTH = 4;
-  localparam [M_W-1:0] M_MAX = {M_W{1'b1}};
 
   // Descriptor queue, popped by the first point of a frame
   reg  [ADESC_W-1:0] queue_entry[0:QUEUE_DEPTH-1];
@@ -95,13 +94,12 @@ module jnd_acq_accum #(
   wire point_near = point_rerun && (({1'b0, lag_diff} <= {2'b00, ctl_zone}) ||
       ({2'b00, ctl_zone} >= half) || ({1'b0, lag_diff} >= zone_far));
 
-  // Stage 1: magnitudes of both rails, clipped to M_W bits
+  // Stage 1: magnitudes of both rails
+  // The magnitude of -2^15 is 2^15, which still fits 16 bits unsigned
   function [M_W-1:0] magnitude;
     input [Y_W-1:0] value;
-    reg [Y_W-1:0] positive;
     begin
-      positive = value[Y_W-1] ? (~value + 1'b1) : value;
-      magnitude = (positive > {{(Y_W - M_W) {1'b0}}, M_MAX}) ? M_MAX : positive[M_W-1:0];
+      magnitude = value[Y_W-1] ? (~value + 1'b1) : value;
     end
   endfunction
 
@@ -134,7 +132,8 @@ module jnd_acq_accum #(
     rerun_s1  <= point_rerun;
   end
 
-  // Stages 2 to 4: squares from 10-bit halves, then the sum of the rails
+  // Stages 2 to 4: squares from 8-bit halves, then the sum of the rails in
+  // two halves
   reg              use_s2;
   reg              use_s3;
   reg              use_s4;
@@ -146,7 +145,8 @@ module jnd_acq_accum #(
   reg [2*HALF_W-1:0] im_hl_s2;
   reg [  SQ_W-1:0] re_sq_s3;
   reg [  SQ_W-1:0] im_sq_s3;
-  reg [ SUM_W-1:0] power_s4;
+  reg [      16:0] power_low_s4;
+  reg [SUM_W-17:0] power_high_s4;
   reg [LAG_W-1:0] lag_s2;
   reg [LAG_W-1:0] lag_s3;
   reg [LAG_W-1:0] lag_s4;
@@ -175,7 +175,8 @@ module jnd_acq_accum #(
     im_hl_s2 <= mag_im_s1[M_W-1:HALF_W] * mag_im_s1[HALF_W-1:0];
     re_sq_s3 <= {re_hh_s2, re_ll_s2} + {{(HALF_W - 1) {1'b0}}, re_hl_s2, {(HALF_W + 1) {1'b0}}};
     im_sq_s3 <= {im_hh_s2, im_ll_s2} + {{(HALF_W - 1) {1'b0}}, im_hl_s2, {(HALF_W + 1) {1'b0}}};
-    power_s4 <= {1'b0, re_sq_s3} + {1'b0, im_sq_s3};
+    power_low_s4  <= {1'b0, re_sq_s3[15:0]} + {1'b0, im_sq_s3[15:0]};
+    power_high_s4 <= {1'b0, re_sq_s3[SQ_W-1:16]} + {1'b0, im_sq_s3[SQ_W-1:16]};
     lag_s2   <= lag_s1;
     lag_s3   <= lag_s2;
     lag_s4   <= lag_s3;
@@ -184,17 +185,13 @@ module jnd_acq_accum #(
     flags_s4 <= flags_s3;
   end
 
-  // Stage 5: scale to the surface units, |y|^2 / 2^(2 log2 N - 19)
-  reg [SUM_W:0] power_scaled;
-
-  always @(*) begin
-    case (ctl_log2n)
-      4'd12:   power_scaled = {1'b0, power_s4} >> 5;
-      4'd13:   power_scaled = {1'b0, power_s4} >> 3;
-      4'd14:   power_scaled = {1'b0, power_s4} >> 1;
-      default: power_scaled = {power_s4, 1'b0};
-    endcase
-  end
+  // Stage 5: the carry of the low half, and the scale to the surface units.
+  // The inverse output is y 2^(24 - 2 log2 N - P), with P the product's
+  // shift, so |y|^2 / 2^(2 log2 N - 19) is the power times 2^9 up to 8,192
+  // points and 2^7 above.
+  wire [SUM_W-1:0] power_s4 = {power_high_s4 + {{(SUM_W - 17) {1'b0}}, power_low_s4[16]},
+                               power_low_s4[15:0]};
+  wire [SUM_W+8:0] power_scaled = (ctl_log2n < 4'd14) ? {power_s4, 9'd0} : {2'b00, power_s4, 7'd0};
 
   reg        mag_valid;
   reg [31:0] mag;
@@ -210,7 +207,7 @@ module jnd_acq_accum #(
   end
 
   always @(posedge clk) begin
-    mag       <= (|power_scaled[SUM_W:32]) ? 32'hFFFF_FFFF : power_scaled[31:0];
+    mag       <= (|power_scaled[SUM_W+8:32]) ? 32'hFFFF_FFFF : power_scaled[31:0];
     mag_lag   <= lag_s4;
     mag_flags <= flags_s4;
   end

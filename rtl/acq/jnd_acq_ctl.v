@@ -86,6 +86,7 @@ module jnd_acq_ctl (
   localparam [4:0] ST_RECORD = 5'd15;
   localparam [4:0] ST_FLUSH_READ = 5'd16;
   localparam [4:0] ST_POP = 5'd17;
+  localparam [4:0] ST_CHECK_SUM = 5'd18;
 
   // Fields of the request in progress
   wire [31:0] req_coarse = regs_fifo_head[32*ACQW_COARSE+:32];
@@ -100,7 +101,9 @@ module jnd_acq_ctl (
   reg         drain_dif;
   reg         drain_dit;
 
-  // Coarse range: the first and the last shift inside -N/2 .. N/2-1
+  // Coarse range: the first and the last shift inside -N/2 .. N/2-1, the
+  // product and the sum in cycles of their own
+  reg signed [24:0] coarse_span;
   reg signed [24:0] coarse_last;
   wire signed [15:0] coarse_first = req_coarse[15:0];
   wire signed [15:0] coarse_step = req_coarse[31:16];
@@ -112,7 +115,10 @@ module jnd_acq_ctl (
 
   always @(posedge clk) begin
     if (state == ST_CHECK) begin
-      coarse_last <= {{9{coarse_first[15]}}, coarse_first} + coarse_steps * coarse_step;
+      coarse_span <= coarse_steps * coarse_step;
+    end
+    if (state == ST_CHECK_SUM) begin
+      coarse_last <= {{9{coarse_first[15]}}, coarse_first} + coarse_span;
     end
   end
 
@@ -228,7 +234,8 @@ module jnd_acq_ctl (
             stamp_taken <= 1'b0;
             state       <= ST_CHECK;
           end
-          ST_CHECK: state <= ST_RANGE;
+          ST_CHECK: state <= ST_CHECK_SUM;
+          ST_CHECK_SUM: state <= ST_RANGE;
           ST_RANGE: begin
             if (!coarse_ok) begin
               ctl_rec_status <= ACQ_INVALID;

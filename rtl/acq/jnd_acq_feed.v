@@ -63,7 +63,9 @@ module jnd_acq_feed #(
   reg  [         31:0] walk_freq;
   reg  [         15:0] walk_shift;
   reg  [   WORD_W-1:0] walk_segment_base;
-  reg  [         31:0] walk_theta;
+  reg  [         15:0] walk_theta_low;
+  reg                  walk_theta_carry;
+  reg  [         15:0] theta_high_s1;
   wire                 transform = ctl_feed_transform;
 
   // Walk settings, taken at the start of a search or rerun
@@ -121,10 +123,15 @@ module jnd_acq_feed #(
       walk_freq         <= ctl_feed_fine_start;
       walk_shift        <= ctl_feed_coarse_start;
       walk_segment_base <= {WORD_W{1'b0}};
-      walk_theta        <= 32'd0;
+      walk_theta_low    <= 16'd0;
+      walk_theta_carry  <= 1'b0;
     end else if (walk) begin
       walk_point <= walk_point + 1'b1;
-      walk_theta <= frame_end ? 32'd0 : walk_theta + walk_freq;
+      if (frame_end) begin
+        {walk_theta_carry, walk_theta_low} <= 17'd0;
+      end else begin
+        {walk_theta_carry, walk_theta_low} <= {1'b0, walk_theta_low} + {1'b0, walk_freq[15:0]};
+      end
       if (frame_end) begin
         walk_point <= {POINT_W{1'b0}};
         if (!segment_end) begin
@@ -144,6 +151,18 @@ module jnd_acq_feed #(
           end
         end
       end
+    end
+  end
+
+  // The NCO phase is m times the frequency from the first point of each
+  // frame. Its high half follows the low half one cycle later with the low
+  // half's carry, because a 32-bit accumulator missed the clock. Only the
+  // top five bits are used, for the oscillator table.
+  always @(posedge clk) begin
+    if (walk && walk_point == {POINT_W{1'b0}}) begin
+      theta_high_s1 <= 16'd0;
+    end else if (walk) begin
+      theta_high_s1 <= theta_high_s1 + walk_freq[31:16] + {15'd0, walk_theta_carry};
     end
   end
 
@@ -219,7 +238,6 @@ module jnd_acq_feed #(
   reg [1:0] lane_s1;
   reg [1:0] lane_s2;
   reg [1:0] lane_s3;
-  reg [4:0] phase_s1;
   reg [4:0] phase_s2;
   reg [4:0] phase_s3;
 
@@ -240,10 +258,9 @@ module jnd_acq_feed #(
   always @(posedge clk) begin
     zero_s1  <= walk_zero;
     lane_s1  <= walk_point[1:0];
-    phase_s1 <= walk_theta[31:27];
     zero_s2  <= zero_s1;
     lane_s2  <= lane_s1;
-    phase_s2 <= phase_s1;
+    phase_s2 <= theta_high_s1[15:11];
     zero_s3  <= zero_s2;
     lane_s3  <= lane_s2;
     phase_s3 <= phase_s2;

@@ -2,38 +2,49 @@
 // A has five digits and B three, all but the top one unsigned, so each partial
 // product is a 17 x 17 signed multiply. We sum the products of one column of
 // the result, emit its low 16 bits and carry the rest into the next column.
-// One operation takes about 55 cycles, which the handoff can afford.
+// One operation takes about 85 cycles, which the handoff can afford.
 module jnd_acq_muladd (
     input wire clk,
     input wire rst_n,
 
-    input  wire          mul_start,
-    input  wire [  79:0] mul_a,
-    input  wire [  47:0] mul_b,
-    input  wire [ 127:0] mul_c,
-    output reg           mul_done,
-    output reg  [ 127:0] mul_result
+    input  wire         mul_start,
+    input  wire [ 79:0] mul_a,
+    input  wire [ 47:0] mul_b,
+    input  wire [127:0] mul_c,
+    output reg          mul_done,
+    output reg  [127:0] mul_result
 );
 
   localparam integer DIGIT_W = 16;
   localparam integer ACC_W = 40;
+  localparam integer HALF_W = 20;
+  localparam integer PRODUCT_W = 2 * DIGIT_W + 2;
+  localparam integer PART_W = DIGIT_W + 10;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_SELECT = 3'd1;
-  localparam [2:0] ST_MULTIPLY = 3'd2;
-  localparam [2:0] ST_ADD = 3'd3;
-  localparam [2:0] ST_SHIFT = 3'd4;
+  // One-hot states, so that the accumulator's source is picked by one flop
+  localparam integer S_IDLE = 0;
+  localparam integer S_SELECT = 1;
+  localparam integer S_MULTIPLY = 2;
+  localparam integer S_JOIN = 3;
+  localparam integer S_ADD_LOW = 4;
+  localparam integer S_ADD_HIGH = 5;
+  localparam integer S_SHIFT = 6;
+  localparam integer STATES = 7;
+  localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
 
-  reg [        2:0] state;
-  reg [       79:0] operand_a;
-  reg [       47:0] operand_b;
-  reg [      127:0] addend;
-  reg [        2:0] column;
-  reg [        2:0] a_index;
+  reg [STATES-1:0] state;
+  reg [      79:0] operand_a;
+  reg [      47:0] operand_b;
+  reg [     127:0] addend;
+  reg [       2:0] column;
+  reg [       2:0] a_index;
   reg signed [DIGIT_W:0] a_digit;
   reg signed [DIGIT_W:0] b_digit;
-  reg signed [2*DIGIT_W+1:0] product;
+  reg signed [PART_W-1:0] part_low;
+  reg signed [PART_W-1:0] part_high;
+  reg signed [PRODUCT_W-1:0] product;
   reg signed [ACC_W-1:0] acc;
+  reg add_carry;
 
   // Column c takes A digits max(0, c-2) to min(c, 4)
   wire [2:0] a_last = (column > 3'd4) ? 3'd4 : column;
@@ -73,68 +84,86 @@ module jnd_acq_muladd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state    <= ST_IDLE;
+      state    <= ONE << S_IDLE;
       mul_done <= 1'b0;
       column   <= 3'd0;
       a_index  <= 3'd0;
     end else begin
       mul_done <= 1'b0;
-      case (state)
-        ST_IDLE: begin
-          if (mul_start) begin
-            state   <= ST_SELECT;
-            column  <= 3'd0;
-            a_index <= 3'd0;
-          end
+      if (state[S_IDLE]) begin
+        if (mul_start) begin
+          state   <= ONE << S_SELECT;
+          column  <= 3'd0;
+          a_index <= 3'd0;
         end
-        ST_SELECT: state <= ST_MULTIPLY;
-        ST_MULTIPLY: state <= ST_ADD;
-        ST_ADD: begin
-          if (a_index == a_last) begin
-            state <= ST_SHIFT;
-          end else begin
-            a_index <= a_index + 3'd1;
-            state   <= ST_SELECT;
-          end
+      end
+      if (state[S_SELECT]) begin
+        state <= ONE << S_MULTIPLY;
+      end
+      if (state[S_MULTIPLY]) begin
+        state <= ONE << S_JOIN;
+      end
+      if (state[S_JOIN]) begin
+        state <= ONE << S_ADD_LOW;
+      end
+      if (state[S_ADD_LOW]) begin
+        state <= ONE << S_ADD_HIGH;
+      end
+      if (state[S_ADD_HIGH]) begin
+        if (a_index == a_last) begin
+          state <= ONE << S_SHIFT;
+        end else begin
+          a_index <= a_index + 3'd1;
+          state   <= ONE << S_SELECT;
         end
-        ST_SHIFT: begin
-          if (column == 3'd7) begin
-            state    <= ST_IDLE;
-            mul_done <= 1'b1;
-          end else begin
-            column  <= next_column;
-            a_index <= (next_column > 3'd2) ? next_column - 3'd2 : 3'd0;
-            state   <= (next_column == 3'd7) ? ST_SHIFT : ST_SELECT;
-          end
+      end
+      if (state[S_SHIFT]) begin
+        if (column == 3'd7) begin
+          state    <= ONE << S_IDLE;
+          mul_done <= 1'b1;
+        end else begin
+          column  <= next_column;
+          a_index <= (next_column > 3'd2) ? next_column - 3'd2 : 3'd0;
+          state   <= (next_column == 3'd7) ? (ONE << S_SHIFT) : (ONE << S_SELECT);
         end
-        default: state <= ST_IDLE;
-      endcase
+      end
     end
   end
 
+  // Datapath: a 17 x 17 product in two halves of B, then the accumulator
+  // in two halves of 20 bits, because neither fitted in one cycle
   always @(posedge clk) begin
-    case (state)
-      ST_IDLE: begin
-        if (mul_start) begin
-          operand_a <= mul_a;
-          operand_b <= mul_b;
-          addend    <= mul_c >> DIGIT_W;
-          acc       <= {{(ACC_W - DIGIT_W) {1'b0}}, mul_c[DIGIT_W-1:0]};
-        end
-      end
-      ST_SELECT: begin
-        a_digit <= digit_a(operand_a, a_index);
-        b_digit <= digit_b(operand_b, b_index);
-      end
-      ST_MULTIPLY: product <= a_digit * b_digit;
-      ST_ADD: acc <= acc + {{(ACC_W - 2 * DIGIT_W - 2) {product[2*DIGIT_W+1]}}, product};
-      ST_SHIFT: begin
-        mul_result <= {acc[DIGIT_W-1:0], mul_result[127:DIGIT_W]};
-        acc        <= (acc >>> DIGIT_W) + addend_next;
-        addend     <= addend >> DIGIT_W;
-      end
-      default: ;
-    endcase
+    if (state[S_IDLE] && mul_start) begin
+      operand_a <= mul_a;
+      operand_b <= mul_b;
+      addend    <= mul_c >> DIGIT_W;
+      acc       <= {{(ACC_W - DIGIT_W) {1'b0}}, mul_c[DIGIT_W-1:0]};
+    end
+    if (state[S_SELECT]) begin
+      a_digit <= digit_a(operand_a, a_index);
+      b_digit <= digit_b(operand_b, b_index);
+    end
+    if (state[S_MULTIPLY]) begin
+      part_low  <= a_digit * $signed({1'b0, b_digit[7:0]});
+      part_high <= a_digit * $signed(b_digit[DIGIT_W:8]);
+    end
+    if (state[S_JOIN]) begin
+      product <= {{(PRODUCT_W - PART_W) {part_low[PART_W-1]}}, part_low} +
+          {part_high[PRODUCT_W-9:0], 8'd0};
+    end
+    if (state[S_ADD_LOW]) begin
+      {add_carry, acc[HALF_W-1:0]} <= {1'b0, acc[HALF_W-1:0]} + {1'b0, product[HALF_W-1:0]};
+    end
+    if (state[S_ADD_HIGH]) begin
+      acc[ACC_W-1:HALF_W] <= acc[ACC_W-1:HALF_W] +
+          {{(ACC_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product[PRODUCT_W-1:HALF_W]} +
+          {{(ACC_W - HALF_W - 1) {1'b0}}, add_carry};
+    end
+    if (state[S_SHIFT]) begin
+      mul_result <= {acc[DIGIT_W-1:0], mul_result[127:DIGIT_W]};
+      acc        <= (acc >>> DIGIT_W) + addend_next;
+      addend     <= addend >> DIGIT_W;
+    end
   end
 
 endmodule

@@ -1,7 +1,7 @@
 // Between the two FFTs. A replica frame leaving the forward FFT is written,
 // conjugated, into its cache slot. A search frame is multiplied point by point
 // with the cached transform read at the bin less the coarse shift, and the
-// products go on to the inverse FFT. Frame descriptors wait in a queue until
+// products, rounded to the inverse input, go on to the inverse FFT. Frame descriptors wait in a queue until
 // their frame leaves the forward FFT.
 module jnd_acq_prod #(
     parameter integer LOG2N_MAX = 15
@@ -38,8 +38,8 @@ module jnd_acq_prod #(
 
     // Inverse FFT input and the descriptors of its frames
     output reg         prod_fft_valid,
-    output reg  [19:0] prod_fft_re,
-    output reg  [19:0] prod_fft_im,
+    output reg  [11:0] prod_fft_re,
+    output reg  [11:0] prod_fft_im,
     output reg         prod_desc_valid,
     output reg  [63:0] prod_desc,
     output wire        prod_busy
@@ -131,6 +131,10 @@ module jnd_acq_prod #(
   reg        search_s2;
   reg        search_s3;
   reg        search_s4;
+  reg        search_s5;
+  reg        search_s6;
+  reg        search_s7;
+  reg        search_s8;
   reg [15:0] point_re_s1;
   reg [15:0] point_im_s1;
   reg [15:0] point_re_s2;
@@ -145,6 +149,10 @@ module jnd_acq_prod #(
       search_s2           <= 1'b0;
       search_s3           <= 1'b0;
       search_s4           <= 1'b0;
+      search_s5           <= 1'b0;
+      search_s6           <= 1'b0;
+      search_s7           <= 1'b0;
+      search_s8           <= 1'b0;
       prod_fft_valid      <= 1'b0;
       prod_desc_valid     <= 1'b0;
     end else begin
@@ -153,7 +161,11 @@ module jnd_acq_prod #(
       search_s2           <= search_s1;
       search_s3           <= search_s2;
       search_s4           <= search_s3;
-      prod_fft_valid      <= search_s4;
+      search_s5           <= search_s4;
+      search_s6           <= search_s5;
+      search_s7           <= search_s6;
+      search_s8           <= search_s7;
+      prod_fft_valid      <= search_s8;
       prod_desc_valid     <= point_search && dif_out_first;
     end
   end
@@ -173,21 +185,114 @@ module jnd_acq_prod #(
     point_im_s3 <= point_im_s2;
   end
 
-  // Complex product with the stored conjugate, then clipped to the inverse input
-  reg signed [2*IN_W-1:0] product_rr_s4;
-  reg signed [2*IN_W-1:0] product_ii_s4;
-  reg signed [2*IN_W-1:0] product_ri_s4;
-  reg signed [2*IN_W-1:0] product_ir_s4;
+  // Complex product with the stored conjugate. Each real product is made of
+  // a 16 x 8 product with the low byte of the code, unsigned, and one with the
+  // high byte, signed, because a whole 16 x 16 product missed the clock.
   wire signed [IN_W-1:0] code_re = cache_rd_data[IN_W-1:0];
   wire signed [IN_W-1:0] code_im = cache_rd_data[2*IN_W-1:IN_W];
   wire signed [IN_W-1:0] data_re = point_re_s3;
   wire signed [IN_W-1:0] data_im = point_im_s3;
 
+  function signed [IN_W+8:0] times_low;
+    input signed [IN_W-1:0] data;
+    input [7:0] code_low;
+    begin
+      times_low = data * $signed({1'b0, code_low});
+    end
+  endfunction
+
+  function signed [IN_W+7:0] times_high;
+    input signed [IN_W-1:0] data;
+    input signed [7:0] code_high;
+    begin
+      times_high = data * code_high;
+    end
+  endfunction
+
+  reg signed [IN_W+8:0] rr_low_s4;
+  reg signed [IN_W+7:0] rr_high_s4;
+  reg signed [IN_W+8:0] ii_low_s4;
+  reg signed [IN_W+7:0] ii_high_s4;
+  reg signed [IN_W+8:0] ri_low_s4;
+  reg signed [IN_W+7:0] ri_high_s4;
+  reg signed [IN_W+8:0] ir_low_s4;
+  reg signed [IN_W+7:0] ir_high_s4;
+
   always @(posedge clk) begin
-    product_rr_s4 <= data_re * code_re;
-    product_ii_s4 <= data_im * code_im;
-    product_ri_s4 <= data_re * code_im;
-    product_ir_s4 <= data_im * code_re;
+    rr_low_s4  <= times_low(data_re, code_re[7:0]);
+    rr_high_s4 <= times_high(data_re, code_re[15:8]);
+    ii_low_s4  <= times_low(data_im, code_im[7:0]);
+    ii_high_s4 <= times_high(data_im, code_im[15:8]);
+    ri_low_s4  <= times_low(data_re, code_im[7:0]);
+    ri_high_s4 <= times_high(data_re, code_im[15:8]);
+    ir_low_s4  <= times_low(data_im, code_re[7:0]);
+    ir_high_s4 <= times_high(data_im, code_re[15:8]);
+  end
+
+  function signed [2*IN_W-1:0] join_bytes;
+    input signed [IN_W+8:0] low;
+    input signed [IN_W+7:0] high;
+    begin
+      join_bytes = {{(IN_W - 9) {low[IN_W+8]}}, low} + {high, 8'd0};
+    end
+  endfunction
+
+  reg signed [2*IN_W-1:0] product_rr_s5;
+  reg signed [2*IN_W-1:0] product_ii_s5;
+  reg signed [2*IN_W-1:0] product_ri_s5;
+  reg signed [2*IN_W-1:0] product_ir_s5;
+
+  always @(posedge clk) begin
+    product_rr_s5 <= join_bytes(rr_low_s4, rr_high_s4);
+    product_ii_s5 <= join_bytes(ii_low_s4, ii_high_s4);
+    product_ri_s5 <= join_bytes(ri_low_s4, ri_high_s4);
+    product_ir_s5 <= join_bytes(ir_low_s4, ir_high_s4);
+  end
+
+  // Sums, then rounded down and clipped to the inverse input. The shift
+  // leaves noise-like products at 1/32 (up to 16,384 points) or 1/16 of full
+  // scale, so that the coherent products of a strong signal, whose largest
+  // bins reach about ten times the rms, are rarely clipped, while the inverse
+  // output keeps some 14 levels of noise. The sum and the rounding half are
+  // added in two halves of 16 bits, because a 33-bit add missed the clock.
+  reg [2:0] round_shift;
+
+  always @(*) begin
+    case (ctl_log2n)
+      4'd12:   round_shift = 3'd7;
+      4'd13:   round_shift = 3'd6;
+      4'd14:   round_shift = 3'd4;
+      default: round_shift = 3'd3;
+    endcase
+  end
+
+  wire [15:0] round_half = 16'd1 << (round_shift - 3'd1);
+
+  // Low halves with the rounding half, and the subtraction's carry in
+  reg [17:0] re_low_s6;
+  reg [17:0] im_low_s6;
+  reg [16:0] re_a_high_s6;
+  reg [16:0] re_b_high_s6;
+  reg [16:0] im_a_high_s6;
+  reg [16:0] im_b_high_s6;
+
+  always @(posedge clk) begin
+    re_low_s6    <= {2'b00, product_rr_s5[15:0]} + {2'b00, ~product_ii_s5[15:0]} +
+        {2'b00, round_half} + 18'd1;
+    im_low_s6    <= {2'b00, product_ri_s5[15:0]} + {2'b00, product_ir_s5[15:0]} +
+        {2'b00, round_half};
+    re_a_high_s6 <= {product_rr_s5[2*IN_W-1], product_rr_s5[2*IN_W-1:16]};
+    re_b_high_s6 <= ~{product_ii_s5[2*IN_W-1], product_ii_s5[2*IN_W-1:16]};
+    im_a_high_s6 <= {product_ri_s5[2*IN_W-1], product_ri_s5[2*IN_W-1:16]};
+    im_b_high_s6 <= {product_ir_s5[2*IN_W-1], product_ir_s5[2*IN_W-1:16]};
+  end
+
+  reg signed [PROD_W-1:0] rounded_re_s7;
+  reg signed [PROD_W-1:0] rounded_im_s7;
+
+  always @(posedge clk) begin
+    rounded_re_s7 <= {re_a_high_s6 + re_b_high_s6 + {15'd0, re_low_s6[17:16]}, re_low_s6[15:0]};
+    rounded_im_s7 <= {im_a_high_s6 + im_b_high_s6 + {15'd0, im_low_s6[17:16]}, im_low_s6[15:0]};
   end
 
   function [OUT_W-1:0] clip;
@@ -203,17 +308,18 @@ module jnd_acq_prod #(
     end
   endfunction
 
-  wire signed [PROD_W-1:0] sum_re = {product_rr_s4[2*IN_W-1], product_rr_s4} -
-      {product_ii_s4[2*IN_W-1], product_ii_s4};
-  wire signed [PROD_W-1:0] sum_im = {product_ri_s4[2*IN_W-1], product_ri_s4} +
-      {product_ir_s4[2*IN_W-1], product_ir_s4};
+  reg signed [PROD_W-1:0] shifted_re_s8;
+  reg signed [PROD_W-1:0] shifted_im_s8;
 
   always @(posedge clk) begin
-    prod_fft_re <= clip(sum_re);
-    prod_fft_im <= clip(sum_im);
+    shifted_re_s8 <= rounded_re_s7 >>> round_shift;
+    shifted_im_s8 <= rounded_im_s7 >>> round_shift;
+    prod_fft_re   <= clip(shifted_re_s8);
+    prod_fft_im   <= clip(shifted_im_s8);
   end
 
-  assign prod_busy = dif_out_valid || search_s1 || search_s2 || search_s3 || search_s4 || prod_fft_valid ||
+  assign prod_busy = dif_out_valid || search_s1 || search_s2 || search_s3 || search_s4 || search_s5 ||
+      search_s6 || search_s7 || search_s8 || prod_fft_valid ||
       prod_cache_wr_valid;
 
 endmodule

@@ -108,33 +108,46 @@ module jnd_acq_snap (
     end
   end
 
-  // Integrate and dump under the fractional NCO
+  // Integrate and dump under the fractional NCO. A sample has eight cycles,
+  // so the NCO step and the sum take one cycle each.
   reg signed [SUM_W-1:0] sum_i;
   reg signed [SUM_W-1:0] sum_q;
   reg        [     30:0] nco_phase;
+  reg                    add_s2;
   reg                    dump_s2;
-  reg signed [SUM_W-1:0] dump_i_s2;
-  reg signed [SUM_W-1:0] dump_q_s2;
-  wire signed [SUM_W-1:0] sum_i_next = sum_i + {{(SUM_W - CS_W) {sample_i_s1[CS_W-1]}}, sample_i_s1};
-  wire signed [SUM_W-1:0] sum_q_next = sum_q + {{(SUM_W - CS_W) {sample_q_s1[CS_W-1]}}, sample_q_s1};
+  reg signed [  CS_W-1:0] sample_i_s2;
+  reg signed [  CS_W-1:0] sample_q_s2;
+  reg                    dump_s3;
+  reg signed [SUM_W-1:0] dump_i_s3;
+  reg signed [SUM_W-1:0] dump_q_s3;
   wire [31:0] nco_next = {1'b0, nco_phase} + ctl_snap_rate;
+  wire signed [SUM_W-1:0] sum_i_next = sum_i + {{(SUM_W - CS_W) {sample_i_s2[CS_W-1]}}, sample_i_s2};
+  wire signed [SUM_W-1:0] sum_q_next = sum_q + {{(SUM_W - CS_W) {sample_q_s2[CS_W-1]}}, sample_q_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      nco_phase <= 31'd0;
+      add_s2    <= 1'b0;
+      dump_s2   <= 1'b0;
       sum_i     <= {SUM_W{1'b0}};
       sum_q     <= {SUM_W{1'b0}};
-      nco_phase <= 31'd0;
-      dump_s2   <= 1'b0;
+      dump_s3   <= 1'b0;
     end else if (ctl_snap_start) begin
+      nco_phase <= 31'd0;
+      add_s2    <= 1'b0;
+      dump_s2   <= 1'b0;
       sum_i     <= {SUM_W{1'b0}};
       sum_q     <= {SUM_W{1'b0}};
-      nco_phase <= 31'd0;
-      dump_s2   <= 1'b0;
+      dump_s3   <= 1'b0;
     end else begin
+      add_s2  <= sample_s1;
       dump_s2 <= sample_s1 && nco_next[31];
+      dump_s3 <= add_s2 && dump_s2;
       if (sample_s1) begin
         nco_phase <= nco_next[30:0];
-        if (nco_next[31]) begin
+      end
+      if (add_s2) begin
+        if (dump_s2) begin
           sum_i <= {SUM_W{1'b0}};
           sum_q <= {SUM_W{1'b0}};
         end else begin
@@ -146,9 +159,11 @@ module jnd_acq_snap (
   end
 
   always @(posedge clk) begin
-    if (sample_s1) begin
-      dump_i_s2 <= sum_i_next;
-      dump_q_s2 <= sum_q_next;
+    sample_i_s2 <= sample_i_s1;
+    sample_q_s2 <= sample_q_s1;
+    if (add_s2) begin
+      dump_i_s3 <= sum_i_next;
+      dump_q_s3 <= sum_q_next;
     end
   end
 
@@ -173,42 +188,42 @@ module jnd_acq_snap (
     end
   endfunction
 
-  reg        point_s3;
-  reg [ 7:0] point_s3_value;
+  reg        point_s4;
+  reg [ 7:0] point_s4_value;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      point_s3 <= 1'b0;
+      point_s4 <= 1'b0;
     end else begin
-      point_s3 <= dump_s2 && !ctl_snap_stop;
+      point_s4 <= dump_s3 && !ctl_snap_stop;
     end
   end
 
   always @(posedge clk) begin
-    if (dump_s2) begin
-      point_s3_value <= {quantize(dump_q_s2, ctl_snap_quant), quantize(dump_i_s2, ctl_snap_quant)};
+    if (dump_s3) begin
+      point_s4_value <= {quantize(dump_q_s3, ctl_snap_quant), quantize(dump_i_s3, ctl_snap_quant)};
     end
   end
 
   // Packing: point p goes to byte p mod 4 of word p / 4
   reg [17:0] point_count;
   reg [23:0] pack_word;
-  reg        write_s4;
-  reg [14:0] write_addr_s4;
-  reg [31:0] write_data_s4;
+  reg        write_s5;
+  reg [14:0] write_addr_s5;
+  reg [31:0] write_data_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       point_count <= 18'd0;
       snap_done   <= 1'b0;
-      write_s4    <= 1'b0;
+      write_s5    <= 1'b0;
     end else if (ctl_snap_start) begin
       point_count <= 18'd0;
       snap_done   <= 1'b0;
-      write_s4    <= 1'b0;
+      write_s5    <= 1'b0;
     end else begin
-      write_s4 <= point_s3 && (point_count[1:0] == 2'd3);
-      if (point_s3) begin
+      write_s5 <= point_s4 && (point_count[1:0] == 2'd3);
+      if (point_s4) begin
         point_count <= point_count + 18'd1;
         if (point_count + 18'd1 == ctl_snap_points) begin
           snap_done <= 1'b1;
@@ -218,14 +233,14 @@ module jnd_acq_snap (
   end
 
   always @(posedge clk) begin
-    if (point_s3) begin
+    if (point_s4) begin
       case (point_count[1:0])
-        2'd0: pack_word[7:0] <= point_s3_value;
-        2'd1: pack_word[15:8] <= point_s3_value;
-        2'd2: pack_word[23:16] <= point_s3_value;
+        2'd0: pack_word[7:0] <= point_s4_value;
+        2'd1: pack_word[15:8] <= point_s4_value;
+        2'd2: pack_word[23:16] <= point_s4_value;
         default: begin
-          write_addr_s4 <= point_count[16:2];
-          write_data_s4 <= {point_s3_value, pack_word};
+          write_addr_s5 <= point_count[16:2];
+          write_data_s5 <= {point_s4_value, pack_word};
         end
       endcase
     end
@@ -240,10 +255,10 @@ module jnd_acq_snap (
       .DEPTH(WORD_DEPTH)
   ) u_ram (
       .clk      (clk),
-      .ram_en   (write_s4 || feed_rd_valid),
-      .ram_we   (write_s4),
-      .ram_addr (write_s4 ? write_addr_s4 : feed_rd_addr),
-      .ram_wdata(write_data_s4),
+      .ram_en   (write_s5 || feed_rd_valid),
+      .ram_we   (write_s5),
+      .ram_addr (write_s5 ? write_addr_s5 : feed_rd_addr),
+      .ram_wdata(write_data_s5),
       .ram_rdata(ram_rdata)
   );
 
@@ -251,7 +266,7 @@ module jnd_acq_snap (
     if (!rst_n) begin
       read_s1 <= 1'b0;
     end else begin
-      read_s1 <= feed_rd_valid && !write_s4;
+      read_s1 <= feed_rd_valid && !write_s5;
     end
   end
 
