@@ -12,5 +12,7 @@ checkers/jnd_axil_chk.sv
 checkers/jnd_axi_wr_chk.sv
 checkers/jnd_dma_chk.sv
 checkers/jnd_top_chk.sv
+checkers/jnd_acq_fft_chk.sv
+checkers/jnd_acq_chk.sv
 checkers/jnd_lib_binds.sv
 checkers/jnd_binds.sv

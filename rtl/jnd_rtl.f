@@ -28,4 +28,5 @@ host/jnd_host_axil.v
 host/jnd_host.v
 host/jnd_dma_queue.v
 host/jnd_dma.v
+-F jnd_acq.f
 top/jnd_top.v

@@ -263,3 +263,69 @@ bind jnd_top jnd_top_chk #(
     .tb_epoch_tick   (tb_epoch_tick),
     .tb_sample_count (tb_sample_count)
 );
+
+bind jnd_acq_fft_dif jnd_acq_fft_chk #(
+    .LOG2N_MAX  (LOG2N_MAX),
+    .BIT_REVERSE(1)
+) u_fft_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fft_log2n    (fft_log2n),
+    .fft_in_valid (fft_in_valid),
+    .fft_flush    (fft_flush),
+    .fft_out_valid(fft_out_valid),
+    .fft_out_index(fft_out_index),
+    .fft_out_first(fft_out_first),
+    .fft_out_last (fft_out_last),
+    .fft_busy     (fft_busy)
+);
+
+bind jnd_acq_fft_dit jnd_acq_fft_chk #(
+    .LOG2N_MAX  (LOG2N_MAX),
+    .BIT_REVERSE(0)
+) u_fft_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fft_log2n    (fft_log2n),
+    .fft_in_valid (fft_in_valid),
+    .fft_flush    (fft_flush),
+    .fft_out_valid(fft_out_valid),
+    .fft_out_index(fft_out_index),
+    .fft_out_first(fft_out_first),
+    .fft_out_last (fft_out_last),
+    .fft_busy     (fft_busy)
+);
+
+bind jnd_acq jnd_acq_chk u_acq_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .unit_req_valid  (unit_req_valid),
+    .unit_req_sel    (unit_req_sel),
+    .acq_rsp_valid   (acq_rsp_valid),
+    .regs_fifo_level (regs_fifo_level),
+    .fifo_write      (u_regs.fifo_write),
+    .ctl_fifo_pop    (ctl_fifo_pop),
+    .ctl_busy        (ctl_busy),
+    .acq_mc_req_valid(acq_mc_req_valid),
+    .acq_mc_req_addr (acq_mc_req_addr),
+    .acq_mc_req_ready(acq_mc_req_ready),
+    .acq_mc_rsp_valid(acq_mc_rsp_valid),
+    .acq_ho_valid    (acq_ho_valid),
+    .acq_ho_ch       (acq_ho_ch),
+    .acq_ho_words    (acq_ho_words),
+    .host_ho_done    (host_ho_done),
+    .acq_valid       (acq_valid),
+    .acq_data        (acq_data),
+    .feed_fft_valid  (feed_fft_valid),
+    .ctl_dif_flush   (ctl_dif_flush),
+    .prod_fft_valid  (prod_fft_valid),
+    .ctl_dit_flush   (ctl_dit_flush),
+    .snap_write      (u_snap.write_s5),
+    .feed_rd_valid   (feed_rd_valid),
+    .cache_write     (prod_cache_wr_valid),
+    .cache_read      (prod_cache_rd_valid),
+    .sum_read        (u_accum.pair_read),
+    .sum_write       (u_accum.pair_r3),
+    .mag_valid       (u_accum.mag_valid),
+    .mag_lag         (u_accum.mag_lag)
+);

@@ -376,6 +376,8 @@ module jnd_top #(
   wire                    mc_host_write_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The acquisition port stays idle until the engine is wired in
+  /* verilator lint_off PINCONNECTEMPTY */
   jnd_code_ram #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_code_ram (
@@ -414,8 +416,15 @@ module jnd_top #(
       .host_sc_ready      (host_sc_ready),
       .host_sc_rsp_valid  (host_sc_rsp_valid),
       .host_sc_rdata      (host_sc_rdata),
+      .acq_mc_req_valid   (1'b0),
+      .acq_mc_req_addr    ({MCODE_ADDR_W{1'b0}}),
+      .acq_mc_req_tag     (5'd0),
+      .acq_mc_req_ready   (),
+      .acq_mc_rsp_valid   (),
+      .acq_mc_rsp_data    (),
       .mc_host_write_event(mc_host_write_event)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Loop processor
   wire                 sym_valid;
