@@ -42,7 +42,7 @@ exist yet says so.
      - An armed channel counted as idle, so a second handoff or a host start overwrote it.
      - medium
      - Idle, armed and active states. Armed is busy, and host shadow writes during a handoff load answer SLVERR.
-     - ``engine_start_lead``, ``top_channel_commands`` for the host side. Handoff is not built yet.
+     - ``engine_start_lead``, ``top_channel_commands`` for the host side. At the acquisition unit, ``acq_unit_regs`` checks that a busy or refused target is reported in the record. A handoff through the host at the top level has not been run yet.
    * - DR-6
      - Strobe phases changed at every reset without trace.
      - medium
@@ -67,7 +67,7 @@ exist yet says so.
      - One N-word buffer could not give the second peak of an early winning cell.
      - medium
      - Per-cell peak and a rerun of the winning cell.
-     - Acquisition is not built yet. The case is in the test plan.
+     - ``acq_unit_search`` (the winner is the second cell of fourteen, and its peak and second peak match NumPy within 0.5 dB). Not yet run at the top level.
    * - DR-11
      - The jitter test's own sampling error was about 8% of a 15% window.
      - medium
@@ -77,7 +77,7 @@ exist yet says so.
      - The code-FFT cache stayed valid after the memory-code RAM was rewritten.
      - low
      - Any host write to the memory-code RAM invalidates the cache.
-     - Acquisition is not built yet. The invalidation pulse exists in the code RAM.
+     - ``acq_unit_cache`` (a code-RAM write between two requests for one memory code forces a new transform, whose surface matches the new code). Not yet run at the top level.
    * - DR-13
      - A channel that never dumps could never be reprogrammed.
      - low
@@ -91,8 +91,8 @@ exist yet says so.
    * - DR-15
      - A 32,768-point acquisition of L5-I whose snapshot starts halfway through secondary chip 5 has a reversal in the middle of every segment. The true peak cancels and side peaks about 740 Hz away pass the test.
      - high
-     - Each segment will span two primary periods with the replica zero-padded over the second, only one period of lags is searched, and segments step by one period.
-     - Acquisition is not built yet. The case is in the test plan.
+     - Each segment spans two primary periods with the replica zero-padded over the second, only one period of lags is searched, and segments step by one period.
+     - Built as specified. The L5-I case at 32,768 points has not been run on the engine yet (it needs the engine in the top).
    * - DR-16
      - A two-quadrant PLL that locked at 180 degrees reads about plus or minus pi after wipe-on, and the loop is kicked half a cycle as integration lengthens.
      - high

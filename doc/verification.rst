@@ -358,7 +358,11 @@ and the model follow the choice below.
 Planned tests for units not built yet
 -------------------------------------
 
-These cases are fixed now so that the units are built against them.
+These cases are fixed now so that the units are built against them. The
+acquisition engine is built and has a bench of its own (``doc/units/acq.rst``,
+Verification), which covers DR-10 and DR-12 at the unit and reports a busy or
+refused handoff target. The top-level cases below still wait for the engine
+in the top.
 
 .. list-table::
    :header-rows: 1

@@ -180,10 +180,11 @@ drain with flush steps only when nothing else comes.
      - N - 1 steps + 80
      - 10-bit input, 16-bit output, ``fft(x) * 2^-(log2 N - 6)``
    * - Product
-     - 9
-     - Cache read at ``(k - s) mod N`` and its register, 16 x 8 partial
-       products, the four real products, their sums with the rounding half in
-       two halves, the shift, and the clip to 12 bits
+     - 11
+     - Cache read at ``(k - s) mod N`` and its register, a copy of the
+       operands for each real product, 8 x 8 byte products, cross terms, the
+       four real products, their sums with the rounding half in two halves,
+       the shift, and the clip to 12 bits
    * - Inverse FFT
      - N - 1 steps + 80
      - 12-bit input, 16-bit output, ``N ifft(X) * 2^-(log2 N - 4)``

@@ -101,8 +101,10 @@ module jnd_acq_ctl (
   reg         drain_dif;
   reg         drain_dit;
 
-  // Coarse range: the first and the last shift inside -N/2 .. N/2-1, the
-  // product and the sum in cycles of their own
+  // Coarse range: the first and the last shift inside -N/2 .. N/2-1, with
+  // the operands, the product and the sum in cycles of their own
+  reg signed [ 8:0] coarse_steps_q;
+  reg signed [15:0] coarse_step_q;
   reg signed [24:0] coarse_span;
   reg signed [24:0] coarse_last;
   wire signed [15:0] coarse_first = req_coarse[15:0];
@@ -114,8 +116,12 @@ module jnd_acq_ctl (
       (coarse_last >= -coarse_half) && (coarse_last < coarse_half);
 
   always @(posedge clk) begin
+    if (state == ST_READ) begin
+      coarse_steps_q <= coarse_steps;
+      coarse_step_q  <= coarse_step;
+    end
     if (state == ST_CHECK) begin
-      coarse_span <= coarse_steps * coarse_step;
+      coarse_span <= coarse_steps_q * coarse_step_q;
     end
     if (state == ST_CHECK_SUM) begin
       coarse_last <= {{9{coarse_first[15]}}, coarse_first} + coarse_span;

@@ -135,6 +135,8 @@ module jnd_acq_prod #(
   reg        search_s6;
   reg        search_s7;
   reg        search_s8;
+  reg        search_s9;
+  reg        search_s10;
   reg [15:0] point_re_s1;
   reg [15:0] point_im_s1;
   reg [15:0] point_re_s2;
@@ -153,6 +155,8 @@ module jnd_acq_prod #(
       search_s6           <= 1'b0;
       search_s7           <= 1'b0;
       search_s8           <= 1'b0;
+      search_s9           <= 1'b0;
+      search_s10          <= 1'b0;
       prod_fft_valid      <= 1'b0;
       prod_desc_valid     <= 1'b0;
     end else begin
@@ -165,7 +169,9 @@ module jnd_acq_prod #(
       search_s6           <= search_s5;
       search_s7           <= search_s6;
       search_s8           <= search_s7;
-      prod_fft_valid      <= search_s8;
+      search_s9           <= search_s8;
+      search_s10          <= search_s9;
+      prod_fft_valid      <= search_s10;
       prod_desc_valid     <= point_search && dif_out_first;
     end
   end
@@ -185,69 +191,61 @@ module jnd_acq_prod #(
     point_im_s3 <= point_im_s2;
   end
 
-  // Complex product with the stored conjugate. Each real product is made of
-  // a 16 x 8 product with the low byte of the code, unsigned, and one with the
-  // high byte, signed, because a whole 16 x 16 product missed the clock.
+  // Complex product with the stored conjugate. Each real product is built
+  // from four 8 x 8 byte products, because a 16 x 16 product, and even a
+  // 16 x 8 one, missed the clock. Each product first takes its own copy of its
+  // operands, because the code's sign bit alone fed 34 inputs.
   wire signed [IN_W-1:0] code_re = cache_rd_data[IN_W-1:0];
   wire signed [IN_W-1:0] code_im = cache_rd_data[2*IN_W-1:IN_W];
-  wire signed [IN_W-1:0] data_re = point_re_s3;
-  wire signed [IN_W-1:0] data_im = point_im_s3;
+  reg [IN_W-1:0] data_s4 [0:3];
+  reg [IN_W-1:0] code_s4 [0:3];
 
-  function signed [IN_W+8:0] times_low;
-    input signed [IN_W-1:0] data;
-    input [7:0] code_low;
-    begin
-      times_low = data * $signed({1'b0, code_low});
-    end
-  endfunction
-
-  function signed [IN_W+7:0] times_high;
-    input signed [IN_W-1:0] data;
-    input signed [7:0] code_high;
-    begin
-      times_high = data * code_high;
-    end
-  endfunction
-
-  reg signed [IN_W+8:0] rr_low_s4;
-  reg signed [IN_W+7:0] rr_high_s4;
-  reg signed [IN_W+8:0] ii_low_s4;
-  reg signed [IN_W+7:0] ii_high_s4;
-  reg signed [IN_W+8:0] ri_low_s4;
-  reg signed [IN_W+7:0] ri_high_s4;
-  reg signed [IN_W+8:0] ir_low_s4;
-  reg signed [IN_W+7:0] ir_high_s4;
-
+  // Products 0 to 3: re x re, im x im, re x im, im x re
   always @(posedge clk) begin
-    rr_low_s4  <= times_low(data_re, code_re[7:0]);
-    rr_high_s4 <= times_high(data_re, code_re[15:8]);
-    ii_low_s4  <= times_low(data_im, code_im[7:0]);
-    ii_high_s4 <= times_high(data_im, code_im[15:8]);
-    ri_low_s4  <= times_low(data_re, code_im[7:0]);
-    ri_high_s4 <= times_high(data_re, code_im[15:8]);
-    ir_low_s4  <= times_low(data_im, code_re[7:0]);
-    ir_high_s4 <= times_high(data_im, code_re[15:8]);
+    data_s4[0] <= point_re_s3;
+    code_s4[0] <= code_re;
+    data_s4[1] <= point_im_s3;
+    code_s4[1] <= code_im;
+    data_s4[2] <= point_re_s3;
+    code_s4[2] <= code_im;
+    data_s4[3] <= point_im_s3;
+    code_s4[3] <= code_re;
   end
 
-  function signed [2*IN_W-1:0] join_bytes;
-    input signed [IN_W+8:0] low;
-    input signed [IN_W+7:0] high;
-    begin
-      join_bytes = {{(IN_W - 9) {low[IN_W+8]}}, low} + {high, 8'd0};
-    end
-  endfunction
-
-  reg signed [2*IN_W-1:0] product_rr_s5;
-  reg signed [2*IN_W-1:0] product_ii_s5;
-  reg signed [2*IN_W-1:0] product_ri_s5;
-  reg signed [2*IN_W-1:0] product_ir_s5;
+  // Byte products: the high bytes are signed, the low ones unsigned
+  reg signed [15:0] high_high_s5 [0:3];
+  reg signed [17:0] high_low_s5  [0:3];
+  reg signed [17:0] low_high_s5  [0:3];
+  reg        [15:0] low_low_s5   [0:3];
+  integer product;
 
   always @(posedge clk) begin
-    product_rr_s5 <= join_bytes(rr_low_s4, rr_high_s4);
-    product_ii_s5 <= join_bytes(ii_low_s4, ii_high_s4);
-    product_ri_s5 <= join_bytes(ri_low_s4, ri_high_s4);
-    product_ir_s5 <= join_bytes(ir_low_s4, ir_high_s4);
+    for (product = 0; product < 4; product = product + 1) begin
+      high_high_s5[product] <= $signed(data_s4[product][15:8]) * $signed(code_s4[product][15:8]);
+      high_low_s5[product]  <= $signed(data_s4[product][15:8]) * $signed({1'b0, code_s4[product][7:0]});
+      low_high_s5[product]  <= $signed({1'b0, data_s4[product][7:0]}) * $signed(code_s4[product][15:8]);
+      low_low_s5[product]   <= data_s4[product][7:0] * code_s4[product][7:0];
+    end
   end
+
+  // Cross terms, then the whole products
+  reg signed [18:0] cross_s6 [0:3];
+  reg        [31:0] outer_s6 [0:3];
+  reg signed [2*IN_W-1:0] product_s7 [0:3];
+
+  always @(posedge clk) begin
+    for (product = 0; product < 4; product = product + 1) begin
+      cross_s6[product]   <= {high_low_s5[product][17], high_low_s5[product]} +
+          {low_high_s5[product][17], low_high_s5[product]};
+      outer_s6[product]   <= {high_high_s5[product], low_low_s5[product]};
+      product_s7[product] <= outer_s6[product] + {{5{cross_s6[product][18]}}, cross_s6[product], 8'd0};
+    end
+  end
+
+  wire signed [2*IN_W-1:0] product_rr_s7 = product_s7[0];
+  wire signed [2*IN_W-1:0] product_ii_s7 = product_s7[1];
+  wire signed [2*IN_W-1:0] product_ri_s7 = product_s7[2];
+  wire signed [2*IN_W-1:0] product_ir_s7 = product_s7[3];
 
   // Sums, then rounded down and clipped to the inverse input. The shift
   // leaves noise-like products at 1/32 (up to 16,384 points) or 1/16 of full
@@ -269,30 +267,30 @@ module jnd_acq_prod #(
   wire [15:0] round_half = 16'd1 << (round_shift - 3'd1);
 
   // Low halves with the rounding half, and the subtraction's carry in
-  reg [17:0] re_low_s6;
-  reg [17:0] im_low_s6;
-  reg [16:0] re_a_high_s6;
-  reg [16:0] re_b_high_s6;
-  reg [16:0] im_a_high_s6;
-  reg [16:0] im_b_high_s6;
+  reg [17:0] re_low_s8;
+  reg [17:0] im_low_s8;
+  reg [16:0] re_a_high_s8;
+  reg [16:0] re_b_high_s8;
+  reg [16:0] im_a_high_s8;
+  reg [16:0] im_b_high_s8;
 
   always @(posedge clk) begin
-    re_low_s6    <= {2'b00, product_rr_s5[15:0]} + {2'b00, ~product_ii_s5[15:0]} +
+    re_low_s8    <= {2'b00, product_rr_s7[15:0]} + {2'b00, ~product_ii_s7[15:0]} +
         {2'b00, round_half} + 18'd1;
-    im_low_s6    <= {2'b00, product_ri_s5[15:0]} + {2'b00, product_ir_s5[15:0]} +
+    im_low_s8    <= {2'b00, product_ri_s7[15:0]} + {2'b00, product_ir_s7[15:0]} +
         {2'b00, round_half};
-    re_a_high_s6 <= {product_rr_s5[2*IN_W-1], product_rr_s5[2*IN_W-1:16]};
-    re_b_high_s6 <= ~{product_ii_s5[2*IN_W-1], product_ii_s5[2*IN_W-1:16]};
-    im_a_high_s6 <= {product_ri_s5[2*IN_W-1], product_ri_s5[2*IN_W-1:16]};
-    im_b_high_s6 <= {product_ir_s5[2*IN_W-1], product_ir_s5[2*IN_W-1:16]};
+    re_a_high_s8 <= {product_rr_s7[2*IN_W-1], product_rr_s7[2*IN_W-1:16]};
+    re_b_high_s8 <= ~{product_ii_s7[2*IN_W-1], product_ii_s7[2*IN_W-1:16]};
+    im_a_high_s8 <= {product_ri_s7[2*IN_W-1], product_ri_s7[2*IN_W-1:16]};
+    im_b_high_s8 <= {product_ir_s7[2*IN_W-1], product_ir_s7[2*IN_W-1:16]};
   end
 
-  reg signed [PROD_W-1:0] rounded_re_s7;
-  reg signed [PROD_W-1:0] rounded_im_s7;
+  reg signed [PROD_W-1:0] rounded_re_s9;
+  reg signed [PROD_W-1:0] rounded_im_s9;
 
   always @(posedge clk) begin
-    rounded_re_s7 <= {re_a_high_s6 + re_b_high_s6 + {15'd0, re_low_s6[17:16]}, re_low_s6[15:0]};
-    rounded_im_s7 <= {im_a_high_s6 + im_b_high_s6 + {15'd0, im_low_s6[17:16]}, im_low_s6[15:0]};
+    rounded_re_s9 <= {re_a_high_s8 + re_b_high_s8 + {15'd0, re_low_s8[17:16]}, re_low_s8[15:0]};
+    rounded_im_s9 <= {im_a_high_s8 + im_b_high_s8 + {15'd0, im_low_s8[17:16]}, im_low_s8[15:0]};
   end
 
   function [OUT_W-1:0] clip;
@@ -308,18 +306,18 @@ module jnd_acq_prod #(
     end
   endfunction
 
-  reg signed [PROD_W-1:0] shifted_re_s8;
-  reg signed [PROD_W-1:0] shifted_im_s8;
+  reg signed [PROD_W-1:0] shifted_re_s10;
+  reg signed [PROD_W-1:0] shifted_im_s10;
 
   always @(posedge clk) begin
-    shifted_re_s8 <= rounded_re_s7 >>> round_shift;
-    shifted_im_s8 <= rounded_im_s7 >>> round_shift;
-    prod_fft_re   <= clip(shifted_re_s8);
-    prod_fft_im   <= clip(shifted_im_s8);
+    shifted_re_s10 <= rounded_re_s9 >>> round_shift;
+    shifted_im_s10 <= rounded_im_s9 >>> round_shift;
+    prod_fft_re   <= clip(shifted_re_s10);
+    prod_fft_im   <= clip(shifted_im_s10);
   end
 
   assign prod_busy = dif_out_valid || search_s1 || search_s2 || search_s3 || search_s4 || search_s5 ||
-      search_s6 || search_s7 || search_s8 || prod_fft_valid ||
+      search_s6 || search_s7 || search_s8 || search_s9 || search_s10 || prod_fft_valid ||
       prod_cache_wr_valid;
 
 endmodule

@@ -51,7 +51,6 @@ module jnd_acq_snap (
       snap_ticks_left <= 2'd0;
       snap_run        <= 1'b0;
       snap_busy       <= 1'b0;
-      snap_stamp      <= 64'd0;
     end else if (ctl_snap_stop) begin
       snap_armed <= 1'b0;
       snap_run   <= 1'b0;
@@ -61,7 +60,6 @@ module jnd_acq_snap (
       snap_ticks_left <= 2'd2;
       snap_run        <= 1'b0;
       snap_busy       <= 1'b1;
-      snap_stamp      <= tb_sample_count + 64'd2;
     end else begin
       if (snap_armed && tb_tick) begin
         snap_ticks_left <= snap_ticks_left - 2'd1;
@@ -74,6 +72,36 @@ module jnd_acq_snap (
         snap_run  <= 1'b0;
         snap_busy <= 1'b0;
       end
+    end
+  end
+
+  // Stamp: the count at the start plus two, added over two cycles in halves
+  // because a 64-bit add missed the clock. It is ready long before the
+  // second tick.
+  reg [63:0] stamp_base;
+  reg        stamp_low_s1;
+  reg        stamp_high_s2;
+  reg        stamp_carry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_low_s1  <= 1'b0;
+      stamp_high_s2 <= 1'b0;
+    end else begin
+      stamp_low_s1  <= ctl_snap_start;
+      stamp_high_s2 <= stamp_low_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctl_snap_start) begin
+      stamp_base <= tb_sample_count;
+    end
+    if (stamp_low_s1) begin
+      {stamp_carry, snap_stamp[31:0]} <= {1'b0, stamp_base[31:0]} + 33'd2;
+    end
+    if (stamp_high_s2) begin
+      snap_stamp[63:32] <= stamp_base[63:32] + {31'd0, stamp_carry};
     end
   end
 
