@@ -45,8 +45,7 @@ module jnd_acq #(
 
     // Result records to DMA queue 2
     output wire         acq_valid,
-    output wire [255:0] acq_data,
-    output wire         acq_busy
+    output wire [255:0] acq_data
 );
 
   `include "jnd_defs.vh"
@@ -241,8 +240,6 @@ module jnd_acq #(
       .ctl_rec_stamp     (ctl_rec_stamp),
       .ctl_rec_cached    (ctl_rec_cached)
   );
-
-  assign acq_busy = ctl_busy;
 
   // Resampler and snapshot
   wire        feed_rd_valid;

@@ -123,7 +123,11 @@ module jnd_acq_regs #(
         stage_word[word_index] <= 32'd0;
       end
     end else if (rq_valid_s1 && rq_write_s1 && rq_staging) begin
-      stage_word[rq_word] <= rq_wdata_s1 & word_mask(rq_word);
+      for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
+        if (rq_word == word_index[4:0]) begin
+          stage_word[word_index] <= rq_wdata_s1 & word_mask(rq_word);
+        end
+      end
     end
   end
 
@@ -181,9 +185,11 @@ module jnd_acq_regs #(
   wire               fifo_write = rq_push_now && rq_push_ok && !ctl_fifo_pop;
   wire               rq_push_done = rq_push_now && !(rq_push_ok && ctl_fifo_pop);
 
+  integer fill_index;
+
   always @(*) begin
-    for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
-      fifo_wdata[32*word_index+:32] = stage_word[word_index];
+    for (fill_index = 0; fill_index < WORDS; fill_index = fill_index + 1) begin
+      fifo_wdata[32*fill_index+:32] = stage_word[fill_index];
     end
     fifo_wdata[ENTRY_W-1-:ACQ_SEQ_W] = rq_next_seq;
   end
@@ -292,11 +298,16 @@ module jnd_acq_regs #(
 
   // Read data of the plain registers
   reg [31:0] rq_rdata;
+  integer read_index;
 
   always @(*) begin
     rq_rdata = 32'd0;
     if (rq_staging) begin
-      rq_rdata = stage_word[rq_word];
+      for (read_index = 0; read_index < WORDS; read_index = read_index + 1) begin
+        if (rq_word == read_index[4:0]) begin
+          rq_rdata = stage_word[read_index];
+        end
+      end
     end else begin
       case (rq_addr_s1)
         ACQ_TPL_ADDR: rq_rdata = {{(32 - ACQ_TPL_ADDR_W) {1'b0}}, tpl_addr};

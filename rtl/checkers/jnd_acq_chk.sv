@@ -49,11 +49,11 @@ module jnd_acq_chk (
 
   // Request FIFO
   a_fifo_level :
-  assert property (regs_fifo_level <= ACQ_FIFO_DEPTH)
+  assert property (int'(regs_fifo_level) <= ACQ_FIFO_DEPTH)
   else $error("acq %m: FIFO level %0d", regs_fifo_level);
 
   a_fifo_no_overflow :
-  assert property (fifo_write |-> regs_fifo_level < ACQ_FIFO_DEPTH || ctl_fifo_pop)
+  assert property (fifo_write |-> int'(regs_fifo_level) < ACQ_FIFO_DEPTH || ctl_fifo_pop)
   else $error("acq %m: push into a full FIFO");
 
   a_fifo_no_underflow :

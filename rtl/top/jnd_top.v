@@ -384,13 +384,14 @@ module jnd_top #(
   wire                    host_sc_ready;
   wire                    host_sc_rsp_valid;
   wire [SCODE_WORD_W-1:0] host_sc_rdata;
-  // Invalidates the acquisition code-FFT cache once acquisition is built
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                    mc_host_write_event;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    acq_mc_req_valid;
+  wire [MCODE_ADDR_W-1:0] acq_mc_req_addr;
+  wire [             4:0] acq_mc_req_tag;
+  wire                    acq_mc_req_ready;
+  wire                    acq_mc_rsp_valid;
+  wire [MCODE_WORD_W-1:0] acq_mc_rsp_data;
 
-  // The acquisition port stays idle until the engine is wired in
-  /* verilator lint_off PINCONNECTEMPTY */
   jnd_code_ram #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_code_ram (
@@ -429,15 +430,14 @@ module jnd_top #(
       .host_sc_ready      (host_sc_ready),
       .host_sc_rsp_valid  (host_sc_rsp_valid),
       .host_sc_rdata      (host_sc_rdata),
-      .acq_mc_req_valid   (1'b0),
-      .acq_mc_req_addr    ({MCODE_ADDR_W{1'b0}}),
-      .acq_mc_req_tag     (5'd0),
-      .acq_mc_req_ready   (),
-      .acq_mc_rsp_valid   (),
-      .acq_mc_rsp_data    (),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (acq_mc_req_tag),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
       .mc_host_write_event(mc_host_write_event)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Loop processor
   wire                 sym_valid;
@@ -529,20 +529,69 @@ module jnd_top #(
   localparam integer NOTCH_BUILT = 0;
   localparam integer CODELESS_BUILT = 0;
 
-  // Outputs toward those units, read by nobody yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                   unit_req_valid;
   wire [ UNIT_SEL_W-1:0] unit_req_sel;
   wire                   unit_req_write;
   wire [            7:0] unit_req_addr;
   wire [           31:0] unit_req_wdata;
+  wire                   unit_rsp_valid;
+  wire                   unit_rsp_err;
+  wire [           31:0] unit_rsp_rdata;
   wire                   host_ho_done;
   wire [HO_RESULT_W-1:0] host_ho_result;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Acquisition engine
+  wire                   acq_rsp_valid;
+  wire                   acq_rsp_err;
+  wire [           31:0] acq_rsp_rdata;
+  wire                   acq_ho_valid;
+  wire [  CHANNEL_W-1:0] acq_ho_ch;
+  wire [          767:0] acq_ho_words;
+  wire                   acq_valid;
+  wire [          255:0] acq_data;
+
+  jnd_acq #(
+      .LOG2N_MAX(ACQ_LOG2N_MAX)
+  ) u_acq (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .tb_tick            (tb_tick),
+      .tb_sample_count    (tb_sample_count),
+      .cond_i             (cond_i),
+      .cond_q             (cond_q),
+      .cond_blank         (cond_blank),
+      .unit_req_valid     (unit_req_valid),
+      .unit_req_sel       (unit_req_sel),
+      .unit_req_write     (unit_req_write),
+      .unit_req_addr      (unit_req_addr),
+      .unit_req_wdata     (unit_req_wdata),
+      .acq_rsp_valid      (acq_rsp_valid),
+      .acq_rsp_err        (acq_rsp_err),
+      .acq_rsp_rdata      (acq_rsp_rdata),
+      .acq_ho_valid       (acq_ho_valid),
+      .acq_ho_ch          (acq_ho_ch),
+      .acq_ho_words       (acq_ho_words),
+      .host_ho_done       (host_ho_done),
+      .host_ho_result     (host_ho_result),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (acq_mc_req_tag),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
+      .mc_host_write_event(mc_host_write_event),
+      .acq_valid          (acq_valid),
+      .acq_data           (acq_data)
+  );
+
+  // Unit answers: only the addressed unit answers, so they are OR-ed
+  assign unit_rsp_valid = acq_rsp_valid;
+  assign unit_rsp_err   = acq_rsp_err;
+  assign unit_rsp_rdata = acq_rsp_rdata;
 
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
-      .ACQ_EN       (0),
+      .ACQ_EN       (1),
       .BLANKER_EN   (0),
       .NOTCH_EN     ((NOTCH_EN != 0 && NOTCH_BUILT != 0) ? 1 : 0),
       .CODELESS_EN  ((CODELESS_EN != 0 && CODELESS_BUILT != 0) ? 1 : 0),
@@ -652,12 +701,12 @@ module jnd_top #(
       .unit_req_write    (unit_req_write),
       .unit_req_addr     (unit_req_addr),
       .unit_req_wdata    (unit_req_wdata),
-      .unit_rsp_valid    (1'b0),
-      .unit_rsp_err      (1'b0),
-      .unit_rsp_rdata    (32'd0),
-      .acq_ho_valid      (1'b0),
-      .acq_ho_ch         ({CHANNEL_W{1'b0}}),
-      .acq_ho_words      (768'd0),
+      .unit_rsp_valid    (unit_rsp_valid),
+      .unit_rsp_err      (unit_rsp_err),
+      .unit_rsp_rdata    (unit_rsp_rdata),
+      .acq_ho_valid      (acq_ho_valid),
+      .acq_ho_ch         (acq_ho_ch),
+      .acq_ho_words      (acq_ho_words),
       .host_ho_done      (host_ho_done),
       .host_ho_result    (host_ho_result),
       .meas_drop         (meas_drop),
@@ -677,7 +726,7 @@ module jnd_top #(
       .dma_axi_error     (dma_axi_error)
   );
 
-  // DMA; the acquisition queue has its FIFO, and no producer until acquisition lands
+  // DMA
   jnd_dma #(
       .ACQ_STORAGE(1)
   ) u_dma (
@@ -689,8 +738,8 @@ module jnd_top #(
       .meas_ready      (meas_ready),
       .sym_valid       (sym_valid),
       .sym_data        (sym_data),
-      .acq_valid       (1'b0),
-      .acq_data        (256'd0),
+      .acq_valid       (acq_valid),
+      .acq_data        (acq_data),
       .host_q_base     (host_q_base),
       .host_q_size     (host_q_size),
       .host_q_read_idx (host_q_read_idx),

@@ -116,7 +116,6 @@ module tb_acq;
 
   logic         acq_valid;
   logic [255:0] acq_data;
-  logic         acq_busy;
   int           records = 0;
 
   jnd_acq #(
@@ -150,8 +149,7 @@ module tb_acq;
       .acq_mc_rsp_data    (acq_mc_rsp_data),
       .mc_host_write_event(mc_host_write_event),
       .acq_valid          (acq_valid),
-      .acq_data           (acq_data),
-      .acq_busy           (acq_busy)
+      .acq_data           (acq_data)
   );
 
   // Memory-code RAM model: random grants, the word two cycles after the grant
