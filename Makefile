@@ -14,7 +14,7 @@ PNR_TOP ?= jnd_cond
 FILTER ?=
 
 # Units whose mutants run in CI
-MUTANT_UNITS := timebase cond meas code engine loop host
+MUTANT_UNITS := timebase cond meas code engine loop host acq_regs acq_cache acq_prod acq_snap acq_code
 
 include tools/tools.mk
 include dv/bench/front/bench.mk

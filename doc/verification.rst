@@ -595,6 +595,46 @@ survivor.
      - datapath
      - killed
      - ``host_dma_s1``
+   * - M031
+     - acq_regs
+     - control
+     - killed (watchdog)
+     - ``acq_unit_regs``
+   * - M032
+     - acq_regs
+     - control
+     - killed by a new check (outputs low and known in reset)
+     - ``acq_unit_regs``
+   * - M033
+     - acq_cache
+     - control
+     - killed
+     - ``acq_unit_cache``
+   * - M034
+     - acq_prod
+     - datapath
+     - killed
+     - ``acq_unit_search``
+   * - M035
+     - acq_snap
+     - datapath
+     - equivalent, PDR proof that the point sums are read only after a start clears them (``dv/formal/acq_snap_sums.sby``)
+     - ``acq_unit_search`` (survives)
+   * - M036
+     - acq_code
+     - datapath
+     - killed after the bench's Gold code took a register-B start that is not all ones
+     - ``acq_unit_cache``
+
+Rows M031 to M036 were drawn later for the acquisition engine's own modules,
+with ``draw.sh`` and the same seed, two control rows from the control and
+register modules, one from the cache, two datapath rows from the datapath
+modules and one from the code replica, each with the unit bench test that
+exercises its module. Two survived their first run: M032 (a reset value of
+the unit bus answer) is now caught by a check that every output is low and
+known in reset, and M036 (a wrong stage mask on register B's start) by a
+start of register B that is not all ones. M035 is equivalent, and its proof
+is a job of ``make formal``.
 
 The four new tests check points that the older ones left open. The first AGC
 window after a reset, with ``COND_CTRL`` never written, must count from empty

@@ -363,7 +363,13 @@ start sample and handoff words bit for bit. The checker
 
 Run times are from one run of the list, two at a time. The unit bench was
 run in the simulator only, not in Verilator, so it adds nothing to line
-coverage yet.
+coverage yet. The bench also checks that every output toward the block is
+low and known while the unit is in reset.
+
+``dv/formal/acq_snap_sums.sby`` proves by PDR, with the snapshot macros cut
+out, that the resampler adds a sample to its point sums only after a start
+since reset, which clears them. The unit's mutant rows are M031 to M036 in
+``dv/mutants/mutants.tsv`` (``doc/verification.rst``, Mutants).
 
 FFT pipelines
 -------------

@@ -37,6 +37,7 @@ FOUND, NOT_FOUND, TARGET_BUSY, REFUSED, ABORTED, INVALID = range(6)
 GOLD_A = 0x009                   # x^10 + x^3 + 1
 GOLD_B = 0x34D                   # x^10 + x^9 + x^8 + x^6 + x^3 + x^2 + 1
 GOLD_GEN = 10 | (10 << 8)
+GOLD_B_INIT = 0x2A5              # not all ones, so a wrong stage mask shows
 
 failures = []
 
@@ -125,7 +126,7 @@ def run(scenario, work, seed, two_state=None):
     rtl = os.environ.get("RTL_DIR", os.path.join(ROOT, "rtl"))
     if not os.path.isabs(rtl):
         rtl = os.path.join(ROOT, rtl)
-    sources = ["+incdir+" + os.path.join(rtl, "include"),
+    sources = ["--timescale", "1ns/1ps", "+incdir+" + os.path.join(rtl, "include"),
                "-F", os.path.join(rtl, "jnd_lib.f"),
                "-F", os.path.join(rtl, "jnd_macros.f"),
                os.path.join(rtl, "engine", "jnd_engine_lo.v"),
@@ -282,7 +283,7 @@ def check_search_record(scenario, log, record, request, push, label, expect_cach
 # Scenarios ----------------------------------------------------------------------------------
 
 def gold_chips():
-    code = acq_ref.Code(a_taps=GOLD_A, b_taps=GOLD_B, a_init=0x3FF, b_init=0x3FF, a_stages=10,
+    code = acq_ref.Code(a_taps=GOLD_A, b_taps=GOLD_B, a_init=0x3FF, b_init=GOLD_B_INIT, a_stages=10,
                         b_stages=10)
     return np.array(acq_ref.lfsr_epoch(code, 1023, 1023), dtype=np.int64)
 
@@ -290,7 +291,7 @@ def gold_chips():
 def gold_request(log2n, segments, **extra):
     half = 1 << (log2n - 1)
     words = dict(CFG=(1 << 4) | (log2n << 8) | (segments << 16), RATE=1 << 30, CODE_LEN=1023,
-                 A_TAPS=GOLD_A, B_TAPS=GOLD_B, A_INIT=0x3FF, B_INIT=0x3FF, CODE_GEN=GOLD_GEN,
+                 A_TAPS=GOLD_A, B_TAPS=GOLD_B, A_INIT=0x3FF, B_INIT=GOLD_B_INIT, CODE_GEN=GOLD_GEN,
                  CODE_RATE=round(1023 / half * (1 << 30)), CELLS=1 | (1 << 16), PEAK=(2 << 12) | (2 << 16))
     words.update(extra)
     return Request(**words)

@@ -179,6 +179,17 @@ module tb_acq;
   assign acq_mc_rsp_valid = mc_rsp_pipe[1];
   assign acq_mc_rsp_data  = mc_rsp_pipe[1] ? mc_image[mc_addr_pipe[1]] : 64'hx;
 
+  // In reset every output toward the block is low and known, so no port
+  // takes or offers a transfer while the unit is in reset
+  always @(posedge clk) begin
+    if (!rst_n && ($isunknown({acq_rsp_valid, acq_ho_valid, acq_mc_req_valid, acq_valid}) ||
+                   {acq_rsp_valid, acq_ho_valid, acq_mc_req_valid, acq_valid} != 4'b0000)) begin
+      errors++;
+      $error("in reset: answer %b, handoff %b, fetch %b, record %b", acq_rsp_valid, acq_ho_valid,
+             acq_mc_req_valid, acq_valid);
+    end
+  end
+
   // Records and handoff requests
   always @(posedge clk) begin
     if (rst_n && acq_valid) begin
