@@ -254,9 +254,10 @@ Handoff arithmetic
 All steps of the specification run on one serial multiply-add,
 ``R = C + A * B`` with 80-bit ``A``, 48-bit ``B`` and 128-bit ``C``. It sums
 17 x 17 signed partial products column by column, 16 result bits per
-column, so no stage holds more than a 17 x 17 multiply or a 40-bit add. An
-operation takes about 55 cycles, and the ratio test and the 13 handoff steps
-take about 800 cycles. Subtractions and comparisons are multiply-adds with
+column. Each partial product is built from four byte products in three
+cycles, and the accumulator adds in two halves of 20 bits, so no stage holds
+more than a 9 x 9 multiply or a 27-bit add. An operation takes about 100
+cycles, and the ratio test and the 13 handoff steps take about 1,400 cycles. Subtractions and comparisons are multiply-adds with
 ``B`` = -1, and the choice between ``k0 - 1``, ``k0`` and ``k0 + 1`` needs
 only the signs of ``t0 - MT`` and ``t0 - PER - MT``. The 16 template words
 are then read from the template RAM, where host accesses go first, and the
@@ -278,7 +279,7 @@ Timing of a search
 
 From the end of the snapshot, a search of ``F x C`` cells and ``S``
 segments takes ``(F C S + S) N`` cycles of frames, two drains of about
-``2N + 170`` cycles, and about 800 cycles for the decision, or less than the
+``2N + 170`` cycles, and about 1,400 cycles for the decision, or less than the
 bound of the specification, ``((F C + 1) S + 6) N + 2,000``. Measured on the
 unit bench:
 

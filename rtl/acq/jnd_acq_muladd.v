@@ -2,7 +2,7 @@
 // A has five digits and B three, all but the top one unsigned, so each partial
 // product is a 17 x 17 signed multiply. We sum the products of one column of
 // the result, emit its low 16 bits and carry the rest into the next column.
-// One operation takes about 85 cycles, which the handoff can afford.
+// One operation takes about 100 cycles, which the handoff can afford.
 module jnd_acq_muladd (
     input wire clk,
     input wire rst_n,
@@ -19,17 +19,18 @@ module jnd_acq_muladd (
   localparam integer ACC_W = 40;
   localparam integer HALF_W = 20;
   localparam integer PRODUCT_W = 2 * DIGIT_W + 2;
-  localparam integer PART_W = DIGIT_W + 10;
+  localparam integer BYTE_W = 8;
 
   // One-hot states, so that the accumulator's source is picked by one flop
   localparam integer S_IDLE = 0;
   localparam integer S_SELECT = 1;
   localparam integer S_MULTIPLY = 2;
-  localparam integer S_JOIN = 3;
-  localparam integer S_ADD_LOW = 4;
-  localparam integer S_ADD_HIGH = 5;
-  localparam integer S_SHIFT = 6;
-  localparam integer STATES = 7;
+  localparam integer S_CROSS = 3;
+  localparam integer S_JOIN = 4;
+  localparam integer S_ADD_LOW = 5;
+  localparam integer S_ADD_HIGH = 6;
+  localparam integer S_SHIFT = 7;
+  localparam integer STATES = 8;
   localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
 
   reg [STATES-1:0] state;
@@ -40,8 +41,12 @@ module jnd_acq_muladd (
   reg [       2:0] a_index;
   reg signed [DIGIT_W:0] a_digit;
   reg signed [DIGIT_W:0] b_digit;
-  reg signed [PART_W-1:0] part_low;
-  reg signed [PART_W-1:0] part_high;
+  reg        [        15:0] part_low_low;
+  reg signed [        17:0] part_low_high;
+  reg signed [        17:0] part_high_low;
+  reg signed [        17:0] part_high_high;
+  reg signed [        18:0] part_cross;
+  reg        [PRODUCT_W-1:0] part_outer;
   reg signed [PRODUCT_W-1:0] product;
   reg signed [ACC_W-1:0] acc;
   reg add_carry;
@@ -101,6 +106,9 @@ module jnd_acq_muladd (
         state <= ONE << S_MULTIPLY;
       end
       if (state[S_MULTIPLY]) begin
+        state <= ONE << S_CROSS;
+      end
+      if (state[S_CROSS]) begin
         state <= ONE << S_JOIN;
       end
       if (state[S_JOIN]) begin
@@ -130,8 +138,10 @@ module jnd_acq_muladd (
     end
   end
 
-  // Datapath: a 17 x 17 product in two halves of B, then the accumulator
-  // in two halves of 20 bits, because neither fitted in one cycle
+  // Datapath: a 17 x 17 product from four byte products of the digits, then
+  // the accumulator in two halves of 20 bits, because neither the product
+  // nor a 40-bit add fitted in one cycle. The high bytes (9 bits with the
+  // sign) are signed, the low bytes unsigned.
   always @(posedge clk) begin
     if (state[S_IDLE] && mul_start) begin
       operand_a <= mul_a;
@@ -144,12 +154,17 @@ module jnd_acq_muladd (
       b_digit <= digit_b(operand_b, b_index);
     end
     if (state[S_MULTIPLY]) begin
-      part_low  <= a_digit * $signed({1'b0, b_digit[7:0]});
-      part_high <= a_digit * $signed(b_digit[DIGIT_W:8]);
+      part_low_low   <= a_digit[BYTE_W-1:0] * b_digit[BYTE_W-1:0];
+      part_low_high  <= $signed({1'b0, a_digit[BYTE_W-1:0]}) * $signed(b_digit[DIGIT_W:BYTE_W]);
+      part_high_low  <= $signed(a_digit[DIGIT_W:BYTE_W]) * $signed({1'b0, b_digit[BYTE_W-1:0]});
+      part_high_high <= $signed(a_digit[DIGIT_W:BYTE_W]) * $signed(b_digit[DIGIT_W:BYTE_W]);
+    end
+    if (state[S_CROSS]) begin
+      part_cross <= {part_low_high[17], part_low_high} + {part_high_low[17], part_high_low};
+      part_outer <= {part_high_high, part_low_low};
     end
     if (state[S_JOIN]) begin
-      product <= {{(PRODUCT_W - PART_W) {part_low[PART_W-1]}}, part_low} +
-          {part_high[PRODUCT_W-9:0], 8'd0};
+      product <= part_outer + {{(PRODUCT_W - 27) {part_cross[18]}}, part_cross, 8'd0};
     end
     if (state[S_ADD_LOW]) begin
       {add_carry, acc[HALF_W-1:0]} <= {1'b0, acc[HALF_W-1:0]} + {1'b0, product[HALF_W-1:0]};
