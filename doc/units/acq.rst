@@ -32,16 +32,16 @@ Structure
      - Lines
      - Job
    * - ``jnd_acq``
-     - 578
+     - 575
      - Top of the unit: request fields, instances and wiring
    * - ``jnd_acq_regs``
-     - 355
+     - 366
      - Register decode, staging registers, push checks, request FIFO, templates, counters
    * - ``jnd_acq_ctl``
-     - 357
+     - 370
      - Request sequencing, drains, abort and flush
    * - ``jnd_acq_snap``
-     - 264
+     - 307
      - Resampler and snapshot RAM
    * - ``jnd_acq_code``
      - 311
@@ -50,19 +50,19 @@ Structure
      - 247
      - Code-FFT cache RAM, tags, lookup, allocation and invalidation
    * - ``jnd_acq_feed``
-     - 303
+     - 320
      - Forward FFT input: replica frames, or the cell and segment walk with the fine NCO mixer
    * - ``jnd_acq_prod``
-     - 219
+     - 323
      - Cache writes of a transform, and the product with the rotated cached transform
    * - ``jnd_acq_accum``
-     - 404
+     - 401
      - Magnitudes, the noncoherent sums in the surface buffer, cell peaks, winner and second peak
    * - ``jnd_acq_handoff``
      - 381
      - Ratio test, handoff arithmetic, template copy and the load port
    * - ``jnd_acq_muladd``
-     - 140
+     - 184
      - Serial signed multiply-add used by the handoff
    * - ``jnd_acq_record``
      - 94
@@ -307,6 +307,19 @@ unit bench:
 The snapshot itself takes ``P / ACQ_RATE`` samples, eight cycles each: at
 32,768 points on the E5b rates of the specification that is 112,500 samples,
 900,000 cycles, so the search is a fifth of the whole request there.
+
+Synthesis
+---------
+
+Synthesized alone for the slow corner at the block's port budgets, the engine
+at ``LOG2N_MAX`` = 15 has about 184,000 cells besides its RAM macros, and its
+worst setup slack before layout is +38 ps, in the inverse FFT. Its own logic
+has 110 ps or more to spare. The paths that missed on the way were wide
+ripple adds (split into halves of 16 or 20 bits), 16 x 16 and 17 x 17
+products (built from byte products) and one register that fed 34 multiplier
+inputs (copied per product). The RAM macros are 16 for the snapshot, 16 for
+the cache, 12 for the surface buffer and 22 in each FFT pipeline, all
+``fakeram7_2048x39`` except some of the FFT's.
 
 Verification
 ------------
