@@ -319,7 +319,9 @@ ripple adds (split into halves of 16 or 20 bits), 16 x 16 and 17 x 17
 products (built from byte products) and one register that fed 34 multiplier
 inputs (copied per product). The RAM macros are 16 for the snapshot, 16 for
 the cache, 12 for the surface buffer and 22 in each FFT pipeline, all
-``fakeram7_2048x39`` except some of the FFT's.
+``fakeram7_2048x39`` except some of the FFT's. The full-size synthesis of the
+block with the engine (``make synth``) has 1.25 million cells and a worst
+setup slack of +39 ps, again in the inverse FFT.
 
 Verification
 ------------
