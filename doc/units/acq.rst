@@ -377,9 +377,10 @@ start sample and handoff words bit for bit. The checker
        those sizes, with the specification's E5b constants and the handoff
      - 31 s each
 
-Run times are from one run of the list, two at a time. The unit bench was
-run in the simulator only, not in Verilator, so it adds nothing to line
-coverage yet. The bench also checks that every output toward the block is
+Run times are from one run of the list, two at a time. ``acq_unit_search``
+also passed once under Verilator (630 s with its build, on a busy machine), so
+the bench can give line coverage, but coverage has not been measured and the
+Verilator run is not in the test list. The bench also checks that every output toward the block is
 low and known while the unit is in reset.
 
 ``dv/formal/acq_snap_sums.sby`` proves by PDR, with the snapshot macros cut
