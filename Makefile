@@ -14,7 +14,7 @@ PNR_TOP ?= jnd_cond
 FILTER ?=
 
 # Units whose mutants run in CI
-MUTANT_UNITS := timebase cond meas code engine loop host acq_regs acq_cache acq_prod acq_snap acq_code
+MUTANT_UNITS := timebase cond meas code engine loop host codeless acq_regs acq_cache acq_prod acq_snap acq_code
 
 include tools/tools.mk
 include dv/bench/front/bench.mk
@@ -48,14 +48,17 @@ lint:
 	for build in $(BUILDS); do \
 	  list=$(RTL_DIR)/jnd_$$build.f; \
 	  if [ ! -f $$list ]; then echo "lint $$build: $$list is missing"; status=1; continue; fi; \
-	  if verilator --lint-only -Wall --top-module $(TOP) -F $$list $(LINT_EXTRA_LISTS) \
+	  extra="$(LINT_EXTRA_LISTS)"; \
+	  if grep -q 'jnd_notch\.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_checkers_notch.f"; fi; \
+	  if grep -q 'jnd_codeless.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_codeless_checkers.f"; fi; \
+	  if verilator --lint-only -Wall --top-module $(TOP) -F $$list $$extra \
 	      > $(BUILD)/lint/$$build.verilator.log 2>&1; then \
 	    echo "lint $$build: verilator PASS"; \
 	  else \
 	    grep -v '^- ' $(BUILD)/lint/$$build.verilator.log || true; \
 	    echo "lint $$build: verilator FAIL"; status=1; \
 	  fi; \
-	  if slang --top $(TOP) -Wextra -Werror --error-limit 0 -F $$list $(LINT_EXTRA_LISTS) \
+	  if slang --top $(TOP) -Wextra -Werror --error-limit 0 -F $$list $$extra \
 	      > $(BUILD)/lint/$$build.slang.log 2>&1; then \
 	    echo "lint $$build: slang PASS"; \
 	  else \
@@ -71,7 +74,7 @@ test:
 	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)')
 
 # Measured targets: runs the tests that measure them and prints their figures
-FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams|acq_unit_32k
+FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams|top_dme_snr|top_codeless_jitter|acq_unit_32k
 figures:
 	@mkdir -p $(BUILD); status=0; \
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \

@@ -385,7 +385,7 @@ low and known while the unit is in reset.
 
 ``dv/formal/acq_snap_sums.sby`` proves by PDR, with the snapshot macros cut
 out, that the resampler adds a sample to its point sums only after a start
-since reset, which clears them. The unit's mutant rows are M031 to M036 in
+since reset, which clears them. The unit's mutant rows are M035 to M040 in
 ``dv/mutants/mutants.tsv`` (``doc/verification.rst``, Mutants).
 
 FFT pipelines
