@@ -44,6 +44,7 @@ module jnd_acq_fft_tw #(
   localparam integer BLOCK_LOG2 = 2 * PAIR;
   localparam integer INV_SHIFT = ANGLE_W - BLOCK_LOG2 - 2;
   localparam integer INV_W = BLOCK_LOG2 + 2;
+
   // Low angle bits that are always zero; the ROM address drops them so that
   // the table shrinks to the angles this pair can use
   localparam integer ZERO_BITS = (FORWARD != 0) ? FWD_SHIFT : (INV_SHIFT > 0) ? INV_SHIFT : 0;
