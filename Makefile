@@ -14,7 +14,7 @@ PNR_TOP ?= jnd_cond
 FILTER ?=
 
 # Units whose mutants run in CI
-MUTANT_UNITS := timebase cond meas code engine loop host codeless blanker notch_section
+MUTANT_UNITS := timebase cond meas code engine loop host codeless blanker notch_section acq_regs acq_cache acq_prod acq_snap acq_code
 
 include tools/tools.mk
 include dv/bench/front/bench.mk
@@ -74,7 +74,7 @@ test:
 	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)')
 
 # Measured targets: runs the tests that measure them and prints their figures
-FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams|top_dme_snr|top_codeless_jitter
+FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams|top_dme_snr|top_codeless_jitter|acq_unit_32k
 figures:
 	@mkdir -p $(BUILD); status=0; \
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \

@@ -405,7 +405,11 @@ and the model follow the choice below.
 Planned tests for units not built yet
 -------------------------------------
 
-These cases are fixed now so that the units are built against them.
+These cases are fixed now so that the units are built against them. The
+acquisition engine is built and has a bench of its own (``doc/units/acq.rst``,
+Verification), which covers DR-10 and DR-12 at the unit and reports a busy or
+refused handoff target. The top-level cases below still wait for the engine
+in the top.
 
 .. list-table::
    :header-rows: 1
@@ -668,6 +672,46 @@ survivor.
      - datapath
      - killed
      - ``front_notch_tones``
+   * - M041
+     - acq_regs
+     - control
+     - killed (watchdog)
+     - ``acq_unit_regs``
+   * - M042
+     - acq_regs
+     - control
+     - killed by a new check (outputs low and known in reset)
+     - ``acq_unit_regs``
+   * - M043
+     - acq_cache
+     - control
+     - killed
+     - ``acq_unit_cache``
+   * - M044
+     - acq_prod
+     - datapath
+     - killed
+     - ``acq_unit_search``
+   * - M045
+     - acq_snap
+     - datapath
+     - equivalent, PDR proof that the point sums are read only after a start clears them (``dv/formal/acq_snap_sums.sby``)
+     - ``acq_unit_search`` (survives)
+   * - M046
+     - acq_code
+     - datapath
+     - killed after the bench's Gold code took a register-B start that is not all ones
+     - ``acq_unit_cache``
+
+Rows M041 to M046 were drawn later, after the codeless, blanker and notch rows, for the acquisition engine's own modules,
+with ``draw.sh`` and the same seed, two control rows from the control and
+register modules, one from the cache, two datapath rows from the datapath
+modules and one from the code replica, each with the unit bench test that
+exercises its module. Two survived their first run: M042 (a reset value of
+the unit bus answer) is now caught by a check that every output is low and
+known in reset, and M046 (a wrong stage mask on register B's start) by a
+start of register B that is not all ones. M045 is equivalent, and its proof
+is a job of ``make formal``.
 
 The four new tests check points that the older ones left open. The first AGC
 window after a reset, with ``COND_CTRL`` never written, must count from empty

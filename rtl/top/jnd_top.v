@@ -158,6 +158,14 @@ module jnd_top #(
   wire                                 mon_rsp_valid;
   wire                                 mon_rsp_err;
   wire [                         31:0] mon_rsp_rdata;
+  wire                                 acq_rsp_valid;
+  wire                                 acq_rsp_err;
+  wire [                         31:0] acq_rsp_rdata;
+  wire                                 acq_ho_valid;
+  wire [                CHANNEL_W-1:0] acq_ho_ch;
+  wire [                        767:0] acq_ho_words;
+  wire                                 acq_valid;
+  wire [                        255:0] acq_data;
   wire [               NUM_INPUTS-1:0] blank_ev_sat;
 
   // Front-end chain of each input: conditioning, blanker, notch
@@ -297,9 +305,9 @@ module jnd_top #(
   end
 
   always @(*) begin
-    unit_rsp_valid = unit_spare_q | mon_rsp_valid;
-    unit_rsp_err   = unit_spare_q | mon_rsp_err;
-    unit_rsp_rdata = mon_rsp_rdata;
+    unit_rsp_valid = unit_spare_q | mon_rsp_valid | acq_rsp_valid;
+    unit_rsp_err   = unit_spare_q | mon_rsp_err | acq_rsp_err;
+    unit_rsp_rdata = mon_rsp_rdata | acq_rsp_rdata;
     for (unit = 0; unit < NUM_INPUTS; unit = unit + 1) begin
       unit_rsp_valid = unit_rsp_valid | blank_rsp_valid[unit] | notch_rsp_valid[unit];
       unit_rsp_err = unit_rsp_err | blank_rsp_err[unit] | notch_rsp_err[unit];
@@ -512,10 +520,13 @@ module jnd_top #(
   wire                    host_sc_ready;
   wire                    host_sc_rsp_valid;
   wire [SCODE_WORD_W-1:0] host_sc_rdata;
-  // Invalidates the acquisition code-FFT cache once acquisition is built
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                    mc_host_write_event;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    acq_mc_req_valid;
+  wire [MCODE_ADDR_W-1:0] acq_mc_req_addr;
+  wire [             4:0] acq_mc_req_tag;
+  wire                    acq_mc_req_ready;
+  wire                    acq_mc_rsp_valid;
+  wire [MCODE_WORD_W-1:0] acq_mc_rsp_data;
 
   jnd_code_ram #(
       .NUM_ENGINES(NUM_ENGINES)
@@ -555,6 +566,12 @@ module jnd_top #(
       .host_sc_ready      (host_sc_ready),
       .host_sc_rsp_valid  (host_sc_rsp_valid),
       .host_sc_rdata      (host_sc_rdata),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (acq_mc_req_tag),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
       .mc_host_write_event(mc_host_write_event)
   );
 
@@ -642,11 +659,44 @@ module jnd_top #(
   wire                     dma_q_full_event;
   wire                     dma_axi_error;
 
-  // Outputs toward the acquisition engine, read by nobody until it lands
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                     host_ho_done;
   wire [  HO_RESULT_W-1:0] host_ho_result;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Acquisition engine
+  jnd_acq #(
+      .LOG2N_MAX(ACQ_LOG2N_MAX)
+  ) u_acq (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .tb_tick            (tb_tick),
+      .tb_sample_count    (tb_sample_count),
+      .cond_i             (front_i),
+      .cond_q             (front_q),
+      .cond_blank         (front_blank),
+      .unit_req_valid     (unit_req_valid),
+      .unit_req_sel       (unit_req_sel),
+      .unit_req_write     (unit_req_write),
+      .unit_req_addr      (unit_req_addr),
+      .unit_req_wdata     (unit_req_wdata),
+      .acq_rsp_valid      (acq_rsp_valid),
+      .acq_rsp_err        (acq_rsp_err),
+      .acq_rsp_rdata      (acq_rsp_rdata),
+      .acq_ho_valid       (acq_ho_valid),
+      .acq_ho_ch          (acq_ho_ch),
+      .acq_ho_words       (acq_ho_words),
+      .host_ho_done       (host_ho_done),
+      .host_ho_result     (host_ho_result),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (acq_mc_req_tag),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
+      .mc_host_write_event(mc_host_write_event),
+      .acq_valid          (acq_valid),
+      .acq_data           (acq_data)
+  );
+
 
   // Codeless monitor
   wire                     mon_sym_valid;
@@ -704,7 +754,7 @@ module jnd_top #(
 
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
-      .ACQ_EN       (0),
+      .ACQ_EN       (1),
       .BLANKER_EN   (1),
       .NOTCH_EN     (NOTCH_EN),
       .CODELESS_EN  (CODELESS_EN),
@@ -817,9 +867,9 @@ module jnd_top #(
       .unit_rsp_valid    (unit_rsp_valid),
       .unit_rsp_err      (unit_rsp_err),
       .unit_rsp_rdata    (unit_rsp_rdata),
-      .acq_ho_valid      (1'b0),
-      .acq_ho_ch         ({CHANNEL_W{1'b0}}),
-      .acq_ho_words      (768'd0),
+      .acq_ho_valid      (acq_ho_valid),
+      .acq_ho_ch         (acq_ho_ch),
+      .acq_ho_words      (acq_ho_words),
       .host_ho_done      (host_ho_done),
       .host_ho_result    (host_ho_result),
       .meas_drop         (meas_drop),
@@ -839,7 +889,7 @@ module jnd_top #(
       .dma_axi_error     (dma_axi_error)
   );
 
-  // DMA; the acquisition queue has its FIFO, and no producer until acquisition lands
+  // DMA
   jnd_dma #(
       .ACQ_STORAGE(1)
   ) u_dma (
@@ -851,8 +901,8 @@ module jnd_top #(
       .meas_ready      (meas_ready),
       .sym_valid       (dma_sym_valid),
       .sym_data        (dma_sym_data),
-      .acq_valid       (1'b0),
-      .acq_data        (256'd0),
+      .acq_valid       (acq_valid),
+      .acq_data        (acq_data),
       .host_q_base     (host_q_base),
       .host_q_size     (host_q_size),
       .host_q_read_idx (host_q_read_idx),

@@ -1,0 +1,774 @@
+Acquisition engine
+==================
+
+The acquisition engine (``jnd_acq``) takes requests from the host, searches
+one code at a time over a grid of Doppler cells and code lags by FFT
+correlation, writes one result record per request to DMA queue 2 and hands a
+found satellite to an idle channel. What it does at its registers and records
+is specified in ``doc/interface.rst`` (Acquisition window). This section
+explains how we built it, and the FFT pipelines that it uses are described in
+the next section.
+
+Structure
+---------
+
+.. code-block:: text
+
+   unit bus ─► regs ─► request FIFO ─► ctl ─────────────────────────────┐
+   cond_* ───► snap (resampler, snapshot RAM) ──┐                       │
+   code RAM ◄► code (replica) ──────────────────┤                       │
+                                                ▼                       │
+                     feed (fine NCO mix) ─► FFT DIF ─► prod ─► FFT DIT ─► accum
+                                                 ▲ cache ◄─┘          (sums, peaks)
+                                                                        │
+   host handoff port ◄─ handoff (ratio test, serial multiply-add) ◄─────┤
+   DMA queue 2 ◄─────── record ◄────────────────────────────────────────┘
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Module
+     - Lines
+     - Job
+   * - ``jnd_acq``
+     - 575
+     - Top of the unit: request fields, instances and wiring
+   * - ``jnd_acq_regs``
+     - 366
+     - Register decode, staging registers, push checks, request FIFO, templates, counters
+   * - ``jnd_acq_ctl``
+     - 370
+     - Request sequencing, drains, abort and flush
+   * - ``jnd_acq_snap``
+     - 307
+     - Resampler and snapshot RAM
+   * - ``jnd_acq_code``
+     - 311
+     - Code replica with its own LFSR pair and memory-code fetch
+   * - ``jnd_acq_cache``
+     - 247
+     - Code-FFT cache RAM, tags, lookup, allocation and invalidation
+   * - ``jnd_acq_feed``
+     - 320
+     - Forward FFT input: replica frames, or the cell and segment walk with the fine NCO mixer
+   * - ``jnd_acq_prod``
+     - 323
+     - Cache writes of a transform, and the product with the rotated cached transform
+   * - ``jnd_acq_accum``
+     - 401
+     - Magnitudes, the noncoherent sums in the surface buffer, cell peaks, winner and second peak
+   * - ``jnd_acq_handoff``
+     - 381
+     - Ratio test, handoff arithmetic, template copy and the load port
+   * - ``jnd_acq_muladd``
+     - 184
+     - Serial signed multiply-add used by the handoff
+   * - ``jnd_acq_record``
+     - 94
+     - Result record
+
+The request FIFO's read register holds the request in progress, because the
+control reads an entry again only after that request's record. So the
+request's fields need no second copy. The search itself streams, but the
+requests are sequential: a request starts when the previous one has pushed
+its record, because there is one snapshot.
+
+Sequence of a request
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Work
+   * - Start
+     - Pop and read the entry, then check the coarse range (one 8 x 16
+       multiply). The snapshot is started and the cache looked up in the
+       same cycle, two cycles later.
+   * - Snapshot
+     - ``STATUS`` stage 1. On a cache miss the replica frame goes through the
+       forward FFT into the cache meanwhile, and the pipeline is drained by
+       flush steps. The search starts when both are done.
+   * - Search
+     - Stage 2. Every cell and segment is one frame, fed back to back.
+   * - Drain
+     - Flush steps until both pipelines and the sums are empty, which takes
+       about 2N + 170 cycles. The winner is then known.
+   * - Rerun
+     - Stage 3. The winning cell again, with the lags near its peak left out,
+       then a second drain.
+   * - Decide
+     - Stage 4. Ratio test, handoff arithmetic and the load port.
+   * - Record
+     - One cycle on ``acq_valid``.
+
+Resampler and snapshot
+----------------------
+
+The resampler latches the conditioned sample two cycles after the tick, as
+the engines do, so its sample numbers are those of the channels. A sample
+takes eight cycles, so the sum, the NCO step, the rounding and the packing
+each get a cycle of their own. Four points (8 bits each, I in the low
+nibble) fill a 32-bit word, and the snapshot RAM is ``jnd_ram_sp`` of
+32,768 x 32, which maps to 16 ``fakeram7_2048x39`` macros. The snapshot is
+written only while it is taken and read only during the search, so the one
+port is never shared.
+
+Code replica
+------------
+
+We generate the replica with a small generator of our own rather than an
+instance of ``jnd_code_gen``. That generator holds eight slots of two codes
+(about 42,000 cells) and needs a port on the secondary-code RAM, while the
+replica needs one code stream at one point per cycle or less, and no
+secondary code. Ours steps one chip per cycle, and a point whose NCO carry is
+one or two chips waits for its steps, so a replica frame takes about
+N/2 (1 + chips per point) + N/2 cycles. It follows the channel code
+definition exactly (the same truncation, short cycle, stage clamps and memory
+words) and the bench compares its result through the surfaces. Memory codes
+keep the current and the next word, the next one fetched through the arbiter
+while the current one is used. The fetch of the next word can wait at most
+one word time, which at up to two chips per point is 32 points, far more
+than the arbiter's ten-requester round.
+
+Code-FFT cache
+--------------
+
+The cache RAM holds 2^LOG2N_MAX words of 32 bits (16-bit real and
+imaginary parts of the conjugated transform), 16 ``fakeram7_2048x39``
+macros at the default size. It is cut into regions of 4,096 words. Each
+region has a valid bit, a head bit, a memory-code bit, a size and, for a
+head, the 195-bit tag (``LOG2N``, ``BOC``, the memory bit, the code words
+and the code rate). A lookup compares all heads in one cycle and registers
+the result, a second cycle picks the hit or allocates a slot, so there is no
+loop over a RAM. The slot is the first one aligned to its size at or after
+the replacement pointer, every entry that overlaps it is removed, and the
+pointer moves past it. The new entry becomes valid at the commit after its
+transform, unless a clear, or a memory-code write while it holds a memory
+code, spoiled it in the meantime. An entry that a running search found stays
+in the RAM until another transform overwrites it, so a code-RAM write during
+a search changes nothing for that search.
+
+Search pipeline
+---------------
+
+During a search both FFT pipelines take a step in every cycle, a point when
+one is there and a flush step otherwise. So the inverse output, and with it
+the magnitude stream, runs without gaps, which the surface buffer relies on
+(the checker asserts it). After a replica frame or an abort the pipelines
+drain with flush steps only when nothing else comes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Stage
+     - Cycles
+     - Work
+   * - Feed walk
+     - 1
+     - Point, segment and cell counters, snapshot word address, NCO phase
+   * - Snapshot read
+     - 3
+     - RAM, its output register, then the lane and the LO table
+   * - Mix
+     - 2
+     - ``(i + jq)(C[k] - jS[k])``, 9 bits per rail, into a register
+   * - Forward FFT
+     - N - 1 steps + 80
+     - 10-bit input, 16-bit output, ``fft(x) * 2^-(log2 N - 6)``
+   * - Product
+     - 11
+     - Cache read at ``(k - s) mod N`` and its register, a copy of the
+       operands for each real product, 8 x 8 byte products, cross terms, the
+       four real products, their sums with the rounding half in two halves,
+       the shift, and the clip to 12 bits
+   * - Inverse FFT
+     - N - 1 steps + 80
+     - 12-bit input, 16-bit output, ``N ifft(X) * 2^-(log2 N - 4)``
+   * - Magnitude
+     - 6
+     - Magnitudes of the rails, squares from 8-bit halves, their sum in two
+       halves, then the scale of the surface
+   * - Sums
+     - 4
+     - Read, add, write of the surface buffer, and the pair's peak
+
+Frame descriptors (pass, segment flags, cell) wait in a queue of four at the
+forward output and another at the inverse output, popped by each frame's
+first output point.
+
+Scaling
+~~~~~~~
+
+The replica enters the forward pipeline as plus or minus 256, so a bin of
+the code transform keeps about 6 bits at N = 32,768 and its largest value
+stays below 2^14. The product of the two 16-bit spectra is shifted right by
+``P`` = 7, 6, 4 and 3 bits at N = 4,096 to 32,768, rounded half up and clipped
+to the 12 bits of the inverse input. Noise-like products then sit at about
+1/32 of full scale up to 8,192 points and 1/16 above. We chose the shifts
+from the fixed-point reference of the pipelines: with 1/8 of full scale, as
+the FFT bench tests, a strong signal's coherent products (whose largest bins
+reach ten times the rms) were clipped often enough to lower the noise floor of
+the surface by 0.6 to 0.8 dB, while one more bit of shift at the larger sizes
+left too few levels of noise in the inverse output. A wider inverse pipeline
+(20 bits in, 24 out) avoided both, but its twiddle multipliers missed the
+clock by 345 ps.
+
+The inverse output is then ``y * 2^(24 - 2 log2 N - P)``, where ``y`` is the
+correlation of the specification, with a noise rms of about 14 levels at every
+size. The surface term ``|y|^2 / 2^(2 log2 N - 19)`` is the sum of the squared
+rails shifted left by 9 bits up to 8,192 points and by 7 above. A term is
+clipped to 32 bits and the sums are 40 bits, which 63 segments cannot
+overflow. Checked against NumPy through the fixed-point reference of the
+pipelines, peaks and second peaks of strong, medium and weak signals stay
+within 0.1 dB at all sizes, except that a signal at the noise level can take
+its peak on another lag.
+
+Surface buffer
+~~~~~~~~~~~~~~
+
+The sums of N/2 lags sit in ``jnd_ram_sp`` with two lags per 80-bit word
+(8,192 x 80, 12 ``fakeram7_2048x39`` macros). The even lag reads its word,
+the odd one follows a cycle later, the RAM output is registered, the two sums
+are formed, and the word is written three cycles after its read. With lags
+arriving one per cycle, reads fall on one parity of cycles and writes on the
+other, so the one port does both. The first segment of a cell writes without
+reading.
+
+Peaks
+~~~~~
+
+In the last segment of a cell each written pair gives its larger lag (the
+even one on a tie), and a running maximum keeps the first largest lag of the
+cell. At the cell's end its peak replaces the winner only when it is larger,
+so the first cell with the largest peak wins. The rerun computes the same
+sums again for the winning cell, and its maximum leaves out the lags within
+the exclusion zone, circular over N/2.
+
+Handoff arithmetic
+------------------
+
+All steps of the specification run on one serial multiply-add,
+``R = C + A * B`` with 80-bit ``A``, 48-bit ``B`` and 128-bit ``C``. It sums
+17 x 17 signed partial products column by column, 16 result bits per
+column. Each partial product is built from four byte products in three
+cycles, and the accumulator adds in two halves of 20 bits, so no stage holds
+more than a 9 x 9 multiply or a 27-bit add. An operation takes about 100
+cycles, and the ratio test and the 13 handoff steps take about 1,400 cycles. Subtractions and comparisons are multiply-adds with
+``B`` = -1, and the choice between ``k0 - 1``, ``k0`` and ``k0 + 1`` needs
+only the signs of ``t0 - MT`` and ``t0 - PER - MT``. The 16 template words
+are then read from the template RAM, where host accesses go first, and the
+load request is held until the host decides.
+
+Abort and reset
+---------------
+
+An abort stops the snapshot, lets the replica generator and the feed finish
+their frames with zero points (a partial frame would leave the FFT framing
+out of step), discards every output, and drains both pipelines with flush
+steps. An entry being built in the cache is dropped. The record follows the
+drain, within ``3N + 200`` cycles. Reset clears all control state, the FIFO
+pointers and the cache tags' valid bits. The RAMs keep their contents, but
+nothing reads a RAM word that was not written after the reset.
+
+Timing of a search
+------------------
+
+From the end of the snapshot, a search of ``F x C`` cells and ``S``
+segments takes ``(F C S + S) N`` cycles of frames, two drains of about
+``2N + 170`` cycles, and about 1,400 cycles for the decision, or less than the
+bound of the specification, ``((F C + 1) S + 6) N + 2,000``. Measured on the
+unit bench:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Search
+     - Cycles after the snapshot
+     - Bound
+     - Test
+   * - N = 4,096, 14 cells, 2 segments
+     - 140,785
+     - 149,456
+     - ``acq_unit_search``
+   * - N = 16,384, 2 cells, 2 segments
+     - 165,403
+     - 198,608
+     - ``acq_unit_16k``
+   * - N = 32,768, 2 cells, 1 segment
+     - 230,979
+     - 296,912
+     - ``acq_unit_32k``
+
+The snapshot itself takes ``P / ACQ_RATE`` samples, eight cycles each: at
+32,768 points on the E5b rates of the specification that is 112,500 samples,
+900,000 cycles, so the search is a fifth of the whole request there.
+
+Synthesis
+---------
+
+Synthesized alone for the slow corner at the block's port budgets, the engine
+at ``LOG2N_MAX`` = 15 has about 184,000 cells besides its RAM macros, and its
+worst setup slack before layout is +38 ps, in the inverse FFT. Its own logic
+has 110 ps or more to spare. The paths that missed on the way were wide
+ripple adds (split into halves of 16 or 20 bits), 16 x 16 and 17 x 17
+products (built from byte products) and one register that fed 34 multiplier
+inputs (copied per product). The RAM macros are 16 for the snapshot, 16 for
+the cache, 12 for the surface buffer and 22 in each FFT pipeline, all
+``fakeram7_2048x39`` except some of the FFT's. The full-size synthesis of the
+block with the engine (``make synth``) has 1.25 million cells and a worst
+setup slack of +39 ps, again in the inverse FFT.
+
+Verification
+------------
+
+The unit has its own bench in ``dv/bench/acq`` (tests ``acq_unit_*``). It
+plays conditioned samples on the sample grid, runs a register script on the
+unit bus, answers the memory-code port with random grants and the handoff
+port with scripted outcomes, and logs every answer, record and handoff
+request. ``run_acq.py`` checks the log against ``acq_ref.py``, which follows
+the interface specification: the resampler bit for bit from the samples, the
+replica from the channel code definition (the code generator bench's
+reference), the surfaces in floating point with ``numpy.fft``, and the
+handoff arithmetic on Python integers. Every full record must have the
+model's cell and lag, a peak and second peak within 0.5 dB, and the model's
+start sample and handoff words bit for bit. The checker
+``rtl/checkers/jnd_acq_chk.sv`` runs in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - What it checks
+     - Run time
+   * - ``acq_unit_search``
+     - A Gold code at N = 4,096, two segments, 2 x 7 cells, the winner an
+       early cell (DR-10), the handoff started and its words, then the same
+       request from the cache, the counters and the search time bound
+     - 20 s
+   * - ``acq_unit_search_random_init``
+     - The same from a random initial state of the unit
+     - 13 s
+   * - ``acq_unit_cache``
+     - On a two-region build: a memory code across the end of the code RAM
+       found again in the cache, a code-RAM write between two requests for it
+       forcing a new transform whose surface matches the new code (DR-12),
+       eviction by the pointer and by an 8,192-point transform, a write while
+       a memory code is transformed, a clear, and ``ACQ_CACHE`` after each
+     - 23 s
+   * - ``acq_unit_regs``
+     - Staging masks, each push refusal, read-only and unmapped addresses,
+       the template window, a full FIFO, abort with flush, an abort in each
+       stage and one after the handoff request, both invalid coarse ranges,
+       target busy and refused outcomes, a failed ratio test, a reset in
+       mid-search and the registers after it
+     - 18 s
+   * - ``acq_unit_rotate``
+     - A BOC(1,1) signal at coarse shifts near -N/2 and +N/2, so the cache
+       is read across its wrap
+     - 12 s
+   * - ``acq_unit_16k``, ``acq_unit_32k``
+     - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
+       those sizes, with the specification's E5b constants and the handoff
+     - 31 s each
+
+Run times are from one run of the list, two at a time. ``acq_unit_search``
+also passed once under Verilator (630 s with its build, on a busy machine), so
+the bench can give line coverage, but coverage has not been measured and the
+Verilator run is not in the test list. The bench also checks that every output toward the block is
+low and known while the unit is in reset.
+
+``dv/formal/acq_snap_sums.sby`` proves by PDR, with the snapshot macros cut
+out, that the resampler adds a sample to its point sums only after a start
+since reset, which clears them. The unit's mutant rows are M041 to M046 in
+``dv/mutants/mutants.tsv`` (``doc/verification.rst``, Mutants).
+
+FFT pipelines
+-------------
+
+The acquisition engine correlates by FFT through two pipelines. The forward
+pipeline (``jnd_acq_fft_dif``) takes a frame in natural order and gives its
+spectrum in bit-reversed order. The inverse pipeline (``jnd_acq_fft_dit``)
+takes a spectrum in bit-reversed order and gives its transform in natural
+order, so the product of the two spectra never needs reordering. Both are
+radix-2^2 single-path delay feedback (SDF) pipelines of N = 4,096 to 32,768
+points. They take one point per cycle and run frame after frame with no gap,
+so the only drain is the pipeline fill after the last frame.
+
+Ports
+~~~~~
+
+Both pipelines have the same ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Core clock, active-low asynchronous reset.
+   * - ``fft_log2n[3:0]``
+     - in
+     - log2 N of the frames, 12 to ``LOG2N_MAX``. Taken while ``fft_busy``
+       is low and must not change while it is high. Values outside the range
+       are clamped to it.
+   * - ``fft_in_valid``
+     - in
+     - One input point. N valid points make a frame, with gaps of any length.
+   * - ``fft_in_re``, ``fft_in_im``
+     - in
+     - The point, ``IN_W`` bits per rail, two's complement.
+   * - ``fft_flush``
+     - in
+     - One zero step without a frame, to drain after the last frame. Allowed
+       only between frames and never with ``fft_in_valid``. Otherwise it is
+       ignored.
+   * - ``fft_out_valid``
+     - out
+     - An output point of a frame. Flush steps never give one.
+   * - ``fft_out_re``, ``fft_out_im``
+     - out
+     - The point, ``OUT_W`` bits per rail.
+   * - ``fft_out_index[LOG2N_MAX-1:0]``
+     - out
+     - Natural index of the point: bin k (forward) or time n (inverse).
+   * - ``fft_out_first``, ``fft_out_last``
+     - out
+     - First and last point of an output frame.
+   * - ``fft_busy``
+     - out
+     - A point of a frame is in the pipeline, from the cycle after its first
+       point enters to the cycle in which its last point leaves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LOG2N_MAX``
+     - 15
+     - Largest frame, 12 to 15. It sets the stages and the RAMs.
+   * - ``IN_W``
+     - 10 (forward), 12 (inverse)
+     - Input bits per rail.
+   * - ``OUT_W``
+     - 16
+     - Output bits per rail, and the width of the whole datapath. The twiddle
+       products are ``OUT_W`` by 16 bits. ``OUT_W - IN_W`` must lie between
+       0 and 12.
+
+Frames, flush and latency
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every valid point and every flush step moves the pipeline one step. A point
+takes N - 1 steps to become an output, because the delays of the stages add
+up to N - 1. On top of that come a fixed number of cycles,
+``2 + LOG2N_MAX + 9 * floor((LOG2N_MAX - 1) / 2)``, which is 80 at the
+default size. If the point that makes step s is on the input in cycle t, the
+output point of step s is on the output in cycle t + 80. Output point j of a
+frame belongs to step f + N - 1 + j, where f is the step of its first input
+point. So the first output point of a frame leaves 80 cycles after its own
+last input point, and frames follow each other at the output as closely as
+they did at the input.
+
+For example, at N = 4,096 with frames back to back, the spectrum of frame k
+comes out while frame k + 1 goes in. After the last frame the engine asserts
+``fft_flush`` until ``fft_busy`` falls. With a flush in every cycle after the
+last point, the last output point leaves 4,095 + 80 cycles after that point
+and ``fft_busy`` falls one cycle later. A gap at the input holds the delay lines
+but lets the registers between them drain, so the output shows the same gaps
+80 cycles later.
+
+``fft_log2n`` is sampled in every cycle in which ``fft_busy`` is low, so the
+value in the cycle of a frame's first point sets the size. The outputs of a
+frame never depend on the frame before it, so frames of one size may follow
+frames of another once ``fft_busy`` has fallen. A reset ends every frame in
+flight, and the first point after the reset starts a new frame.
+
+Structure
+~~~~~~~~~
+
+A pipeline is a chain of ``LOG2N_MAX`` radix-2 SDF stages (``jnd_acq_fft_bf``)
+in pairs, with a twiddle multiplier (``jnd_acq_fft_tw``) between pairs and
+the framing (``jnd_acq_fft_frame``) at both ends. A stage with delay L takes
+the first L points of every block of 2L into its delay line and passes out
+what the line returns. For the second L points it sends on the sum of the
+input and the stored point and stores their difference. The second stage of
+a pair first turns one quarter of its inputs by -j (forward) or +j (inverse),
+which only swaps the rails and picks add or subtract.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * -
+     - Forward (decimation in frequency)
+     - Inverse (decimation in time)
+   * - Delay of stage i
+     - N / 2^(i+1), so it follows N
+     - 2^i for every N
+   * - Stages not used for N < 2^LOG2N_MAX
+     - i >= log2 N, passed through
+     - i >= log2 N, passed through
+   * - Turned quarter in stage i odd
+     - position bits log2 L + 1 and log2 L both set
+     - position bits log2 L and log2 L - 1 both set
+   * - Twiddle multipliers
+     - after each pair k with LOG2N_MAX - 2k >= 3, used while log2 N - 2k >= 3
+     - before each pair t >= 1, used while 2t < log2 N
+   * - Twiddle of position p
+     - W_M^(n3 (k1 + 2 k2)) with M = N / 4^k and p = k1 M/2 + k2 M/4 + n3
+     - conj(W_4P^(r q)) with P = 4^t, p = b P + q and r = 0, 2, 1, 3 for b = 0 to 3
+
+For odd log2 N the last used stage of the forward pipeline is a lone radix-2
+stage with no twiddle after it. In the inverse pipeline the last used pair is
+then only its first stage, and the twiddle before it reduces to the radix-2
+one on its own, because bit log2 N of a position is always 0. So both
+pipelines handle every size with one structure and without changing the
+role of any stage.
+
+Each stage and twiddle multiplier counts the position of its points from the
+frame start that travels with the first point. A stage passes the start on
+when its input position reaches L, because its output frame begins L steps
+after its input frame. Points between frames carry no start, so flush steps
+never open an output frame.
+
+Arithmetic
+~~~~~~~~~~
+
+The input is sign-extended to ``OUT_W`` bits, and every stage keeps that
+width. The first ``OUT_W - IN_W`` stages (6 forward, 4 inverse at the
+defaults) keep every bit and saturate their sums. Each later stage halves its
+sums and differences with round half to even and saturates the one sum,
+2^OUT_W - 1, that rounds past the largest value. So the outputs are
+
+* forward: ``numpy.fft.fft(x) * 2^-SF``, with SF = log2 N - (``OUT_W`` - ``IN_W``), 6 to 9 at the defaults,
+* inverse: ``N * numpy.fft.ifft(X) * 2^-SI``, with SI = log2 N - (``OUT_W`` - ``IN_W``), 8 to 11 at the defaults,
+
+up to rounding. Saturation needs an input whose complex magnitude comes close
+to 2^(IN_W-1), because no stage more than doubles a magnitude and a twiddle
+changes it only by its rounding. The mixed snapshot of 4-bit samples and a LO
+of amplitude 15 stays below 170, well inside the forward input. The engine should feed the code
+replica as plus or minus 256 rather than 1, so that its spectrum keeps
+enough bits after the scaling.
+
+Twiddles are 16-bit Q1.15, rounded to nearest, with 1.0 clamped to 32767.
+A point whose twiddle exponent is 0, and every point of a multiplier that is
+not used at this N, passes the multiplier exactly. The products of the
+other points are summed at full precision and rounded half up to ``OUT_W``
+bits, with saturation.
+
+The bench holds a fixed-point reference of exactly this arithmetic
+(``dv/bench/fft/fft_ref.py``) and requires the outputs to match it bit for
+bit.
+
+Quantization noise
+~~~~~~~~~~~~~~~~~~
+
+The SQNR is measured against NumPy's transform with the scaling above. These
+are the floors that every frame of the bench must meet at the defaults. The
+inputs are drawn as follows:
+
+* full scale: rails uniform over the disc of radius 2^(IN_W-1) - 1,
+* mixed: 4-bit Gaussian samples (sigma 3 levels, clipped to -8 to 7) times a
+  32-entry LO of amplitude 15 at a random rate,
+* code: plus or minus 256 over the first half of the frame, zero after,
+* tone: amplitude 500 on a bin, the largest forward output,
+* correlation: the spectrum of a code delayed in noise times the conjugate
+  code spectrum, rms 1/8 of full scale per rail,
+* impulse: a linear-phase spectrum of amplitude 2,000, whose transform is one
+  impulse, the largest inverse output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 17 17 18 18
+
+   * - Input (floor, dB)
+     - N = 4,096
+     - 8,192
+     - 16,384
+     - 32,768
+   * - Forward, full scale
+     - 52
+     - 49
+     - 46
+     - 43
+   * - Forward, mixed 4-bit
+     - 37
+     - 34
+     - 31
+     - 28
+   * - Forward, code
+     - 46
+     - 43
+     - 40
+     - 37
+   * - Forward, tone
+     - 60
+     - 60
+     - 60
+     - 60
+   * - Inverse, full scale
+     - 52
+     - 49
+     - 46
+     - 43
+   * - Inverse, correlation
+     - 40
+     - 37
+     - 34
+     - 31
+   * - Inverse, impulse
+     - 70
+     - 70
+     - 70
+     - 70
+
+Noise-like inputs lose about 3 dB per doubling of N, because the scaling
+leaves room for a tone at every stage. The measured SQNR lies about 2 dB
+above each floor (``make test FILTER='^fft_(fwd|inv)_[0-9]+k$'``), for
+example 30.2 dB for the mixed input and 33.0 dB for the correlation at
+32,768 points. Each bit more of ``OUT_W`` adds about 6 dB.
+
+Delay lines and RAMs
+~~~~~~~~~~~~~~~~~~~~
+
+A delay line of up to 4,096 bits is a shift register. Its output comes from a
+register that is loaded one push ahead from the tap of the current L. A
+larger line sits in ``jnd_ram_sp`` with two points per word. Even pushes write
+the last two points, and odd pushes read the word needed three pushes later,
+so one port does both and the read data passes two registers before use.
+This needs L >= 8, which every RAM line meets with L >= 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 28 14
+
+   * - Stage (forward / inverse)
+     - Largest delay
+     - Words
+     - Macro
+     - Macros
+   * - 0 / 14
+     - 16,384
+     - 8,192 x 64
+     - ``fakeram7_2048x39``
+     - 8
+   * - 1 / 13
+     - 8,192
+     - 4,096 x 64
+     - ``fakeram7_2048x39``
+     - 4
+   * - 2 / 12
+     - 4,096
+     - 2,048 x 64
+     - ``fakeram7_2048x39``
+     - 2
+   * - 3 / 11
+     - 2,048
+     - 1,024 x 64
+     - ``fakeram_256x64``
+     - 4
+   * - 4 / 10
+     - 1,024
+     - 512 x 64
+     - ``fakeram_256x64``
+     - 2
+   * - 5 / 9
+     - 512
+     - 256 x 64
+     - ``fakeram_256x64``
+     - 1
+   * - 6 / 8
+     - 256
+     - 128 x 64
+     - ``fakeram7_128x64``
+     - 1
+   * - 7 to 14 / 7 to 0
+     - 128 to 1
+     - flops
+     -
+     - 0
+
+That is 22 macros in each pipeline at ``LOG2N_MAX`` = 15.
+
+Twiddle ROM and the multiplier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The twiddle ROM (``jnd_acq_twiddle``) holds the first eighth of the circle at
+2^15 points per turn, 4,097 entries of cosine and sine. It is generated by
+``rtl/acq/gen_twiddle.py``. It reads both halves of the table at once and
+picks one after the register. Each multiplier folds its angle into the eighth
+and unfolds the result by octant. A multiplier whose angles are coarser than
+2^15 per turn ties the unused low address bits to zero, so synthesis keeps
+only the entries it can reach.
+
+The multiplier takes nine cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - Position, exponent and angle.
+   * - 2
+     - Octant and ROM address.
+   * - 3
+     - ROM read.
+   * - 4
+     - Cosine and sine with their signs, and 3 times the data.
+   * - 5
+     - Sixteen data-by-nibble products, each the sum of two multiples of the
+       data picked by two coefficient bits.
+   * - 6
+     - Byte products.
+   * - 7
+     - Byte sums of the real and imaginary parts.
+   * - 8
+     - Whole sums.
+   * - 9
+     - Rounding, saturation, or the exact point.
+
+A butterfly stage takes one cycle. Its block half, turn and frame-start test
+for the next point are registered a point ahead, its delay line output is a
+register, and its halving rounds with one carry chain, adding a carry of 0 to
+2 made from the two low bits.
+
+The frame size reaches the stages through a register in each of them, a cycle
+after the framing takes it. Only the first point of a frame can meet the old
+size, in stage 0, and at position 0 the stage only passes out a point of no
+frame and stores its input, so the old size touches nothing of the new frame.
+
+Verification
+~~~~~~~~~~~~
+
+The pipelines have their own bench in ``dv/bench/fft`` (tests ``fft_*``).
+For each N it plays six frames back to back, with short gaps in two of them
+and a gap of 300 cycles in one, an overloaded frame that saturates, and a
+repeat of the second frame after a different one, then flushes until idle.
+Every output frame is checked against NumPy (the floors above) and bit for
+bit against the fixed-point reference, and so are its index order, framing
+and the cycle of every output point. The two copies of the repeated frame
+must match. Further tests reset in the middle of a frame from a random
+initial state, change the size while idle and in the first cycle after the
+reset, run builds with ``LOG2N_MAX`` of 12, 13 and 14, run one size in
+Verilator, and break the port rules to see the checker
+(``rtl/checkers/jnd_acq_fft_chk.sv``) fire. The checker watches the size
+rules, flush placement, output framing and the index sequence.
+
+Not yet done: the pipelines have not been laid out, and their synthesis has
+not met the clock on every path. A synthesis of each pipeline on its own
+missed 450 MHz before layout on a few twiddle ROM lookups and twiddle
+products, while the synthesis tool's own estimate of the layout met it.
