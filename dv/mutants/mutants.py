@@ -10,6 +10,10 @@ nearest its line number. When the file no longer has such a line, because the
 line moved to another module or its signals were renamed, the row applies to
 the one line of its unit's folder that reads the old text with the names of
 dv/mutants/renames.tsv replaced, and its new text gets the same renames.
+
+Rows that dv/mutants/verdicts.tsv marks equivalent are not run against their
+test. Their proof jobs in dv/mutants/proofs run instead, and only a PASS
+counts.
 """
 
 import argparse
@@ -29,6 +33,8 @@ RTL = REPO / "rtl"
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 VERDICTS = REPO / "dv" / "mutants" / "verdicts.tsv"
 RENAMES = REPO / "dv" / "mutants" / "renames.tsv"
+PROOFS = REPO / "dv" / "mutants" / "proofs"
+PROOF_TIMEOUT = 600.0
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 BUILD_FAILED_MARK = "SIM BUILD FAILED"
 
@@ -405,6 +411,167 @@ def apply_row(rtl_root, row):
     return True
 
 
+# Proofs of the rows marked equivalent. Each row has one job in
+# dv/mutants/proofs, <id>.sby (SymbiYosys) or <id>.eqy (eqy), and the files
+# named <id>.* beside it. The job runs in a folder that also holds a copy of
+# rtl/ and the mutated module, renamed to <module>_mutant, in <module>_mutant.v.
+
+
+def proof_jobs(row_id):
+    return [PROOFS / f"{row_id}{suffix}" for suffix in (".sby", ".eqy")
+            if (PROOFS / f"{row_id}{suffix}").exists()]
+
+
+def module_name(text):
+    found = re.search(r"^\s*module\s+(\w+)", text, re.MULTILINE)
+    return found.group(1) if found else None
+
+
+def prepare_proof(row, job, folder, fault_row=None):
+    """Lays out the proof folder of a row and returns the mutant's module name.
+
+    fault_row, when given, is applied in place of the row itself, which lets a
+    job be tried on a fault that a test kills."""
+    fault = fault_row or row
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    shutil.copytree(RTL, folder / "rtl")
+    mutated = folder / "mutant_rtl"
+    shutil.copytree(RTL, mutated)
+    found = find_row_line(mutated, fault)
+    if found is None or not apply_row(mutated, fault):
+        raise ProofError(f"{fault['file']}:{fault['line']} no longer reads '{fault['old']}'")
+    text = (mutated / found[0]).read_text()
+    name = module_name(text)
+    if name is None:
+        raise ProofError(f"{found[0]} declares no module")
+    renamed_text = re.sub(rf"^(\s*module\s+){name}\b", rf"\g<1>{name}_mutant", text, count=1,
+                          flags=re.MULTILINE)
+    (folder / f"{name}_mutant.v").write_text(renamed_text)
+    shutil.rmtree(mutated)
+    for path in sorted(PROOFS.glob(f"{row['id']}.*")):
+        shutil.copy(path, folder / path.name)
+    return name
+
+
+class ProofError(Exception):
+    pass
+
+
+def descendants(pid):
+    """Process ids below pid, found through /proc, since the proof tools start
+    their solvers in process groups of their own."""
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found = []
+    pending = [pid]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
+def proof_status(job, workdir, returncode):
+    """PASS only when the tool says so: sby's status file, or eqy's summary
+    and exit code."""
+    if job.suffix == ".sby":
+        status_file = workdir / "status"
+        if not status_file.exists():
+            return "ERROR"
+        words = status_file.read_text().split()
+        status = words[0] if words else "ERROR"
+        return status if returncode == 0 or status != "PASS" else "ERROR"
+    log = workdir / "logfile.txt"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    if returncode == 0 and "Successfully proved designs equivalent" in text:
+        return "PASS"
+    if "Failed to prove equivalence" in text:
+        return "FAIL"
+    return "ERROR"
+
+
+def run_proof(row, work, timeout=PROOF_TIMEOUT, fault_row=None):
+    """Runs the proof job of a row: (status, job, detail, seconds). Only PASS proves it."""
+    jobs = proof_jobs(row["id"])
+    if len(jobs) != 1:
+        return "ERROR", f"{row['id']}.sby", f"{len(jobs)} jobs named {row['id']}.sby or .eqy", 0.0
+    job = jobs[0]
+    verdict = read_verdicts().get(row["id"], ("", ""))
+    if verdict[0] != "equivalent" or not verdict[1].startswith(job.name):
+        return "ERROR", job.name, f"dv/mutants/verdicts.tsv does not mark it equivalent by {job.name}", 0.0
+    tool = "sby" if job.suffix == ".sby" else "eqy"
+    if shutil.which(tool) is None:
+        return "ERROR", job.name, f"{tool} is not installed", 0.0
+    folder = work / (row["id"] if fault_row is None else f"{row['id']}_with_{fault_row['id']}")
+    try:
+        prepare_proof(row, job, folder, fault_row)
+    except ProofError as problem:
+        return "ERROR", job.name, str(problem), 0.0
+    log_path = folder / "proof.log"
+    env = dict(os.environ)
+    env.setdefault("TMPDIR", "/tmp")
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen([tool, "-f", "-d", "work", job.name], cwd=folder, stdout=log,
+                                   stderr=subprocess.STDOUT, env=env, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            for pid in [process.pid] + descendants(process.pid):
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            returncode = process.wait()
+            timed_out = True
+    seconds = time.monotonic() - start
+    if timed_out:
+        return "TIMEOUT", job.name, f"limit of {timeout:.0f} s, log {log_path}", seconds
+    status = proof_status(job, folder / "work", returncode)
+    return status, job.name, "" if status == "PASS" else f"log {log_path}", seconds
+
+
+def command_prove(args):
+    """Runs the proof jobs of the given rows, or of every equivalent row."""
+    rows = {row["id"]: row for row in read_table()}
+    verdicts = read_verdicts()
+    ids = args.ids or [row_id for row_id, (verdict, _) in verdicts.items() if verdict == "equivalent"]
+    fault_row = None
+    if args.fault:
+        if args.fault not in rows:
+            raise SystemExit(f"error: {args.fault} is not in the table")
+        fault_row = rows[args.fault]
+    work = Path(args.build).resolve() / "mutant_proofs"
+    work.mkdir(parents=True, exist_ok=True)
+    selected = []
+    for row_id in ids:
+        if row_id not in rows:
+            raise SystemExit(f"error: {row_id} is not in the table")
+        selected.append(rows[row_id])
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = pool.map(lambda row: (row, run_proof(row, work, args.timeout, fault_row)), selected)
+        for row, (status, job, detail, seconds) in results:
+            label = row["id"] if fault_row is None else f"{row['id']} with the fault of {fault_row['id']}"
+            print(f"{status} {label} proofs/{job} {seconds:.1f}s" + (f" ({detail})" if detail else ""),
+                  flush=True)
+            if status == "PASS":
+                passed += 1
+            else:
+                failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
 def command_locate(args):
     """Prints where each row applies now, and with --build elaborates each mutant."""
     rows = read_table()
@@ -493,14 +660,14 @@ def command_run(args):
         rows = [row for row in rows if row["unit"] in args.units]
     verdicts = read_verdicts()
     for row in rows:
-        if row["id"] in verdicts:
-            verdict, reason = verdicts[row["id"]]
-            print(f"NOT RUN {row['id']} {row['unit']} {row['class']}: {verdict}, {reason}")
-    not_run = [row for row in rows if row["id"] in verdicts]
+        if verdicts.get(row["id"], ("",))[0] == "waived":
+            print(f"NOT RUN {row['id']} {row['unit']} {row['class']}: waived, {verdicts[row['id']][1]}")
+    waived = [row for row in rows if verdicts.get(row["id"], ("",))[0] == "waived"]
+    proved = [row for row in rows if verdicts.get(row["id"], ("",))[0] == "equivalent"]
     rows = [row for row in rows if row["id"] not in verdicts]
-    if not_run:
-        print(f"not run: {len(not_run)} rows proved equivalent or waived (dv/mutants/verdicts.tsv)")
-    if not rows:
+    if waived:
+        print(f"not run: {len(waived)} waived rows (dv/mutants/verdicts.tsv)")
+    if not rows and not proved:
         print(f"error: no mutants in the table for units: {' '.join(args.units) or '(all)'}")
         print("0 passed, 1 failed")
         return 1
@@ -527,6 +694,9 @@ def command_run(args):
             tests[name] = ((timeout, command), "")
 
     def run_row(row):
+        if row in proved:
+            status, job, detail, seconds = run_proof(row, work / "proofs")
+            return row, "PROVED" if status == "PASS" else f"PROOF_{status}", (job, detail), seconds
         folder = work / row["id"]
         shutil.rmtree(folder, ignore_errors=True)
         folder.mkdir(parents=True)
@@ -550,14 +720,19 @@ def command_run(args):
 
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, detail, seconds in pool.map(run_row, rows):
+        for row, verdict, detail, seconds in pool.map(run_row, proved + rows):
             place = f"{row['file']}:{row['line']}"
             found = find_row_line(RTL, row)
             if found is not None and (found[0], found[1] + 1) != (row["file"], int(row["line"])):
                 place += f" (now {found[0]}:{found[1] + 1})"
-            line = f"{verdict} {row['id']} {row['unit']} {row['class']} {place} {row['test']} {seconds:.1f}s"
+            if row in proved:
+                job, detail = detail
+                check = f"proofs/{job}"
+            else:
+                check = row["test"]
+            line = f"{verdict} {row['id']} {row['unit']} {row['class']} {place} {check} {seconds:.1f}s"
             print(line + (f" ({detail})" if detail else ""), flush=True)
-            if verdict == "KILLED":
+            if verdict in ("KILLED", "PROVED"):
                 passed += 1
             else:
                 failed += 1
@@ -580,6 +755,14 @@ def main():
                         help="also elaborate the default build with each fault in place")
     locate.add_argument("--build", default=os.environ.get("BUILD", "build"))
     locate.add_argument("units", nargs="*")
+    prove = commands.add_parser("prove", help="rerun the proof jobs of equivalent rows")
+    prove.add_argument("--build", default=os.environ.get("BUILD", "build"))
+    prove.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    prove.add_argument("--timeout", type=float, default=PROOF_TIMEOUT,
+                       help=f"seconds per job, {PROOF_TIMEOUT:.0f} unless given")
+    prove.add_argument("--fault", help="apply this row's fault in place of each job's own, "
+                                       "to see the job fail on a fault that a test kills")
+    prove.add_argument("ids", nargs="*")
     run = commands.add_parser("run", help="apply and run the rows of some units")
     run.add_argument("--build", default=os.environ.get("BUILD", "build"))
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -593,6 +776,8 @@ def main():
         return 0
     if args.command == "locate":
         return command_locate(args)
+    if args.command == "prove":
+        return command_prove(args)
     return command_run(args)
 
 
