@@ -625,9 +625,9 @@ module M027 (
     end
   end
 
-  // The difference is loaded in every cycle, so the pipeline agrees from its
-  // stage's cycle on. Only a settled descriptor offers a burst, and the
-  // descriptor counts up from zero out of reset.
+  // The difference is loaded in every cycle out of reset, so each stage of the
+  // ring-fit pipeline agrees from its own cycle after a reset on. A burst is
+  // offered only by a settled descriptor, whose count starts at zero in reset.
   always_comb begin
     if (started) begin
       if (rst_n && settled >= 3'd1) begin
