@@ -32,6 +32,47 @@ bind jnd_cond jnd_cond_chk u_cond_chk (
     .cond_ev_double   (cond_ev_double)
 );
 
+bind jnd_blanker jnd_blanker_chk u_blanker_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tb_tick        (tb_tick),
+    .step_q         (step_q),
+    .cond_i         (cond_i),
+    .cond_q         (cond_q),
+    .cond_blank     (cond_blank),
+    .blank_out_i    (blank_out_i),
+    .blank_out_q    (blank_out_q),
+    .blank_out_flag (blank_out_flag),
+    .out_own_q      (out_own_q),
+    .own_line_q     (own_line_q),
+    .filled_q       (filled_q),
+    .count_q        (count_q),
+    .run_q          (run_q),
+    .floor_q        (floor_q),
+    .blank_ev_sat   (blank_ev_sat),
+    .blank_rsp_valid(blank_rsp_valid),
+    .blank_rsp_err  (blank_rsp_err),
+    .blank_rsp_rdata(blank_rsp_rdata),
+    .answer_write_q (answer_write_q),
+    .answer_word_q  (answer_word_q),
+    .commit_valid_q (commit_valid_q),
+    .commit_word_q  (commit_word_q)
+);
+
+bind jnd_top jnd_front_chk #(
+    .NOTCH_EN(NOTCH_EN)
+) u_front_chk (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .tb_tick       (tb_tick),
+    .blank_out_i   (blank_out_i),
+    .blank_out_q   (blank_out_q),
+    .blank_out_flag(blank_out_flag),
+    .front_i       (front_i),
+    .front_q       (front_q),
+    .front_blank   (front_blank)
+);
+
 bind jnd_meas jnd_meas_chk u_meas_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -179,6 +220,40 @@ bind jnd_host jnd_axil_chk u_axil_chk (
     .s_axil_rresp  (s_axil_rresp),
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready)
+);
+
+bind jnd_host jnd_host_chk #(
+    .NUM_ENGINES (NUM_ENGINES),
+    .UNIT_PRESENT(UNIT_PRESENT)
+) u_host_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .acc_start         (acc_start),
+    .acc_done          (acc_done),
+    .acc_wstrb         (acc_wstrb),
+    .unit_req_valid    (unit_req_valid),
+    .unit_req_sel      (unit_req_sel),
+    .unit_req_write    (unit_req_write),
+    .unit_rsp_valid    (unit_rsp_valid),
+    .acq_ho_valid      (acq_ho_valid),
+    .acq_ho_ch         (acq_ho_ch),
+    .acq_ho_words      (acq_ho_words),
+    .host_ho_done      (host_ho_done),
+    .host_ho_result    (host_ho_result),
+    .ctx_wr_valid      (ctx_wr_valid),
+    .ctx_rd_valid      (ctx_rd_valid),
+    .cmd_valid         (cmd_valid),
+    .eng_ctx_wr_refused(eng_ctx_wr_refused),
+    .ctx_grant_host    (u_ctx.ctx_grant_host),
+    .ctx_grant_ho      (u_ctx.ctx_grant_ho),
+    .ctx_busy_q        (u_ctx.ctx_busy_q),
+    .ctx_loading       (u_ctx.ctx_loading),
+    .ctx_owner_host_q  (u_ctx.ctx_owner_host_q),
+    .ctx_op_q          (u_ctx.ctx_op_q),
+    .ctx_answer        (u_ctx.ctx_answer),
+    .ctx_ho_ch_q       (u_ctx.ctx_ho_ch_q),
+    .seq_ctx_op        (seq_ctx_op),
+    .seq_ctx_ch        (seq_ctx_ch)
 );
 
 bind jnd_dma jnd_axi_wr_chk #(

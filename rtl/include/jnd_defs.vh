@@ -15,7 +15,7 @@ localparam integer INPUT_SEL_W = 2;
 // Front end
 localparam integer FE_W = 4;
 localparam integer CS_W = 6;
-localparam integer FE_DELAY = 4;
+localparam integer COND_DELAY = 2;
 localparam integer DC_ACC_W = 24;
 localparam integer COND_NCO_W = 32;
 localparam integer HIST_BINS = 16;
@@ -23,6 +23,47 @@ localparam integer HIST_COUNT_W = 32;
 localparam integer AGC_SUM_W = 32;
 localparam integer STROBE_COUNT_W = 16;
 localparam integer TMARK_LATENCY = 3;
+
+// Blanker
+localparam integer BLANK_PRE_MAX = 127;
+localparam integer BLANK_POST_MAX = 255;
+localparam integer BLANK_PRE_W = 7;
+localparam integer BLANK_POST_W = 8;
+localparam integer BLANK_DELAY = BLANK_PRE_MAX + 1;
+localparam integer BLANK_POWER_W = 12;
+localparam integer BLANK_FLOOR_W = 27;
+localparam integer BLANK_SHIFT_W = 4;
+localparam integer BLANK_THRESHOLD_W = 10;
+localparam integer BLANK_THRESHOLD_FRAC = 4;
+localparam integer BLANK_TRAIN_W = 18;
+localparam integer BLANK_TRAIN_SHIFT = 2;
+localparam integer BLANK_TOTAL_W = 32;
+localparam integer BLANK_DUTY_W = 25;
+localparam integer BLANK_RUN_MAX = 8192;
+localparam integer BLANK_RUN_W = 14;
+localparam integer DUTY_WINDOW_MIN = 8;
+localparam integer DUTY_WINDOW_MAX = 24;
+
+// Notch: two sections per input, each a one-pole one-zero complex filter
+localparam integer NOTCH_SECTIONS = 2;
+localparam integer NOTCH_DELAY = 2;
+localparam integer NOTCH_FREQ_W = 32;
+localparam integer NOTCH_STATE_W = 24;
+localparam integer NOTCH_STATE_FRAC = 8;
+localparam integer NOTCH_COEF_W = 16;
+localparam integer NOTCH_COEF_FRAC = 14;
+localparam integer NOTCH_TABLE_W = 8;
+localparam integer NOTCH_RESIDUAL_W = 12;
+localparam integer NOTCH_TWO_PI = 51472;
+localparam integer NOTCH_DELTA_SHIFT = 19;
+localparam integer NOTCH_GRAD_SHIFT = 8;
+localparam integer NOTCH_RADIUS_W = 4;
+localparam integer NOTCH_RADIUS_MIN = 2;
+localparam integer NOTCH_RADIUS_MAX = 8;
+localparam integer NOTCH_STEP_W = 5;
+
+// Front-end chain: conditioning, blanker, notch
+localparam integer FE_DELAY = COND_DELAY + BLANK_DELAY + NOTCH_DELAY;
 
 // Local oscillator tables, 32 phases, amplitude 15
 localparam integer LO_INDEX_W = 5;
@@ -255,6 +296,69 @@ localparam integer TAP_STATE_LSB = TAP_EPOCH_LSB + 1;
 localparam integer TAP_GEN_LSB = TAP_STATE_LSB + CH_STATE_W;
 localparam integer TAP_INPUT_LSB = TAP_GEN_LSB + GEN_W;
 localparam integer TAP_W = TAP_INPUT_LSB + INPUT_SEL_W;
+// Cycles from the tick of a sample to the tap of slot 0 for that sample; slot
+// s follows s cycles later
+localparam integer TAP_LATENCY = 8;
+
+// Codeless monitor
+localparam integer MON_DELAYS = 21;
+localparam integer MON_PROMPT = 10;
+localparam integer MON_SLL_TAP_MAX = 10;
+localparam integer MON_PHASE_W = 32;
+localparam integer MON_RATIO_W = 16;
+localparam integer MON_CHIP_RATIO_FRAC = 12;
+localparam integer MON_CARR_RATIO_FRAC = 15;
+localparam integer MON_SC_HALF_W = 6;
+localparam integer MON_SC_INDEX_W = 12;
+localparam integer MON_CHIP_SHIFT_W = 4;
+localparam integer MON_CHIP_ACC_W = 24;
+localparam integer MON_SQ_IN_W = 16;
+localparam integer MON_SQ_IN_MAX = 32767;
+localparam integer MON_SUM_W = 48;
+localparam integer MON_CHIP_COUNT_W = 24;
+localparam integer MON_NORM_BITS = 28;
+localparam integer MON_SHIFT_W = 5;
+localparam integer MON_MAG_W = 30;
+localparam integer MON_ASYM_W = 35;
+localparam integer MON_ERR_W = 16;
+localparam integer MON_GAIN_W = 16;
+localparam integer MON_GAIN_SHIFT_W = 5;
+localparam integer MON_UPDATE_DELAY = 256;
+localparam integer MON_RECORD_BOUND = 2048;
+localparam integer MON_SEQ_W = 8;
+localparam integer MON_FLAGS_W = 5;
+localparam integer MON_FLAG_ABSENT = 0;
+localparam integer MON_FLAG_ASYMMETRY = 1;
+localparam integer MON_FLAG_POWER_LOW = 2;
+localparam integer MON_FLAG_SATURATED = 3;
+localparam integer MON_FLAG_AID_LOCK_LOST = 4;
+
+// Monitor record entries: two words, index in word 0 [55:48], sequence in
+// word 1 [63:56]
+localparam integer MON_ENTRIES = 26;
+localparam integer MON_ENTRY_HEADER = 0;
+localparam integer MON_ENTRY_DELAY0 = 1;
+localparam integer MON_ENTRY_PLL = 22;
+localparam integer MON_ENTRY_SLL = 23;
+localparam integer MON_ENTRY_POWER = 24;
+localparam integer MON_ENTRY_SHAPE = 25;
+localparam integer MON_TYPE_LSB = 56;
+localparam integer MON_INDEX_LSB = 48;
+localparam integer MON_FIELD_W = 48;
+localparam integer MON_SEQ_LSB = 56;
+localparam integer MON_FIELD1_W = 56;
+localparam integer MON_HDR_CHANNEL_LSB = 0;
+localparam integer MON_HDR_GEN_LSB = 6;
+localparam integer MON_HDR_LEN_LSB = 14;
+localparam integer MON_HDR_FIRST = 19;
+localparam integer MON_HDR_PLL_CLOSE = 20;
+localparam integer MON_HDR_SLL_CLOSE = 21;
+localparam integer MON_HDR_FLAGS_LSB = 22;
+localparam integer MON_HDR_SHIFT_LSB = 27;
+localparam integer MON_HDR_CHIPS_LSB = 32;
+localparam integer MON_DELAY_SAT = 48;
+localparam integer MON_SLL_EP_LSB = 0;
+localparam integer MON_SLL_ES_LSB = 16;
 
 // Records in memory (64-bit words)
 localparam integer REC_WORD_W = 64;
@@ -281,5 +385,16 @@ localparam integer AXIL_ADDR_W = 16;
 localparam integer AXIL_DATA_W = 32;
 localparam [1:0] RESP_OKAY = 2'b00;
 localparam [1:0] RESP_SLVERR = 2'b10;
+
+// Unit register bus: window select width, and cycles from a request to its
+// answer, at most
+localparam integer UNIT_SEL_W = 2;
+localparam integer UNIT_RSP_MAX = 16;
+
+// Handoff load results
+localparam integer HO_RESULT_W = 2;
+localparam [HO_RESULT_W-1:0] HO_STARTED = 2'd0;
+localparam [HO_RESULT_W-1:0] HO_BUSY = 2'd1;
+localparam [HO_RESULT_W-1:0] HO_REFUSED = 2'd2;
 
 /* verilator lint_on UNUSEDPARAM */

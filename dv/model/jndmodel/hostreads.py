@@ -1,6 +1,6 @@
 """Expected values of the host's register reads, where the model can give them without timing doubt."""
 
-from . import defs, regs
+from . import codeless, defs, regs
 
 ID_VALUE = regs.ID_VALUE
 VERSION_VALUE = regs.VERSION_VALUE
@@ -18,6 +18,13 @@ def readback_masks():
         masks[regs.cond(k, regs.COND_CTRL)] = regs.COND_CTRL_MASK
         masks[regs.cond(k, regs.COND_NCO_RATE)] = 0xFFFFFFFF
         masks[regs.cond(k, regs.COND_HIST_ADDR)] = (1 << regs.HIST_ADDR_W) - 1
+        blanker = regs.BLANKER_WINDOW + regs.BLANK_STRIDE * k
+        masks[blanker + regs.BLANK_CTRL] = regs.BLANK_CTRL_MASK
+        masks[blanker + regs.BLANK_THRESHOLD] = regs.BLANK_THRESHOLD_MASK
+        masks[blanker + regs.BLANK_GUARD] = regs.BLANK_GUARD_MASK
+        notch = regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * k
+        masks[notch + regs.NOTCH0_CTRL] = regs.NOTCH_CTRL_MASK
+        masks[notch + regs.NOTCH1_CTRL] = regs.NOTCH_CTRL_MASK
     for q in range(defs.NUM_QUEUES):
         masks[regs.queue(q, regs.Q_RING_BASE)] = 0xFFFFFFF8
         masks[regs.queue(q, regs.Q_RING_SIZE)] = 0xFFFFFFFF
@@ -26,6 +33,8 @@ def readback_masks():
     for profile in range(defs.NUM_PROFILES):
         for word in range(regs.PROF_WORDS):
             masks[regs.profile_word(profile, word)] = 0xFFFFFFFF
+    for offset, mask in codeless.MASKS.items():
+        masks[regs.CODELESS_WINDOW + offset] = mask
     return masks
 
 

@@ -10,7 +10,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -I . jnd_cordic.v jnd_divider.v jnd_loop_lock.v jnd_loop_filter.v jnd_loop_dp.v jnd_loop_dp_mutant.v --top jnd_loop_dp --top jnd_loop_dp_mutant
+read_slang -I . jnd_cordic.v jnd_divider.v jnd_loop_disc.v jnd_loop_disc_mutant.v --top jnd_loop_disc --top jnd_loop_disc_mutant
 proc
 opt_clean
 memory -nomap
@@ -18,7 +18,7 @@ memory_map
 opt_clean
 expose -dff -cut
 async2sync
-miter -equiv -flatten jnd_loop_dp jnd_loop_dp_mutant miter
+miter -equiv -flatten jnd_loop_disc jnd_loop_disc_mutant miter
 read_verilog -formal -sv M023.sv
 hierarchy -top M023
 proc
@@ -31,8 +31,6 @@ rtl/include/jnd_defs.vh
 rtl/include/jnd_regs.vh
 rtl/loop/jnd_cordic.v
 rtl/loop/jnd_divider.v
-rtl/loop/jnd_loop_lock.v
-rtl/loop/jnd_loop_filter.v
-rtl/loop/jnd_loop_dp.v
-jnd_loop_dp_mutant.v
+rtl/loop/jnd_loop_disc.v
+jnd_loop_disc_mutant.v
 M023.sv

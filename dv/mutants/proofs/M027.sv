@@ -50,6 +50,7 @@ module M027 (
     input logic [5:0] acq_b_next_ptr
 );
 
+  `include "jnd_defs.vh"
   `include "jnd_regs.vh"
 
   // Reset in the first cycle, and again whenever the input asks
