@@ -424,7 +424,7 @@ def module_name(text):
     return found.group(1) if found else None
 
 
-def prepare_proof(row, job, folder, fault_row=None):
+def prepare_proof(row, folder, fault_row=None):
     """Lays out the proof folder of a row and returns the mutant's module name.
 
     fault_row, when given, is applied in place of the row itself, which lets a
@@ -509,7 +509,7 @@ def run_proof(row, work, timeout=PROOF_TIMEOUT, fault_row=None):
         return "ERROR", job.name, f"{tool} is not installed", 0.0
     folder = work / (row["id"] if fault_row is None else f"{row['id']}_with_{fault_row['id']}")
     try:
-        prepare_proof(row, job, folder, fault_row)
+        prepare_proof(row, folder, fault_row)
     except ProofError as problem:
         return "ERROR", job.name, str(problem), 0.0
     log_path = folder / "proof.log"
@@ -644,6 +644,9 @@ def command_run(args):
 
     def run_row(row):
         if row in proved:
+            place = find_row(RTL, row, renames)
+            if place[0] is not None:
+                row = dict(row, place=f"{place[0].relative_to(RTL).as_posix()}:{place[1] + 1}")
             status, job, detail, seconds = run_proof(row, work / "proofs")
             return row, "PROVED" if status == "PASS" else f"PROOF_{status}", (job, detail), seconds
         folder = work / row["id"]
