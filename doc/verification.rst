@@ -456,28 +456,102 @@ names of ``dv/mutants/renames.tsv`` replaced.
 ``python3 dv/mutants/mutants.py locate --elaborate UNIT`` shows where each row
 applies and that the RTL still elaborates with the fault in place.
 
-A survivor got a new test, was proved equivalent or, once, was waived. We proved a mutant
-equivalent with eqy where only combinational logic changed. For M023 the eqy
-run did not finish within 15 minutes over its 38,848 partitions, so the same
-check ran as one Yosys ``equiv_simple`` job on the loop datapath. Where a reset
-value changed, we ran a k-induction proof of the unchanged module against the
-mutant in SymbiYosys. It starts in reset and compares every output and every
-register pair, except the changed register, which is tied to its twin by an
-invariant (for M001, the next epoch agrees whenever an epoch is armed or due).
-Storage without a reset starts with the same value in both copies.
-RAM instances are cut out of both copies, so their inputs are compared and
-their read data is one free input. ``make mutants`` does not rerun these proofs.
-The equivalent rows and the waived one are listed in
-``dv/mutants/verdicts.tsv``, and ``make mutants`` prints them as not run
-instead of applying them. The proof jobs were one-off files outside the
-repository, so they are not yet reproducible from it, which is a known issue.
+A survivor got a new test, was proved equivalent or, once, was waived. Every
+equivalent row has one proof job in ``dv/mutants/proofs``, named after the row,
+and ``make mutants`` runs it in place of the row's test. The runner copies
+``rtl/``, applies the row to a second copy and renames the module that holds
+the line there, so that ``jnd_meas`` becomes ``jnd_meas_mutant`` in
+``jnd_meas_mutant.v`` beside the job. The row passes only when the job ends
+with the status PASS. A failed or undecided proof, a tool error, a missing file
+and a job still running after 10 minutes all count as failures.
+``python3 dv/mutants/mutants.py prove [ROW...]`` runs the jobs alone, and
+``dv/mutants/verdicts.tsv`` names the job of every equivalent row.
+
+Where only combinational logic changed (M005 and M020), eqy compares the
+unchanged module with the mutant, with registers matched by name and each
+matched wire in a partition of its own. M023 clears a valid flag of the loop
+discriminator that drives nothing. Its job first removes the logic that
+reaches no output from both copies, which takes the flag and the CORDIC's
+valid pipeline with it. Then it cuts every register of both copies, matches it
+by name and checks in one induction step that the outputs and next register
+values agree from every shared state.
+
+Where a reset value changed (M001, M008, M009, M015 and M027), the job is a
+miter of the unchanged module and the mutant in SymbiYosys, proved by
+k-induction. It starts in reset and may reset again in any later cycle. It
+asserts that every output and every register pair agree, except the changed
+register, which is tied to its twin by an invariant whose reason is given in
+the miter. Where the induction also needs a fact of the design, the miter
+asserts that too, so it is proved along with the rest (for M001, the arm
+sequence of the time base is one-hot, and no epoch is armed while it runs).
+Storage without a reset starts with the same value in both copies. RAM
+instances are cut out of both copies, so their inputs are compared and their
+read data is one free input. M015 compares the response tag only while a
+response is valid, because the mutant's tag differs in the first cycle after a
+reset, when no response is valid, and the code generators take the tag only
+with its valid. M027 covers the three queue shapes of the block. The reader of
+the proof tools leaves the drop count of the streaming queue undriven, because
+only its reset writes it, so its two free copies are tied together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 50 20
+
+   * - Row
+     - Job
+     - Method
+     - Run time
+   * - M001
+     - ``M001.sby``, ``M001.sv``
+     - miter, k-induction with k = 4
+     - 39.6 s
+   * - M005
+     - ``M005.eqy``
+     - eqy, registers matched by name
+     - 147.4 s
+   * - M008
+     - ``M008.sby``, ``M008.sv``
+     - miter, k-induction with k = 2
+     - 17.2 s
+   * - M009
+     - ``M009.sby``, ``M009.sv``
+     - miter, k-induction with k = 2
+     - 11.4 s
+   * - M015
+     - ``M015.sby``, ``M015.sv``
+     - miter of both bank shapes, k-induction with k = 2
+     - 10.2 s
+   * - M020
+     - ``M020.eqy``
+     - eqy, registers matched by name
+     - 137.6 s
+   * - M023
+     - ``M023.sby``, ``M023.sv``
+     - registers cut and matched by name, induction with k = 1
+     - 19.3 s
+   * - M027
+     - ``M027.sby``, ``M027.sv``
+     - miter of the three queue shapes, k-induction with k = 2
+     - 29.0 s
+
+The run times come from one run of ``make mutants`` with ``JOBS=2``, in which
+the tests of the other rows shared the machine. The whole run of the seven
+units took 6 minutes 16 seconds.
+
+To see that the jobs can fail, we ran each of them once with a row of the same
+module that a test kills in place of its own row, for example
+``python3 dv/mutants/mutants.py prove --fault M002 M001``. We used M002 and
+M003 for M001, M004 and M006 for M005, M007 for M008 and M009, M010 and M013
+for M015, M021 for M023, and M025, M026 and M028 for M027. Every one of them
+ended in FAIL or in an undecided induction, and none passed. The module of
+M020 holds no other row, so its job was not tried this way.
 
 One row is waived. M014 sets the started flags of the code generator to ones
 in reset. A flag is read only together with the slot's ready bit, and the load
 that raises the ready bit clears the flag in the same cycle, so we expect no
 test to see it. The base case of its k-induction proof passed, but the
 induction step was still undecided after 18 minutes, so the row stays a
-survivor.
+survivor. That proof job is not in the repository, and it was not tried again.
 
 .. list-table::
    :header-rows: 1
@@ -601,7 +675,7 @@ survivor.
    * - M023
      - loop
      - datapath
-     - equivalent, Yosys equiv_simple with matched registers (the valid flag it changes drives nothing)
+     - equivalent, registers matched by name (the valid flag it changes drives nothing)
      - ``loop_cases`` (survives)
    * - M024
      - loop
