@@ -233,8 +233,7 @@ module jnd_corr_engine (
   wire eng_stage_apply_s0;
   wire [SLOTS_PER_ENGINE*STATUS_W-1:0] eng_status_flat;
   wire [SLOTS_PER_ENGINE*9-1:0] eng_last_dump_flat;
-  wire eng_post_valid;
-  wire [SLOT_W-1:0] eng_post_slot;
+  wire [SLOTS_PER_ENGINE-1:0] eng_post_hot;
   wire [DUE_W-1:0] eng_post_sample_lo;
 
   // Code generator interface
@@ -328,8 +327,7 @@ module jnd_corr_engine (
       .cg_load_a_short        (cg_load_a_short),
       .eng_status_flat        (eng_status_flat),
       .eng_last_dump_flat     (eng_last_dump_flat),
-      .eng_post_valid         (eng_post_valid),
-      .eng_post_slot          (eng_post_slot),
+      .eng_post_hot           (eng_post_hot),
       .eng_post_sample_lo     (eng_post_sample_lo),
       .eng_slot_s0            (eng_slot_s0),
       .eng_state_s0           (eng_state_s0),
@@ -458,8 +456,7 @@ module jnd_corr_engine (
       .eng_cap_wr_valid       (eng_cap_wr_valid),
       .eng_cap_wr_slot        (eng_cap_wr_slot),
       .eng_cap_wr_data        (eng_cap_wr_data),
-      .eng_post_valid         (eng_post_valid),
-      .eng_post_slot          (eng_post_slot),
+      .eng_post_hot           (eng_post_hot),
       .eng_post_sample_lo     (eng_post_sample_lo),
       .eng_status_flat        (eng_status_flat),
       .eng_last_dump_flat     (eng_last_dump_flat),

@@ -46,8 +46,7 @@ module jnd_engine_ctl (
     cg_load_a_short,
     eng_status_flat,
     eng_last_dump_flat,
-    eng_post_valid,
-    eng_post_slot,
+    eng_post_hot,
     eng_post_sample_lo,
     eng_slot_s0,
     eng_state_s0,
@@ -153,8 +152,7 @@ module jnd_engine_ctl (
 
   input wire [SLOTS_PER_ENGINE*STATUS_W-1:0] eng_status_flat;
   input wire [SLOTS_PER_ENGINE*9-1:0] eng_last_dump_flat;
-  input wire eng_post_valid;
-  input wire [SLOT_W-1:0] eng_post_slot;
+  input wire [SLOTS_PER_ENGINE-1:0] eng_post_hot;
   input wire [DUE_W-1:0] eng_post_sample_lo;
 
   input wire [SLOT_W-1:0] eng_slot_s0;
@@ -370,8 +368,7 @@ module jnd_engine_ctl (
       .eng_intake_due_s2       (eng_intake_due_s2),
       .eng_intake_pilot_step_s2(eng_intake_pilot_step_s2),
       .eng_intake_data_step_s2 (eng_intake_data_step_s2),
-      .eng_post_valid          (eng_post_valid),
-      .eng_post_slot           (eng_post_slot),
+      .eng_post_hot            (eng_post_hot),
       .eng_post_sample_lo      (eng_post_sample_lo),
       .eng_state_flat          (eng_state_flat),
       .eng_gen_flat            (eng_gen_flat),

@@ -71,8 +71,7 @@ module jnd_engine_dump (
     eng_mbox_wr_valid,
     eng_mbox_wr_slot,
     eng_mbox_wr_data,
-    eng_post_valid,
-    eng_post_slot,
+    eng_post_hot,
     eng_post_sample_lo,
     eng_last_dump_flat,
     eng_sat,
@@ -161,8 +160,7 @@ module jnd_engine_dump (
   output reg eng_mbox_wr_valid;
   output reg [SLOT_W-1:0] eng_mbox_wr_slot;
   output reg [DR_W-1:0] eng_mbox_wr_data;
-  output reg eng_post_valid;
-  output reg [SLOT_W-1:0] eng_post_slot;
+  output reg [SLOTS_PER_ENGINE-1:0] eng_post_hot;
   output reg [DUE_W-1:0] eng_post_sample_lo;
   output wire [SLOTS_PER_ENGINE*9-1:0] eng_last_dump_flat;
   output reg eng_sat;
@@ -295,18 +293,17 @@ module jnd_engine_dump (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_post_valid <= 1'b0;
+      eng_post_hot <= {SLOTS_PER_ENGINE{1'b0}};
       eng_sat <= 1'b0;
       eng_spacing <= 1'b0;
     end else begin
-      eng_post_valid <= eng_post_s6 && eng_pilot_done_s6;
+      eng_post_hot <= (eng_post_s6 && eng_pilot_done_s6) ? (8'd1 << eng_slot_s6) : 8'd0;
       eng_sat <= eng_post_s6 && (|eng_sat_s6);
       eng_spacing <= eng_spacing_s6;
     end
   end
 
   always @(posedge clk) begin
-    eng_post_slot <= eng_slot_s6;
     eng_post_sample_lo <= eng_sample_next_s6[DUE_W-1:0];
   end
 

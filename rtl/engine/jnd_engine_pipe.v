@@ -81,8 +81,7 @@ module jnd_engine_pipe (
     eng_cap_wr_valid,
     eng_cap_wr_slot,
     eng_cap_wr_data,
-    eng_post_valid,
-    eng_post_slot,
+    eng_post_hot,
     eng_post_sample_lo,
     eng_status_flat,
     eng_last_dump_flat,
@@ -184,8 +183,7 @@ module jnd_engine_pipe (
   output wire eng_cap_wr_valid;
   output wire [SLOT_W-1:0] eng_cap_wr_slot;
   output wire [MC_W-1:0] eng_cap_wr_data;
-  output wire eng_post_valid;
-  output wire [SLOT_W-1:0] eng_post_slot;
+  output wire [SLOTS_PER_ENGINE-1:0] eng_post_hot;
   output wire [DUE_W-1:0] eng_post_sample_lo;
   output wire [SLOTS_PER_ENGINE*STATUS_W-1:0] eng_status_flat;
   output wire [SLOTS_PER_ENGINE*9-1:0] eng_last_dump_flat;
@@ -588,8 +586,7 @@ module jnd_engine_pipe (
       .eng_mbox_wr_valid     (eng_mbox_wr_valid),
       .eng_mbox_wr_slot      (eng_mbox_wr_slot),
       .eng_mbox_wr_data      (eng_mbox_wr_data),
-      .eng_post_valid        (eng_post_valid),
-      .eng_post_slot         (eng_post_slot),
+      .eng_post_hot          (eng_post_hot),
       .eng_post_sample_lo    (eng_post_sample_lo),
       .eng_last_dump_flat    (eng_last_dump_flat),
       .eng_sat               (eng_sat),

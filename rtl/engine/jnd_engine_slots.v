@@ -36,8 +36,7 @@ module jnd_engine_slots (
     eng_intake_due_s2,
     eng_intake_pilot_step_s2,
     eng_intake_data_step_s2,
-    eng_post_valid,
-    eng_post_slot,
+    eng_post_hot,
     eng_post_sample_lo,
     eng_state_flat,
     eng_gen_flat,
@@ -125,8 +124,7 @@ module jnd_engine_slots (
   input wire [DUE_W-1:0] eng_intake_due_s2;
   input wire [SEC_POS_W-1:0] eng_intake_pilot_step_s2;
   input wire [SEC_POS_W-1:0] eng_intake_data_step_s2;
-  input wire eng_post_valid;
-  input wire [SLOT_W-1:0] eng_post_slot;
+  input wire [SLOTS_PER_ENGINE-1:0] eng_post_hot;
   input wire [DUE_W-1:0] eng_post_sample_lo;
   output wire [SLOTS_PER_ENGINE*CH_STATE_W-1:0] eng_state_flat;
   output wire [SLOTS_PER_ENGINE*GEN_W-1:0] eng_gen_flat;
@@ -372,7 +370,7 @@ module jnd_engine_slots (
         if (eng_hold_hit && (eng_hold_op == CMD_START)) begin
           eng_staged_sec_q <= eng_shadow_sec;
         end
-        if (eng_post_valid && (eng_post_slot == SLOT_ID)) begin
+        if (eng_post_hot[slot]) begin
           eng_dump_lo_q <= eng_post_sample_lo;
         end
       end
