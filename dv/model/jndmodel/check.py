@@ -12,6 +12,7 @@ import os
 import sys
 
 from . import defs, regs
+from .acqrun import RECORD_BYTES
 from .meas import SET_BYTES, SYMBOL_BYTES, RingStream, read_bursts
 from .top import replay
 
@@ -64,9 +65,9 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
         if not os.path.exists(os.path.join(case_dir, name)):
             out(f"check: {name} missing in {case_dir}")
             return 2
-    expected = replay(case_dir)
     times = os.path.join(case_dir, "axi_times.txt")
     bursts = read_bursts(os.path.join(case_dir, "axi_writes.txt"), times if os.path.exists(times) else None)
+    expected = replay(case_dir, bursts=bursts)
     reported = [0]
 
     def report(text):
@@ -81,7 +82,7 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
         for problem in segment.problems:
             report(f"segment {number}: {problem}")
         streams = {}
-        sizes = {0: SET_BYTES, 1: SYMBOL_BYTES}
+        sizes = {0: SET_BYTES, 1: SYMBOL_BYTES, defs.Q_ACQ: RECORD_BYTES}
         for q, queue in enumerate(segment.queues):
             if q in sizes and queue.start is not None and queue.size:
                 streams[q] = RingStream(queue.base, queue.size, queue.start, sizes[q])
@@ -156,6 +157,11 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
             for key in expected_symbols:
                 if key not in seen_symbols and key[0] <= segment.end_sample - margin:
                     report(f"segment {number}: symbol of channel {key[1]} at sample {key[0]} not in memory")
+
+        compared += segment.acq_compared
+        for seq, values in segment.acq_figures:
+            out(f"acquisition request {seq} of segment {number}: PEAK {values.get('peak', 0):+.3f} dB, "
+                f"SECOND {values.get('second', 0):+.3f} dB from the model")
 
     out(f"check: {compared} records compared, {reported[0]} mismatches")
     if reported[0]:

@@ -12,12 +12,12 @@ import os
 
 import numpy as np
 
-from . import defs, regs
+from . import acqrun, defs, regs
 from .codes import CodeCache, CodeMemory, TimedMemory
 from .cond import CondSamples, CondSetting, FeInput, condition, read_fe
 from .engine import ChannelSim, Command
 from .hostreads import ReadModel
-from .meas import RecordSet
+from .meas import RecordSet, RingStream
 
 COND_APPLY_DELAY = 2
 EPOCH_ARM_DELAY = 2
@@ -103,6 +103,9 @@ class SegmentResult:
     problems: list = field(default_factory=list)
     notes: list = field(default_factory=list)
     epoch_samples: list = field(default_factory=list)
+    acq: object = None
+    acq_compared: int = 0
+    acq_figures: list = field(default_factory=list)
 
 
 @dataclass
@@ -264,8 +267,11 @@ def segment_samples(fes, phases, release, end_sample, settings):
     return samples, [s for s, _ in per_input], seg_phases
 
 
-def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
-    """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None."""
+def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, bursts=None):
+    """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None.
+
+    bursts (from meas.read_bursts) give the acquisition records, whose stamps the acquisition replay needs.
+    """
     params = read_params(os.path.join(case_dir, "params.txt"))
     total_samples = param_int(params, "samples", 0)
     phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
@@ -282,11 +288,60 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
             end_sample = max(segment.end_cycle, 0) // defs.CLK_PER_SAMPLE
         else:
             end_sample = max(total_samples - segment.release // defs.CLK_PER_SAMPLE, 0)
-        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory))
+        seg_bursts = [b for b in (bursts or []) if b.segment == number]
+        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, seg_bursts))
     return Expected(results, params, segments)
 
 
-def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory):
+def acq_records(queue, seg_bursts):
+    """Acquisition records in the queue 2 ring, in write order, and the response cycle of each one's last burst."""
+    if queue.start is None or not queue.size:
+        return [], {}
+    stream = RingStream(queue.base, queue.size, queue.start, acqrun.RECORD_BYTES)
+    cycles = {}
+    for burst in seg_bursts:
+        if stream.contains(burst.addr):
+            before = len(stream.records)
+            stream.push(burst)
+            for offset, _ in stream.records[before:]:
+                cycles[offset] = burst
+    return stream.records, cycles
+
+
+def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result):
+    records, _ = acq_records(host.queues[defs.Q_ACQ], seg_bursts)
+    pushes = [a for a in segment.accesses if a.addr == regs.ACQ_WINDOW + regs.ACQ_PUSH]
+    if not pushes and not records:
+        return None
+    run = acqrun.AcqReplay(segment.accesses, samples, memory, records, end_sample, num_engines=engines).run()
+    run.resolve()
+    run.plan_handoffs()
+    result.acq = run
+    return run
+
+
+def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample):
+    """START commands of the handoffs to one channel that the model decides are made."""
+    extra = []
+    if run is None:
+        return extra
+    for attempt in [a for a in run.attempts if a.channel == ch]:
+        probe = ChannelSim(ch, samples, memory, cache, engines)
+        probe.run(min(attempt.hi + 3, end_sample), [c for c, _ in plan] + extra)
+        states = []
+        for when in (attempt.lo, attempt.hi):
+            view = probe.state_at(when)
+            states.append(view[0] if view is not None else None)
+        outcomes = run.decide(attempt, states[0], states[1], probe.exists)
+        seen = acqrun.acq.unpack_record(attempt.pushed.record)["status"] if attempt.pushed.record else None
+        start = outcomes == {defs.ACQ_FOUND} or (defs.ACQ_FOUND in outcomes and seen == defs.ACQ_FOUND)
+        if start:
+            m = attempt.hi if attempt.start_sample >= attempt.hi + defs.START_LEAD else attempt.lo
+            extra.append(Command(m, defs.CMD_START, attempt.words))
+    return extra
+
+
+def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, seg_bursts=()):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
@@ -309,16 +364,18 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     result.epoch_samples = epochs
     cache = CodeCache()
     memory = TimedMemory(host.memory_log)
+    acquisition = _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result)
     captures = {}
     sims = {}
     loops = {}
     for ch in range(defs.NUM_CHANNELS):
         plan = host.commands.get(ch, [])
+        handoffs = _handoff_commands(acquisition, ch, plan, samples, memory, cache, engines, end_sample)
         sim = ChannelSim(ch, samples, memory, cache, engines)
         sims[ch] = sim
-        loop = loop_factory(ch, host) if (loop_factory and plan) else None
+        loop = loop_factory(ch, host) if (loop_factory and (plan or handoffs)) else None
         loops[ch] = loop
-        channel_result = sim.run(end_sample, [c for c, _ in plan], (), epochs, loop)
+        channel_result = sim.run(end_sample, [c for c, _ in plan] + handoffs, (), epochs, loop)
         result.channels[ch] = channel_result
         captures[ch] = {c.sample: c for c in channel_result.captures}
         refused = set(id(c) for c in channel_result.refused)
@@ -338,6 +395,15 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
             if accepted_channel == ch and sim.pending_at(access.sample) is True:
                 result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered OKAY "
                                        f"while the model has a commit or restart pending at sample {access.sample}")
+
+    if acquisition is not None:
+        acquisition.finish()
+        acquisition.check_fifo()
+        drops = [a.data for a in segment.accesses if a.cmd in ("R", "RV") and a.resp == "OKAY"
+                 and a.addr == regs.queue(defs.Q_ACQ, regs.Q_DROP_COUNT)]
+        result.acq_compared, result.acq_figures = acquisition.compare(end_sample, drops[-1] if drops else 0)
+        result.problems += [f"acquisition: {p}" for p in acquisition.problems]
+        result.notes += [f"acquisition: {n}" for n in acquisition.notes]
 
     # time marks of this segment, in segment cycles
     seg_marks = []

@@ -1,0 +1,454 @@
+"""Acquisition requests of one reset segment, replayed from the host log against the records in memory.
+
+The stamp of a request and the end of its search depend on cycles, so the replay takes each stamp from
+the request's record and checks it against the windows that the specification allows. Everything else
+in a record (snapshot, search, peaks, handoff arithmetic, status, cache hits) comes from the model.
+"""
+
+from dataclasses import dataclass, field
+import math
+
+import numpy as np
+
+from . import acq, defs, regs
+
+WINDOW = regs.ACQ_WINDOW
+LOG2N_MAX = 15
+RECORD_BYTES = defs.ACQ_WORDS * 8
+# An ended request's record reaches the master port within this many cycles when no other queue is busy
+RECORD_SLACK_CYCLES = 200
+
+
+def offset_of(addr):
+    return addr - WINDOW if WINDOW <= addr < WINDOW + 0x100 else None
+
+
+@dataclass
+class Pushed:
+    """One push that the host log shows, with what the model makes of it."""
+
+    seq: int
+    request: acq.Request
+    sample: int
+    line: int
+    stamp: int = None
+    start: int = None
+    end_lo: int = None
+    end_hi: int = None
+    status: int = None
+    cached: bool = None
+    record: list = None
+    expected: acq.Expected = None
+    flushed_at: int = None
+    aborted_at: int = None
+    attempt: "Attempt" = None
+    points: tuple = None
+    result: acq.Search = None
+
+
+@dataclass
+class Attempt:
+    """A handoff that the model must decide against the target channel's state."""
+
+    pushed: Pushed
+    channel: int
+    lo: int
+    hi: int
+    words: list
+    start_sample: int
+    outcomes: set = field(default_factory=set)
+
+
+@dataclass
+class CacheEntry:
+    tag: tuple
+    region: int
+    regions: int
+    memory: bool
+
+
+class Cache:
+    """Code-FFT cache slots, tags and replacement pointer (interface.rst, code replica and cache)."""
+
+    def __init__(self, log2n_max=LOG2N_MAX):
+        self.total = 1 << (log2n_max - defs.ACQ_REGION_W)
+        self.entries = []
+        self.pointer = 0
+        self.known = True
+        self.transforms = 0
+
+    def lookup(self, request):
+        return any(entry.tag == request.tag for entry in self.entries)
+
+    def insert(self, request):
+        regions = request.size >> defs.ACQ_REGION_W
+        start = (-(-self.pointer // regions) * regions) % self.total
+        cover = set(range(start, start + regions))
+        self.entries = [e for e in self.entries if not cover & set(range(e.region, e.region + e.regions))]
+        self.entries.append(CacheEntry(request.tag, start, regions, request.memory))
+        self.pointer = (start + regions) % self.total
+
+    def drop_memory(self):
+        self.entries = [e for e in self.entries if not e.memory]
+
+    def clear(self):
+        self.entries = []
+
+    def register(self):
+        occupied = memory = 0
+        for entry in self.entries:
+            for region in range(entry.region, entry.region + entry.regions):
+                occupied |= 1 << region
+                if entry.memory:
+                    memory |= 1 << region
+        return occupied | (memory << regs.ACACHE_MEM_LSB)
+
+
+class AcqReplay:
+    """Requests, refusals, records and handoff attempts of one reset segment."""
+
+    def __init__(self, accesses, samples, memory, records, end_sample, log2n_max=LOG2N_MAX, num_engines=8,
+                 record_cycles=None):
+        self.accesses = accesses
+        self.samples = samples
+        self.memory = memory
+        self.records = records
+        self.record_cycles = record_cycles or {}
+        self.end_sample = end_sample
+        self.log2n_max = log2n_max
+        self.num_engines = num_engines
+        self.pushed = []
+        self.refused = []
+        self.problems = []
+        self.notes = []
+        self.attempts = []
+        self.templates = [None] * (defs.ACQ_TPL_COUNT * defs.ACQ_TPL_WORDS)
+        self.by_seq = {}
+        for offset, words in records:
+            fields = acq.unpack_record(words)
+            if fields["type"] != defs.REC_TYPE_ACQ:
+                self.problems.append(f"record at acquisition ring offset {offset:#x} has type {fields['type']:#x}")
+                continue
+            if fields["sequence"] in self.by_seq:
+                self.problems.append(f"two records with sequence number {fields['sequence']}")
+                continue
+            self.by_seq[fields["sequence"]] = (offset, words)
+
+    # Host program
+    def run(self):
+        staging = {}
+        template_addr = 0
+        events = []
+        for access in self.accesses:
+            offset = offset_of(access.addr)
+            ok = access.resp == "OKAY"
+            write = access.cmd in ("W", "WE")
+            if access.addr == regs.REG_MCODE_DATA_LO and write and ok and access.strb == 0xF:
+                events.append(("mcode", access.sample, access))
+            if offset is None:
+                continue
+            if write and access.strb != 0xF and ok:
+                self.problems.append(f"host_log line {access.line}: partial write to the acquisition window "
+                                     f"answered OKAY")
+                continue
+            if write and offset in acq.STAGING_OFFSETS:
+                if ok:
+                    staging[offset] = access.data & acq.staging_mask(offset)
+            elif write and offset == regs.ACQ_TPL_ADDR:
+                if ok:
+                    template_addr = access.data & ((1 << defs.ACQ_TPL_ADDR_W) - 1)
+            elif write and offset == regs.ACQ_TPL_DATA:
+                if ok:
+                    self.templates[template_addr] = access.data
+                    template_addr = (template_addr + 1) % len(self.templates)
+            elif write and offset == regs.ACQ_PUSH:
+                events.append(("push", access.sample, access, acq.Request(dict(staging))))
+            elif write and offset == regs.ACQ_CTRL:
+                if access.resp != "OKAY":
+                    self.problems.append(f"host_log line {access.line}: ACQ_CTRL write answered {access.resp}")
+                events.append(("ctrl", access.sample, access))
+            elif access.cmd in ("R", "RV") and ok and offset == regs.ACQ_TPL_DATA:
+                expected = self.templates[template_addr]
+                if expected is not None and access.data != expected:
+                    self.problems.append(f"host_log line {access.line}: ACQ_TPL_DATA word {template_addr} read "
+                                         f"{access.data:08x}, written {expected:08x}")
+                template_addr = (template_addr + 1) % len(self.templates)
+            elif access.cmd in ("R", "RV") and ok and offset in acq.STAGING_OFFSETS:
+                expected = staging.get(offset, 0)
+                if access.data != expected:
+                    self.problems.append(f"host_log line {access.line}: acquisition register {offset:#04x} read "
+                                         f"{access.data:08x}, model expects {expected:08x}")
+            elif access.cmd in ("R", "RV") and ok and offset == regs.ACQ_TPL_ADDR:
+                if access.data != template_addr:
+                    self.problems.append(f"host_log line {access.line}: ACQ_TPL_ADDR read {access.data}, "
+                                         f"model expects {template_addr}")
+            events.append(("access", access.sample, access))
+        self._requests(events)
+        return self
+
+    def _requests(self, events):
+        seq = 0
+        for event in events:
+            kind = event[0]
+            if kind != "push":
+                continue
+            _, sample, access, request = event
+            if access.resp not in ("OKAY", "SLVERR"):
+                continue
+            reason = request.refusal(0, self.log2n_max)
+            if access.resp == "SLVERR":
+                if reason is None:
+                    # only a full FIFO can explain it; checked against the timing below
+                    self.refused.append((access, "FIFO full"))
+                else:
+                    self.refused.append((access, reason))
+                continue
+            if reason is not None:
+                self.problems.append(f"host_log line {access.line}: push accepted, but the model refuses it ({reason})")
+            pushed = Pushed(seq, request, sample, access.line)
+            self.pushed.append(pushed)
+            seq += 1
+        self.events = events
+
+    # Timing and outcomes
+    def resolve(self):
+        """Stamps from the records, the windows of every request, flushes and aborts, the cache."""
+        cache = Cache(self.log2n_max)
+        ctrl = [(e[1], e[2]) for e in self.events if e[0] == "ctrl"]
+        mcode = [e[1] for e in self.events if e[0] == "mcode"]
+        previous_end = (-10, -10)
+        for pushed in self.pushed:
+            request = pushed.request
+            entry = self.by_seq.get(pushed.seq)
+            fields = acq.unpack_record(entry[1]) if entry else None
+            pushed.record = entry[1] if entry else None
+            earliest = max(pushed.sample + 1, previous_end[0])
+            # flushed before it started
+            flush = [s for s, a in ctrl if a.data >> regs.ACTRL_FLUSH & 1 and s >= pushed.sample]
+            if fields is not None and fields["status"] == defs.ACQ_ABORTED and fields["stamp"] == 0:
+                if not flush:
+                    self.problems.append(f"request {pushed.seq}: aborted with stamp 0, but no flush followed its push")
+                pushed.flushed_at = flush[0] if flush else None
+                pushed.status = defs.ACQ_ABORTED
+                pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_ABORTED)
+                continue
+            if request.invalid:
+                pushed.status = defs.ACQ_INVALID
+                pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_INVALID)
+                pushed.start = earliest
+                previous_end = (earliest, max(previous_end[1], pushed.sample) + 4)
+                continue
+            if fields is None:
+                pushed.status = None
+                previous_end = (math.inf, math.inf)
+                continue
+            stamp = fields["stamp"]
+            pushed.stamp = stamp
+            pushed.start = stamp - defs.ACQ_START_LEAD
+            if stamp < pushed.sample + 1:
+                self.problems.append(f"request {pushed.seq}: stamp {stamp} before its push answered at {pushed.sample}")
+            if previous_end[1] < pushed.sample - 1 and stamp > pushed.sample + 3:
+                self.problems.append(f"request {pushed.seq}: stamp {stamp}, but the engine was idle at its push "
+                                     f"(sample {pushed.sample}), so it must lie in {pushed.sample + 1} to "
+                                     f"{pushed.sample + 3}")
+            if pushed.start < previous_end[0]:
+                self.problems.append(f"request {pushed.seq}: started at {pushed.start}, before request "
+                                     f"{pushed.seq - 1} could end ({previous_end[0]})")
+            if previous_end[1] >= pushed.sample and pushed.start > previous_end[1] + 3:
+                self.problems.append(f"request {pushed.seq}: started at {pushed.start}, later than request "
+                                     f"{pushed.seq - 1} may end ({previous_end[1]})")
+            snapshot_end = stamp + request.snapshot_samples() - 1
+            pushed.end_lo = snapshot_end
+            pushed.end_hi = snapshot_end + -(-request.search_bound_cycles() // defs.CLK_PER_SAMPLE) + 2
+            aborts = [s for s, a in ctrl if a.data >> regs.ACTRL_ABORT & 1 and pushed.start <= s <= pushed.end_hi]
+            # cache lookup at the start, insert at the end of the transform
+            if cache.known:
+                pushed.cached = cache.lookup(request)
+            if fields["status"] == defs.ACQ_ABORTED:
+                if not aborts:
+                    self.problems.append(f"request {pushed.seq}: aborted, but no abort was written while it ran")
+                pushed.aborted_at = aborts[0] if aborts else None
+                pushed.status = defs.ACQ_ABORTED
+                pushed.end_hi = (aborts[0] if aborts else pushed.end_hi) + (3 * request.size + 200) // 8 + 2
+                pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_ABORTED, stamp)
+                pushed.expected.free = ("cached", "value shift", "fine index")
+                if not pushed.cached:
+                    # whether a transform cut short or finished under an abort is kept is not specified
+                    cache.known = False
+                previous_end = (pushed.start, pushed.end_hi)
+                continue
+            if aborts and aborts[0] < snapshot_end:
+                self.problems.append(f"request {pushed.seq}: an abort at sample {aborts[0]} came during its snapshot, "
+                                     f"but its record has status {fields['status']}")
+            if cache.known and not pushed.cached:
+                writes = [w for w in mcode if pushed.start - 1 <= w <= snapshot_end + 1]
+                clears = [s for s, a in ctrl if a.data >> regs.ACTRL_CACHE_CLEAR & 1 and pushed.start - 1 <= s <= snapshot_end + 1]
+                if clears or (writes and request.memory):
+                    self.notes.append(f"request {pushed.seq}: cache changed during its transform, so the cache "
+                                      "is not followed further")
+                    cache.known = False
+                else:
+                    cache.insert(request)
+                    cache.transforms += 1
+            self._apply_cache_events(cache, mcode, ctrl, pushed.start, self._next_start(pushed))
+            previous_end = (pushed.end_lo, pushed.end_hi)
+        self.cache = cache
+
+    def _next_start(self, pushed):
+        later = [p for p in self.pushed if p.seq > pushed.seq and p.record is not None]
+        for other in later:
+            fields = acq.unpack_record(other.record)
+            if fields["stamp"]:
+                return fields["stamp"] - defs.ACQ_START_LEAD
+        return math.inf
+
+    def _apply_cache_events(self, cache, mcode, ctrl, after, before):
+        """Memory-code writes and cache clears between this request's transform and the next start."""
+        if not cache.known:
+            return
+        for sample in mcode:
+            if after < sample < before:
+                if abs(sample - before) <= 2:
+                    cache.known = False
+                    return
+                cache.drop_memory()
+        for sample, access in ctrl:
+            if after < sample < before and access.data >> regs.ACTRL_CACHE_CLEAR & 1:
+                if abs(sample - before) <= 2:
+                    cache.known = False
+                    return
+                cache.clear()
+
+    def search(self, pushed):
+        """Snapshot, replica and surface of a request with its stamp, and the peak rules on them."""
+        request = pushed.request
+        memory = self.memory.at(pushed.start) if hasattr(self.memory, "at") else self.memory
+        cond_i = self.samples.i[request.input]
+        cond_q = self.samples.q[request.input]
+        points = acq.resample(cond_i, cond_q, pushed.stamp, request.rate, request.quant_shift, request.points)
+        pushed.points = points
+        values = acq.replica(request, memory.mcode)
+        power = acq.exact_surface(points[0], points[1], values, request)
+        return acq.search(power, request), power
+
+    def plan_handoffs(self):
+        """Search every request with a stamp and list the handoffs the model must decide."""
+        self.surfaces = {}
+        for pushed in self.pushed:
+            if pushed.stamp is None or pushed.status is not None:
+                continue
+            request = pushed.request
+            result, power = self.search(pushed)
+            self.surfaces[pushed.seq] = power
+            pushed.result = result
+            status = defs.ACQ_FOUND if result.found else defs.ACQ_NOT_FOUND
+            ho = None
+            if result.found and request.ho_en:
+                ho = acq.handoff(request, pushed.stamp, result.fine, result.shift, result.lag)
+                base = defs.ACQ_TPL_WORDS * request.template
+                template = self.templates[base:base + defs.ACQ_TPL_WORDS]
+                if any(word is None for word in template):
+                    self.notes.append(f"request {pushed.seq}: template {request.template} not fully written, "
+                                      "unwritten words taken as 0")
+                words = acq.handoff_words([w or 0 for w in template], ho)
+                pushed.attempt = Attempt(pushed, request.ho_channel, pushed.end_lo, pushed.end_hi, words,
+                                         ho.start_sample)
+                self.attempts.append(pushed.attempt)
+            pushed.status = status
+            pushed.expected = acq.expected_record(request, pushed.seq, status, pushed.stamp, bool(pushed.cached),
+                                                  result, ho)
+            if pushed.cached is None:
+                pushed.expected.free = ("cached",)
+        return self.attempts
+
+    def decide(self, attempt, state_lo, state_hi, exists):
+        """Outcome of a handoff from the target's state at both ends of its window."""
+        outcomes = set()
+        for state, when in ((state_lo, attempt.lo), (state_hi, attempt.hi)):
+            if not exists:
+                outcomes.add(defs.ACQ_REFUSED)
+            elif state is None or state != defs.CH_IDLE:
+                outcomes.add(defs.ACQ_TARGET_BUSY if state is not None else None)
+                if state is None:
+                    outcomes.update({defs.ACQ_TARGET_BUSY, defs.ACQ_FOUND, defs.ACQ_REFUSED})
+            elif attempt.start_sample < when + defs.START_LEAD:
+                outcomes.add(defs.ACQ_REFUSED)
+            else:
+                outcomes.add(defs.ACQ_FOUND)
+        outcomes.discard(None)
+        attempt.outcomes = outcomes
+        return outcomes
+
+    def finish(self):
+        """Final statuses once the handoffs are decided."""
+        for pushed in self.pushed:
+            attempt = pushed.attempt
+            if attempt is None:
+                continue
+            fields = acq.unpack_record(pushed.record) if pushed.record else None
+            seen = fields["status"] if fields else None
+            if len(attempt.outcomes) == 1:
+                status = next(iter(attempt.outcomes))
+            elif seen in attempt.outcomes:
+                status = seen
+                self.notes.append(f"request {pushed.seq}: handoff outcome depends on its timing; the record's "
+                                  f"status {seen} is one the model allows")
+            else:
+                status = min(attempt.outcomes)
+            pushed.status = status
+            pushed.expected.fields["status"] = status
+
+    def compare(self, end_sample, drops_allowed=0):
+        """Every record against the model; returns (compared, figures)."""
+        compared = 0
+        figures = []
+        missing = []
+        for pushed in self.pushed:
+            if pushed.record is None:
+                if pushed.end_hi is not None and pushed.end_hi + RECORD_SLACK_CYCLES // 8 < end_sample:
+                    missing.append(pushed)
+                elif pushed.end_hi is None and pushed.stamp is None and pushed.status is None:
+                    missing.append(pushed)
+                continue
+            if pushed.expected is None:
+                self.problems.append(f"request {pushed.seq}: the model has no expectation for its record")
+                continue
+            diffs, values = acq.compare_record(pushed.expected, pushed.record)
+            compared += 1
+            if diffs:
+                self.problems.append(f"request {pushed.seq} (pushed on host_log line {pushed.line}): " + "; ".join(diffs))
+            result = getattr(pushed, "result", None)
+            if result is not None and pushed.status in (defs.ACQ_FOUND, defs.ACQ_NOT_FOUND, defs.ACQ_TARGET_BUSY,
+                                                         defs.ACQ_REFUSED):
+                for name, margin in (("cell", result.cell_margin_db), ("lag", result.lag_margin_db)):
+                    if margin < 0.5:
+                        self.problems.append(f"request {pushed.seq}: the model's runner-up {name} is within "
+                                             f"{margin:.2f} dB of the peak, so the case cannot decide it")
+                if result.threshold_margin_db < 0.5:
+                    self.problems.append(f"request {pushed.seq}: the peak ratio is within "
+                                         f"{result.threshold_margin_db:.2f} dB of the threshold, so the case "
+                                         "cannot decide it")
+                figures.append((pushed.seq, values))
+        if len(missing) > drops_allowed:
+            for pushed in missing[drops_allowed:]:
+                self.problems.append(f"request {pushed.seq} (host_log line {pushed.line}) has no record in memory")
+        return compared, figures
+
+    def check_fifo(self):
+        """Pushes refused for a full FIFO, and accepted ones, against the requests waiting at the push."""
+        def waiting(sample, slack):
+            count = 0
+            for pushed in self.pushed:
+                if pushed.sample >= sample:
+                    continue
+                start = pushed.start if pushed.start is not None else pushed.flushed_at
+                if start is None or start > sample + slack:
+                    count += 1
+            return count
+        for access, reason in self.refused:
+            if reason == "FIFO full" and waiting(access.sample, -3) < defs.ACQ_FIFO_DEPTH:
+                self.problems.append(f"host_log line {access.line}: push refused, but at most "
+                                     f"{waiting(access.sample, -3)} requests wait in the FIFO")
+        for pushed in self.pushed:
+            if waiting(pushed.sample, 3) >= defs.ACQ_FIFO_DEPTH:
+                self.problems.append(f"host_log line {pushed.line}: push accepted with four requests waiting")
