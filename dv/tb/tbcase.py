@@ -99,14 +99,17 @@ class Case:
 
     def add_signal(self, fe_input, chips, code_rate, start_sample, doppler_hz=0.0, amplitude=1.5,
                    phase=0.0, quadrature_chips=None, sigma=2.0, epoch_signs=None, quadrature_signs=None,
-                   until=None, boc=False):
+                   until=None, boc=False, code_doppler=0.0):
         """Adds a spread carrier to an input and requantizes it.
 
         Chip 0 of the code is processed on start_sample, so front-end period j
         (processed as sample j + FE_DELAY) carries chip (j + FE_DELAY - start) * rate.
         quadrature_chips puts a second code on the Q arm (an E5b-like pilot).
+        code_doppler is the chip rate over the carrier frequency: the code then runs
+        faster by that fraction of the Doppler.
         """
         periods = self.fe_periods
+        code_rate = code_rate * (1.0 + doppler_hz * code_doppler)
         n = np.arange(periods) + self.defs.FE_DELAY - start_sample
         chip_index = np.floor(n * code_rate).astype(np.int64) % len(chips)
         epoch = np.floor(n * code_rate / len(chips)).astype(np.int64)

@@ -612,3 +612,20 @@ def compare_record(expected, words, tolerance_db=0.5):
         if abs(error) > tolerance_db:
             diffs.append(f"{name} {value} is {error:+.2f} dB from the model's {model:.6g}")
     return diffs, figures
+
+
+def pack_record(expected):
+    """Record words of an expectation, with PEAK and SECOND rounded (for stand-ins of the testbench)."""
+    fields = dict(expected.fields)
+    value = 0
+    for lsb, width, name in RECORD_FIELDS:
+        if name in ("peak", "second"):
+            continue
+        value |= (int(fields[name]) & ((1 << width) - 1)) << lsb
+    if expected.peak is not None:
+        shift = value_shift(round(expected.peak))
+        value &= ~(0xF << defs.AREC_SHIFT_LSB)
+        value |= shift << defs.AREC_SHIFT_LSB
+        value |= (int(round(expected.peak)) >> shift) << defs.AREC_PEAK_LSB
+        value |= (int(round(expected.second)) >> shift) << defs.AREC_SECOND_LSB
+    return [(value >> (64 * k)) & MASK64 for k in range(defs.ACQ_WORDS)]

@@ -108,7 +108,8 @@ class AcqReplay:
     """Requests, refusals, records and handoff attempts of one reset segment."""
 
     def __init__(self, accesses, samples, memory, records, end_sample, log2n_max=LOG2N_MAX, num_engines=8,
-                 record_cycles=None):
+                 record_cycles=None, stamps=None):
+        self.stamps = stamps or {}
         self.accesses = accesses
         self.samples = samples
         self.memory = memory
@@ -238,6 +239,8 @@ class AcqReplay:
                 pushed.start = earliest
                 previous_end = (earliest, max(previous_end[1], pushed.sample) + 4)
                 continue
+            if fields is None and pushed.seq in self.stamps:
+                fields = {"stamp": self.stamps[pushed.seq], "status": defs.ACQ_FOUND}
             if fields is None:
                 pushed.status = None
                 previous_end = (math.inf, math.inf)

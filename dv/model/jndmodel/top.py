@@ -267,10 +267,11 @@ def segment_samples(fes, phases, release, end_sample, settings):
     return samples, [s for s, _ in per_input], seg_phases
 
 
-def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, bursts=None):
+def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, bursts=None, acq_stamps=None):
     """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None.
 
     bursts (from meas.read_bursts) give the acquisition records, whose stamps the acquisition replay needs.
+    acq_stamps (segment -> {sequence: stamp}) stand in for records that are not in memory.
     """
     params = read_params(os.path.join(case_dir, "params.txt"))
     total_samples = param_int(params, "samples", 0)
@@ -289,7 +290,9 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, bursts=
         else:
             end_sample = max(total_samples - segment.release // defs.CLK_PER_SAMPLE, 0)
         seg_bursts = [b for b in (bursts or []) if b.segment == number]
-        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, seg_bursts))
+        stamps = (acq_stamps or {}).get(number)
+        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, seg_bursts,
+                                       stamps))
     return Expected(results, params, segments)
 
 
@@ -308,12 +311,13 @@ def acq_records(queue, seg_bursts):
     return stream.records, cycles
 
 
-def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result):
+def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result, stamps=None):
     records, _ = acq_records(host.queues[defs.Q_ACQ], seg_bursts)
     pushes = [a for a in segment.accesses if a.addr == regs.ACQ_WINDOW + regs.ACQ_PUSH]
     if not pushes and not records:
         return None
-    run = acqrun.AcqReplay(segment.accesses, samples, memory, records, end_sample, num_engines=engines).run()
+    run = acqrun.AcqReplay(segment.accesses, samples, memory, records, end_sample, num_engines=engines,
+                           stamps=stamps).run()
     run.resolve()
     run.plan_handoffs()
     result.acq = run
@@ -341,7 +345,7 @@ def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample
     return extra
 
 
-def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, seg_bursts=()):
+def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, seg_bursts=(), stamps=None):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
@@ -364,7 +368,8 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     result.epoch_samples = epochs
     cache = CodeCache()
     memory = TimedMemory(host.memory_log)
-    acquisition = _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result)
+    acquisition = _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result,
+                                      stamps)
     captures = {}
     sims = {}
     loops = {}
