@@ -23,6 +23,7 @@ module tb_axil_host (
     input  logic   [ 1:0] rresp,
     input  logic          rvalid,
     output logic          rready,
+    input  logic   [ 3:0] irq,
     output int            errors,
     output bit            done
 );
@@ -352,6 +353,23 @@ module tb_axil_host (
           $fatal(1, "host.txt line %0d: %s", line_number, line);
         end
         while (!(rst_n && cycle >= 0 && cycle / 8 >= target)) @(negedge clk);
+        first_after_reset = 1'b0;
+      end
+      "WAITIRQ": begin
+        // Waits for an interrupt line, failing at the sample given. The line lags a
+        // status clear by a cycle, so it is first sampled two cycles on.
+        int     irq_line;
+        longint limit;
+        if (tokens.size() < 3 || $sscanf(tokens[1], "%d", irq_line) != 1
+            || $sscanf(tokens[2], "%d", limit) != 1 || irq_line < 0 || irq_line > 3) begin
+          $fatal(1, "host.txt line %0d: %s", line_number, line);
+        end
+        repeat (2) @(negedge clk);
+        while (!(rst_n && cycle >= 0 && (irq[irq_line] === 1'b1 || cycle / 8 >= limit))) @(negedge clk);
+        if (irq[irq_line] !== 1'b1) begin
+          fail($sformatf("host.txt line %0d: irq[%0d] not asserted by sample %0d", line_number, irq_line,
+                         limit));
+        end
         first_after_reset = 1'b0;
       end
       "RESET": begin

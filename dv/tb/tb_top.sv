@@ -168,6 +168,7 @@ module tb_top;
       .rresp(s_axil_rresp),
       .rvalid(s_axil_rvalid),
       .rready(s_axil_rready),
+      .irq(irq),
       .errors(host_errors),
       .done(host_done)
   );
@@ -235,12 +236,14 @@ module tb_top;
   longint samples;
   longint watchdog;
   longint drain;
+  bit     stop_after_host;
 
   initial begin
     #1ps;
     samples = param_int("samples", 1000);
     watchdog = param_int("watchdog", samples * 8 * 2 + 20000);
     drain = param_int("drain", 0);
+    stop_after_host = param_int("stop_after_host", 0) != 0;
     $display("case %s: %0d samples, watchdog %0d cycles", case_dir, samples, watchdog);
   end
 
@@ -252,10 +255,11 @@ module tb_top;
     end
   end
 
-  // The run covers the stimulus, counted on the front-end timeline
+  // The run covers the stimulus, counted on the front-end timeline, or with
+  // stop_after_host set it ends when the host program does
   initial begin
     #1ps;
-    while (abs_cycle < 8 * samples) @(negedge clk);
+    while (abs_cycle < 8 * samples && !(stop_after_host && host_done)) @(negedge clk);
     if (!host_done) begin
       top_errors++;
       $error("host program still running when the stimulus ends at sample %0d", samples);
@@ -267,6 +271,10 @@ module tb_top;
 
   task automatic finish_run(bit timed_out);
     int total;
+    int end_file;
+    end_file = $fopen(case_path("run_end.txt"), "w");
+    $fwrite(end_file, "%0d\n", abs_cycle);
+    $fclose(end_file);
     $fflush(irq_file);
     $fflush(pps_file);
     total = fe_errors + mem_errors + host_errors + top_errors + (timed_out ? 1 : 0);

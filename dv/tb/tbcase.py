@@ -174,6 +174,10 @@ class Case:
     def wait(self, sample):
         self.host.append(f"WAIT {sample}")
 
+    def wait_irq(self, line, limit):
+        """Waits for irq[line], and fails the run if it is not asserted by sample `limit`."""
+        self.host.append(f"WAITIRQ {line} {int(limit)}")
+
     def reset(self, cycles, at_cycle=None):
         self.host.append(f"RESET {cycles}" + (f" {at_cycle}" if at_cycle is not None else ""))
 
@@ -278,7 +282,7 @@ class Case:
     def write(self, directory):
         directory = Path(directory)
         directory.mkdir(parents=True, exist_ok=True)
-        for stale in ("host_log.txt", "axi_writes.txt", "axi_times.txt", "irq_log.txt", "pps_log.txt"):
+        for stale in ("host_log.txt", "axi_writes.txt", "axi_times.txt", "irq_log.txt", "pps_log.txt", "run_end.txt"):
             (directory / stale).unlink(missing_ok=True)
         if self.fe is None:
             self.noise(self.params["samples"] + 64)

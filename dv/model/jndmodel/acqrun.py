@@ -44,6 +44,7 @@ class Pushed:
     attempt: "Attempt" = None
     points: tuple = None
     result: acq.Search = None
+    written: int = None
 
 
 @dataclass
@@ -134,6 +135,7 @@ class AcqReplay:
                 self.problems.append(f"two records with sequence number {fields['sequence']}")
                 continue
             self.by_seq[fields["sequence"]] = (offset, words)
+        self.history = [(-10, 0, 0)]
 
     # Host program
     def run(self):
@@ -237,7 +239,12 @@ class AcqReplay:
                 pushed.status = defs.ACQ_INVALID
                 pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_INVALID)
                 pushed.start = earliest
-                previous_end = (earliest, max(previous_end[1], pushed.sample) + 4)
+                pushed.end_lo = earliest
+                pushed.end_hi = max(previous_end[1], pushed.sample) + 4
+                written = self.record_cycles.get(entry[0]) if entry else None
+                if written is not None:
+                    pushed.end_hi = min(pushed.end_hi, written // defs.CLK_PER_SAMPLE + 1)
+                previous_end = (pushed.end_lo, pushed.end_hi)
                 continue
             if fields is None and pushed.seq in self.stamps:
                 fields = {"stamp": self.stamps[pushed.seq], "status": defs.ACQ_FOUND}
@@ -263,6 +270,13 @@ class AcqReplay:
             snapshot_end = stamp + request.snapshot_samples() - 1
             pushed.end_lo = snapshot_end
             pushed.end_hi = snapshot_end + -(-request.search_bound_cycles() // defs.CLK_PER_SAMPLE) + 2
+            written = self.record_cycles.get(entry[0]) if entry else None
+            if written is not None:
+                pushed.written = written
+                if written // defs.CLK_PER_SAMPLE < snapshot_end:
+                    self.problems.append(f"request {pushed.seq}: record written at cycle {written}, before its "
+                                         f"snapshot can end (sample {snapshot_end})")
+                pushed.end_hi = min(pushed.end_hi, written // defs.CLK_PER_SAMPLE + 1)
             aborts = [s for s, a in ctrl if a.data >> regs.ACTRL_ABORT & 1 and pushed.start <= s <= pushed.end_hi]
             # cache lookup at the start, insert at the end of the transform
             if cache.known:
@@ -272,7 +286,17 @@ class AcqReplay:
                     self.problems.append(f"request {pushed.seq}: aborted, but no abort was written while it ran")
                 pushed.aborted_at = aborts[0] if aborts else None
                 pushed.status = defs.ACQ_ABORTED
-                pushed.end_hi = (aborts[0] if aborts else pushed.end_hi) + (3 * request.size + 200) // 8 + 2
+                pushed.end_lo = min(pushed.end_lo, aborts[0]) if aborts else pushed.start
+                pushed.end_hi = min(pushed.end_hi, (aborts[0] if aborts else pushed.end_hi)
+                                    + (3 * request.size + 200) // 8 + 2)
+                abort_access = [a for s, a in ctrl if s == pushed.aborted_at]
+                written = getattr(pushed, "written", None)
+                if abort_access and written is not None:
+                    limit = abort_access[0].cycle + 3 * request.size + 200 + RECORD_SLACK_CYCLES
+                    if written > limit:
+                        self.problems.append(f"request {pushed.seq}: aborted record written at cycle {written}, "
+                                             f"more than 3N + 200 cycles (and {RECORD_SLACK_CYCLES} for the "
+                                             f"queue) after the abort at cycle {abort_access[0].cycle}")
                 pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_ABORTED, stamp)
                 pushed.expected.free = ("cached", "value shift", "fine index")
                 if not pushed.cached:
@@ -293,6 +317,7 @@ class AcqReplay:
                 else:
                     cache.insert(request)
                     cache.transforms += 1
+                    self._note_cache(cache, pushed.start)
             self._apply_cache_events(cache, mcode, ctrl, pushed.start, self._next_start(pushed))
             previous_end = (pushed.end_lo, pushed.end_hi)
         self.cache = cache
@@ -315,12 +340,28 @@ class AcqReplay:
                     cache.known = False
                     return
                 cache.drop_memory()
+                self._note_cache(cache, sample)
         for sample, access in ctrl:
             if after < sample < before and access.data >> regs.ACTRL_CACHE_CLEAR & 1:
                 if abs(sample - before) <= 2:
                     cache.known = False
                     return
                 cache.clear()
+                self._note_cache(cache, sample)
+
+    def _note_cache(self, cache, sample):
+        self.history.append((sample, cache.transforms, cache.register() if cache.known else None))
+
+    def cache_at(self, sample):
+        """(transforms, ACQ_CACHE) in force at a sample, or None near a change."""
+        current = None
+        for when, transforms, register in sorted(self.history, key=lambda h: h[0]):
+            if abs(when - sample) <= 2:
+                return None
+            if when > sample:
+                break
+            current = (transforms, register)
+        return current
 
     def search(self, pushed):
         """Snapshot, replica and surface of a request with its stamp, and the peak rules on them."""
@@ -436,6 +477,80 @@ class AcqReplay:
             for pushed in missing[drops_allowed:]:
                 self.problems.append(f"request {pushed.seq} (host_log line {pushed.line}) has no record in memory")
         return compared, figures
+
+    def check_reads(self):
+        """Status and counter reads of the acquisition window, where the timing leaves one answer."""
+        accepted = refused = 0
+        pushes = {id(p.request): p for p in self.pushed}
+        del pushes
+        order = []
+        for event in self.events:
+            if event[0] == "push":
+                order.append(event[2])
+        for access in self.accesses:
+            offset = offset_of(access.addr)
+            if access in order:
+                if access.resp == "OKAY":
+                    accepted += 1
+                elif access.resp == "SLVERR":
+                    refused += 1
+                continue
+            if offset is None or access.cmd not in ("R", "RV") or access.resp != "OKAY":
+                continue
+            sample = access.sample
+            if offset == regs.ACQ_NEXT_SEQ:
+                self._expect(access, accepted & 0xFFFF, 0xFFFF)
+            elif offset == regs.ACQ_REFUSED_COUNT:
+                self._expect(access, refused)
+            elif offset == regs.ACQ_DONE_COUNT:
+                done_lo, done_hi = self._done_between(sample)
+                if not done_lo <= access.data <= done_hi:
+                    self.problems.append(f"host_log line {access.line}: ACQ_DONE_COUNT {access.data} at sample "
+                                         f"{sample}, model expects {done_lo}" + (f" to {done_hi}" if done_hi != done_lo else ""))
+            elif offset in (regs.ACQ_STATUS, regs.ACQ_TRANSFORM_COUNT, regs.ACQ_CACHE):
+                started = [p for p in self.pushed if p.sample < sample]
+                quiet = all(self._ended_by(p, sample) for p in started)
+                if not quiet:
+                    continue
+                if offset == regs.ACQ_STATUS:
+                    last = [p.seq for p in started if p.start is not None]
+                    value = (last[-1] << regs.ASTAT_SEQ_LSB) if last else 0
+                    mask = 0x7F | (0xFFFF << regs.ASTAT_SEQ_LSB if last else 0)
+                    self._expect(access, value, mask)
+                    continue
+                view = self.cache_at(sample)
+                if view is None:
+                    continue
+                transforms, register = view
+                if offset == regs.ACQ_TRANSFORM_COUNT and register is not None:
+                    self._expect(access, transforms)
+                elif offset == regs.ACQ_CACHE and register is not None:
+                    self._expect(access, register, 0x1FFFF)
+
+    def _expect(self, access, value, mask=0xFFFFFFFF):
+        if (access.data ^ value) & mask:
+            self.problems.append(f"host_log line {access.line}: acquisition register "
+                                 f"{offset_of(access.addr):#04x} read {access.data:08x} at sample {access.sample}, "
+                                 f"model expects {value:08x} under mask {mask:08x}")
+
+    def _ended_by(self, pushed, sample):
+        if pushed.flushed_at is not None:
+            return pushed.flushed_at < sample - 2
+        if pushed.end_hi is None:
+            return False
+        return pushed.end_hi < sample - 1
+
+    def _done_between(self, sample):
+        sure = possible = 0
+        for pushed in self.pushed:
+            if pushed.sample >= sample:
+                continue
+            if self._ended_by(pushed, sample):
+                sure += 1
+                possible += 1
+            elif pushed.end_lo is None or pushed.end_lo <= sample + 1 or pushed.flushed_at is not None:
+                possible += 1
+        return sure, possible
 
     def check_fifo(self):
         """Pushes refused for a full FIFO, and accepted ones, against the requests waiting at the push."""

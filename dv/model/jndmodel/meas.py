@@ -64,6 +64,8 @@ class Burst:
     segment: int = 0
     line: int = 0
     unknown: list = field(default_factory=list)
+    aw_cycle: int = None
+    b_cycle: int = None
 
 
 def read_bursts(path, times_path=None):
@@ -89,6 +91,9 @@ def read_bursts(path, times_path=None):
                 elif line.strip() and not line.startswith("#"):
                     if index < len(bursts):
                         bursts[index].segment = max(segment, 0)
+                        parts = line.split()
+                        if len(parts) >= 6:
+                            bursts[index].aw_cycle, bursts[index].b_cycle = int(parts[3]), int(parts[5])
                     index += 1
     return bursts
 

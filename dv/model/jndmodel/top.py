@@ -275,6 +275,11 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, bursts=
     """
     params = read_params(os.path.join(case_dir, "params.txt"))
     total_samples = param_int(params, "samples", 0)
+    run_end = os.path.join(case_dir, "run_end.txt")
+    if os.path.exists(run_end):
+        # a run that stops with its host program ends before the stimulus does
+        with open(run_end) as handle:
+            total_samples = min(total_samples, int(handle.read().split()[0]) // defs.CLK_PER_SAMPLE)
     phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
     engines = num_engines or param_int(params, "num_engines", defs.MAX_ENGINES)
     fes = [read_fe(os.path.join(case_dir, f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
@@ -312,12 +317,13 @@ def acq_records(queue, seg_bursts):
 
 
 def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result, stamps=None):
-    records, _ = acq_records(host.queues[defs.Q_ACQ], seg_bursts)
+    records, completing = acq_records(host.queues[defs.Q_ACQ], seg_bursts)
     pushes = [a for a in segment.accesses if a.addr == regs.ACQ_WINDOW + regs.ACQ_PUSH]
     if not pushes and not records:
         return None
+    cycles = {offset: burst.aw_cycle for offset, burst in completing.items() if burst.aw_cycle is not None}
     run = acqrun.AcqReplay(segment.accesses, samples, memory, records, end_sample, num_engines=engines,
-                           stamps=stamps).run()
+                           stamps=stamps, record_cycles=cycles).run()
     run.resolve()
     run.plan_handoffs()
     result.acq = run
@@ -404,6 +410,7 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     if acquisition is not None:
         acquisition.finish()
         acquisition.check_fifo()
+        acquisition.check_reads()
         drops = [a.data for a in segment.accesses if a.cmd in ("R", "RV") and a.resp == "OKAY"
                  and a.addr == regs.queue(defs.Q_ACQ, regs.Q_DROP_COUNT)]
         result.acq_compared, result.acq_figures = acquisition.compare(end_sample, drops[-1] if drops else 0)

@@ -7,7 +7,7 @@ import sys
 
 import pytest
 
-from jndmodel import acq, acqrun, check, defs
+from jndmodel import acq, acqrun, check, defs, regs
 from jndmodel.meas import SET_BYTES
 from jndmodel.top import read_host_log, replay
 
@@ -60,7 +60,9 @@ def handoff_case(tmp_path_factory):
                    check=True, capture_output=True)
     # the channel is active with generation 1 when the case reads its STATE word
     state = 0x2000 + 0x80 * 17 + 4 * defs.CTX_STATE
-    segment = write_fake_outputs(directory, {state: 0x102})
+    window = regs.ACQ_WINDOW
+    reads = {state: 0x102, window + regs.ACQ_DONE_COUNT: 1, window + regs.ACQ_TRANSFORM_COUNT: 1}
+    segment = write_fake_outputs(directory, reads)
     return directory, segment
 
 
