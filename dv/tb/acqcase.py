@@ -288,3 +288,33 @@ class AcqSatellite:
     def phase_for(self, sample, cycles):
         """Phase parameter that puts the carrier at `cycles` on a processed sample."""
         return 2 * math.pi * (cycles - self.doppler * sample / SAMPLE_RATE)
+
+
+def bound_samples(words):
+    """Samples from the stamp to the end of a request's search, by the specification's bound."""
+    request = acq.Request(words)
+    return request.snapshot_samples() + -(-request.search_bound_cycles() // 8) + 2
+
+
+def setup(case, ring=True, interrupts=True):
+    """Acquisition ring on queue 2 and the ACQ interrupt enabled."""
+    host = AcqHost(case)
+    if ring:
+        host.ring()
+    if interrupts:
+        case.w(case.reg.REG_INT_ENABLE, 1 << case.reg.INT_ACQ)
+    return host
+
+
+def await_record(case, limit):
+    """Waits for the acquisition interrupt (a record in memory) and clears it."""
+    case.wait_irq(case.reg.INT_ACQ, limit)
+    case.w(case.reg.REG_INT_STATUS, 1 << case.reg.INT_ACQ)
+
+
+def run_check(lib, function, *arguments):
+    """Runs a case check, turning its failures into the checker's own."""
+    try:
+        return function(*arguments)
+    except CheckFailure as failure:
+        raise lib.Failure(str(failure))

@@ -302,7 +302,7 @@ class AcqReplay:
                 if not pushed.cached:
                     # whether a transform cut short or finished under an abort is kept is not specified
                     cache.known = False
-                previous_end = (pushed.start, pushed.end_hi)
+                previous_end = (pushed.end_lo, pushed.end_hi)
                 continue
             if aborts and aborts[0] < snapshot_end:
                 self.problems.append(f"request {pushed.seq}: an abort at sample {aborts[0]} came during its snapshot, "
@@ -513,9 +513,11 @@ class AcqReplay:
                 if not quiet:
                     continue
                 if offset == regs.ACQ_STATUS:
-                    last = [p.seq for p in started if p.start is not None]
-                    value = (last[-1] << regs.ASTAT_SEQ_LSB) if last else 0
-                    mask = 0x7F | (0xFFFF << regs.ASTAT_SEQ_LSB if last else 0)
+                    # the last request's number is checked only when it was searched, since the
+                    # specification leaves open whether an invalid or flushed one counts
+                    searched = bool(started) and started[-1].stamp is not None
+                    value = (started[-1].seq << regs.ASTAT_SEQ_LSB) if searched else 0
+                    mask = 0x7F | (0xFFFF << regs.ASTAT_SEQ_LSB if searched else 0)
                     self._expect(access, value, mask)
                     continue
                 view = self.cache_at(sample)
