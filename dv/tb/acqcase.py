@@ -190,9 +190,10 @@ def load_json(directory, name):
     return json.loads((Path(directory) / name).read_text())
 
 
-def expect_found(fields, fine_index, shift, lag, lag_tolerance=0, what="request"):
-    """A found record at the cell and lag that the stimulus puts the satellite in."""
-    require(fields["status"] == defs.ACQ_FOUND, f"{what}: status {fields['status']}, expected found")
+def expect_found(fields, fine_index, shift, lag, lag_tolerance=0, what="request", status=None):
+    """A found record (or one with `status`) at the cell and lag that the stimulus puts the satellite in."""
+    status = defs.ACQ_FOUND if status is None else status
+    require(fields["status"] == status, f"{what}: status {fields['status']}, expected {status}")
     require(fields["fine index"] == fine_index and fields["coarse shift"] == shift,
             f"{what}: cell ({fields['fine index']}, {fields['coarse shift']}), the satellite is in ({fine_index}, {shift})")
     distance = abs(fields["lag"] - lag)
@@ -318,3 +319,21 @@ def run_check(lib, function, *arguments):
         return function(*arguments)
     except CheckFailure as failure:
         raise lib.Failure(str(failure))
+
+
+def model_replay(directory, segment=0):
+    """The model's acquisition replay of a finished case (the same one that the model check runs)."""
+    from jndmodel.top import replay
+    directory = str(directory)
+    times = os.path.join(directory, "axi_times.txt")
+    bursts = read_bursts(os.path.join(directory, "axi_writes.txt"), times)
+    expected = replay(directory, bursts=bursts)
+    run = expected.segments[segment].acq
+    require(run is not None, "the model found no acquisition request")
+    return run
+
+
+def code_fields(code_def):
+    """Request code tuple and A_SHORT of a jndmodel CodeDef."""
+    return (code_def.a_taps, code_def.a_init, code_def.b_taps, code_def.b_init, code_def.a_stages,
+            code_def.b_stages), code_def.a_short

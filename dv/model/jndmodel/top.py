@@ -423,7 +423,11 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
         cycle = math.floor(mark) - segment.release
         if cycle >= 0 and (segment.end_cycle is None or math.floor(mark) < segment.end_cycle + segment.release):
             seg_marks.append(cycle)
-    _check_channel_reads(segment, sims, result)
+    windows = {}
+    if acquisition is not None:
+        for attempt in acquisition.attempts:
+            windows.setdefault(attempt.channel, []).append((attempt.lo, attempt.hi))
+    _check_channel_reads(segment, sims, result, windows)
     _check_counter_reads(segment, sims, loops, result)
     _check_interrupt_reads(segment, sims, loops, seg_fes, marks, result)
     _check_input_reads(segment, seg_fes, seg_phases, marks, result)
@@ -441,8 +445,11 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     return result
 
 
-def _check_channel_reads(segment, sims, result):
-    """STATE and STATUS words and REFUSED_COUNT against the channels' own timelines."""
+def _check_channel_reads(segment, sims, result, handoff_windows=None):
+    """STATE and STATUS words and REFUSED_COUNT against the channels' own timelines.
+
+    A read inside the window in which a handoff may load the channel is not judged.
+    """
     refused_before = 0
     refused_ids = set()
     for sim in sims.values():
@@ -470,6 +477,8 @@ def _check_channel_reads(segment, sims, result):
         ch = (access.addr - regs.CH_BASE) // regs.CH_STRIDE
         word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4
         if word not in (defs.CTX_STATE, defs.CTX_STATUS):
+            continue
+        if any(lo - 1 <= access.sample <= hi + 1 for lo, hi in (handoff_windows or {}).get(ch, [])):
             continue
         view = sims[ch].state_at(access.sample)
         if view is None:
