@@ -71,7 +71,7 @@ test:
 	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)')
 
 # Measured targets: runs the tests that measure them and prints their figures
-FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams
+FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams|top_acq_dr15_32k
 figures:
 	@mkdir -p $(BUILD); status=0; \
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \

@@ -23,6 +23,8 @@ def write_host_log(case_dir, read_data=None):
             if parts[0] == "WAIT":
                 sample = max(sample, int(parts[1]))
                 continue
+            if parts[0] == "WAITIRQ":
+                continue
             sample += ACCESS_SAMPLES
             cmd = parts[0]
             data = parts[2] if cmd in ("W", "WE") else f"{read_data.get(int(parts[1], 16), 0):08x}"
