@@ -59,6 +59,10 @@ Modules
      - ``python3 -m jndmodel.cases NAME DIR``: case builder
    * - ``engine_run``
      - ``python3 -m jndmodel.engine_run DIR``: file front end of the engine model
+   * - ``acq``
+     - acquisition requests, resampler and snapshot, code replica, search surfaces (floating point and on the bit-accurate snapshot), peak rules, handoff arithmetic and result records
+   * - ``acqrun``
+     - the acquisition requests of one reset segment replayed against the records in memory, the code-FFT cache and the handoffs
 
 Using it
 --------
@@ -160,11 +164,54 @@ below until the specification says otherwise.
      - saturates at ``2^21 - 1``
    * - Epochs before the measurement queue is enabled
      - need not be in memory
+   * - Fields of an aborted record other than type, status, ``HO_EN``, input, sequence, channel, ``LOG2N``, segments and stamp
+     - the fine index, value shift and cached bit are not compared, and the coarse shift, words 2 and 3 must be 0
+   * - Fields of an invalid record
+     - word 0 as for any request with the fine index, value shift and cached bit 0, words 1 to 3 0
+   * - Handoff channel and ``HO_EN`` in a record
+     - copied from the request whatever the status
+   * - A code-FFT entry whose request was aborted
+     - unknown, so the cached bit is not compared again until the cache is emptied
+   * - Sequence number in ``ACQ_STATUS`` after an invalid or flushed request
+     - not compared
+   * - A refused handoff and ``REFUSED_COUNT``
+     - not read by the cases
+   * - Replacement pointer of the code-FFT cache after reset
+     - region 0
+
+Acquisition
+-----------
+
+The acquisition model follows the acquisition window of the interface
+specification. The snapshot, the replica, the handoff arithmetic and every
+record field except ``PEAK`` and ``SECOND`` are bit-exact. The surface is
+computed from its definition with NumPy's FFT in double precision on the
+bit-accurate snapshot, so ``PEAK`` and ``SECOND`` are compared within 0.5 dB,
+and the cell and lag must be the model's. The model also reports how far the
+runner-up cell, the runner-up lag and the threshold test are from the
+decision. When any of them is within 0.5 dB the check fails, because the case
+cannot decide the outcome, and the case has to be changed.
+
+A request's stamp and the end of its search depend on cycles. The replay takes
+each stamp from the request's record and checks it against the windows of the
+specification: at least one sample after the push, at most three after it
+when the engine was idle, and after the end of the previous request. A search
+ends between the last sample of its snapshot and the bound of the
+specification, or the cycle in which its record reached the master port if
+that is earlier. A handoff is decided against the target channel's state at
+both ends of that window, and a started handoff joins the channel's commands
+as a ``START`` with the handoff's words. A read of that channel's ``STATE``
+inside the window is not judged. Status and counter reads of the window are
+judged only where no request can be in progress.
+
+``acq.surface`` is the floating-point reference of the search (ideal mixing,
+no fixed point). The self-tests compare it with the correlation written out
+as a sum, and use it for the two-period case of the review (DR-15).
 
 What is not modelled
 --------------------
 
-The fixed-point pulse blankers, the notches, acquisition and handoff, the
+The fixed-point pulse blankers, the notches, the
 codeless monitor, AGC statistics and the histogram, PPS, the ``irq`` lines, the
 queue-driven interrupt bits, the queue registers written by hardware,
 ``LAST_DUMP`` and the loop debug window are not modelled. Records of a queue
