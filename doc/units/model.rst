@@ -236,4 +236,9 @@ signal generator is ``2*C/N0*T``, the floating-point blanker restores the
 prompt SNR under 3% DME duty, a reset moves every strobe phase by the release
 cycle, and the check fails on a flipped bit, a
 missing record and an empty memory while it accepts a record written again
-after an error response.
+after an error response. For acquisition, the surface matches the
+correlation written out as a sum, the snapshot and the replica follow scalar
+readings of the resampler and the code NCO, the handoff puts the code epoch on
+the signal, two-period segments find the true Doppler where one-period
+segments do not (DR-15), and the replay of a handoff case passes on a stand-in
+of the testbench and fails on a flipped lag bit.
