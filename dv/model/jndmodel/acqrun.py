@@ -249,8 +249,13 @@ class AcqReplay:
             if fields is None and pushed.seq in self.stamps:
                 fields = {"stamp": self.stamps[pushed.seq], "status": defs.ACQ_FOUND}
             if fields is None:
-                pushed.status = None
-                previous_end = (math.inf, math.inf)
+                # no record: it is missing unless the request may still run at the end of the segment
+                start_lo = max(pushed.sample + 1, previous_end[0])
+                start_hi = max(pushed.sample + 3, previous_end[1] + 3)
+                pushed.end_lo = start_lo + defs.ACQ_START_LEAD + request.snapshot_samples() - 1
+                pushed.end_hi = (start_hi + defs.ACQ_START_LEAD + request.snapshot_samples()
+                                 + -(-request.search_bound_cycles() // defs.CLK_PER_SAMPLE) + 2)
+                previous_end = (pushed.end_lo, pushed.end_hi)
                 continue
             stamp = fields["stamp"]
             pushed.stamp = stamp
@@ -382,7 +387,11 @@ class AcqReplay:
             if pushed.stamp is None or pushed.status is not None:
                 continue
             request = pushed.request
-            result, power = self.search(pushed)
+            try:
+                result, power = self.search(pushed)
+            except ValueError as error:
+                self.problems.append(f"request {pushed.seq}: {error}")
+                continue
             self.surfaces[pushed.seq] = power
             pushed.result = result
             status = defs.ACQ_FOUND if result.found else defs.ACQ_NOT_FOUND
@@ -449,9 +458,8 @@ class AcqReplay:
         missing = []
         for pushed in self.pushed:
             if pushed.record is None:
-                if pushed.end_hi is not None and pushed.end_hi + RECORD_SLACK_CYCLES // 8 < end_sample:
-                    missing.append(pushed)
-                elif pushed.end_hi is None and pushed.stamp is None and pushed.status is None:
+                end = pushed.flushed_at if pushed.flushed_at is not None else pushed.end_hi
+                if end is None or end + RECORD_SLACK_CYCLES // 8 < end_sample:
                     missing.append(pushed)
                 continue
             if pushed.expected is None:
