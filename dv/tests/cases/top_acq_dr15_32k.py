@@ -104,7 +104,9 @@ def check_dr15(directory, check, lib):
         start_chip = ho.start_frac / 2 ** 32
         truth = sat.position(ho.start_sample) % CODE_LEN
         error = (start_chip - truth + CODE_LEN / 2) % CODE_LEN - CODE_LEN / 2
-        acqcase.require(abs(error) < 0.1, f"handoff code phase {start_chip:.4f}, the signal at {truth:.4f}")
+        # the lag is known to half a point, and a point is 0.62 chip here
+        tolerance = 0.5 * CHIPS_PER_SAMPLE + 0.02
+        acqcase.require(abs(error) < tolerance, f"handoff code phase {start_chip:.4f}, the signal at {truth:.4f}")
         return (f"found at lag {fields['lag']}; one-period segments pick cell {best_one} and lose "
                 f"{-loss:.1f} dB in the true cell; handoff {doppler - DOPPLER_HZ:+.1f} Hz and {error:+.4f} chip off")
     return acqcase.run_check(lib, run)
