@@ -434,6 +434,9 @@ class AcqReplay:
 
     def finish(self):
         """Final statuses once the handoffs are decided."""
+        if getattr(self, "finished", False):
+            return
+        self.finished = True
         for pushed in self.pushed:
             attempt = pushed.attempt
             if attempt is None:

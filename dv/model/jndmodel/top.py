@@ -355,12 +355,20 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
+    shadow_reads = []
+    written_at = {}
     for access in segment.accesses:
         if access.cmd in ("R", "RV") and access.resp == "OKAY":
             expected = reads.expect(access, host.shadow)
-            if expected is not None and (access.data ^ expected[0]) & expected[1]:
+            shadow_word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4 <= defs.CTX_RESTART_LAST
+            if regs.CH_BASE <= access.addr < regs.CH_WINDOW_END and shadow_word:
+                # judged once the handoffs are known, since a handoff load rewrites the shadow
+                shadow_reads.append((access, expected, written_at.get(access.addr, -1)))
+            elif expected is not None and (access.data ^ expected[0]) & expected[1]:
                 result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
                                        f"model expects {expected[0]:08x} under mask {expected[1]:08x}")
+        if access.cmd in ("W", "WE") and access.resp == "OKAY":
+            written_at[access.addr] = access.sample
         if access.cmd in ("R", "RV") and access.resp == "OKAY":
             reads.read(access)
         if access.cmd in ("W", "WE"):
@@ -407,6 +415,7 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
                 result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered OKAY "
                                        f"while the model has a commit or restart pending at sample {access.sample}")
 
+    _check_shadow_reads(shadow_reads, acquisition, sims, result)
     if acquisition is not None:
         acquisition.finish()
         acquisition.check_fifo()
@@ -443,6 +452,34 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
         caps = [captures[ch][epoch] for ch in range(defs.NUM_CHANNELS)]
         result.record_sets.append(RecordSet(seq, epoch, record_phases, bool(taken), taken[-1] if taken else 0, caps))
     return result
+
+
+def _check_shadow_reads(shadow_reads, acquisition, sims, result):
+    """Shadow reads against the host's writes, or the words of a handoff load that wrote the shadow later.
+
+    A load writes the shadow when it starts the channel or when the engine refuses its START; a busy
+    target and a channel that the build does not have keep their shadow.
+    """
+    loads = {}
+    if acquisition is not None:
+        acquisition.finish()
+        for attempt in acquisition.attempts:
+            status = attempt.pushed.status
+            if status == defs.ACQ_FOUND or (status == defs.ACQ_REFUSED and sims[attempt.channel].exists):
+                loads.setdefault(attempt.channel, []).append(attempt)
+    for access, expected, last_write in shadow_reads:
+        ch = (access.addr - regs.CH_BASE) // regs.CH_STRIDE
+        word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4
+        value, mask = expected if expected is not None else (0, 0)
+        judged = True
+        for attempt in loads.get(ch, []):
+            if attempt.lo - 1 <= access.sample <= attempt.hi + 1:
+                judged = False
+            elif access.sample > attempt.hi + 1 and last_write < attempt.lo:
+                value, mask = attempt.words[word], 0xFFFFFFFF
+        if judged and (access.data ^ value) & mask:
+            result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
+                                   f"model expects {value:08x} under mask {mask:08x}")
 
 
 def _check_channel_reads(segment, sims, result, handoff_windows=None):

@@ -56,6 +56,9 @@ def build(case):
     acqcase.await_record(case, STAMP + acqcase.bound_samples(request) + 100)
     case.r(case.channel_reg(CHANNEL, defs.CTX_STATE), 1 | (1 << 8), 0xFF1F)
     host.read(regs.ACQ_DONE_COUNT, 1)
+    # the load wrote the handed rates, start and template words into the shadow, which the model judges
+    for word in range(defs.CTX_RESTART_LAST + 1):
+        case.rv(case.channel_reg(CHANNEL, word))
 
     case.check("host_log")
     case.check("case", module="top_acq_dr15_32k", function="check_dr15")

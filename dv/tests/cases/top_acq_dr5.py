@@ -88,6 +88,10 @@ def build(case):
     case.r(case.channel_reg(ARMED, defs.CTX_STATE), 1 | (1 << 8), 0xFF1F)
     case.r(case.channel_reg(ACTIVE, defs.CTX_STATE), 2 | (1 << 8), 0xFF1F)
     case.r(case.channel_reg(LEAD, defs.CTX_STATE), 0, 0xFF1F)
+    # a START refused for the lead leaves the handed words in the shadow, a busy target its own
+    for channel in (LEAD, ACTIVE):
+        for word in range(defs.CTX_RESTART_LAST + 1):
+            case.rv(case.channel_reg(channel, word))
     host.read(regs.ACQ_DONE_COUNT, 4)
     case.wait(first_epoch + 200)
     case.r(case.channel_reg(ARMED, defs.CTX_STATE), 2 | (1 << 8), 0xFF1F)
