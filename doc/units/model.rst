@@ -164,11 +164,7 @@ below until the specification says otherwise.
      - saturates at ``2^21 - 1``
    * - Epochs before the measurement queue is enabled
      - need not be in memory
-   * - Fields of an aborted record other than type, status, ``HO_EN``, input, sequence, channel, ``LOG2N``, segments and stamp
-     - the fine index, value shift and cached bit are not compared, and the coarse shift, words 2 and 3 must be 0
-   * - Fields of an invalid record
-     - word 0 as for any request with the fine index, value shift and cached bit 0, words 1 to 3 0
-   * - Handoff channel and ``HO_EN`` in a record
+   * - Handoff channel and ``HO_EN`` in a found or not-found record
      - copied from the request whatever the status
    * - A code-FFT entry whose request was aborted
      - unknown, so the cached bit is not compared again until the cache is emptied

@@ -86,6 +86,7 @@ module jnd_acq_ctl (
   localparam [4:0] ST_RECORD = 5'd15;
   localparam [4:0] ST_FLUSH_READ = 5'd16;
   localparam [4:0] ST_POP = 5'd17;
+  localparam [4:0] ST_CHECK_SUM = 5'd18;
 
   // Fields of the request in progress
   wire [31:0] req_coarse = regs_fifo_head[32*ACQW_COARSE+:32];
@@ -100,7 +101,9 @@ module jnd_acq_ctl (
   reg         drain_dif;
   reg         drain_dit;
 
-  // Coarse range: the first and the last shift inside -N/2 .. N/2-1
+  // Coarse range: the first and the last shift inside -N/2 .. N/2-1, the
+  // product and the sum in cycles of their own
+  reg signed [24:0] coarse_span;
   reg signed [24:0] coarse_last;
   wire signed [15:0] coarse_first = req_coarse[15:0];
   wire signed [15:0] coarse_step = req_coarse[31:16];
@@ -112,15 +115,23 @@ module jnd_acq_ctl (
 
   always @(posedge clk) begin
     if (state == ST_CHECK) begin
-      coarse_last <= {{9{coarse_first[15]}}, coarse_first} + coarse_steps * coarse_step;
+      coarse_span <= coarse_steps * coarse_step;
+    end
+    if (state == ST_CHECK_SUM) begin
+      coarse_last <= {{9{coarse_first[15]}}, coarse_first} + coarse_span;
     end
   end
 
-  // Pipelines drain by flush steps once no more points come
+  // Through a search both pipelines take a step every cycle, a point or else
+  // a flush, so the inverse output runs without gaps and the surface buffer
+  // can keep its fixed read and write cycles. After a replica frame or an
+  // abort they drain by flush steps once no more points come.
+  wire stepping = (state == ST_SEARCH) || (state == ST_SEARCH_DRAIN) || (state == ST_RERUN) ||
+      (state == ST_RERUN_DRAIN);
   wire dif_quiet = drain_dif && !feed_busy && !feed_fft_valid && !code_busy && !ctl_feed_transform;
   wire dit_quiet = drain_dit && !dif_busy && !prod_busy && !prod_fft_valid;
-  assign ctl_dif_flush = dif_quiet && dif_busy;
-  assign ctl_dit_flush = dit_quiet && dit_busy;
+  assign ctl_dif_flush = stepping ? !feed_fft_valid : (dif_quiet && dif_busy);
+  assign ctl_dit_flush = stepping ? !prod_fft_valid : (dit_quiet && dit_busy);
   wire drained = !feed_busy && !dif_busy && !prod_busy && !dit_busy && !accum_busy &&
       !ctl_feed_search && !ctl_feed_rerun;
 
@@ -128,7 +139,7 @@ module jnd_acq_ctl (
       (state != ST_ABORT) && (state != ST_RECORD) && (state != ST_FLUSH_READ) &&
       (state != ST_POP) && (state != ST_READ);
   assign ctl_ho_abort = regs_abort && (state == ST_DECIDE);
-  assign ctl_busy = (state != ST_IDLE);
+  assign ctl_busy = (state != ST_IDLE) || ctl_rec_push;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,7 +234,8 @@ module jnd_acq_ctl (
             stamp_taken <= 1'b0;
             state       <= ST_CHECK;
           end
-          ST_CHECK: state <= ST_RANGE;
+          ST_CHECK: state <= ST_CHECK_SUM;
+          ST_CHECK_SUM: state <= ST_RANGE;
           ST_RANGE: begin
             if (!coarse_ok) begin
               ctl_rec_status <= ACQ_INVALID;

@@ -303,7 +303,6 @@ class AcqReplay:
                                              f"more than 3N + 200 cycles (and {RECORD_SLACK_CYCLES} for the "
                                              f"queue) after the abort at cycle {abort_access[0].cycle}")
                 pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_ABORTED, stamp)
-                pushed.expected.free = ("cached", "value shift", "fine index")
                 if not pushed.cached:
                     # whether a transform cut short or finished under an abort is kept is not specified
                     cache.known = False
