@@ -204,6 +204,8 @@ localparam integer NUM_PROFILES = 8;
 localparam integer PROFILE_W = 3;
 localparam integer UPDATE_DELAY = 84;
 localparam integer START_LEAD = 64;
+localparam integer DUMP_SPACING_MIN = 100;
+localparam integer SYNC_SPACING_MIN = 2560;
 
 // Channel state
 localparam integer CH_STATE_W = 2;
@@ -360,6 +362,18 @@ localparam integer MC_CARR_RATE_LSB = MC_CODE_RATE_LSB + CODE_RATE_W;
 localparam integer MC_STATUS_LSB = MC_CARR_RATE_LSB + CARR_RATE_W;
 localparam integer MC_W = MC_STATUS_LSB + STATUS_W;
 
+// Codeless tap (engine to codeless monitor), bit offsets in a flat vector
+localparam integer TAP_CARR_PHASE_LSB = 0;
+localparam integer TAP_CARR_RATE_LSB = TAP_CARR_PHASE_LSB + CARR_PHASE_W;
+localparam integer TAP_CHIP_LSB = TAP_CARR_RATE_LSB + CARR_RATE_W;
+localparam integer TAP_CODE_FRAC_LSB = TAP_CHIP_LSB + CHIP_W;
+localparam integer TAP_CODE_RATE_LSB = TAP_CODE_FRAC_LSB + CODE_FRAC_W;
+localparam integer TAP_EPOCH_LSB = TAP_CODE_RATE_LSB + CODE_RATE_W;
+localparam integer TAP_STATE_LSB = TAP_EPOCH_LSB + 1;
+localparam integer TAP_GEN_LSB = TAP_STATE_LSB + CH_STATE_W;
+localparam integer TAP_INPUT_LSB = TAP_GEN_LSB + GEN_W;
+localparam integer TAP_W = TAP_INPUT_LSB + INPUT_SEL_W;
+
 // Records in memory (64-bit words)
 localparam integer REC_WORD_W = 64;
 localparam [7:0] REC_TYPE_MEAS = 8'h4D;
@@ -385,5 +399,16 @@ localparam integer AXIL_ADDR_W = 16;
 localparam integer AXIL_DATA_W = 32;
 localparam [1:0] RESP_OKAY = 2'b00;
 localparam [1:0] RESP_SLVERR = 2'b10;
+
+// Unit register bus: window select width, and cycles from a request to its
+// answer, at most
+localparam integer UNIT_SEL_W = 2;
+localparam integer UNIT_RSP_MAX = 16;
+
+// Handoff load results
+localparam integer HO_RESULT_W = 2;
+localparam [HO_RESULT_W-1:0] HO_STARTED = 2'd0;
+localparam [HO_RESULT_W-1:0] HO_BUSY = 2'd1;
+localparam [HO_RESULT_W-1:0] HO_REFUSED = 2'd2;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -205,6 +205,15 @@ module jnd_top #(
   // issue bound, and the checker asserts that it never fires.
   wire [             NUM_ENGINES-1:0] eng_mbox_overrun;
 
+  // Codeless taps and dump spacing events, unused until the codeless monitor and
+  // the host's spacing counter are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NUM_ENGINES-1:0] eng_spacing;
+  wire [             NUM_ENGINES-1:0] eng_tap_valid;
+  wire [      SLOT_W*NUM_ENGINES-1:0] eng_tap_slot;
+  wire [       TAP_W*NUM_ENGINES-1:0] eng_tap_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Mailboxes, updates and captures
   wire [                  NUM_CH-1:0] eng_mbox_full;
   wire [            NUM_CHANNELS-1:0] mbox_full;
@@ -281,6 +290,10 @@ module jnd_top #(
           .eng_stale         (eng_stale[ge]),
           .eng_sat           (eng_sat[ge]),
           .eng_mbox_overrun  (eng_mbox_overrun[ge]),
+          .eng_spacing       (eng_spacing[ge]),
+          .eng_tap_valid     (eng_tap_valid[ge]),
+          .eng_tap_slot      (eng_tap_slot[SLOT_W*ge+:SLOT_W]),
+          .eng_tap_data      (eng_tap_data[TAP_W*ge+:TAP_W]),
           .mc_req_valid      (mc_req_valid[ge]),
           .mc_req_addr       (mc_req_addr[MCODE_ADDR_W*ge+:MCODE_ADDR_W]),
           .mc_req_tag        (mc_req_tag[5*ge+:5]),
@@ -371,13 +384,14 @@ module jnd_top #(
   wire                    host_sc_ready;
   wire                    host_sc_rsp_valid;
   wire [SCODE_WORD_W-1:0] host_sc_rdata;
-  // Invalidates the acquisition code-FFT cache once acquisition is built
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                    mc_host_write_event;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    acq_mc_req_valid;
+  wire [MCODE_ADDR_W-1:0] acq_mc_req_addr;
+  wire [             4:0] acq_mc_req_tag;
+  wire                    acq_mc_req_ready;
+  wire                    acq_mc_rsp_valid;
+  wire [MCODE_WORD_W-1:0] acq_mc_rsp_data;
 
-  // The acquisition port stays idle until the engine is wired in
-  /* verilator lint_off PINCONNECTEMPTY */
   jnd_code_ram #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_code_ram (
@@ -416,15 +430,14 @@ module jnd_top #(
       .host_sc_ready      (host_sc_ready),
       .host_sc_rsp_valid  (host_sc_rsp_valid),
       .host_sc_rdata      (host_sc_rdata),
-      .acq_mc_req_valid   (1'b0),
-      .acq_mc_req_addr    ({MCODE_ADDR_W{1'b0}}),
-      .acq_mc_req_tag     (5'd0),
-      .acq_mc_req_ready   (),
-      .acq_mc_rsp_valid   (),
-      .acq_mc_rsp_data    (),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (acq_mc_req_tag),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
       .mc_host_write_event(mc_host_write_event)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Loop processor
   wire                 sym_valid;
@@ -510,10 +523,78 @@ module jnd_top #(
   wire                     dma_q_full_event;
   wire                     dma_axi_error;
 
+  // Units that join the host's register bus, handoff port and events, tied
+  // off until they land. The notch and the codeless monitor are reported absent
+  // whatever the build parameters ask for until then.
+  localparam integer NOTCH_BUILT = 0;
+  localparam integer CODELESS_BUILT = 0;
+
+  wire                   unit_req_valid;
+  wire [ UNIT_SEL_W-1:0] unit_req_sel;
+  wire                   unit_req_write;
+  wire [            7:0] unit_req_addr;
+  wire [           31:0] unit_req_wdata;
+  wire                   unit_rsp_valid;
+  wire                   unit_rsp_err;
+  wire [           31:0] unit_rsp_rdata;
+  wire                   host_ho_done;
+  wire [HO_RESULT_W-1:0] host_ho_result;
+
+  // Acquisition engine
+  wire                   acq_rsp_valid;
+  wire                   acq_rsp_err;
+  wire [           31:0] acq_rsp_rdata;
+  wire                   acq_ho_valid;
+  wire [  CHANNEL_W-1:0] acq_ho_ch;
+  wire [          767:0] acq_ho_words;
+  wire                   acq_valid;
+  wire [          255:0] acq_data;
+
+  jnd_acq #(
+      .LOG2N_MAX(ACQ_LOG2N_MAX)
+  ) u_acq (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .tb_tick            (tb_tick),
+      .tb_sample_count    (tb_sample_count),
+      .cond_i             (cond_i),
+      .cond_q             (cond_q),
+      .cond_blank         (cond_blank),
+      .unit_req_valid     (unit_req_valid),
+      .unit_req_sel       (unit_req_sel),
+      .unit_req_write     (unit_req_write),
+      .unit_req_addr      (unit_req_addr),
+      .unit_req_wdata     (unit_req_wdata),
+      .acq_rsp_valid      (acq_rsp_valid),
+      .acq_rsp_err        (acq_rsp_err),
+      .acq_rsp_rdata      (acq_rsp_rdata),
+      .acq_ho_valid       (acq_ho_valid),
+      .acq_ho_ch          (acq_ho_ch),
+      .acq_ho_words       (acq_ho_words),
+      .host_ho_done       (host_ho_done),
+      .host_ho_result     (host_ho_result),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (acq_mc_req_tag),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
+      .mc_host_write_event(mc_host_write_event),
+      .acq_valid          (acq_valid),
+      .acq_data           (acq_data)
+  );
+
+  // Unit answers: only the addressed unit answers, so they are OR-ed
+  assign unit_rsp_valid = acq_rsp_valid;
+  assign unit_rsp_err   = acq_rsp_err;
+  assign unit_rsp_rdata = acq_rsp_rdata;
+
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
-      .NOTCH_EN     (NOTCH_EN),
-      .CODELESS_EN  (CODELESS_EN),
+      .ACQ_EN       (1),
+      .BLANKER_EN   (0),
+      .NOTCH_EN     ((NOTCH_EN != 0 && NOTCH_BUILT != 0) ? 1 : 0),
+      .CODELESS_EN  ((CODELESS_EN != 0 && CODELESS_BUILT != 0) ? 1 : 0),
       .ACQ_LOG2N_MAX(ACQ_LOG2N_MAX)
   ) u_host (
       .clk               (clk),
@@ -589,6 +670,7 @@ module jnd_top #(
       .eng_late          (eng_late),
       .eng_stale         (eng_stale),
       .eng_sat           (eng_sat),
+      .eng_spacing       ({NUM_ENGINES{1'b0}}),
       .host_mc_valid     (host_mc_valid),
       .host_mc_write     (host_mc_write),
       .host_mc_addr      (host_mc_addr),
@@ -614,7 +696,22 @@ module jnd_top #(
       .dbg_rd_data       (dbg_rd_data),
       .loop_lock_loss    (loop_lock_loss),
       .loop_lock_loss_ch (loop_lock_loss_ch),
+      .unit_req_valid    (unit_req_valid),
+      .unit_req_sel      (unit_req_sel),
+      .unit_req_write    (unit_req_write),
+      .unit_req_addr     (unit_req_addr),
+      .unit_req_wdata    (unit_req_wdata),
+      .unit_rsp_valid    (unit_rsp_valid),
+      .unit_rsp_err      (unit_rsp_err),
+      .unit_rsp_rdata    (unit_rsp_rdata),
+      .acq_ho_valid      (acq_ho_valid),
+      .acq_ho_ch         (acq_ho_ch),
+      .acq_ho_words      (acq_ho_words),
+      .host_ho_done      (host_ho_done),
+      .host_ho_result    (host_ho_result),
       .meas_drop         (meas_drop),
+      .blank_ev_sat      (4'd0),
+      .mon_ev_alarm      (1'b0),
       .host_q_base       (host_q_base),
       .host_q_size       (host_q_size),
       .host_q_read_idx   (host_q_read_idx),
@@ -629,9 +726,9 @@ module jnd_top #(
       .dma_axi_error     (dma_axi_error)
   );
 
-  // DMA; the acquisition queue has no producer in this build
+  // DMA
   jnd_dma #(
-      .ACQ_STORAGE(0)
+      .ACQ_STORAGE(1)
   ) u_dma (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -641,8 +738,8 @@ module jnd_top #(
       .meas_ready      (meas_ready),
       .sym_valid       (sym_valid),
       .sym_data        (sym_data),
-      .acq_valid       (1'b0),
-      .acq_data        (256'd0),
+      .acq_valid       (acq_valid),
+      .acq_data        (acq_data),
       .host_q_base     (host_q_base),
       .host_q_size     (host_q_size),
       .host_q_read_idx (host_q_read_idx),
