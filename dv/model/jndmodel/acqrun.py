@@ -17,6 +17,8 @@ LOG2N_MAX = 15
 RECORD_BYTES = defs.ACQ_WORDS * 8
 # An ended request's record reaches the master port within this many cycles when no other queue is busy
 RECORD_SLACK_CYCLES = 200
+# A handoff load's START takes effect as a host command answered within 290 cycles of the request
+LOAD_SAMPLES = 37
 
 
 def offset_of(addr):
@@ -278,7 +280,7 @@ class AcqReplay:
             written = self.record_cycles.get(entry[0]) if entry else None
             if written is not None:
                 pushed.written = written
-                if written // defs.CLK_PER_SAMPLE < snapshot_end:
+                if written // defs.CLK_PER_SAMPLE < snapshot_end and fields["status"] != defs.ACQ_ABORTED:
                     self.problems.append(f"request {pushed.seq}: record written at cycle {written}, before its "
                                          f"snapshot can end (sample {snapshot_end})")
                 pushed.end_hi = min(pushed.end_hi, written // defs.CLK_PER_SAMPLE + 1)
@@ -423,7 +425,7 @@ class AcqReplay:
                 outcomes.add(defs.ACQ_TARGET_BUSY if state is not None else None)
                 if state is None:
                     outcomes.update({defs.ACQ_TARGET_BUSY, defs.ACQ_FOUND, defs.ACQ_REFUSED})
-            elif attempt.start_sample < when + defs.START_LEAD:
+            elif attempt.start_sample < when + defs.START_LEAD + (LOAD_SAMPLES if when == attempt.hi else 0):
                 outcomes.add(defs.ACQ_REFUSED)
             else:
                 outcomes.add(defs.ACQ_FOUND)

@@ -346,7 +346,8 @@ def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample
         seen = acqrun.acq.unpack_record(attempt.pushed.record)["status"] if attempt.pushed.record else None
         start = outcomes == {defs.ACQ_FOUND} or (defs.ACQ_FOUND in outcomes and seen == defs.ACQ_FOUND)
         if start:
-            m = attempt.hi if attempt.start_sample >= attempt.hi + defs.START_LEAD else attempt.lo
+            latest = attempt.hi + acqrun.LOAD_SAMPLES
+            m = latest if attempt.start_sample >= latest + defs.START_LEAD else attempt.lo
             extra.append(Command(m, defs.CMD_START, attempt.words))
     return extra
 

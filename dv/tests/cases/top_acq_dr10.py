@@ -19,7 +19,6 @@ COPY_BINS = 6
 COPY_HZ = CELL_HZ + COPY_BINS / SIZE * acqcase.SAMPLE_RATE
 PUSH = 300
 STAMP = PUSH + 3
-SAMPLES = 30000
 
 
 def satellites():
@@ -32,6 +31,9 @@ def words():
     return acqcase.request_words(log2n=LOG2N, segments=1, quant=1, input=2, code_len=CODE_LEN, code=CODE,
                                  fine_start=acqcase.cell_of(CELL_HZ, SIZE, acqcase.RATE_ONE), coarse_first=0,
                                  coarse_step=2, coarse_count=COPY_BINS // 2 + 1, zone=8, threshold=2 << 12)
+
+
+SAMPLES = STAMP + acqcase.bound_samples(words()) + 600
 
 
 def build(case):

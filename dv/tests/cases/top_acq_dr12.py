@@ -17,7 +17,6 @@ CODE_A = gold_code(E5B_TAPS_A, 0x1A2B, E5B_TAPS_B, 0x0C0D, E5B_STAGES, CODE_LEN)
 CODE_B = gold_code(E5B_TAPS_A, 0x2468, E5B_TAPS_B, 0x1357, E5B_STAGES, CODE_LEN)
 DOPPLER_HZ = 2500.0
 PUSH = 300
-SAMPLES = 40000
 
 
 def satellites():
@@ -32,6 +31,9 @@ def words():
                                  code=(BASE, 0, 0, 0, 0, 0), fine_start=acqcase.cell_of(DOPPLER_HZ, SIZE,
                                                                                         acqcase.RATE_ONE),
                                  zone=8, threshold=2 << 12)
+
+
+SAMPLES = PUSH + 4 * (acqcase.bound_samples(words()) + 100) + 600
 
 
 def build(case):

@@ -23,7 +23,6 @@ STAMP = PUSH + 3
 SECONDARY_CHIP = 5
 CHANNEL = 3
 MARGIN = 90000
-SAMPLES = 80000
 
 
 def satellite():
@@ -39,6 +38,9 @@ def words():
         log2n=LOG2N, segments=1, quant=1, code_len=CODE_LEN, code=code, a_short=a_short,
         fine_start=acqcase.cell_of(CELL_HZ, SIZE, acqcase.RATE_ONE), coarse_first=-1, coarse_step=1, coarse_count=3,
         zone=8, threshold=2 << 12, ho_channel=CHANNEL, ho_en=True, template=0, margin=MARGIN, **constants)
+
+
+SAMPLES = STAMP + acqcase.bound_samples(words()) + 600
 
 
 def build(case):

@@ -97,6 +97,7 @@ def build(case):
         host.stage(words)
         host.push()
     case.wait(700)
+    case.w(reg.REG_INT_STATUS, 1 << reg.INT_ACQ)
     host.stage(EDGE)
     host.push()
     acqcase.await_record(case, 700 + acqcase.bound_samples(EDGE) + 200)

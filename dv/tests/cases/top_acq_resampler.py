@@ -22,7 +22,6 @@ CELL_HZ = DOPPLER_HZ - NCO_HZ
 COND_CTRL = 1 | (1 << 1) | (9 << 4) | (10 << 8)
 NCO_RATE = int(round(NCO_HZ / acqcase.SAMPLE_RATE * (1 << 32)))
 PUSH = 300
-SAMPLES = 20000
 # Epoch offsets tried, in samples, and the stamps a push answered near PUSH can give
 OFFSETS = [0.0, 0.25, 0.5, 0.75, 1.0]
 STAMPS = range(PUSH + 1, PUSH + 6)
@@ -42,6 +41,10 @@ def words():
                                  code=CODE, fine_start=acqcase.cell_of(CELL_HZ, SIZE, RATE), fine_step=bin_word,
                                  fine_count=2, coarse_first=0, coarse_step=2, coarse_count=2, zone=6,
                                  threshold=2 << 12)
+
+
+# The run stops with the host program, so the stimulus only has to outlast the specification's bound
+SAMPLES = PUSH + 3 + acqcase.bound_samples(words()) + 600
 
 
 def worst_lag_margin(case):

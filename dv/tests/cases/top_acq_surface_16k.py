@@ -16,7 +16,6 @@ PERIOD = SIZE // 2
 CELL_HZ = -1200.0
 PUSH = 300
 STAMP = PUSH + 3
-SAMPLES = 40000
 
 
 def satellite():
@@ -28,6 +27,9 @@ def words():
     return acqcase.request_words(log2n=LOG2N, segments=1, quant=1, input=1, code_len=CODE_LEN, code=CODE,
                                  fine_start=acqcase.cell_of(CELL_HZ, SIZE, acqcase.RATE_ONE), coarse_first=0,
                                  coarse_step=1, coarse_count=3, zone=16, threshold=2 << 12)
+
+
+SAMPLES = STAMP + acqcase.bound_samples(words()) + 600
 
 
 def build(case):
