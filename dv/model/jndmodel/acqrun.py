@@ -329,11 +329,13 @@ class AcqReplay:
         self.cache = cache
 
     def _next_start(self, pushed):
-        later = [p for p in self.pushed if p.seq > pushed.seq and p.record is not None]
-        for other in later:
-            fields = acq.unpack_record(other.record)
-            if fields["stamp"]:
-                return fields["stamp"] - defs.ACQ_START_LEAD
+        for other in self.pushed:
+            entry = self.by_seq.get(other.seq)
+            if other.seq <= pushed.seq or entry is None:
+                continue
+            stamp = acq.unpack_record(entry[1])["stamp"]
+            if stamp:
+                return stamp - defs.ACQ_START_LEAD
         return math.inf
 
     def _apply_cache_events(self, cache, mcode, ctrl, after, before):

@@ -58,7 +58,9 @@ def build(case):
     # the armed channel must still be armed when the second request hands off, however slow the searches
     margin = 2 * one + 200
     first_epoch = STAMP + margin + 2 * PERIOD + 600
-    case.params["samples"] = first_epoch + 300
+    # the four searches run one after the other, and the run stops with the host program
+    case.params["samples"] = max(STAMP + 4 * one + 600, first_epoch + 300)
+    case.params["stop_after_host"] = 1
     case.noise(case.params["samples"] + 64)
     sat.render(case)
 
@@ -83,9 +85,11 @@ def build(case):
     case.command(ARMED, defs.CMD_START, refused=True)
     # read before the last handoff, whose refusal the specification does not say it counts
     case.r(reg.REG_REFUSED_COUNT, 2)
-    for index in range(3):
-        acqcase.await_record(case, STAMP + (index + 2) * one + 100)
+    acqcase.await_record(case, STAMP + 2 * one + 100)
+    # the margin keeps the first handoff's start after the second search's end
     case.r(case.channel_reg(ARMED, defs.CTX_STATE), 1 | (1 << 8), 0xFF1F)
+    for index in range(2):
+        acqcase.await_record(case, STAMP + (index + 3) * one + 100)
     case.r(case.channel_reg(ACTIVE, defs.CTX_STATE), 2 | (1 << 8), 0xFF1F)
     case.r(case.channel_reg(LEAD, defs.CTX_STATE), 0, 0xFF1F)
     # a START refused for the lead leaves the handed words in the shadow, a busy target its own
