@@ -61,6 +61,15 @@ class Attempt:
     start_sample: int
     outcomes: set = field(default_factory=set)
 
+    @property
+    def latest(self):
+        """Latest sample of the load's START, which acts as a host command answered by then."""
+        latest = self.hi + LOAD_SAMPLES
+        if self.pushed.written is not None:
+            # the record gives the load's outcome, so it is pushed after the load
+            latest = min(latest, self.pushed.written // defs.CLK_PER_SAMPLE)
+        return latest
+
 
 @dataclass
 class CacheEntry:
@@ -427,7 +436,7 @@ class AcqReplay:
                 outcomes.add(defs.ACQ_TARGET_BUSY if state is not None else None)
                 if state is None:
                     outcomes.update({defs.ACQ_TARGET_BUSY, defs.ACQ_FOUND, defs.ACQ_REFUSED})
-            elif attempt.start_sample < when + defs.START_LEAD + (LOAD_SAMPLES if when == attempt.hi else 0):
+            elif attempt.start_sample < (attempt.latest if when == attempt.hi else when) + defs.START_LEAD:
                 outcomes.add(defs.ACQ_REFUSED)
             else:
                 outcomes.add(defs.ACQ_FOUND)

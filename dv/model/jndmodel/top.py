@@ -346,7 +346,7 @@ def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample
         seen = acqrun.acq.unpack_record(attempt.pushed.record)["status"] if attempt.pushed.record else None
         start = outcomes == {defs.ACQ_FOUND} or (defs.ACQ_FOUND in outcomes and seen == defs.ACQ_FOUND)
         if start:
-            latest = attempt.hi + acqrun.LOAD_SAMPLES
+            latest = attempt.latest
             m = latest if attempt.start_sample >= latest + defs.START_LEAD else attempt.lo
             extra.append(Command(m, defs.CMD_START, attempt.words))
     return extra
@@ -436,7 +436,7 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     windows = {}
     if acquisition is not None:
         for attempt in acquisition.attempts:
-            windows.setdefault(attempt.channel, []).append((attempt.lo, attempt.hi))
+            windows.setdefault(attempt.channel, []).append((attempt.lo, attempt.latest))
     _check_channel_reads(segment, sims, result, windows)
     _check_counter_reads(segment, sims, loops, result)
     _check_interrupt_reads(segment, sims, loops, seg_fes, marks, result)
@@ -474,9 +474,9 @@ def _check_shadow_reads(shadow_reads, acquisition, sims, result):
         value, mask = expected if expected is not None else (0, 0)
         judged = True
         for attempt in loads.get(ch, []):
-            if attempt.lo - 1 <= access.sample <= attempt.hi + 1:
+            if attempt.lo - 1 <= access.sample <= attempt.latest + 1:
                 judged = False
-            elif access.sample > attempt.hi + 1 and last_write < attempt.lo:
+            elif access.sample > attempt.latest + 1 and last_write < attempt.lo:
                 value, mask = attempt.words[word], 0xFFFFFFFF
         if judged and (access.data ^ value) & mask:
             result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
