@@ -27,7 +27,7 @@ def satellites():
 
 
 def words():
-    return acqcase.request_words(log2n=LOG2N, segments=2, quant=1, memory=True, code_len=CODE_LEN,
+    return acqcase.request_words(log2n=LOG2N, segments=1, quant=1, memory=True, code_len=CODE_LEN,
                                  code=(BASE, 0, 0, 0, 0, 0), fine_start=acqcase.cell_of(DOPPLER_HZ, SIZE,
                                                                                         acqcase.RATE_ONE),
                                  zone=8, threshold=2 << 12)
