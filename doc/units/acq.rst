@@ -32,16 +32,16 @@ Structure
      - Lines
      - Job
    * - ``jnd_acq``
-     - 578
+     - 575
      - Top of the unit: request fields, instances and wiring
    * - ``jnd_acq_regs``
-     - 355
+     - 366
      - Register decode, staging registers, push checks, request FIFO, templates, counters
    * - ``jnd_acq_ctl``
-     - 357
+     - 370
      - Request sequencing, drains, abort and flush
    * - ``jnd_acq_snap``
-     - 264
+     - 307
      - Resampler and snapshot RAM
    * - ``jnd_acq_code``
      - 311
@@ -50,19 +50,19 @@ Structure
      - 247
      - Code-FFT cache RAM, tags, lookup, allocation and invalidation
    * - ``jnd_acq_feed``
-     - 303
+     - 320
      - Forward FFT input: replica frames, or the cell and segment walk with the fine NCO mixer
    * - ``jnd_acq_prod``
-     - 219
+     - 323
      - Cache writes of a transform, and the product with the rotated cached transform
    * - ``jnd_acq_accum``
-     - 404
+     - 401
      - Magnitudes, the noncoherent sums in the surface buffer, cell peaks, winner and second peak
    * - ``jnd_acq_handoff``
      - 381
      - Ratio test, handoff arithmetic, template copy and the load port
    * - ``jnd_acq_muladd``
-     - 140
+     - 184
      - Serial signed multiply-add used by the handoff
    * - ``jnd_acq_record``
      - 94
@@ -254,9 +254,10 @@ Handoff arithmetic
 All steps of the specification run on one serial multiply-add,
 ``R = C + A * B`` with 80-bit ``A``, 48-bit ``B`` and 128-bit ``C``. It sums
 17 x 17 signed partial products column by column, 16 result bits per
-column, so no stage holds more than a 17 x 17 multiply or a 40-bit add. An
-operation takes about 55 cycles, and the ratio test and the 13 handoff steps
-take about 800 cycles. Subtractions and comparisons are multiply-adds with
+column. Each partial product is built from four byte products in three
+cycles, and the accumulator adds in two halves of 20 bits, so no stage holds
+more than a 9 x 9 multiply or a 27-bit add. An operation takes about 100
+cycles, and the ratio test and the 13 handoff steps take about 1,400 cycles. Subtractions and comparisons are multiply-adds with
 ``B`` = -1, and the choice between ``k0 - 1``, ``k0`` and ``k0 + 1`` needs
 only the signs of ``t0 - MT`` and ``t0 - PER - MT``. The 16 template words
 are then read from the template RAM, where host accesses go first, and the
@@ -278,7 +279,7 @@ Timing of a search
 
 From the end of the snapshot, a search of ``F x C`` cells and ``S``
 segments takes ``(F C S + S) N`` cycles of frames, two drains of about
-``2N + 170`` cycles, and about 800 cycles for the decision, or less than the
+``2N + 170`` cycles, and about 1,400 cycles for the decision, or less than the
 bound of the specification, ``((F C + 1) S + 6) N + 2,000``. Measured on the
 unit bench:
 
@@ -306,6 +307,19 @@ unit bench:
 The snapshot itself takes ``P / ACQ_RATE`` samples, eight cycles each: at
 32,768 points on the E5b rates of the specification that is 112,500 samples,
 900,000 cycles, so the search is a fifth of the whole request there.
+
+Synthesis
+---------
+
+Synthesized alone for the slow corner at the block's port budgets, the engine
+at ``LOG2N_MAX`` = 15 has about 184,000 cells besides its RAM macros, and its
+worst setup slack before layout is +38 ps, in the inverse FFT. Its own logic
+has 110 ps or more to spare. The paths that missed on the way were wide
+ripple adds (split into halves of 16 or 20 bits), 16 x 16 and 17 x 17
+products (built from byte products) and one register that fed 34 multiplier
+inputs (copied per product). The RAM macros are 16 for the snapshot, 16 for
+the cache, 12 for the surface buffer and 22 in each FFT pipeline, all
+``fakeram7_2048x39`` except some of the FFT's.
 
 Verification
 ------------
