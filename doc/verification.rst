@@ -97,7 +97,9 @@ The model uses the same files. All are plain text with one item a line.
    * - ``fe0.txt`` .. ``fe3.txt``
      - ``N i q``, ``M 0 0`` or ``D i q i2 q2`` per front-end period, from period 0
    * - ``params.txt``
-     - ``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges, in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program)
+     - ``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges, in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program), and for the model ``codeless`` (0 for a build without the monitor) and ``num_engines``
+   * - ``sim.json``
+     - ``build`` (the file list ``rtl/jnd_<build>.f``, default ``default``), ``engines`` (a smaller ``NUM_ENGINES`` for a long run), ``two_state`` (random initial state) and ``seed``
    * - ``host.txt``
      - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``END``, all numbers but samples and cycles in hex
    * - ``host_log.txt``
@@ -273,6 +275,38 @@ seconds together, about 5 minutes of wall time two at a time.
      - Reset in mid-tracking, then both channels restarted on the other satellite: records of both reset periods against the model (DR-2)
      - restart after reset on a new satellite
      - 18 s
+   * - ``top_codeless_shape``
+     - Passive codeless monitoring of a BOC component with a random code (half the aiding chip rate, four subcarrier half periods a chip) on a carrier 1.0625 times the aiding one, aided by channel 13 warm-started locked: every monitor record and symbol against the model, the records among the symbols, FIRST, the mean 21-delay shape peaking at the prompt and a steady carrier phase
+     - blanked samples in a run, loop symbols and monitor entries in one queue
+     - 31 s
+   * - ``top_codeless_pullin``
+     - Codeless PLL and SLL closed from a replica 0.05 monitored chip ahead and a carrier 0.1 cycle behind, with an aiding channel that holds exact rates: over the last 10 of 32 records the carrier error stays within 0.04 cycle (0.02 on average) and the replica within 0.02 chip (0.01 on average), records against the model
+     - 
+     - 29 s
+   * - ``top_codeless_spoof``
+     - A clean component, then a copy 0.08 chip late, then neither: no flag while clean, ASYMMETRY alone with the copy, POWER_LOW always and ABSENT on most records without the component, ``MONITOR_ALARM`` clear before and set after, records against the model
+     - 
+     - 25 s
+   * - ``top_codeless_jitter``
+     - Phase jitter of the codeless PLL against ``(sigma_d/G_d)*sqrt(2*B_eq*T_c)`` over 400 updates, with the conditions in the case's docstring, on the build with one engine; ``PHI`` rebuilt from the records must reach the next record's value; 426 records against the model
+     - 
+     - 42 s
+   * - ``top_codeless_events``
+     - Under a running monitor: a run setting in mid-integration, a loop gain between updates, the aiding channel stopped and started again, a restart apply and a loss of lock (``AID_LOCK_LOST``): runs, generations, ``MON_STATUS``, ``MON_BREAK_COUNT`` and ``MON_RECORD_COUNT`` against the model
+     - break on a generation change, loss of lock mid-run
+     - 20 s
+   * - ``top_codeless_reset``
+     - Reset 70 samples after an integration ends, the window read as reset in the first access after it, the monitor programmed again with ``OWN_INPUT``: sequence numbers from 0 in both reset periods, records against the model
+     - reset in mid-integration, first access after reset
+     - 20 s
+   * - ``top_codeless_aid_switch``
+     - ``MON_AID`` written to an idle channel (on the sample that ends an integration), to a channel the one-engine build lacks and back: no break, waiting until the new channel runs, records against the model
+     - write on an integration end, channel without a tap
+     - 10 s
+   * - ``top_codeless_absent_build``
+     - ``top_e5b_track`` on the build without the monitor: CAPS without it, every access to 0x0900 SLVERR with reads of 0, tracking and records against the model
+     - 
+     - 19 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -284,6 +318,15 @@ directly. We check that every one of 64 coincident updates is in force on the
 apply sample (its capture on that sample shows the new rates) and that no
 update was late, which bounds the latency by 84 samples plus the slot offset,
 679 cycles.
+
+The codeless PLL's jitter figure is the ratio of the measured phase jitter to
+``(sigma_d/G_d)*sqrt(2*B_eq*T_c)`` ("Codeless Processing of BOC Modulated
+Signals", section III-B), with ``sigma_d`` and the phase error taken from the
+records and the stimulus and ``2*B_eq*T_c`` from the loop as built. The
+specification sets no target for it, so the case holds it to the 15% of the
+PLL jitter target. With 400 updates the ratio depends on the noise: model runs
+of the case on seeds 1 to 5 gave 0.90, 0.93, 0.98, 1.02 and 1.07, and the
+simulation on seed 1 matched the model's records bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -297,6 +340,10 @@ update was late, which bounds the latency by 84 samples plus the slot offset,
      - 9,000 cycles
      - 678 cycles
      - ``top_64ch_epoch``
+   * - Codeless PLL phase jitter against the linear bound, 400 updates
+     - within 15%
+     - ratio 0.901
+     - ``top_codeless_jitter``
    * - Dump to NCO update, 64 channels on one sample
      - 700 cycles
      - at most 679 cycles (no late update, all applied on dump + 84)
@@ -390,7 +437,7 @@ the testbench alone. No test has run under Verilator with the whole design,
 because its C++ build did not finish within 45 minutes on this machine, so the
 bench was run under Verilator only against a stand-in of the top outside the
 repository. Not covered at the top level are acquisition and handoff, the
-blanker, the notch and the codeless monitor (not built), secondary and bit sync
+blanker and the notch (not built), secondary and bit sync
 reached by the loop itself (covered on the loop bench), accumulator saturation
 (covered on the engine bench), the loop debug window, a full symbol FIFO, and
 epochs closer than 4,096 samples.
@@ -597,45 +644,45 @@ survivor.
      - datapath
      - killed
      - ``host_dma_s1``
-   * - M031
+   * - M035
      - acq_regs
      - control
      - killed (watchdog)
      - ``acq_unit_regs``
-   * - M032
+   * - M036
      - acq_regs
      - control
      - killed by a new check (outputs low and known in reset)
      - ``acq_unit_regs``
-   * - M033
+   * - M037
      - acq_cache
      - control
      - killed
      - ``acq_unit_cache``
-   * - M034
+   * - M038
      - acq_prod
      - datapath
      - killed
      - ``acq_unit_search``
-   * - M035
+   * - M039
      - acq_snap
      - datapath
      - equivalent, PDR proof that the point sums are read only after a start clears them (``dv/formal/acq_snap_sums.sby``)
      - ``acq_unit_search`` (survives)
-   * - M036
+   * - M040
      - acq_code
      - datapath
      - killed after the bench's Gold code took a register-B start that is not all ones
      - ``acq_unit_cache``
 
-Rows M031 to M036 were drawn later for the acquisition engine's own modules,
+Rows M035 to M040 were drawn later for the acquisition engine's own modules,
 with ``draw.sh`` and the same seed, two control rows from the control and
 register modules, one from the cache, two datapath rows from the datapath
 modules and one from the code replica, each with the unit bench test that
-exercises its module. Two survived their first run: M032 (a reset value of
+exercises its module. Two survived their first run: M036 (a reset value of
 the unit bus answer) is now caught by a check that every output is low and
-known in reset, and M036 (a wrong stage mask on register B's start) by a
-start of register B that is not all ones. M035 is equivalent, and its proof
+known in reset, and M040 (a wrong stage mask on register B's start) by a
+start of register B that is not all ones. M039 is equivalent, and its proof
 is a job of ``make formal``.
 
 The four new tests check points that the older ones left open. The first AGC

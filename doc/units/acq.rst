@@ -319,7 +319,9 @@ ripple adds (split into halves of 16 or 20 bits), 16 x 16 and 17 x 17
 products (built from byte products) and one register that fed 34 multiplier
 inputs (copied per product). The RAM macros are 16 for the snapshot, 16 for
 the cache, 12 for the surface buffer and 22 in each FFT pipeline, all
-``fakeram7_2048x39`` except some of the FFT's.
+``fakeram7_2048x39`` except some of the FFT's. The full-size synthesis of the
+block with the engine (``make synth``) has 1.25 million cells and a worst
+setup slack of +39 ps, again in the inverse FFT.
 
 Verification
 ------------
@@ -375,14 +377,15 @@ start sample and handoff words bit for bit. The checker
        those sizes, with the specification's E5b constants and the handoff
      - 31 s each
 
-Run times are from one run of the list, two at a time. The unit bench was
-run in the simulator only, not in Verilator, so it adds nothing to line
-coverage yet. The bench also checks that every output toward the block is
+Run times are from one run of the list, two at a time. ``acq_unit_search``
+also passed once under Verilator (630 s with its build, on a busy machine), so
+the bench can give line coverage, but coverage has not been measured and the
+Verilator run is not in the test list. The bench also checks that every output toward the block is
 low and known while the unit is in reset.
 
 ``dv/formal/acq_snap_sums.sby`` proves by PDR, with the snapshot macros cut
 out, that the resampler adds a sample to its point sums only after a start
-since reset, which clears them. The unit's mutant rows are M031 to M036 in
+since reset, which clears them. The unit's mutant rows are M035 to M040 in
 ``dv/mutants/mutants.tsv`` (``doc/verification.rst``, Mutants).
 
 FFT pipelines

@@ -129,14 +129,35 @@ class Case:
         signal = amplitude * signal * np.exp(1j * theta)
         if until is not None:
             signal[until:] = 0
+        self.add_waveform(fe_input, signal, sigma)
+
+    def add_waveform(self, fe_input, signal, sigma=2.0):
+        """Adds a complex waveform (one value per front-end period) to an input and requantizes it."""
+        periods = self.fe_periods
         entry = self.fe[fe_input]
         if "signal" not in entry:
             entry["signal"] = np.zeros(periods, np.complex128)
             entry["noise"] = (self.rng.normal(0, sigma, periods) + 1j * self.rng.normal(0, sigma, periods))
         entry["signal"] = entry["signal"] + signal
-        total = entry["signal"] + entry["noise"]
+        total = entry["signal"] + entry["noise"] + entry.get("interference", 0)
         entry["i"] = np.clip(np.round(total.real), -8, 7).astype(np.int64)
         entry["q"] = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
+
+    def add_interference(self, fe_input, values):
+        """Adds complex interference (DME pulses, tones) to an input's signal and noise, and requantizes it."""
+        entry = self.fe[fe_input]
+        if "noise" not in entry:
+            entry["signal"] = np.zeros(self.fe_periods, np.complex128)
+            entry["noise"] = entry["i"] + 1j * entry["q"]
+        entry["interference"] = entry.get("interference", 0) + np.asarray(values)[:self.fe_periods]
+        total = entry["signal"] + entry["noise"] + entry["interference"]
+        entry["i"] = np.clip(np.round(total.real), -8, 7).astype(np.int64)
+        entry["q"] = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
+
+    def copy_input(self, source, target):
+        """Input `target` carries the same sample lines as input `source`."""
+        self.fe[target] = {key: (value.copy() if hasattr(value, "copy") else value)
+                           for key, value in self.fe[source].items()}
 
     def missing(self, fe_input, period):
         self.fe[fe_input]["kind"][period] = "M"
@@ -187,6 +208,28 @@ class Case:
     # Register groups
     def cond_reg(self, fe_input, offset):
         return self.reg.COND_BASE + self.reg.COND_STRIDE * fe_input + offset
+
+    def blanker_reg(self, fe_input, offset):
+        return self.reg.BLANKER_WINDOW + self.reg.BLANK_STRIDE * fe_input + offset
+
+    def notch_reg(self, fe_input, offset):
+        return self.reg.NOTCH_WINDOW + self.reg.NOTCH_STRIDE * fe_input + offset
+
+    def blanker(self, fe_input, threshold, pre, post, shift, window=0, train=True, enable=True):
+        """Programs a blanker: threshold (multiple of the floor), guards, and the control word last."""
+        reg = self.reg
+        self.w(self.blanker_reg(fe_input, reg.BLANK_THRESHOLD), int(round(threshold * 16)))
+        self.w(self.blanker_reg(fe_input, reg.BLANK_GUARD), (pre << reg.BLANK_PRE_LSB) | (post << reg.BLANK_POST_LSB))
+        self.w(self.blanker_reg(fe_input, reg.BLANK_CTRL), (int(enable) << reg.BLANK_EN) | (int(train) << reg.BLANK_TRAIN)
+               | (shift << reg.BLANK_SHIFT_LSB) | (window << reg.BLANK_WINDOW_LSB))
+
+    def notch(self, fe_input, section, enable=True, radius=6, step=14, freq=None):
+        reg = self.reg
+        base = reg.NOTCH_SECTION_STRIDE * section
+        if freq is not None:
+            self.w(self.notch_reg(fe_input, base + reg.NOTCH0_FREQ), freq)
+        self.w(self.notch_reg(fe_input, base + reg.NOTCH0_CTRL), (int(enable) << reg.NOTCH_CTRL_EN)
+               | (radius << reg.NOTCH_RADIUS_LSB) | (step << reg.NOTCH_STEP_LSB))
 
     def queue_reg(self, queue, offset):
         return self.reg.Q_BASE + self.reg.Q_STRIDE * queue + offset
@@ -277,6 +320,30 @@ class Case:
 
     def check(self, kind, **arguments):
         self.checks.append(dict(kind=kind, **arguments))
+
+    def build(self, variant="default", engines=None):
+        """Picks the build (rtl/jnd_VARIANT.f) and, for a shorter run, fewer engines than the default."""
+        self.sim_options["build"] = variant
+        self.params["codeless"] = int(variant not in ("no_codeless", "minimal"))
+        if engines is not None:
+            self.sim_options["engines"] = engines
+            self.params["num_engines"] = engines
+
+    # Codeless monitor
+    def monitor_reg(self, offset):
+        return self.reg.CODELESS_WINDOW + offset
+
+    def monitor(self, **settings):
+        """Writes monitor registers by name (ctrl, aid, chip_ratio, ..., alarm_mask), loop and alarm
+        settings first and MON_CTRL last, so the run starts once, after the last write."""
+        order = ["pll_k1", "pll_k2", "sll_k1", "sll_tap", "pres_thr", "asym_thr", "power_min", "alarm_mask",
+                 "aid", "chip_ratio", "carr_ratio", "code_offset", "carr_offset", "spacing", "subcarrier", "ctrl"]
+        unknown = set(settings) - set(order)
+        if unknown:
+            raise ValueError(f"unknown monitor settings {sorted(unknown)}")
+        for name in order:
+            if name in settings:
+                self.w(self.monitor_reg(getattr(self.reg, "MON_" + name.upper())), settings[name])
 
     # Output
     def write(self, directory):
@@ -437,3 +504,79 @@ class Satellite:
                                   code_rate=code_rate_word(self.rate), start_frac=frac, start_phase=phase_word,
                                   start_sample=start, pilot_len=pilot_len, data_len=data_len, warm=warm,
                                   cfg_extra=cfg_extra)
+
+
+def tone(periods, amplitude, hz, phase=0.0, sweep_from=None, sweep_hz_per_sample=0.0):
+    """A CW tone on the front-end timeline, optionally swept linearly from period sweep_from on.
+
+    Returns the complex values and the frequency in every period.
+    """
+    n = np.arange(periods)
+    frequency = np.full(periods, float(hz))
+    if sweep_from is not None:
+        frequency = np.where(n < sweep_from, hz, hz + sweep_hz_per_sample * (n - sweep_from))
+    cycles = np.concatenate([[0.0], np.cumsum(frequency[:-1])]) / SAMPLE_RATE
+    return amplitude * np.exp(1j * (2 * np.pi * cycles + phase)), frequency
+
+
+# A code of all zeros: every chip correlates as +1, so the prompt measures a tone at the carrier rate
+CONSTANT_CODE = (0, 0, 0, 0, 1, 1)
+
+
+def tone_channel_words(case, fe_input, hz, start_sample, length, sec):
+    """A channel whose prompt is the correlation of `length` samples from start_sample with a tone at hz."""
+    return case.channel_words(length, CONSTANT_CODE, fe_input=fe_input, sec=sec, carr_rate=carrier_rate_word(hz),
+                              code_rate=1 << 30, start_sample=start_sample)
+def exact_doppler(doppler_hz):
+    """The Doppler that a carrier rate word gives exactly, so an open-loop channel stays on the signal."""
+    return carrier_rate_word(doppler_hz) * SAMPLE_RATE / (1 << 48)
+
+
+class MonitoredComponent:
+    """A component with a random code that the receiver does not know, sent with a satellite's open-service code.
+
+    Its chips start on the satellite's code epochs, chip_ratio monitored chips to one open-service
+    chip, with a square subcarrier of sc_half half periods per chip (cosine phased with cos). Each
+    path is a dict with amplitude, phase (radians, against the satellite's carrier), delay (monitored
+    chips) and optionally start and until (front-end periods), so a delayed or weaker copy is one
+    more path on the same code. The carrier is the satellite's times carrier_ratio.
+    """
+
+    def __init__(self, satellite, chip_ratio, sc_half, cos=False, paths=(), seed=0, fe_input=None, carrier_ratio=1.0):
+        self.satellite = satellite
+        self.carrier_ratio = carrier_ratio
+        self.chip_ratio = chip_ratio
+        self.sc_half = sc_half
+        self.cos = cos
+        self.paths = list(paths)
+        self.seed = seed
+        self.fe_input = satellite.fe_input if fe_input is None else fe_input
+
+    def render(self, case):
+        sat = self.satellite
+        periods = case.fe_periods
+        n = np.arange(periods) + case.defs.FE_DELAY - sat.epoch_sample
+        chips = n * sat.rate * self.chip_ratio
+        length = int(np.ceil(np.abs(chips).max())) + 64
+        bits = np.random.default_rng(self.seed).integers(0, 2, 2 * length)
+        frequency = sat.doppler * self.carrier_ratio
+        theta = 2 * np.pi * (frequency * (np.arange(periods) + case.defs.FE_DELAY) / SAMPLE_RATE) + sat.phase
+        total = np.zeros(periods, np.complex128)
+        for path in self.paths:
+            x = chips - path.get("delay", 0.0)
+            index = np.floor(x).astype(np.int64)
+            within = x - index
+            code = 1.0 - 2.0 * bits[index % len(bits)]
+            sub = 1.0 - 2.0 * (np.floor(within * self.sc_half + (0.5 if self.cos else 0.0)).astype(np.int64) % 2)
+            wave = path["amplitude"] * code * sub * np.exp(1j * (theta + path.get("phase", 0.0)))
+            wave[:path.get("start", 0)] = 0
+            if path.get("until") is not None:
+                wave[path["until"]:] = 0
+            total += wave
+        case.add_waveform(self.fe_input, total)
+
+    def carrier_cycles(self, sample, path=0):
+        """Carrier phase of a path in cycles at a processed sample, as the monitor's NCO would show it."""
+        sat = self.satellite
+        frequency = sat.doppler * self.carrier_ratio
+        return frequency * sample / SAMPLE_RATE + (sat.phase + self.paths[path].get("phase", 0.0)) / (2 * np.pi)
