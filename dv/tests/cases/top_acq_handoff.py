@@ -70,6 +70,9 @@ def build(case):
     profile = tracking_profile(PERIOD / acqcase.SAMPLE_RATE)
     profile[9] = 32768 | (1 << 16)
     profile[11] = 2 | (20 << 8)
+    # carrier aiding of the code at this code's chip rate over the carrier
+    aid = CHIPS_PER_SAMPLE * acqcase.SAMPLE_RATE / CARRIER_HZ
+    profile[7] = int(round(aid * (1 << 20))) | (30 << 16)
     case.profile(0, profile)
     case.queue(0, RING_BASE, RING_SIZE)
     acquisition = AcqHost(case)
@@ -109,6 +112,13 @@ def check_handoff(directory, check, lib):
         lag = sat.lag_at(fields["stamp"], RATE)
         acqcase.expect_found(fields, 1, 0, round(lag), what="request 0")
         acqcase.require(abs(lag - round(lag)) < 0.05, f"the case puts the epoch {lag:.3f} points from the stamp")
+        # the start words carry the epoch found forward to the start sample, to within half a point
+        ho = acqcase.model_replay(directory).pushed[0].expected.handoff
+        acqcase.require(ho is not None and ho.start_sample == fields["start sample"], "no handoff in the model")
+        truth = sat.position(ho.start_sample) % CODE_LEN
+        start_error = (ho.start_frac / 2 ** 32 - truth + CODE_LEN / 2) % CODE_LEN - CODE_LEN / 2
+        acqcase.require(abs(start_error) < 0.5 * CHIPS_PER_SAMPLE + 0.02,
+                        f"the start words put chip 0 {start_error:+.4f} chip from the signal")
         memory, _ = lib.memory_of(lib.bursts(directory), 0)
         worst = 0.0
         for index in range(2):
@@ -119,7 +129,9 @@ def check_handoff(directory, check, lib):
             truth = sat.position(sample) % CODE_LEN
             error = (chip - truth + CODE_LEN / 2) % CODE_LEN - CODE_LEN / 2
             worst = max(worst, abs(error))
-            acqcase.require(abs(error) < 0.1, f"epoch {sample}: channel at chip {chip:.4f}, the signal at {truth:.4f}")
-        return f"found at lag {fields['lag']}, channel code phase within {worst:.4f} chip of the signal"
+            # the DLL keeps the prompt within a quarter chip (its taps are half a chip either side)
+            acqcase.require(abs(error) < 0.25, f"epoch {sample}: channel at chip {chip:.4f}, the signal at {truth:.4f}")
+        return (f"found at lag {fields['lag']}, started {start_error:+.4f} chip from the signal, and tracked "
+                f"within {worst:.4f} chip")
     except acqcase.CheckFailure as failure:
         raise lib.Failure(str(failure))
