@@ -63,6 +63,10 @@ Modules
      - ``python3 -m jndmodel.cases NAME DIR``: case builder
    * - ``engine_run``
      - ``python3 -m jndmodel.engine_run DIR``: file front end of the engine model
+   * - ``acq``
+     - acquisition requests, resampler and snapshot, code replica, search surfaces (floating point and on the bit-accurate snapshot), peak rules, handoff arithmetic and result records
+   * - ``acqrun``
+     - the acquisition requests of one reset segment replayed against the records in memory, the code-FFT cache and the handoffs
 
 Using it
 --------
@@ -176,6 +180,45 @@ below until the specification says otherwise.
      - 0, so ``PHI`` gets no step
    * - A reported loss of lock on the sample that ends an integration
      - marks the integration that the sample begins
+   * - Handoff channel and ``HO_EN`` in a found or not-found record
+     - copied from the request whatever the status
+   * - A code-FFT entry whose request was aborted
+     - unknown, so the cached bit is not compared again until the cache is emptied
+   * - Sequence number in ``ACQ_STATUS`` after an invalid or flushed request
+     - not compared
+   * - A refused handoff and ``REFUSED_COUNT``
+     - not read by the cases
+   * - Replacement pointer of the code-FFT cache after reset
+     - region 0
+
+Acquisition
+-----------
+
+The acquisition model follows the acquisition window of the interface
+specification. The snapshot, the replica, the handoff arithmetic and every
+record field except ``PEAK`` and ``SECOND`` are bit-exact. The surface is
+computed from its definition with NumPy's FFT in double precision on the
+bit-accurate snapshot, so ``PEAK`` and ``SECOND`` are compared within 0.5 dB,
+and the cell and lag must be the model's. The model also reports how far the
+runner-up cell, the runner-up lag and the threshold test are from the
+decision. When any of them is within 0.5 dB the check fails, because the case
+cannot decide the outcome, and the case has to be changed.
+
+A request's stamp and the end of its search depend on cycles. The replay takes
+each stamp from the request's record and checks it against the windows of the
+specification: at least one sample after the push, at most three after it
+when the engine was idle, and after the end of the previous request. A search
+ends between the last sample of its snapshot and the bound of the
+specification, or the cycle in which its record reached the master port if
+that is earlier. A handoff is decided against the target channel's state at
+both ends of that window, and a started handoff joins the channel's commands
+as a ``START`` with the handoff's words. A read of that channel's ``STATE``
+inside the window is not judged. Status and counter reads of the window are
+judged only where no request can be in progress.
+
+``acq.surface`` is the floating-point reference of the search (ideal mixing,
+no fixed point). The self-tests compare it with the correlation written out
+as a sum, and use it for the two-period case of the review (DR-15).
 
 Codeless monitor
 ----------------
@@ -210,9 +253,9 @@ map says (SLVERR for all of them when ``params.txt`` has ``codeless 0``).
 What is not modelled
 --------------------
 
-Acquisition and handoff, AGC statistics and the histogram, PPS, the ``irq``
-lines, the queue-driven interrupt bits (``MONITOR_ALARM`` among them, which the
-codeless cases check themselves), the queue registers written by hardware,
+AGC statistics and the histogram, PPS, the ``irq`` lines, the queue-driven
+interrupt bits (``MONITOR_ALARM`` among them, which the codeless cases check
+themselves), the queue registers written by hardware,
 ``LAST_DUMP`` and the loop debug window are not modelled. Records of a queue
 enabled more than once in one reset segment are compared only for the last
 configuration. Monitor entries dropped by a full symbol FIFO are not modelled,
@@ -261,4 +304,9 @@ pulses) hold at the stated input, a reset moves every strobe phase by the releas
 cycle, and the check fails on a flipped bit, a
 missing record and an empty memory while it accepts a record written again
 after an error response, and fails on a flipped bit, a lost entry and a missing
-monitor record.
+monitor record. For acquisition, the surface matches the
+correlation written out as a sum, the snapshot and the replica follow scalar
+readings of the resampler and the code NCO, the handoff puts the code epoch on
+the signal, two-period segments find the true Doppler where one-period
+segments do not (DR-15), and the replay of a handoff case passes on a stand-in
+of the testbench and fails on a flipped lag bit.

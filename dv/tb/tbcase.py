@@ -99,14 +99,17 @@ class Case:
 
     def add_signal(self, fe_input, chips, code_rate, start_sample, doppler_hz=0.0, amplitude=1.5,
                    phase=0.0, quadrature_chips=None, sigma=2.0, epoch_signs=None, quadrature_signs=None,
-                   until=None, boc=False):
+                   until=None, boc=False, code_doppler=0.0):
         """Adds a spread carrier to an input and requantizes it.
 
         Chip 0 of the code is processed on start_sample, so front-end period j
         (processed as sample j + FE_DELAY) carries chip (j + FE_DELAY - start) * rate.
         quadrature_chips puts a second code on the Q arm (an E5b-like pilot).
+        code_doppler is the chip rate over the carrier frequency: the code then runs
+        faster by that fraction of the Doppler.
         """
         periods = self.fe_periods
+        code_rate = code_rate * (1.0 + doppler_hz * code_doppler)
         n = np.arange(periods) + self.defs.FE_DELAY - start_sample
         chip_index = np.floor(n * code_rate).astype(np.int64) % len(chips)
         epoch = np.floor(n * code_rate / len(chips)).astype(np.int64)
@@ -191,6 +194,10 @@ class Case:
 
     def wait(self, sample):
         self.host.append(f"WAIT {sample}")
+
+    def wait_irq(self, line, limit):
+        """Waits for irq[line], and fails the run if it is not asserted by sample `limit`."""
+        self.host.append(f"WAITIRQ {line} {int(limit)}")
 
     def reset(self, cycles, at_cycle=None):
         self.host.append(f"RESET {cycles}" + (f" {at_cycle}" if at_cycle is not None else ""))
@@ -342,7 +349,7 @@ class Case:
     def write(self, directory):
         directory = Path(directory)
         directory.mkdir(parents=True, exist_ok=True)
-        for stale in ("host_log.txt", "axi_writes.txt", "axi_times.txt", "irq_log.txt", "pps_log.txt"):
+        for stale in ("host_log.txt", "axi_writes.txt", "axi_times.txt", "irq_log.txt", "pps_log.txt", "run_end.txt"):
             (directory / stale).unlink(missing_ok=True)
         if self.fe is None:
             self.noise(self.params["samples"] + 64)

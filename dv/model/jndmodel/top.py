@@ -12,14 +12,14 @@ import os
 
 import numpy as np
 
-from . import defs, regs
+from . import acqrun, defs, regs
 from .codeless import Monitor, check_reads, monitor_writes
 from .codes import CodeCache, CodeMemory, TimedMemory
 from .blanker import BlankerWrite
 from .cond import CondSamples, CondSetting, FeInput, condition, front_chain, read_fe
 from .engine import ChannelSim, Command, TapRecord
 from .hostreads import ReadModel
-from .meas import RecordSet
+from .meas import RecordSet, RingStream
 from .notch import NotchWrite
 
 COND_APPLY_DELAY = 2
@@ -113,6 +113,9 @@ class SegmentResult:
     traces: list = field(default_factory=list)
     host: object = None
     monitor: object = None
+    acq: object = None
+    acq_compared: int = 0
+    acq_figures: list = field(default_factory=list)
 
 
 @dataclass
@@ -297,13 +300,21 @@ def segment_samples(fes, phases, release, end_sample, settings, blanker_writes=N
     return CondSamples.from_chain(chains), per_input, seg_phases, traces
 
 
-def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_blanker=True):
+def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_blanker=True, bursts=None,
+           acq_stamps=None):
     """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None.
 
     exact_blanker=False replaces the bit-accurate blankers by the floating-point reference.
+    bursts (from meas.read_bursts) give the acquisition records, whose stamps the acquisition replay needs.
+    acq_stamps (segment -> {sequence: stamp}) stand in for records that are not in memory.
     """
     params = read_params(os.path.join(case_dir, "params.txt"))
     total_samples = param_int(params, "samples", 0)
+    run_end = os.path.join(case_dir, "run_end.txt")
+    if os.path.exists(run_end):
+        # a run that stops with its host program ends before the stimulus does
+        with open(run_end) as handle:
+            total_samples = min(total_samples, int(handle.read().split()[0]) // defs.CLK_PER_SAMPLE)
     phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
     engines = num_engines or param_int(params, "num_engines", defs.MAX_ENGINES)
     codeless = bool(param_int(params, "codeless", 1))
@@ -319,21 +330,83 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
             end_sample = max(segment.end_cycle, 0) // defs.CLK_PER_SAMPLE
         else:
             end_sample = max(total_samples - segment.release // defs.CLK_PER_SAMPLE, 0)
+        seg_bursts = [b for b in (bursts or []) if b.segment == number]
+        stamps = (acq_stamps or {}).get(number)
         results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker,
-                                       codeless))
+                                       codeless, seg_bursts, stamps))
     return Expected(results, params, segments)
 
 
-def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker=True, codeless=True):
+def acq_records(queue, seg_bursts):
+    """Acquisition records in the queue 2 ring, in write order, and the response cycle of each one's last burst."""
+    if queue.start is None or not queue.size:
+        return [], {}
+    stream = RingStream(queue.base, queue.size, queue.start, acqrun.RECORD_BYTES)
+    cycles = {}
+    for burst in seg_bursts:
+        if stream.contains(burst.addr):
+            before = len(stream.records)
+            stream.push(burst)
+            for offset, _ in stream.records[before:]:
+                cycles[offset] = burst
+    return stream.records, cycles
+
+
+def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result, stamps=None):
+    records, completing = acq_records(host.queues[defs.Q_ACQ], seg_bursts)
+    pushes = [a for a in segment.accesses if a.addr == regs.ACQ_WINDOW + regs.ACQ_PUSH]
+    if not pushes and not records:
+        return None
+    cycles = {offset: burst.aw_cycle for offset, burst in completing.items() if burst.aw_cycle is not None}
+    run = acqrun.AcqReplay(segment.accesses, samples, memory, records, end_sample, num_engines=engines,
+                           stamps=stamps, record_cycles=cycles).run()
+    run.resolve()
+    run.plan_handoffs()
+    result.acq = run
+    return run
+
+
+def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample):
+    """START commands of the handoffs to one channel that the model decides are made."""
+    extra = []
+    if run is None:
+        return extra
+    for attempt in [a for a in run.attempts if a.channel == ch]:
+        probe = ChannelSim(ch, samples, memory, cache, engines)
+        probe.run(min(attempt.hi + 3, end_sample), [c for c, _ in plan] + extra)
+        states = []
+        for when in (attempt.lo, attempt.hi):
+            view = probe.state_at(when)
+            states.append(view[0] if view is not None else None)
+        outcomes = run.decide(attempt, states[0], states[1], probe.exists)
+        seen = acqrun.acq.unpack_record(attempt.pushed.record)["status"] if attempt.pushed.record else None
+        start = outcomes == {defs.ACQ_FOUND} or (defs.ACQ_FOUND in outcomes and seen == defs.ACQ_FOUND)
+        if start:
+            latest = attempt.latest
+            m = latest if attempt.start_sample >= latest + defs.START_LEAD else attempt.lo
+            extra.append(Command(m, defs.CMD_START, attempt.words))
+    return extra
+
+
+def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker=True, codeless=True,
+                    seg_bursts=(), stamps=None):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
+    shadow_reads = []
+    written_at = {}
     for access in segment.accesses:
         if access.cmd in ("R", "RV") and access.resp == "OKAY":
             expected = reads.expect(access, host.shadow)
-            if expected is not None and (access.data ^ expected[0]) & expected[1]:
+            shadow_word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4 <= defs.CTX_RESTART_LAST
+            if regs.CH_BASE <= access.addr < regs.CH_WINDOW_END and shadow_word:
+                # judged once the handoffs are known, since a handoff load rewrites the shadow
+                shadow_reads.append((access, expected, written_at.get(access.addr, -1)))
+            elif expected is not None and (access.data ^ expected[0]) & expected[1]:
                 result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
                                        f"model expects {expected[0]:08x} under mask {expected[1]:08x}")
+        if access.cmd in ("W", "WE") and access.resp == "OKAY":
+            written_at[access.addr] = access.sample
         if access.cmd in ("R", "RV") and access.resp == "OKAY":
             reads.read(access)
         if access.cmd in ("W", "WE"):
@@ -351,6 +424,8 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     result.epoch_samples = epochs
     cache = CodeCache()
     memory = TimedMemory(host.memory_log)
+    acquisition = _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result,
+                                      stamps)
     captures = {}
     sims = {}
     loops = {}
@@ -358,13 +433,14 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     result.problems.extend(problems)
     for ch in range(defs.NUM_CHANNELS):
         plan = host.commands.get(ch, [])
+        handoffs = _handoff_commands(acquisition, ch, plan, samples, memory, cache, engines, end_sample)
         sim = ChannelSim(ch, samples, memory, cache, engines)
         if codeless and ch in aiding:
             sim.tap = TapRecord(end_sample)
         sims[ch] = sim
-        loop = loop_factory(ch, host) if (loop_factory and plan) else None
+        loop = loop_factory(ch, host) if (loop_factory and (plan or handoffs)) else None
         loops[ch] = loop
-        channel_result = sim.run(end_sample, [c for c, _ in plan], (), epochs, loop)
+        channel_result = sim.run(end_sample, [c for c, _ in plan] + handoffs, (), epochs, loop)
         result.channels[ch] = channel_result
         captures[ch] = {c.sample: c for c in channel_result.captures}
         refused = set(id(c) for c in channel_result.refused)
@@ -385,6 +461,16 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
                 result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered OKAY "
                                        f"while the model has a commit or restart pending at sample {access.sample}")
 
+    _check_shadow_reads(shadow_reads, acquisition, sims, result)
+    if acquisition is not None:
+        acquisition.finish()
+        acquisition.check_fifo()
+        acquisition.check_reads()
+        drops = [a.data for a in segment.accesses if a.cmd in ("R", "RV") and a.resp == "OKAY"
+                 and a.addr == regs.queue(defs.Q_ACQ, regs.Q_DROP_COUNT)]
+        result.acq_compared, result.acq_figures = acquisition.compare(end_sample, drops[-1] if drops else 0)
+        result.problems += [f"acquisition: {p}" for p in acquisition.problems]
+        result.notes += [f"acquisition: {n}" for n in acquisition.notes]
     if codeless:
         losses = {ch: [event[2] for event in getattr(loops[ch], "events", []) if event[0] == "lock_loss"]
                   for ch in aiding if loops.get(ch) is not None}
@@ -400,7 +486,11 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
         cycle = math.floor(mark) - segment.release
         if cycle >= 0 and (segment.end_cycle is None or math.floor(mark) < segment.end_cycle + segment.release):
             seg_marks.append(cycle)
-    _check_channel_reads(segment, sims, result)
+    windows = {}
+    if acquisition is not None:
+        for attempt in acquisition.attempts:
+            windows.setdefault(attempt.channel, []).append((attempt.lo, attempt.latest))
+    _check_channel_reads(segment, sims, result, windows)
     _check_counter_reads(segment, sims, loops, result)
     _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result)
     _check_input_reads(segment, seg_fes, seg_phases, marks, result)
@@ -419,8 +509,39 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     return result
 
 
-def _check_channel_reads(segment, sims, result):
-    """STATE and STATUS words and REFUSED_COUNT against the channels' own timelines."""
+def _check_shadow_reads(shadow_reads, acquisition, sims, result):
+    """Shadow reads against the host's writes, or the words of a handoff load that wrote the shadow later.
+
+    A load writes the shadow when it starts the channel or when the engine refuses its START; a busy
+    target and a channel that the build does not have keep their shadow.
+    """
+    loads = {}
+    if acquisition is not None:
+        acquisition.finish()
+        for attempt in acquisition.attempts:
+            status = attempt.pushed.status
+            if status == defs.ACQ_FOUND or (status == defs.ACQ_REFUSED and sims[attempt.channel].exists):
+                loads.setdefault(attempt.channel, []).append(attempt)
+    for access, expected, last_write in shadow_reads:
+        ch = (access.addr - regs.CH_BASE) // regs.CH_STRIDE
+        word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4
+        value, mask = expected if expected is not None else (0, 0)
+        judged = True
+        for attempt in loads.get(ch, []):
+            if attempt.lo - 1 <= access.sample <= attempt.latest + 1:
+                judged = False
+            elif access.sample > attempt.latest + 1 and last_write < attempt.lo:
+                value, mask = attempt.words[word], 0xFFFFFFFF
+        if judged and (access.data ^ value) & mask:
+            result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
+                                   f"model expects {value:08x} under mask {mask:08x}")
+
+
+def _check_channel_reads(segment, sims, result, handoff_windows=None):
+    """STATE and STATUS words and REFUSED_COUNT against the channels' own timelines.
+
+    A read inside the window in which a handoff may load the channel is not judged.
+    """
     refused_before = 0
     refused_ids = set()
     for sim in sims.values():
@@ -448,6 +569,8 @@ def _check_channel_reads(segment, sims, result):
         ch = (access.addr - regs.CH_BASE) // regs.CH_STRIDE
         word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4
         if word not in (defs.CTX_STATE, defs.CTX_STATUS):
+            continue
+        if any(lo - 1 <= access.sample <= hi + 1 for lo, hi in (handoff_windows or {}).get(ch, [])):
             continue
         view = sims[ch].state_at(access.sample)
         if view is None:
