@@ -5,6 +5,9 @@ front/jnd_timebase.v
 front/jnd_cond.v
 code/jnd_code_rr.v
 code/jnd_code_fetch.v
+code/jnd_code_defs.v
+code/jnd_code_step.v
+code/jnd_code_words.v
 code/jnd_code_gen.v
 code/jnd_code_ram_bank.v
 code/jnd_code_ram.v

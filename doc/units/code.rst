@@ -20,10 +20,8 @@ The engine sends one operation per cycle, and a slot comes back no sooner than
 eight cycles later. We process an operation in two stages:
 
 * Stage 0 picks the slot and copies its state into stage 1 registers: the
-  chip counts, the windows, the LFSR and short-cycle registers and the code
-  definition. When the engine sends the slot that stage 1 is updating, the
-  copy is taken from stage 1's new state instead, so operations on one slot in
-  consecutive cycles see each other.
+  chip counts, the wrap flags of the head, the windows, the LFSR and
+  short-cycle registers and the code definition.
 * Stage 1 reads the memory-code bits that the head can reach (the two chips
   after the head in the current word, the first two chips of the next word and
   of the first word), computes both codes for an advance of up to two chips and
@@ -31,9 +29,30 @@ eight cycles later. We process an operation in two stages:
   they appear exactly two cycles after the operation.
 
 Stage 1 works on the copies because selecting the slot's state there, in the
-same cycle as the two LFSR steps and the write-back, did not meet 450 MHz. A
-load kills an operation of its slot in stage 0, so a copy is never older than a
-load.
+same cycle as the two LFSR steps and the write-back, did not meet 450 MHz. For
+the same reason the head is not compared with the last chip in stage 1. Each
+slot keeps two wrap flags (head on chip ``CODE_LEN - 1``, head on chip
+``CODE_LEN - 2``), and stage 1 works out the flags of the new head from
+compares of the old head with ``CODE_LEN - 3`` and ``CODE_LEN - 4``, which run
+beside the LFSR steps.
+
+Stage 0 reads the slot's state even when stage 1 is writing the same slot
+back, and there is no bypass. Under the interface rules such an operation never
+changes anything: an operation that updates a slot comes at least eight cycles
+after the last one of that slot, and the only update that can precede an
+operation of its slot by one cycle is a prepare, after which the slot is still
+loading for that cycle. The checker asserts that no updating operation meets an
+update of its slot (``a_no_stale_copy``), and the ``prep_meets_op`` test makes
+the harmless case happen.
+
+A load kills an operation of its slot in stage 0, so a copy is never older than
+a load.
+
+The generator is split into the slot pipeline (``jnd_code_gen``), the code
+definitions and their decode at the load (``jnd_code_defs``), the two-chip
+advance of one stream (``jnd_code_step``, one per code), the memory-code word
+buffers with the secondary-code cache (``jnd_code_words``) and the fetch logic
+(``jnd_code_fetch``).
 
 The outputs describe the sample before the advance. For example, a slot at
 prompt chip 100 that gets an advance of 2 returns the window of chips 98 to 102
@@ -223,6 +242,11 @@ on the prompt chips that the RTL produced.
      - Taps before chip 0 read invalid, and slots reloaded with a new code
        (LFSR and memory in every order, reloads while fetching). One run
        starts the generators from a random state.
+     - pass
+   * - ``prep_meets_op``
+     - 12 rounds of loads with idle operations on random cycles, so that an
+       operation lands on its slot in the cycle after the prepare (40 such
+       cases at seed 1), then every slot started and checked
      - pass
    * - ``reset_traffic``
      - Reset during running codes and host traffic, host writes from the first

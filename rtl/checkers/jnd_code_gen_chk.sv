@@ -17,7 +17,10 @@ module jnd_code_gen_chk (
     input logic [2:0] wb_fetch_slot_q,
     input logic       cg_load_valid_q,
     input logic [2:0] cg_load_slot_q,
-    input logic [2:0] s1_slot,
+    input logic [2:0] cg_slot_s1,
+    input logic       cg_update_s1,
+    input logic       cg_run_s0,
+    input logic       cg_prep_s0,
     input logic       mc_fill_valid,
     input logic [3:0] mc_fill_stream,
     input logic       mc_fill_next,
@@ -93,7 +96,8 @@ module jnd_code_gen_chk (
   // No memory-code word is late
   a_no_late_word :
   assert property (@(posedge clk) disable iff (!rst_n) mc_word_late == 2'b00)
-  else $error("jnd_code_gen %m: slot %0d needed a memory-code word that has not arrived", s1_slot);
+  else
+    $error("jnd_code_gen %m: slot %0d needed a memory-code word that has not arrived", cg_slot_s1);
 
   // Requests hold their payload until taken
   a_mc_req_held :
@@ -179,6 +183,26 @@ module jnd_code_gen_chk (
       );
   end
 
+  // Stage 0 reads a slot's state while stage 1 may still be updating it, so
+  // no operation that updates may follow an update of its slot directly
+  a_no_stale_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cg_update_s1 && cg_op_valid && cg_op_slot == cg_slot_s1 |-> !cg_run_s0 && !cg_prep_s0)
+  else $error("jnd_code_gen %m: slot %0d updated from a stale copy", cg_op_slot);
+
+  longint update_meets_op;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_meets_op <= 0;
+    end else if (cg_update_s1 && cg_op_valid && cg_op_slot == cg_slot_s1) begin
+      update_meets_op <= update_meets_op + 1;
+    end
+  end
+
+  c_update_meets_op :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cg_update_s1 && cg_op_valid && cg_op_slot == cg_slot_s1);
+
   c_next_fetch :
   cover property (@(posedge clk) disable iff (!rst_n) mc_fill_valid && mc_fill_next);
 
@@ -189,6 +213,7 @@ module jnd_code_gen_chk (
   final begin
     $display("jnd_code_gen %m: worst next-word wait %0d cycles, worst load to ready %0d cycles",
              worst_next_wait, worst_load_wait);
+    $display("jnd_code_gen %m: %0d operations met an update of their slot", update_meets_op);
   end
 
 endmodule

@@ -12,7 +12,8 @@ status=0
 "$here"/../../../tools/sim.sh --top tb_code_reset --seed "$seed" --build "$work/sim" -- \
   --timescale 1ns/1ps +incdir+"$rtl"/include -F "$rtl"/jnd_lib.f -F "$rtl"/jnd_macros.f \
   "$rtl"/checkers/jnd_ram_sp_chk.sv "$rtl"/checkers/jnd_ram_1r1w_chk.sv "$rtl"/checkers/jnd_lib_binds.sv \
-  "$rtl"/code/jnd_code_rr.v "$rtl"/code/jnd_code_fetch.v "$rtl"/code/jnd_code_gen.v \
+  "$rtl"/code/jnd_code_rr.v "$rtl"/code/jnd_code_fetch.v "$rtl"/code/jnd_code_defs.v \
+  "$rtl"/code/jnd_code_step.v "$rtl"/code/jnd_code_words.v "$rtl"/code/jnd_code_gen.v \
   "$rtl"/code/jnd_code_ram_bank.v "$rtl"/code/jnd_code_ram.v \
   "$here"/tb_code_reset.sv >"$log" 2>&1 || status=$?
 cat "$log"

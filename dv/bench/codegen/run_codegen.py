@@ -393,7 +393,39 @@ def scenario_reload_running(scenario):
     return 16 * (ops * 8 + 256 + START_LEAD_CYCLES + 64) + 20000
 
 
+def scenario_prep_meets_op(scenario):
+    """Rounds of loads with idle operations on random cycles, so that an idle
+    operation often lands on a slot in the cycle after the slot was prepared,
+    while stage 1 still writes it back. Every slot is then started and
+    checked over its first operations."""
+    rng = scenario.rng
+    scenario.setup()
+    for engine in range(ENGINES):
+        scenario.add(f"idleops {engine} 2")
+    ops = 40
+    for _ in range(12):
+        orders = [rng.sample(range(SLOTS), SLOTS) for _ in range(ENGINES)]
+        for position in range(SLOTS):
+            for engine in range(ENGINES):
+                pilot = random_memory(rng) if rng.random() < 0.5 else random_lfsr(rng)
+                data = random_memory(rng) if rng.random() < 0.5 else random_lfsr(rng)
+                code_len = rng.choice([2, 3, 64, 65, 129, 1023, 4097])
+                scenario.load(engine, orders[engine][position], SlotCode(code_len, pilot, data))
+            scenario.wait(1 + rng.randrange(5))
+        scenario.wait(START_LEAD_CYCLES)
+        for engine in range(ENGINES):
+            for slot in range(SLOTS):
+                scenario.start(engine, slot, rng.randrange(0, RATE_MAX + 1), rng.getrandbits(32), ops)
+        scenario.wait(ops * 8 + 16)
+        for engine in range(ENGINES):
+            for slot in range(SLOTS):
+                scenario.stop(engine, slot)
+        scenario.wait(rng.randrange(8))
+    return 12 * (ops * 8 + 56 + START_LEAD_CYCLES) + 20000
+
+
 SCENARIOS = {
+    "prep_meets_op": scenario_prep_meets_op,
     "reload_running": scenario_reload_running,
     "load_storm": scenario_load_storm,
     "reset_traffic": scenario_reset_traffic,
@@ -563,7 +595,8 @@ def main():
                "-F", f"{rtl}/jnd_macros.f",
                f"{rtl}/checkers/jnd_ram_sp_chk.sv", f"{rtl}/checkers/jnd_ram_1r1w_chk.sv",
                f"{rtl}/checkers/jnd_lib_binds.sv",
-               f"{rtl}/code/jnd_code_rr.v", f"{rtl}/code/jnd_code_fetch.v", f"{rtl}/code/jnd_code_gen.v",
+               f"{rtl}/code/jnd_code_rr.v", f"{rtl}/code/jnd_code_fetch.v", f"{rtl}/code/jnd_code_defs.v",
+               f"{rtl}/code/jnd_code_step.v", f"{rtl}/code/jnd_code_words.v", f"{rtl}/code/jnd_code_gen.v",
                f"{rtl}/code/jnd_code_ram_bank.v", f"{rtl}/code/jnd_code_ram.v",
                f"{rtl}/checkers/jnd_code_gen_chk.sv", f"{rtl}/checkers/jnd_code_ram_chk.sv",
                str(BENCH / "codegen_binds.sv"), str(BENCH / "tb_codegen.sv"),
@@ -646,6 +679,15 @@ def main():
             failures.append("the checkers reported no fetch waits")
         elif max(waits) >= WORD_TIME_CYCLES:
             failures.append(f"worst next-word wait {max(waits)} is not below one word time")
+
+    meetings = [int(value) for value in re.findall(r"(\d+) operations met an update of their slot", output)]
+    if meetings:
+        print(f"operations that met an update of their slot: {sum(meetings)}")
+    if args.test == "prep_meets_op":
+        if len(meetings) != ENGINES:
+            failures.append("the checkers reported no count of operations meeting an update")
+        elif sum(meetings) < 20:
+            failures.append(f"only {sum(meetings)} operations met an update of their slot")
 
     for failure in failures[:40]:
         print("FAIL " + failure)

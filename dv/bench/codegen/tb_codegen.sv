@@ -196,7 +196,7 @@ module tb_codegen;
   int          op_index     [NUM_ENGINES] [SLOTS];
   logic [31:0] code_rate    [NUM_ENGINES] [SLOTS];
   logic [31:0] code_frac    [NUM_ENGINES] [SLOTS];
-  bit          idle_ops     [NUM_ENGINES];
+  bit   [ 1:0] idle_ops     [NUM_ENGINES];
   int          log_fd;
 
   typedef struct {
@@ -262,10 +262,12 @@ module tb_codegen;
           running[engine][slot] = 1'b0;
         end
       end else begin
-        cg_op_valid[engine] = idle_ops[engine];
+        // Idle operations: none, every cycle, or on random cycles
+        cg_op_valid[engine] = idle_ops[engine] == 2'd1 ||
+            (idle_ops[engine] == 2'd2 && $urandom_range(0, 1) == 1);
         cg_op_first[engine] = 1'b0;
         cg_op_advance[engine] = 2'($urandom_range(0, 2));
-        op.valid = idle_ops[engine];
+        op.valid = cg_op_valid[engine];
       end
       issued[engine][2] = issued[engine][1];
       issued[engine][1] = issued[engine][0];
@@ -524,7 +526,7 @@ module tb_codegen;
     end
 
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      idle_ops[engine] = 1'b0;
+      idle_ops[engine] = 2'd0;
       cg_load_valid[engine] = 1'b0;
       cg_load_slot[engine] = '0;
       cg_op_valid[engine] = 1'b0;
@@ -630,7 +632,7 @@ module tb_codegen;
         end
         "idleops": begin
           void'($fscanf(script_fd, "%d %d", values[0], values[1]));
-          idle_ops[int'(values[0])] = values[1][0];
+          idle_ops[int'(values[0])] = values[1][1:0];
         end
         "hammer": begin
           void'($fscanf(script_fd, "%d", values[0]));
