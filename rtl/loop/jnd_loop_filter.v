@@ -187,6 +187,38 @@ module jnd_loop_filter (
     end
   endfunction
 
+  // 32-bit sums in two carry-selected halves, so that no carry ripples
+  // through 32 bits in one cycle. Those paths came within 100 ps of the clock.
+  function [32:0] carry_add;
+    input [31:0] left;
+    input [31:0] right;
+    input carry_in;
+    reg [16:0] low;
+    reg [16:0] high;
+    reg [16:0] high_carry;
+    begin
+      low = {1'b0, left[15:0]} + {1'b0, right[15:0]} + {16'd0, carry_in};
+      high = {1'b0, left[31:16]} + {1'b0, right[31:16]};
+      high_carry = {1'b0, left[31:16]} + {1'b0, right[31:16]} + 17'd1;
+      carry_add = {low[16] ? high_carry : high, low[15:0]};
+    end
+  endfunction
+
+  function [31:0] high_add;
+    input [31:0] left;
+    input [31:0] right;
+    input carry_in;
+    reg [16:0] low;
+    reg [15:0] high;
+    reg [15:0] high_carry;
+    begin
+      low = {1'b0, left[15:0]} + {1'b0, right[15:0]} + {16'd0, carry_in};
+      high = left[31:16] + right[31:16];
+      high_carry = left[31:16] + right[31:16] + 16'd1;
+      high_add = {low[16] ? high_carry : high, low[15:0]};
+    end
+  endfunction
+
   function [31:0] part_sum;
     input [23:0] low;
     input [23:0] high;
@@ -231,15 +263,15 @@ module jnd_loop_filter (
       lp_gp3_s41 <= gain_term(lp_mp3_s40, sp3);
     end
     if (flt_valid[41]) begin
-      lp_f1a_lo_s42 <= {1'b0, lp_f1_s41[31:0]} + {1'b0, lp_gp3_s41[31:0]};
-      lp_x_lo_s42   <= {1'b0, lp_f2_s41[31:0]} + {1'b0, lp_gp2_s41[31:0]};
+      lp_f1a_lo_s42 <= carry_add(lp_f1_s41[31:0], lp_gp3_s41[31:0], 1'b0);
+      lp_x_lo_s42   <= carry_add(lp_f2_s41[31:0], lp_gp2_s41[31:0], 1'b0);
     end
     if (flt_valid[42]) begin
       lp_f1a_s43 <= {
-        lp_f1_s41[63:32] + lp_gp3_s41[63:32] + {31'd0, lp_f1a_lo_s42[32]}, lp_f1a_lo_s42[31:0]
+        high_add(lp_f1_s41[63:32], lp_gp3_s41[63:32], lp_f1a_lo_s42[32]), lp_f1a_lo_s42[31:0]
       };
       lp_x_s43 <= {
-        lp_f2_s41[63:32] + lp_gp2_s41[63:32] + {31'd0, lp_x_lo_s42[32]}, lp_x_lo_s42[31:0]
+        high_add(lp_f2_s41[63:32], lp_gp2_s41[63:32], lp_x_lo_s42[32]), lp_x_lo_s42[31:0]
       };
     end
     if (flt_valid[43]) begin
@@ -261,31 +293,31 @@ module jnd_loop_filter (
       lp_gf2_s47 <= gain_term(lp_mf2_s46, sf2);
     end
     if (flt_valid[47]) begin
-      lp_f1n_lo_s48 <= {1'b0, lp_f1a_s43[31:0]} + {1'b0, lp_gf2_s47[31:0]};
-      lp_y_lo_s48   <= {1'b0, lp_x_s43[31:0]} + {1'b0, lp_gf1_s47[31:0]};
+      lp_f1n_lo_s48 <= carry_add(lp_f1a_s43[31:0], lp_gf2_s47[31:0], 1'b0);
+      lp_y_lo_s48   <= carry_add(lp_x_s43[31:0], lp_gf1_s47[31:0], 1'b0);
     end
     if (flt_valid[48]) begin
       lp_f1n_s49 <= {
-        lp_f1a_s43[63:32] + lp_gf2_s47[63:32] + {31'd0, lp_f1n_lo_s48[32]}, lp_f1n_lo_s48[31:0]
+        high_add(lp_f1a_s43[63:32], lp_gf2_s47[63:32], lp_f1n_lo_s48[32]), lp_f1n_lo_s48[31:0]
       };
       lp_y_s49 <= {
-        lp_x_s43[63:32] + lp_gf1_s47[63:32] + {31'd0, lp_y_lo_s48[32]}, lp_y_lo_s48[31:0]
+        high_add(lp_x_s43[63:32], lp_gf1_s47[63:32], lp_y_lo_s48[32]), lp_y_lo_s48[31:0]
       };
     end
     if (flt_valid[49]) begin
-      lp_f2n_lo_s50 <= {1'b0, lp_y_s49[31:0]} + {1'b0, lp_f1n_s49[31:0]};
+      lp_f2n_lo_s50 <= carry_add(lp_y_s49[31:0], lp_f1n_s49[31:0], 1'b0);
     end
     if (flt_valid[50]) begin
       lp_f2n_s51 <= {
-        lp_y_s49[63:32] + lp_f1n_s49[63:32] + {31'd0, lp_f2n_lo_s50[32]}, lp_f2n_lo_s50[31:0]
+        high_add(lp_y_s49[63:32], lp_f1n_s49[63:32], lp_f2n_lo_s50[32]), lp_f2n_lo_s50[31:0]
       };
     end
     if (flt_valid[51]) begin
-      lp_cs_lo_s52 <= {1'b0, lp_f2n_s51[31:0]} + {1'b0, lp_gp1_s50[31:0]};
+      lp_cs_lo_s52 <= carry_add(lp_f2n_s51[31:0], lp_gp1_s50[31:0], 1'b0);
     end
     if (flt_valid[52]) begin
       lp_cs_s53 <= {
-        lp_f2n_s51[63:32] + lp_gp1_s50[63:32] + {31'd0, lp_cs_lo_s52[32]}, lp_cs_lo_s52[31:0]
+        high_add(lp_f2n_s51[63:32], lp_gp1_s50[63:32], lp_cs_lo_s52[32]), lp_cs_lo_s52[31:0]
       };
     end
   end
@@ -328,7 +360,7 @@ module jnd_loop_filter (
 
   always @(posedge clk) begin
     if (flt_valid[53]) begin
-      lp_dc_lo_s54 <= {1'b0, carr_out_lo} + {1'b0, ~lp_seed_s53[31:0]} + 33'd1;
+      lp_dc_lo_s54 <= carry_add(carr_out_lo, ~lp_seed_s53[31:0], 1'b1);
     end
     if (flt_valid[54]) begin
       lp_dc_s55 <= {
@@ -356,7 +388,7 @@ module jnd_loop_filter (
       lp_mhi_s59 <= part_sum(lp_m1_lo_s58, lp_m1_hi_s58);
     end
     if (flt_valid[59]) begin
-      lp_prod_lo_s60 <= {1'b0, mhi_low} + {1'b0, lp_mlo_s59[31:0]};
+      lp_prod_lo_s60 <= carry_add(mhi_low, lp_mlo_s59[31:0], 1'b0);
     end
     if (flt_valid[60]) begin
       lp_prod_s61 <= {mhi_high + mlo_high + {15'd0, lp_prod_lo_s60[32]}, lp_prod_lo_s60[31:0]};
@@ -426,23 +458,23 @@ module jnd_loop_filter (
       lp_gd2_s79 <= gain_term(lp_md2_s78, sd2);
     end
     if (flt_valid[79]) begin
-      lp_cn_lo_s80 <= {1'b0, lp_c_s79[31:0]} + {1'b0, lp_gd2_s79[31:0]};
+      lp_cn_lo_s80 <= carry_add(lp_c_s79[31:0], lp_gd2_s79[31:0], 1'b0);
     end
     if (flt_valid[80]) begin
       lp_cn_s81 <= {
-        lp_c_s79[63:32] + lp_gd2_s79[63:32] + {31'd0, lp_cn_lo_s80[32]}, lp_cn_lo_s80[31:0]
+        high_add(lp_c_s79[63:32], lp_gd2_s79[63:32], lp_cn_lo_s80[32]), lp_cn_lo_s80[31:0]
       };
     end
     if (flt_valid[81]) begin
-      lp_cd_lo_s82 <= {1'b0, lp_cn_s81[31:0]} + {1'b0, lp_gd1_s79[31:0]};
+      lp_cd_lo_s82 <= carry_add(lp_cn_s81[31:0], lp_gd1_s79[31:0], 1'b0);
     end
     if (flt_valid[82]) begin
       lp_cd_s83 <= {
-        lp_cn_s81[63:32] + lp_gd1_s79[63:32] + {31'd0, lp_cd_lo_s82[32]}, lp_cd_lo_s82[31:0]
+        high_add(lp_cn_s81[63:32], lp_gd1_s79[63:32], lp_cd_lo_s82[32]), lp_cd_lo_s82[31:0]
       };
     end
     if (flt_valid[83]) begin
-      lp_code_lo_s84 <= {1'b0, cd_rate_lo} + {1'b0, aid_lo};
+      lp_code_lo_s84 <= carry_add(cd_rate_lo, aid_lo, 1'b0);
     end
     if (flt_valid[84]) begin
       lp_code_s85 <= {cd_rate_hi + aid_hi + {16'd0, lp_code_lo_s84[32]}, lp_code_lo_s84[31:0]};
