@@ -170,6 +170,23 @@ module jnd_loop_lock (
     end
   endfunction
 
+  // 32-bit sum in two carry-selected halves, to keep the carry from rippling
+  // through 32 bits in one cycle
+  function [31:0] select_add;
+    input [31:0] left;
+    input [31:0] right;
+    input carry_in;
+    reg [16:0] low;
+    reg [15:0] high;
+    reg [15:0] high_carry;
+    begin
+      low = {1'b0, left[15:0]} + {1'b0, right[15:0]} + {16'd0, carry_in};
+      high = left[31:16] + right[31:16];
+      high_carry = left[31:16] + right[31:16] + 16'd1;
+      select_add = {low[16] ? high_carry : high, low[15:0]};
+    end
+  endfunction
+
   function [31:0] part_sum;
     input [23:0] low;
     input [23:0] high;
@@ -234,8 +251,8 @@ module jnd_loop_lock (
       lp_qq_s8 <= part_sum(lp_qq_lo_s7, lp_qq_hi_s7);
     end
     if (lock_valid[8]) begin
-      lp_nbd_s9 <= lp_ii_s8 - lp_qq_s8;
-      lp_nbp_s9 <= lp_ii_s8 + lp_qq_s8;
+      lp_nbd_s9 <= select_add(lp_ii_s8, ~lp_qq_s8, 1'b1);
+      lp_nbp_s9 <= select_add(lp_ii_s8, lp_qq_s8, 1'b0);
     end
   end
 
