@@ -260,19 +260,15 @@ module jnd_loop_lock (
   // Cycles 9 to 11: lock and C/N0 filters. No 32-bit add ripples through a
   // whole cycle, because those paths came within 100 ps of the clock: the
   // differences are formed in halves, the upper half for both carries, and
-  // the lower half of each filter sum is added right after its shift.
+  // joined ahead of the shift, and the sums are carry-selected.
   reg [48:0] lp_dld_s10;
   reg [48:0] lp_dlp_s10;
   reg [48:0] lp_dca_s10;
   reg [48:0] lp_dcw_s10;
-  reg [15:0] lp_sld_hi_s11;
-  reg [15:0] lp_slp_hi_s11;
-  reg [15:0] lp_sca_hi_s11;
-  reg [15:0] lp_scw_hi_s11;
-  reg [16:0] lp_ldn_lo_s11;
-  reg [16:0] lp_lpn_lo_s11;
-  reg [16:0] lp_can_lo_s11;
-  reg [16:0] lp_cwn_lo_s11;
+  reg [31:0] lp_sld_s11;
+  reg [31:0] lp_slp_s11;
+  reg [31:0] lp_sca_s11;
+  reg [31:0] lp_scw_s11;
   reg [31:0] lp_ldn_tag_s12 [0:15];
   reg [31:0] lp_ldn_s12;
   reg [31:0] lp_ldn_s91;
@@ -309,23 +305,6 @@ module jnd_loop_lock (
     end
   endfunction
 
-  function [16:0] low_sum;
-    input [15:0] left;
-    input [15:0] right;
-    begin
-      low_sum = {1'b0, left} + {1'b0, right};
-    end
-  endfunction
-
-  function [31:0] high_sum;
-    input [15:0] left;
-    input [15:0] right;
-    input [16:0] low;
-    begin
-      high_sum = {left + right + {15'd0, low[16]}, low[15:0]};
-    end
-  endfunction
-
   wire [15:0] abs_i16 = lp_i16_s6[15] ? (~lp_i16_s6 + 16'd1) : lp_i16_s6;
   wire [ 3:0] lock_k = lp_pll_word_s4[16+:4];
   wire [ 3:0] cn0_k = lp_cn0_word_s4[16+:4];
@@ -341,20 +320,16 @@ module jnd_loop_lock (
       lp_dcw_s10 <= split_sub(lp_nbp_s9, lp_cw_s4);
     end
     if (lock_valid[10]) begin
-      lp_sld_hi_s11 <= sld[31:16];
-      lp_slp_hi_s11 <= slp[31:16];
-      lp_sca_hi_s11 <= sca[31:16];
-      lp_scw_hi_s11 <= scw[31:16];
-      lp_ldn_lo_s11 <= low_sum(lp_ld_s4[15:0], sld[15:0]);
-      lp_lpn_lo_s11 <= low_sum(lp_lpw_s4[15:0], slp[15:0]);
-      lp_can_lo_s11 <= low_sum(lp_ca_s4[15:0], sca[15:0]);
-      lp_cwn_lo_s11 <= low_sum(lp_cw_s4[15:0], scw[15:0]);
+      lp_sld_s11 <= sld;
+      lp_slp_s11 <= slp;
+      lp_sca_s11 <= sca;
+      lp_scw_s11 <= scw;
     end
     if (lock_valid[11]) begin
-      lp_ldn_s12 <= high_sum(lp_ld_s4[31:16], lp_sld_hi_s11, lp_ldn_lo_s11);
-      lp_lpn_s12 <= high_sum(lp_lpw_s4[31:16], lp_slp_hi_s11, lp_lpn_lo_s11);
-      lp_can_s12 <= high_sum(lp_ca_s4[31:16], lp_sca_hi_s11, lp_can_lo_s11);
-      lp_cwn_s12 <= high_sum(lp_cw_s4[31:16], lp_scw_hi_s11, lp_cwn_lo_s11);
+      lp_ldn_s12 <= select_add(lp_ld_s4, lp_sld_s11, 1'b0);
+      lp_lpn_s12 <= select_add(lp_lpw_s4, lp_slp_s11, 1'b0);
+      lp_can_s12 <= select_add(lp_ca_s4, lp_sca_s11, 1'b0);
+      lp_cwn_s12 <= select_add(lp_cw_s4, lp_scw_s11, 1'b0);
       lp_pll_thr_s12 <= lp_pll_word_s4[15:0];
     end
   end
