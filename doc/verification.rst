@@ -405,7 +405,11 @@ and the model follow the choice below.
 Planned tests for units not built yet
 -------------------------------------
 
-These cases are fixed now so that the units are built against them.
+These cases are fixed now so that the units are built against them. The
+acquisition engine is built and has a bench of its own (``doc/units/acq.rst``,
+Verification), which covers DR-10 and DR-12 at the unit and reports a busy or
+refused handoff target. The top-level cases below still wait for the engine
+in the top.
 
 .. list-table::
    :header-rows: 1
@@ -638,6 +642,76 @@ survivor.
      - datapath
      - killed
      - ``host_dma_s1``
+   * - M035
+     - blanker
+     - control
+     - killed by a new checker property (answer and commit registers known out of reset)
+     - ``front_blanker_random_s1``
+   * - M036
+     - blanker
+     - control
+     - killed
+     - ``front_blanker_random_s1``
+   * - M037
+     - blanker
+     - datapath
+     - killed
+     - ``front_blanker_pulses_s1``
+   * - M038
+     - blanker
+     - datapath
+     - killed by a new checker property (a write is taken only with its answer)
+     - ``front_blanker_pulses_s1``
+   * - M039
+     - notch_section
+     - control
+     - killed by a new checker property (gradient known out of reset)
+     - ``front_notch_settings_s1``
+   * - M040
+     - notch_section
+     - datapath
+     - killed
+     - ``front_notch_tones``
+   * - M041
+     - acq_regs
+     - control
+     - killed (watchdog)
+     - ``acq_unit_regs``
+   * - M042
+     - acq_regs
+     - control
+     - killed by a new check (outputs low and known in reset)
+     - ``acq_unit_regs``
+   * - M043
+     - acq_cache
+     - control
+     - killed
+     - ``acq_unit_cache``
+   * - M044
+     - acq_prod
+     - datapath
+     - killed
+     - ``acq_unit_search``
+   * - M045
+     - acq_snap
+     - datapath
+     - equivalent, PDR proof that the point sums are read only after a start clears them (``dv/formal/acq_snap_sums.sby``)
+     - ``acq_unit_search`` (survives)
+   * - M046
+     - acq_code
+     - datapath
+     - killed after the bench's Gold code took a register-B start that is not all ones
+     - ``acq_unit_cache``
+
+Rows M041 to M046 were drawn later, after the codeless, blanker and notch rows, for the acquisition engine's own modules,
+with ``draw.sh`` and the same seed, two control rows from the control and
+register modules, one from the cache, two datapath rows from the datapath
+modules and one from the code replica, each with the unit bench test that
+exercises its module. Two survived their first run: M042 (a reset value of
+the unit bus answer) is now caught by a check that every output is low and
+known in reset, and M046 (a wrong stage mask on register B's start) by a
+start of register B that is not all ones. M045 is equivalent, and its proof
+is a job of ``make formal``.
 
 The four new tests check points that the older ones left open. The first AGC
 window after a reset, with ``COND_CTRL`` never written, must count from empty
@@ -647,6 +721,19 @@ and must grant and answer nothing and keep every output known. A shadow write
 to one channel must not be refused while a command of another channel waits
 for its apply sample. The host interface must not request the code RAMs in
 reset or before the first host access.
+
+The rows M035 to M040 were drawn later over the blanker (module ``blanker``)
+and the notch sections (module ``notch_section``), two control and two
+datapath rows for the blanker and one of each for the notch. Three of them
+survived their tests at first. M035 leaves the blanker's answer word without a
+reset value and M039 the notch's first gradient product, and both registers
+are written again before anything reads them. So we added checker properties
+that every register of the blanker's answer and commit path and both
+gradient registers are known from the first cycle out of reset. M038 resets
+the blanker's write flag to one, which commits a write of zeros to
+``BLANK_CTRL`` after reset and shifts the first duty window by two periods.
+Every bench writes ``BLANK_CTRL`` before it reads a window, so the checker
+now also asserts that a write is taken only together with its own answer.
 
 M021 is killed because the loop bench stops on an unknown value in its log,
 not by a compared field. M026 is killed by the watchdog of the DMA bench.

@@ -1,0 +1,818 @@
+#!/usr/bin/env python3
+"""Acquisition unit bench: builds a scenario (samples, memory-code image and a
+register script), runs tb_acq through tools/sim.sh and checks the log against
+acq_ref.py, which follows the interface specification and numpy.fft."""
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, HERE)
+import acq_ref  # noqa: E402
+from acq_ref import Request  # noqa: E402
+
+OFFSETS = {name: 4 * index for index, name in enumerate(Request.NAMES)}
+PUSH = 0x60
+CTRL = 0x64
+TPL_ADDR = 0x68
+TPL_DATA = 0x6C
+STATUS = 0x70
+NEXT_SEQ = 0x74
+DONE_COUNT = 0x78
+REFUSED_COUNT = 0x7C
+TRANSFORM_COUNT = 0x80
+CACHE = 0x84
+TOLERANCE_DB = 0.5
+
+FOUND, NOT_FOUND, TARGET_BUSY, REFUSED, ABORTED, INVALID = range(6)
+
+# Register A and B of a 1,023-chip Gold code (the GPS C/A polynomials)
+GOLD_A = 0x009                   # x^10 + x^3 + 1
+GOLD_B = 0x34D                   # x^10 + x^9 + x^8 + x^6 + x^3 + x^2 + 1
+GOLD_GEN = 10 | (10 << 8)
+GOLD_B_INIT = 0x2A5              # not all ones, so a wrong stage mask shows
+
+failures = []
+
+
+def check(condition, message):
+    if not condition:
+        failures.append(message)
+        print("FAIL: " + message)
+    return condition
+
+
+def db(a, b):
+    return 10 * math.log10(max(a, 1e-9) / max(b, 1e-9))
+
+
+class Scenario:
+    def __init__(self, name, log2n_max, seed, samples):
+        self.name = name
+        self.log2n_max = log2n_max
+        self.rng = np.random.default_rng(seed)
+        self.lines = []
+        self.samples_i = np.zeros((samples, 4), dtype=np.int64)
+        self.samples_q = np.zeros((samples, 4), dtype=np.int64)
+        self.blank = np.zeros((samples, 4), dtype=np.int64)
+        self.mc_image = [int(v) for v in self.rng.integers(0, 1 << 63, 1024, dtype=np.int64)]
+        self.templates = [[0] * 16 for _ in range(4)]
+        self.max_cycles = 3_000_000
+        self.mc_image_at_transform = {}
+        for k in range(4):
+            self.samples_i[:, k] = self.rng.integers(-6, 7, samples)
+            self.samples_q[:, k] = self.rng.integers(-6, 7, samples)
+
+    # Script
+    def write(self, name_or_offset, value):
+        offset = OFFSETS.get(name_or_offset, name_or_offset)
+        self.lines.append("W %02x %08x" % (offset, value & 0xFFFFFFFF))
+
+    def read(self, offset):
+        self.lines.append("R %02x" % offset)
+
+    def push(self, request):
+        for name in Request.NAMES:
+            self.write(name, request[name])
+        self.write(PUSH, 0)
+
+    def template(self, index, words):
+        self.templates[index] = list(words)
+        self.write(TPL_ADDR, 16 * index)
+        for word in words:
+            self.write(TPL_DATA, word)
+
+    def add(self, text):
+        self.lines.append(text)
+
+    # Signal on one input
+    def signal(self, input_index, chips, chip_rate, doppler, amplitude, noise, start_chip=0.0,
+               phase=0.0, first=0, last=None):
+        last = self.samples_i.shape[0] if last is None else last
+        n = np.arange(first, last)
+        position = start_chip + chip_rate * (n - first)
+        chip = chips[np.floor(position).astype(np.int64) % chips.size]
+        value = (1 - 2 * chip) * amplitude * np.exp(1j * (2 * np.pi * doppler * (n - first) + phase))
+        value = value + noise * (self.rng.standard_normal(n.size) + 1j * self.rng.standard_normal(n.size))
+        self.samples_i[first:last, input_index] = np.clip(np.round(value.real), -32, 31)
+        self.samples_q[first:last, input_index] = np.clip(np.round(value.imag), -32, 31)
+
+    def files(self, work):
+        os.makedirs(work, exist_ok=True)
+        with open(os.path.join(work, "script.txt"), "w") as handle:
+            handle.write("\n".join(self.lines + ["END"]) + "\n")
+        with open(os.path.join(work, "samples.txt"), "w") as handle:
+            for row in range(self.samples_i.shape[0]):
+                value = 0
+                for k in range(4):
+                    field = ((int(self.samples_i[row, k]) & 63) | ((int(self.samples_q[row, k]) & 63) << 6)
+                             | (int(self.blank[row, k]) << 12))
+                    value |= field << (13 * k)
+                handle.write("%013x\n" % value)
+        with open(os.path.join(work, "mcode.txt"), "w") as handle:
+            for word in self.mc_image:
+                handle.write("%016x\n" % word)
+
+
+def run(scenario, work, seed, two_state=None):
+    scenario.files(work)
+    rtl = os.environ.get("RTL_DIR", os.path.join(ROOT, "rtl"))
+    if not os.path.isabs(rtl):
+        rtl = os.path.join(ROOT, rtl)
+    sources = ["--timescale", "1ns/1ps", "+incdir+" + os.path.join(rtl, "include"),
+               "-F", os.path.join(rtl, "jnd_lib.f"),
+               "-F", os.path.join(rtl, "jnd_macros.f"),
+               os.path.join(rtl, "engine", "jnd_engine_lo.v"),
+               "-F", os.path.join(rtl, "jnd_acq.f"),
+               os.path.join(rtl, "checkers", "jnd_ram_sp_chk.sv"),
+               os.path.join(rtl, "checkers", "jnd_ram_1r1w_chk.sv"),
+               os.path.join(rtl, "checkers", "jnd_lib_binds.sv"),
+               os.path.join(rtl, "checkers", "jnd_acq_fft_chk.sv"),
+               os.path.join(rtl, "checkers", "jnd_acq_chk.sv"),
+               os.path.join(ROOT, "dv", "bench", "fft", "fft_binds.sv"),
+               os.path.join(HERE, "acq_binds.sv"),
+               os.path.join(HERE, "tb_acq.sv"),
+               "+define+ACQ_LOG2N_MAX=%d" % scenario.log2n_max,
+               "+define+ACQ_MAX_CYCLES=%d" % scenario.max_cycles,
+               '+define+ACQ_SCRIPT="%s"' % os.path.join(work, "script.txt"),
+               '+define+ACQ_SAMPLES="%s"' % os.path.join(work, "samples.txt"),
+               '+define+ACQ_MCODE="%s"' % os.path.join(work, "mcode.txt"),
+               '+define+ACQ_LOG="%s"' % os.path.join(work, "log.txt")]
+    command = [os.path.join(ROOT, "tools", "sim.sh"), "--top", "tb_acq", "--seed", str(seed),
+               "--build", os.path.join(work, "sim")]
+    env = dict(os.environ)
+    if two_state is not None:
+        command += ["--two-state", str(two_state)]
+        env["TWO_STATE_MODULE"] = "jnd_acq"
+    started = time.time()
+    result = subprocess.run(command + ["--"] + sources, cwd=ROOT, env=env, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    with open(os.path.join(work, "sim.log"), "w") as handle:
+        handle.write(result.stdout)
+    print("simulation: exit %d after %.1f s" % (result.returncode, time.time() - started))
+    output = result.stdout
+    ok = check(result.returncode == 0 and "TEST PASSED" in output,
+               "simulator exit %d or no pass line" % result.returncode)
+    for line in output.splitlines():
+        lowered = line.lower()
+        if ("error" in lowered or "assert" in lowered or "fatal" in lowered) and "0 errors" not in lowered:
+            check(False, "simulator: " + line.strip())
+    if not ok:
+        print(output[-3000:])
+    return parse(os.path.join(work, "log.txt"))
+
+
+def parse(path):
+    log = {"access": [], "rec": [], "ho": [], "release": [], "mcw": [], "reset": [], "end": None}
+    if not os.path.exists(path):
+        check(False, "no log")
+        return log
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            tag = fields[0]
+            if tag in ("W", "R"):
+                log["access"].append({"write": tag == "W", "addr": int(fields[1], 16),
+                                      "data": int(fields[2], 16), "err": int(fields[3]),
+                                      "cycle": int(fields[4]), "sample": int(fields[5]),
+                                      "latency": int(fields[6])})
+            elif tag == "REC":
+                words = [int(v, 16) for v in fields[2:6]]
+                log["rec"].append({"cycle": int(fields[1]), "words": words})
+            elif tag == "HO":
+                log["ho"].append({"cycle": int(fields[1]), "ch": int(fields[2]),
+                                  "words": [int(v, 16) for v in fields[3:27]]})
+            elif tag == "RELEASE":
+                log["release"].append({"cycle": int(fields[1]), "line": int(fields[2])})
+            elif tag == "MCW":
+                log["mcw"].append(int(fields[1]))
+            elif tag == "RESET":
+                log["reset"].append(int(fields[1]))
+            elif tag == "END":
+                log["end"] = [int(v) for v in fields[1:]]
+            else:
+                check(False, "unparsed log line: " + line.strip())
+    check(log["end"] is not None, "the log has no end line")
+    return log
+
+
+def decode(record):
+    w0, w1, w2, w3 = record["words"]
+    return {"type": w0 & 0xFF, "status": (w0 >> 8) & 7, "ho_en": (w0 >> 12) & 1,
+            "cached": (w0 >> 13) & 1, "input": (w0 >> 14) & 3, "seq": (w0 >> 16) & 0xFFFF,
+            "channel": (w0 >> 32) & 63, "shift": (w0 >> 40) & 15, "log2n": (w0 >> 44) & 15,
+            "fine": (w0 >> 48) & 255, "segments": (w0 >> 56) & 63,
+            "reserved0": (w0 >> 11) & 1 | ((w0 >> 38) & 3) << 1 | ((w0 >> 62) & 3) << 3,
+            "stamp": w1 & acq_ref.MASK48, "coarse": acq_ref.signed(w1 >> 48, 16),
+            "peak": w2 & 0xFFFFFFFF, "second": w2 >> 32,
+            "start": w3 & acq_ref.MASK48, "lag": (w3 >> 48) & 0x7FFF, "reserved3": w3 >> 63}
+
+
+def push_answers(log):
+    return [access for access in log["access"] if access["write"] and access["addr"] == PUSH]
+
+
+def check_search_record(scenario, log, record, request, push, label, expect_cached,
+                        handoff_result=None):
+    """A full record against the model: fields, stamp bounds, peak and second
+    within 0.5 dB at the same cell and lag, and the handoff words."""
+    fields = decode(record)
+    check(fields["type"] == 0x41, "%s: type %02x" % (label, fields["type"]))
+    check(fields["reserved0"] == 0 and fields["reserved3"] == 0, "%s: reserved bits set" % label)
+    check(fields["input"] == request.input, "%s: input %d" % (label, fields["input"]))
+    check(fields["log2n"] == request.log2n and fields["segments"] == request.segments,
+          "%s: size fields %d %d" % (label, fields["log2n"], fields["segments"]))
+    check(fields["ho_en"] == request.ho_en and fields["channel"] == request.ho_channel,
+          "%s: handoff fields" % label)
+    check(fields["cached"] == expect_cached, "%s: cache bit %d, expected %d"
+          % (label, fields["cached"], expect_cached))
+    # The request started at most one sample after the push answer
+    stamp = fields["stamp"]
+    check(push["sample"] + 2 <= stamp <= push["sample"] + 3,
+          "%s: stamp %d, push answered at sample %d" % (label, stamp, push["sample"]))
+    release = [r["line"] for r in log["release"] if r["cycle"] <= push["cycle"]][-1]
+    inp = request.input
+    points_i, points_q = acq_ref.resample(scenario.samples_i[release:, inp], scenario.samples_q[release:, inp],
+                                          scenario.blank[release:, inp], stamp, request)
+    v = acq_ref.replica(request, scenario.mc_image_at_transform.get(fields["seq"], scenario.mc_image))
+    model = acq_ref.peaks(acq_ref.surfaces(points_i, points_q, request, v), request)
+    shift = acq_ref.value_shift(int(model["peak"]))
+    print("%s: model peak %.0f at lag %d cell (%d, %d), second %.0f; record peak %d<<%d lag %d fine %d coarse %d second %d"
+          % (label, model["peak"], model["lag"], model["fine"], model["coarse"], model["second"],
+             fields["peak"], fields["shift"], fields["lag"], fields["fine"], fields["coarse"], fields["second"]))
+    check(fields["fine"] == model["fine"] and fields["coarse"] == model["shift"],
+          "%s: cell (%d, %d), model (%d, %d)" % (label, fields["fine"], fields["coarse"], model["fine"],
+                                               model["shift"]))
+    check(fields["lag"] == model["lag"], "%s: lag %d, model %d" % (label, fields["lag"], model["lag"]))
+    peak = fields["peak"] << fields["shift"]
+    second = fields["second"] << fields["shift"]
+    check(abs(db(peak, model["peak"])) <= TOLERANCE_DB,
+          "%s: peak %d is %.2f dB from the model's %.1f" % (label, peak, db(peak, model["peak"]), model["peak"]))
+    check(abs(db(second, model["second"])) <= TOLERANCE_DB,
+          "%s: second peak %d is %.2f dB from the model's %.1f"
+          % (label, second, db(second, model["second"]), model["second"]))
+    check(abs(fields["shift"] - shift) <= 1, "%s: value shift %d, model %d" % (label, fields["shift"], shift))
+    passed = acq_ref.found(peak, second, request.threshold)
+    model_passed = acq_ref.found(model["peak"], model["second"], request.threshold)
+    if passed != model_passed:
+        print("%s: the threshold decision sits within the tolerance; the record's own values decide" % label)
+    expected_status = NOT_FOUND
+    if passed:
+        expected_status = FOUND if not request.ho_en else [FOUND, TARGET_BUSY, REFUSED][handoff_result]
+    check(fields["status"] == expected_status, "%s: status %d, expected %d" % (label, fields["status"],
+                                                                             expected_status))
+    result = None
+    if passed and request.ho_en:
+        result = acq_ref.handoff(request, stamp, fields["lag"], fields["coarse"], request.fine(fields["fine"]))
+        check(fields["start"] == result["start"] & acq_ref.MASK48,
+              "%s: start sample %d, model %d" % (label, fields["start"], result["start"]))
+    else:
+        check(fields["start"] == 0, "%s: start sample %d without a handoff" % (label, fields["start"]))
+    return fields, result
+
+
+# Scenarios ----------------------------------------------------------------------------------
+
+def gold_chips():
+    code = acq_ref.Code(a_taps=GOLD_A, b_taps=GOLD_B, a_init=0x3FF, b_init=GOLD_B_INIT, a_stages=10,
+                        b_stages=10)
+    return np.array(acq_ref.lfsr_epoch(code, 1023, 1023), dtype=np.int64)
+
+
+def gold_request(log2n, segments, **extra):
+    half = 1 << (log2n - 1)
+    words = dict(CFG=(1 << 4) | (log2n << 8) | (segments << 16), RATE=1 << 30, CODE_LEN=1023,
+                 A_TAPS=GOLD_A, B_TAPS=GOLD_B, A_INIT=0x3FF, B_INIT=GOLD_B_INIT, CODE_GEN=GOLD_GEN,
+                 CODE_RATE=round(1023 / half * (1 << 30)), CELLS=1 | (1 << 16), PEAK=(2 << 12) | (2 << 16))
+    words.update(extra)
+    return Request(**words)
+
+
+def handoff_constants(request, chip_rate):
+    """Constants for a code of CODE_LEN chips at chip_rate chips per sample."""
+    rate = request["RATE"] / 2 ** 31
+    period = request["CODE_LEN"] / chip_rate
+    return dict(HO_SPP=round(2 ** 24 / rate), HO_OFFSET=(-(1 << 23)) & 0xFFFFFFFF,
+                HO_PERIOD_LO=round(period * 2 ** 24) & 0xFFFFFFFF, HO_PERIOD_HI=round(period * 2 ** 24) >> 32,
+                HO_PERIOD_K=round(-period / (118 * chip_rate) * 2 ** 16) & 0xFFFFFFFF,
+                HO_INV_PERIOD=int(2 ** 42 / period), HO_CODE_BASE=round(chip_rate * 2 ** 30),
+                HO_CODE_K=round(2 ** 36 / 118))
+
+
+def scenario_search(args):
+    """Gold code, N = 4,096, two segments, 2 x 7 cells, the signal in an early
+    cell, handoff started; then the same request again from the cache."""
+    log2n = 12
+    s = Scenario("search", 12, args.seed, 80000)
+    chips = gold_chips()
+    rate = 0.5
+    chip_rate = 1023 / 2048 * rate
+    bin_hz = rate / (1 << log2n)
+    doppler = (-2 + 0.4) * bin_hz
+    s.signal(1, chips, chip_rate, doppler, 3.0, 2.0, start_chip=311.3, phase=0.7)
+    fine_step = (1 << 32) // (2 << log2n)
+    request = gold_request(log2n, 2, CFG=1 | (1 << 4) | (log2n << 8) | (2 << 16),
+                           FINE_STEP=fine_step, COARSE=(-3 & 0xFFFF) | (1 << 16),
+                           CELLS=2 | (7 << 16), HO_CTRL=5 | (1 << 8) | (1 << 12), HO_MARGIN=40000)
+    request.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(request, chip_rate).items()})
+    template = [0x100 + k for k in range(16)]
+    s.template(1, template)
+    s.add("HO 0 4")
+    s.push(request)
+    s.add("WAITREC 1")
+    s.read(STATUS)
+    s.read(TRANSFORM_COUNT)
+    s.read(CACHE)
+    s.push(request)
+    s.add("WAITREC 2")
+    s.read(TRANSFORM_COUNT)
+    s.read(DONE_COUNT)
+    s.read(NEXT_SEQ)
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    if not check(len(log["rec"]) == 2 and len(pushes) == 2 and len(log["ho"]) == 2,
+                 "expected 2 records and 2 handoffs, got %d and %d" % (len(log["rec"]), len(log["ho"]))):
+        return
+    for index in range(2):
+        check(pushes[index]["err"] == 0, "push %d refused" % index)
+        fields, result = check_search_record(s, log, log["rec"][index], request, pushes[index],
+                                             "request %d" % index, expect_cached=index, handoff_result=0)
+        check(fields["seq"] == index, "request %d: sequence %d" % (index, fields["seq"]))
+        if result is not None:
+            ho = log["ho"][index]
+            expected = acq_ref.handoff_words(request, template, result)
+            check(ho["ch"] == 5, "handoff %d to channel %d" % (index, ho["ch"]))
+            for word in range(24):
+                check(ho["words"][word] == expected[word], "handoff %d word %d: %08x, expected %08x"
+                      % (index, word, ho["words"][word], expected[word]))
+    check_search_time(log["rec"][0], request, decode(log["rec"][0]), pushes[0])
+    reads = [a for a in log["access"] if not a["write"]]
+    check(reads[0]["data"] & 0x0F == 0, "status after the first record: %08x" % reads[0]["data"])
+    check(reads[1]["data"] == 1, "transform count %d after one request" % reads[1]["data"])
+    check(reads[2]["data"] & 0xFF == 1, "cache regions %02x after one 4k transform" % reads[2]["data"])
+    check(reads[3]["data"] == 1, "transform count %d after a cache hit" % reads[3]["data"])
+    check(reads[4]["data"] == 2, "done count %d" % reads[4]["data"])
+    check(reads[5]["data"] == 2, "next sequence %d" % reads[5]["data"])
+
+
+def expect_short_record(record, request, seq, status, label, stamp=None):
+    """Aborted and invalid records: the request's own fields in word 0 and,
+    for an abort after the start, the stamp."""
+    fields = decode(record)
+    check(fields["type"] == 0x41 and fields["status"] == status,
+          "%s: type %02x status %d, expected status %d" % (label, fields["type"], fields["status"], status))
+    check(fields["seq"] == seq, "%s: sequence %d, expected %d" % (label, fields["seq"], seq))
+    check(fields["input"] == request.input and fields["log2n"] == request.log2n
+          and fields["segments"] == request.segments and fields["ho_en"] == request.ho_en
+          and fields["channel"] == request.ho_channel, "%s: request fields in word 0" % label)
+    check(fields["cached"] == 0 and fields["shift"] == 0 and fields["fine"] == 0
+          and fields["reserved0"] == 0, "%s: result fields in word 0 not 0" % label)
+    if stamp is None:
+        check(record["words"][1] == 0, "%s: word 1 %016x, expected 0" % (label, record["words"][1]))
+    else:
+        check(fields["stamp"] == stamp and fields["coarse"] == 0,
+              "%s: word 1 %016x, expected stamp %d" % (label, record["words"][1], stamp))
+    check(record["words"][2] == 0 and record["words"][3] == 0, "%s: words 2 and 3 not 0" % label)
+    return fields
+
+
+def memory_request(log2n, base, code_len, **extra):
+    half = 1 << (log2n - 1)
+    words = dict(CFG=(1 << 4) | (log2n << 8) | (1 << 16) | (1 << 25), RATE=1 << 31, CODE_LEN=code_len,
+                 A_TAPS=base, CODE_RATE=round(code_len / half * (1 << 30)), CELLS=1 | (1 << 16),
+                 PEAK=(1 << 12) | (3 << 16))
+    words.update(extra)
+    return Request(**words)
+
+
+def memory_chips(image, base, code_len):
+    code = acq_ref.Code(mem=True, a_taps=base)
+    return np.array(acq_ref.memory_epoch(code, code_len, code_len, image), dtype=np.int64)
+
+
+def scenario_cache(args):
+    """Code-FFT cache on a two-region build: a memory code found again in the
+    cache, a code-RAM write between two requests for the same code forcing a
+    new transform whose surface matches the new code (DR-12), eviction by
+    the replacement pointer and by a larger transform, a write while a
+    memory-code transform runs, and a clear."""
+    log2n = 12
+    s = Scenario("cache", 13, args.seed, 200000)
+    base = 1000
+    code_len = 1023
+    chips = memory_chips(s.mc_image, base, code_len)
+    chip_rate = code_len / 2048
+    s.signal(0, chips, chip_rate, 0.0, 3.0, 2.0, start_chip=100.5)
+    mem_a = memory_request(log2n, base, code_len)
+    lfsr_b = gold_request(log2n, 1, RATE=1 << 31, CELLS=1 | (1 << 16))
+    lfsr_b8k = gold_request(13, 1, RATE=1 << 31, CELLS=1 | (1 << 16))
+    new_word = s.mc_image[base + 3] ^ 0xFFFF_0000_FFFF_0000
+    plan = []
+
+    def request(req, cached, image, label, surface=True):
+        plan.append((req, cached, image, label, surface))
+        s.push(req)
+        s.add("WAITREC %d" % len(plan))
+        s.read(CACHE)
+        s.read(TRANSFORM_COUNT)
+
+    old_image = list(s.mc_image)
+    request(mem_a, 0, old_image, "memory code, first")
+    request(mem_a, 1, old_image, "memory code from the cache")
+    s.add("MCW %03x %016x" % (base + 3, new_word))
+    new_image = list(old_image)
+    new_image[base + 3] = new_word
+    request(mem_a, 0, new_image, "memory code after a code-RAM write")
+    request(lfsr_b, 0, new_image, "LFSR code into the other region")
+    request(mem_a, 1, new_image, "memory code still cached")
+    request(lfsr_b8k, 0, new_image, "8k LFSR code over both regions")
+    request(mem_a, 0, new_image, "memory code after the 8k eviction")
+    # A code-RAM write while the memory code is being transformed
+    plan.append((mem_a, 0, None, "memory code written during its transform", False))
+    s.write(CTRL, 4)
+    s.push(mem_a)
+    s.add("WAIT 60")
+    s.add("MCW %03x %016x" % (base + 3, new_word))
+    s.add("WAITREC %d" % len(plan))
+    s.read(CACHE)
+    s.read(TRANSFORM_COUNT)
+    request(mem_a, 0, new_image, "memory code after the spoiled transform")
+    s.write(CTRL, 4)
+    s.read(CACHE)
+    s.max_cycles = 4_000_000
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    if not check(len(log["rec"]) == len(plan), "%d records for %d requests" % (len(log["rec"]), len(plan))):
+        return
+    reads = [a["data"] for a in log["access"] if not a["write"]]
+    expected_cache = [0x0101, 0x0101, 0x0202, 0x0203, 0x0203, 0x0003, 0x0101, 0x0000, 0x0101]
+    expected_transforms = [1, 1, 2, 3, 3, 4, 5, 6, 7]
+    for index, (req, cached, image, label, surface) in enumerate(plan):
+        record = log["rec"][index]
+        fields = decode(record)
+        check(fields["cached"] == cached, "%s: cache bit %d, expected %d" % (label, fields["cached"], cached))
+        check(fields["seq"] == index, "%s: sequence %d" % (label, fields["seq"]))
+        if surface:
+            s.mc_image_at_transform[index] = image
+            check_search_record(s, log, record, req, pushes[index], label, cached)
+        check(reads[2 * index] & 0xFFFF == expected_cache[index],
+              "%s: ACQ_CACHE %08x, expected %04x" % (label, reads[2 * index], expected_cache[index]))
+        check(reads[2 * index + 1] == expected_transforms[index],
+              "%s: %d transforms, expected %d" % (label, reads[2 * index + 1], expected_transforms[index]))
+    check(reads[-1] & 0x1FFFF == 0, "ACQ_CACHE %08x after a clear" % reads[-1])
+
+
+def scenario_regs(args):
+    """Register window: staging masks, every push refusal, read-only and
+    unmapped addresses, the template window, a full FIFO, abort and flush,
+    aborts in every stage, an abort after the handoff request, invalid coarse
+    ranges, every handoff outcome, a failed test, and a reset in mid-search."""
+    log2n = 12
+    s = Scenario("regs", 13, args.seed, 400000)
+    chips = gold_chips()
+    s.signal(0, chips, 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    good = gold_request(log2n, 1, RATE=1 << 31)
+    ho_request = gold_request(log2n, 1, RATE=1 << 31, HO_CTRL=9 | (1 << 8) | (2 << 12), HO_MARGIN=30000)
+    ho_request.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(ho_request, 1023 / 2048 * 2).items()})
+    template = [0x5A000000 + 3 * k for k in range(16)]
+    expect = []          # records in order: (kind, request, seq, extra)
+    reads = []           # (label, expected data, expected err, mask)
+
+    def read(offset, label, value, err=0, mask=0xFFFFFFFF):
+        s.read(offset)
+        reads.append((label, offset, value, err, mask))
+
+    def staged(request):
+        for name in Request.NAMES:
+            s.write(name, request[name])
+
+    # Staging masks
+    masks = {"CFG": 0x033F0F73, "CODE_LEN": 0x01FFFFFF, "A_TAPS": 0x01FFFFFF, "B_TAPS": 0x01FFFFFF,
+             "A_INIT": 0x01FFFFFF, "B_INIT": 0x01FFFFFF, "CODE_GEN": 0x1FFF1F1F, "CELLS": 0x00FF00FF,
+             "PEAK": 0x3FFFFFFF, "HO_CTRL": 0x0000313F, "HO_PERIOD_HI": 0x0000FFFF}
+    for name in Request.NAMES:
+        s.write(name, 0xFFFFFFFF)
+        read(OFFSETS[name], "staging " + name, masks.get(name, 0xFFFFFFFF))
+
+    # Refused pushes
+    bad = [dict(CFG=(1 << 4) | (11 << 8) | (1 << 16)), dict(CFG=(1 << 4) | (14 << 8) | (1 << 16)),
+           dict(CFG=(1 << 4) | (12 << 8)), dict(CFG=(1 << 4) | (13 << 8) | (32 << 16)),
+           dict(RATE=(1 << 27) - 1), dict(RATE=(1 << 31) + 1), dict(CELLS=1 << 16), dict(CELLS=1)]
+    for variant in bad:
+        words = dict(good.words)
+        words.update(variant)
+        staged(Request(**words))
+        s.write(PUSH, 0)
+    read(REFUSED_COUNT, "refused count", len(bad))
+    read(NEXT_SEQ, "next sequence after refusals", 0)
+
+    # Read-only, unmapped and write-only addresses
+    s.write(STATUS, 1)
+    s.write(0x8C, 1)
+    read(0x88, "unmapped read", 0, 1)
+    read(0xFC, "unmapped read", 0, 1)
+    read(PUSH, "push reads 0", 0)
+    read(CTRL, "control reads 0", 0)
+
+    # Templates: the address wraps at 64
+    s.write(TPL_ADDR, 62)
+    for word in (0x11111111, 0x22222222, 0x33333333):
+        s.write(TPL_DATA, word)
+    read(TPL_ADDR, "template address after three writes", 1)
+    s.write(TPL_ADDR, 62)
+    for word in (0x11111111, 0x22222222, 0x33333333):
+        read(TPL_DATA, "template word", word)
+    s.template(2, template)
+
+    # A full FIFO, then abort and flush together
+    staged(good)
+    for _ in range(6):
+        s.write(PUSH, 0)
+    read(STATUS, "status with four waiting", 0x00000008 | 4, mask=0xFFFF000F)
+    read(NEXT_SEQ, "next sequence", 5)
+    read(REFUSED_COUNT, "refused count with a full FIFO", len(bad) + 1)
+    s.write(CTRL, 3)
+    s.add("WAITREC 5")
+    read(STATUS, "status after the flush", 0, mask=0x0000007F)
+    expect.append(("aborted", good, 0, "stamped"))
+    for seq in range(1, 5):
+        expect.append(("aborted", good, seq, None))
+
+    # Aborts in each stage, each followed by the clean case
+    seq = 5
+    for stage in (1, 2, 3):
+        s.push(good)
+        s.add("WAITSTAGE %d" % stage)
+        s.add("WAIT %d" % (200 if stage == 1 else 3000))
+        s.write(CTRL, 1)
+        s.add("WAITREC %d" % (len(expect) + 1))
+        expect.append(("aborted", good, seq, "stamped"))
+        seq += 1
+    s.add("HO 0 3")
+    s.push(ho_request)
+    s.add("WAITSTAGE 4")
+    s.write(CTRL, 1)
+    s.add("WAITREC %d" % (len(expect) + 1))
+    expect.append(("aborted", ho_request, seq, "stamped"))
+    seq += 1
+    # An abort after the handoff request is raised is ignored
+    s.add("HO 0 400")
+    s.push(ho_request)
+    s.add("WAITHO 1")
+    s.write(CTRL, 1)
+    s.add("WAITREC %d" % (len(expect) + 1))
+    expect.append(("full", ho_request, seq, 0))
+    seq += 1
+    for result in (1, 2):
+        s.add("HO %d 5" % result)
+        s.push(ho_request)
+        s.add("WAITREC %d" % (len(expect) + 1))
+        expect.append(("full", ho_request, seq, result))
+        seq += 1
+
+    # Invalid coarse ranges: the first shift, then the last
+    for coarse, cells in ((-2049 & 0xFFFF, 1 | (1 << 16)), (2040 | (5 << 16), 1 | (3 << 16))):
+        words = dict(good.words)
+        words.update(COARSE=coarse, CELLS=cells)
+        invalid = Request(**words)
+        s.push(invalid)
+        s.add("WAITREC %d" % (len(expect) + 1))
+        expect.append(("invalid", invalid, seq, None))
+        seq += 1
+
+    # Noise only, with a ratio of 16 to pass: not found
+    words = dict(good.words)
+    words.update(CFG=3 | (1 << 4) | (log2n << 8) | (1 << 16), PEAK=0xFFFF | (2 << 16))
+    noise = Request(**words)
+    s.push(noise)
+    s.add("WAITREC %d" % (len(expect) + 1))
+    expect.append(("full", noise, seq, None))
+    seq += 1
+    read(DONE_COUNT, "done count", len(expect))
+
+    # Reset in mid-search, then a clean request
+    s.push(good)
+    s.add("WAITSTAGE 2")
+    s.add("WAIT 500")
+    s.add("RESET 6")
+    for offset, label in ((STATUS, "status"), (NEXT_SEQ, "next sequence"), (DONE_COUNT, "done count"),
+                          (REFUSED_COUNT, "refused count"), (TRANSFORM_COUNT, "transform count"),
+                          (CACHE, "cache"), (OFFSETS["CFG"], "staging word"), (TPL_ADDR, "template address")):
+        read(offset, label + " after reset", 0)
+    s.push(good)
+    s.add("WAITREC 1")
+    expect.append(("full", good, 0, None))
+    s.max_cycles = 8_000_000
+
+    log = run(s, args.work, args.seed, args.two_state)
+    accesses = log["access"]
+    read_log = [a for a in accesses if not a["write"]]
+    if check(len(read_log) == len(reads), "%d reads logged, %d scripted" % (len(read_log), len(reads))):
+        for (label, offset, value, err, mask), got in zip(reads, read_log):
+            check(got["addr"] == offset and (got["data"] & mask) == (value & mask) and got["err"] == err,
+                  "%s: read %02x gave %08x err %d, expected %08x err %d"
+                  % (label, offset, got["data"], got["err"], value, err))
+    writes = [a for a in accesses if a["write"]]
+    pushes = [a for a in writes if a["addr"] == PUSH]
+    refused = [a for a in pushes if a["err"]]
+    check(len(refused) == len(bad) + 1, "%d pushes refused, expected %d" % (len(refused), len(bad) + 1))
+    check(all(a["err"] for a in writes if a["addr"] in (STATUS, 0x8C)), "read-only or unmapped write accepted")
+    for access in accesses:
+        check(access["latency"] <= 16, "answer after %d cycles" % access["latency"])
+    accepted = [a for a in pushes if not a["err"]]
+    if not check(len(log["rec"]) == len(expect), "%d records, expected %d" % (len(log["rec"]), len(expect))):
+        return
+    push_of_seq = {}
+    epoch = 0
+    for access in accepted:
+        if log["reset"] and access["cycle"] > log["reset"][0]:
+            epoch = 1
+        push_of_seq[(epoch, len([k for k in push_of_seq if k[0] == epoch]))] = access
+    epoch = 0
+    for index, (kind, request, seq, extra) in enumerate(expect):
+        record = log["rec"][index]
+        if log["reset"] and record["cycle"] > log["reset"][0]:
+            epoch = 1
+        push = push_of_seq[(epoch, seq)]
+        label = "record %d (%s, sequence %d)" % (index, kind, seq)
+        if kind == "aborted":
+            stamp = None
+            if extra == "stamped":
+                stamp = decode(record)["stamp"]
+                check(push["sample"] + 2 <= stamp <= push["sample"] + 3 or seq == 0,
+                      "%s: stamp %d for a push at sample %d" % (label, stamp, push["sample"]))
+            expect_short_record(record, request, seq, ABORTED, label, stamp)
+        elif kind == "invalid":
+            expect_short_record(record, request, seq, INVALID, label)
+        else:
+            fields, result = check_search_record(s, log, record, request, push, label,
+                                                 expect_cached=decode(record)["cached"],
+                                                 handoff_result=extra)
+            check(fields["seq"] == seq, "%s: sequence %d" % (label, fields["seq"]))
+            if result is not None:
+                ho = [h for h in log["ho"] if h["cycle"] < record["cycle"]][-1]
+                expected = acq_ref.handoff_words(request, template, result)
+                check(ho["ch"] == request.ho_channel and ho["words"] == expected,
+                      "%s: handoff words %s, expected %s" % (label, ho["words"], expected))
+    statuses = [decode(r)["status"] for r in log["rec"]]
+    check(statuses.count(TARGET_BUSY) == 1 and statuses.count(REFUSED) == 1,
+          "handoff outcomes in the records: %s" % statuses)
+    check(statuses[-2] == NOT_FOUND, "noise-only request: status %d" % statuses[-2])
+
+
+def boc_chips_signal(s, input_index, chips, chip_rate, doppler, amplitude, noise, start_chip, phase):
+    """A BOC(1,1) signal: the chip value times a square subcarrier of one
+    cycle per chip."""
+    n = np.arange(s.samples_i.shape[0])
+    position = start_chip + chip_rate * n
+    chip = chips[np.floor(position).astype(np.int64) % chips.size]
+    sub = np.floor(2 * position).astype(np.int64) & 1
+    value = (1 - 2 * chip) * (1 - 2 * sub) * amplitude * np.exp(1j * (2 * np.pi * doppler * n + phase))
+    value = value + noise * (s.rng.standard_normal(n.size) + 1j * s.rng.standard_normal(n.size))
+    s.samples_i[:, input_index] = np.clip(np.round(value.real), -32, 31)
+    s.samples_q[:, input_index] = np.clip(np.round(value.imag), -32, 31)
+
+
+def scenario_rotate(args):
+    """Coarse shifts at both ends of the bins, so the cache is read across its
+    wrap, on a BOC(1,1) signal: first near -N/2, then near +N/2."""
+    log2n = 12
+    s = Scenario("rotate", 12, args.seed, 80000)
+    chips = gold_chips()
+    rate = 0.5
+    chip_rate = 1023 / 2048 * rate
+    bin_rate = rate / (1 << log2n)
+    boc_chips_signal(s, 2, chips, chip_rate, -2045 * bin_rate, 3.0, 2.0, 640.7, 0.3)
+    low = gold_request(log2n, 1, CFG=2 | (1 << 4) | (log2n << 8) | (1 << 16) | (1 << 24),
+                       COARSE=(-2048 & 0xFFFF) | (3 << 16), CELLS=2 | (3 << 16),
+                       FINE_STEP=(1 << 32) // (2 << log2n), PEAK=(1 << 12) | (1 << 16))
+    s.push(low)
+    s.add("WAITREC 1")
+    s.add("WAITSAMPLE 24000")
+    boc_chips_signal_second = (2040 * bin_rate, 24000)
+    high = gold_request(log2n, 1, CFG=2 | (1 << 4) | (log2n << 8) | (1 << 16) | (1 << 24),
+                        COARSE=2038 | (2 << 16), CELLS=1 | (3 << 16), PEAK=(1 << 12) | (1 << 16))
+    s.push(high)
+    s.add("WAITREC 2")
+    # The second signal starts at sample 24,000 on the same input
+    first = boc_chips_signal_second[1]
+    n = np.arange(first, s.samples_i.shape[0])
+    position = 211.2 + chip_rate * (n - first)
+    chip = chips[np.floor(position).astype(np.int64) % chips.size]
+    sub = np.floor(2 * position).astype(np.int64) & 1
+    value = (1 - 2 * chip) * (1 - 2 * sub) * 3.0 * np.exp(1j * 2 * np.pi * boc_chips_signal_second[0] * (n - first))
+    value = value + 2.0 * (s.rng.standard_normal(n.size) + 1j * s.rng.standard_normal(n.size))
+    s.samples_i[first:, 2] = np.clip(np.round(value.real), -32, 31)
+    s.samples_q[first:, 2] = np.clip(np.round(value.imag), -32, 31)
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    if not check(len(log["rec"]) == 2, "%d records" % len(log["rec"])):
+        return
+    low_fields, _ = check_search_record(s, log, log["rec"][0], low, pushes[0], "near -N/2", 0)
+    high_fields, _ = check_search_record(s, log, log["rec"][1], high, pushes[1], "near +N/2", 1)
+    check(low_fields["coarse"] == -2045 and low_fields["fine"] == 0, "near -N/2: cell %d %d"
+          % (low_fields["fine"], low_fields["coarse"]))
+    check(high_fields["coarse"] == 2040, "near +N/2: coarse %d" % high_fields["coarse"])
+
+
+E5B_A = 0x2811
+E5B_B = 0x1325
+
+
+def scenario_large(args):
+    """One search at N = 16,384 or 32,768 on an E5b-like 10,230-chip code at
+    the specification's example rates, with the handoff arithmetic checked
+    on the E5b constants."""
+    log2n = args.log2n
+    s = Scenario("large", log2n, args.seed, 150000 if log2n == 15 else 90000)
+    half = 1 << (log2n - 1)
+    chip_rate = 10.23 / 56.25
+    code = acq_ref.Code(a_taps=E5B_A, b_taps=E5B_B, a_init=0x3FFF, b_init=0x1234, a_stages=14, b_stages=14)
+    chips = np.array(acq_ref.lfsr_epoch(code, 10230, 10230), dtype=np.int64)
+    points_per_sample = half / 56250.0
+    bin_rate = points_per_sample / (1 << log2n)
+    s.signal(0, chips, chip_rate, 3 * bin_rate, 2.0, 2.5, start_chip=4321.6, phase=1.1)
+    segments = 1 if log2n == 15 else 2
+    request = Request(CFG=(1 << 4) | (log2n << 8) | (segments << 16),
+                      RATE=round(points_per_sample * 2 ** 31), CODE_LEN=10230, A_TAPS=E5B_A, B_TAPS=E5B_B,
+                      A_INIT=0x3FFF, B_INIT=0x1234, CODE_GEN=14 | (14 << 8),
+                      CODE_RATE=round(10230 / half * 2 ** 30), COARSE=2 | (1 << 16), CELLS=1 | (2 << 16),
+                      PEAK=(2 << 12) | (3 << 16), HO_CTRL=33 | (1 << 8), HO_MARGIN=200000,
+                      HO_SPP=round(2 ** 24 / points_per_sample), HO_OFFSET=-(1 << 23),
+                      HO_PERIOD_LO=(56250 << 24) & 0xFFFFFFFF, HO_PERIOD_HI=(56250 << 24) >> 32,
+                      HO_PERIOD_K=-171777921, HO_INV_PERIOD=78187494, HO_CODE_BASE=195277846,
+                      HO_CODE_K=582368447)
+    template = [0xE5B00000 + k for k in range(16)]
+    s.template(0, template)
+    s.add("HO 0 2")
+    s.push(request)
+    s.add("WAITREC 1")
+    s.max_cycles = 6_000_000
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    if not check(len(log["rec"]) == 1 and len(log["ho"]) == 1, "%d records, %d handoffs"
+                 % (len(log["rec"]), len(log["ho"]))):
+        return
+    fields, result = check_search_record(s, log, log["rec"][0], request, pushes[0], "N = %d" % (1 << log2n),
+                                         0, handoff_result=0)
+    check(fields["coarse"] == 3, "coarse shift %d, the signal is at 3 bins" % fields["coarse"])
+    if result is not None:
+        expected = acq_ref.handoff_words(request, template, result)
+        check(log["ho"][0]["words"] == expected, "handoff words %s, expected %s" % (log["ho"][0]["words"], expected))
+        print("handoff: start sample %d, %d periods after the epoch found, code rate %08x"
+              % (result["start"], result["k"], result["code_rate"]))
+    check_search_time(log["rec"][0], request, fields, pushes[0])
+
+
+def check_search_time(record, request, fields, push):
+    """Cycles from the last snapshot sample to the record, against the
+    specification's bound ((F*C + 1) * SEGMENTS + 6) * N + 2,000."""
+    n_points = 1 << request.log2n
+    samples = -((-request.points() << 31) // request["RATE"])
+    snapshot_end = push["cycle"] + 8 * (fields["stamp"] + samples - push["sample"])
+    search = record["cycle"] - snapshot_end
+    bound = ((request.fine_count * request.coarse_count + 1) * request.segments + 6) * n_points + 2000
+    print("FIGURE acquisition search N=%d, %d cells, %d segments: %d cycles from the end of the snapshot "
+          "to the record (bound %d), %d from the push"
+          % (n_points, request.fine_count * request.coarse_count, request.segments, search, bound,
+             record["cycle"] - push["cycle"]))
+    check(search <= bound, "search took %d cycles, more than the bound %d" % (search, bound))
+
+
+SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenario_regs,
+             "rotate": scenario_rotate, "large": scenario_large}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--log2n", type=int, default=15)
+    parser.add_argument("--two-state", type=int, default=None)
+    parser.add_argument("--work", default=None)
+    args = parser.parse_args()
+    build = os.environ.get("BUILD", "build")
+    if not os.path.isabs(build):
+        build = os.path.join(ROOT, build)
+    if args.work is None:
+        args.work = os.path.join(build, "acq_unit", "%s_%d_s%d" % (args.scenario, args.log2n, args.seed))
+    started = time.time()
+    SCENARIOS[args.scenario](args)
+    print("acq %s: %d failures, %.1f s" % (args.scenario, len(failures), time.time() - started))
+    if failures:
+        print("TEST FAILED")
+        sys.exit(1)
+    print("TEST PASSED")
+
+
+if __name__ == "__main__":
+    main()
