@@ -23,8 +23,8 @@ PNR_TOOL := laypnr
 
 need_tool = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH"; exit 1; }
 
-# Tools that CI runs: lint, the simulator and the elaboration check
-CI_TOOLS = verilator slang $(if $(filter verilator,$(SIM)),,$(SIM)) $(SYNTH_TOOL)
+# Tools that CI runs: lint, the simulator, the elaboration check and the mutant proofs
+CI_TOOLS = verilator slang $(if $(filter verilator,$(SIM)),,$(SIM)) $(SYNTH_TOOL) sby eqy yosys yices-smt2
 
 check_tools:
 	@status=0; for tool in $(CI_TOOLS); do \
