@@ -62,6 +62,8 @@ module jnd_codeless_front #(
 );
 
   `include "jnd_defs.vh"
+
+  localparam integer ABORT_DIFF_W = 16;
   `include "jnd_regs.vh"
 
 
@@ -387,39 +389,42 @@ module jnd_codeless_front #(
   end
 
   // Run state and carrier phase of the next sample
-  reg  [GEN_W-1:0] mon_run_gen;
-  reg  [      4:0] mon_epochs;
-  reg              mon_first;
-  reg              mon_marked;
-  reg  [      7:0] mon_tag;
-  reg  [     47:0] mon_phi_next;
+  reg  [       GEN_W-1:0] mon_run_gen;
+  reg  [             4:0] mon_epochs;
+  reg                     mon_first;
+  reg                     mon_marked;
+  reg  [             7:0] mon_tag;
+  reg  [            47:0] mon_phi_next;
 
   // Sample index against the pending restart, start and update points (step 1)
-  reg              abort_pending;
-  reg  [     31:0] abort_at;
-  reg              start_wait;
-  reg  [     31:0] start_after;
-  reg              upd_pending;
-  reg  [      7:0] upd_tag;
-  reg  [     31:0] upd_apply;
-  reg  [     31:0] upd_tau;
-  reg  [     47:0] upd_rate;
-  reg  [     47:0] upd_step;
+  reg                     abort_pending;
+  reg  [ABORT_DIFF_W-1:0] abort_at;
+  reg                     start_wait;
+  reg  [            31:0] start_after;
+  reg                     upd_pending;
+  reg  [             7:0] upd_tag;
+  reg  [            31:0] upd_apply;
+  reg  [            31:0] upd_tau;
+  reg  [            47:0] upd_rate;
+  reg  [            47:0] upd_step;
 
-  reg              mon_abort_due_s2;
-  reg              mon_abort_next_s2;
-  reg              mon_start_ok_s2;
-  reg              mon_apply_due_s2;
-  reg              mon_active_s2;
-  reg              mon_gen_ok_s2;
+  reg                     mon_abort_due_s2;
+  reg                     mon_abort_next_s2;
+  reg                     mon_start_ok_s2;
+  reg                     mon_apply_due_s2;
+  reg                     mon_active_s2;
+  reg                     mon_gen_ok_s2;
 
-  wire [     31:0] mon_abort_diff = mon_n_s1[31:0] - abort_at;
+  // A pending abort point is never more than a few samples from the sample in
+  // hand, so the low half of the difference gives its sign and we keep the
+  // subtract short enough for one cycle
+  wire [ABORT_DIFF_W-1:0] mon_abort_diff = mon_n_s1[ABORT_DIFF_W-1:0] - abort_at;
   // Only the sign of the difference is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     31:0] mon_start_diff = mon_n_s1[31:0] - start_after;
+  wire [            31:0] mon_start_diff = mon_n_s1[31:0] - start_after;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire             mon_abort_hit = abort_pending && !mon_abort_diff[31];
-  wire             mon_start_hit = !start_wait || !mon_start_diff[31];
+  wire                    mon_abort_hit = abort_pending && !mon_abort_diff[ABORT_DIFF_W-1];
+  wire                    mon_start_hit = !start_wait || !mon_start_diff[31];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,7 +436,7 @@ module jnd_codeless_front #(
       mon_gen_ok_s2     <= 1'b0;
     end else if (mon_step == 3'd1) begin
       mon_abort_due_s2  <= mon_abort_hit;
-      mon_abort_next_s2 <= abort_pending && (mon_abort_diff == 32'hFFFF_FFFF);
+      mon_abort_next_s2 <= abort_pending && (mon_abort_diff == {ABORT_DIFF_W{1'b1}});
       mon_start_ok_s2   <= mon_start_hit;
       mon_apply_due_s2  <= upd_pending && (upd_tag == mon_tag) && (upd_apply == mon_n_s1[31:0]);
       mon_active_s2     <= mon_fresh_s1 && (tap_state == CH_ACTIVE);
@@ -496,12 +501,12 @@ module jnd_codeless_front #(
   // Pick channel, loaded before slot 0 of sample n is compared. The run
   // state then covers only samples up to n - 2, which is enough, because a
   // sample that starts a run follows no write by less than two samples.
-  wire [31:0] pick_sample = tb_sample_count[31:0] - PICK_LAG;
+  wire [ABORT_DIFF_W-1:0] pick_sample = tb_sample_count[ABORT_DIFF_W-1:0] - PICK_LAG[ABORT_DIFF_W-1:0];
   // Only the sign of the difference is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] pick_abort_diff = pick_sample - abort_at;
+  wire [ABORT_DIFF_W-1:0] pick_abort_diff = pick_sample - abort_at;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire pick_free = !run_q || (abort_pending && !pick_abort_diff[31]);
+  wire pick_free = !run_q || (abort_pending && !pick_abort_diff[ABORT_DIFF_W-1]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,12 +583,12 @@ module jnd_codeless_front #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_pending <= 1'b0;
-      abort_at      <= 32'd0;
+      abort_at      <= {ABORT_DIFF_W{1'b0}};
       start_wait    <= 1'b0;
       start_after   <= 32'd0;
     end else if (mon_run_write) begin
       if (!abort_pending || mon_abort_take) begin
-        abort_at <= mon_write_point;
+        abort_at <= mon_write_point[ABORT_DIFF_W-1:0];
       end
       abort_pending <= 1'b1;
       start_wait    <= 1'b1;
