@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# Simulation front end used by every bench: sim.sh --top TB --seed N [--two-state SEED] [--] FILES/OPTIONS...
-# SIM=poppy (default) or SIM=verilator.
+# Simulation front end used by every bench: sim.sh --top TB --seed N [--two-state SEED] [--large] [--] FILES/OPTIONS...
+# SIM=poppy (default) or SIM=verilator. SIM_JOBS=N limits Verilator's compile jobs,
+# SIM_COVERAGE_DIR=DIR builds with line and user coverage and writes one file per run there.
 set -euo pipefail
 top=tb
 seed=1
 two_state=""
+large=""
 build="${BUILD:-build}/sim"
 args=()
 while [ $# -gt 0 ]; do
@@ -12,6 +14,7 @@ while [ $# -gt 0 ]; do
     --top) top="$2"; shift 2 ;;
     --seed) seed="$2"; shift 2 ;;
     --two-state) two_state="$2"; shift 2 ;;
+    --large) large=1; shift ;;
     --build) build="$2"; shift 2 ;;
     --) shift; args+=("$@"); break ;;
     *) args+=("$1"); shift ;;
@@ -40,12 +43,34 @@ case "${SIM:-poppy}" in
         *) compile_args+=("$arg") ;;
       esac
     done
-    obj="$build/obj_$top"
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -Mdir "$obj" -j "$(nproc)" ${compile_args[@]+"${compile_args[@]}"} \
-      >"$build/verilator_$top.log" 2>&1 ||
-      { cat "$build/verilator_$top.log"; exit 2; }
-    exec "$obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 ${run_args[@]+"${run_args[@]}"}
+    options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module "$top")
+
+    # The whole block's C++ takes too long to optimize, so a large build compiles it
+    # at -O0 in small functions and trades some run time for a build of about a minute
+    if [ -n "$large" ]; then
+      options+=(--output-split-cfuncs 300 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+    fi
+    coverage_run=()
+    if [ -n "${SIM_COVERAGE_DIR:-}" ]; then
+      options+=(--coverage-line --coverage-user)
+      mkdir -p "$SIM_COVERAGE_DIR"
+      coverage_file="$(mktemp --suffix=.dat -p "$(realpath "$SIM_COVERAGE_DIR")" "${top}_XXXXXXXX")"
+      coverage_run=(+verilator+coverage+file+"$coverage_file")
+    fi
+
+    # One build per set of options and sources. A build takes the lock alone and a
+    # run holds it shared, so no binary is replaced under a run. Verilator skips the
+    # build when no source has changed.
+    key="$(printf '%s\n' "${options[@]}" ${compile_args[@]+"${compile_args[@]}"} | sha1sum | cut -c1-12)"
+    obj="$build/obj_${top}_$key"
+    mkdir -p "$obj"
+    exec 9>"$obj.lock"
+    flock 9
+    verilator "${options[@]}" -j "${SIM_JOBS:-$(nproc)}" -Mdir "$obj" ${compile_args[@]+"${compile_args[@]}"} >"$obj.log" 2>&1 ||
+      { cat "$obj.log"; exit 2; }
+    flock -s 9
+    exec "$obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 ${coverage_run[@]+"${coverage_run[@]}"} \
+      ${run_args[@]+"${run_args[@]}"}
     ;;
   *) echo "sim.sh: unknown SIM=$SIM" >&2; exit 2 ;;
 esac

@@ -41,10 +41,17 @@ ifeq ($(SIM),poppy)
 sim_build = ($(call need_tool,poppy) && poppy elab --timescale $(SIM_TIMESCALE) --top $(2) $(3))
 sim_run = poppy sim --timescale $(SIM_TIMESCALE) --top $(2) --seed $(4) $(3) $(5)
 else ifeq ($(SIM),verilator)
-sim_build = ($(call need_tool,verilator) && mkdir -p $(1) && verilator --binary --timing --assert \
+# SIM_JOBS limits the compile jobs of one build. SIM_COVERAGE_DIR, when set, adds line
+# and user coverage in a build folder of its own and writes one data file per run there.
+SIM_JOBS ?= $(shell nproc)
+SIM_COVERAGE_DIR ?=
+sim_object = $(1)/verilator$(if $(SIM_COVERAGE_DIR),_coverage)
+sim_build = ($(call need_tool,verilator) && mkdir -p $(1) $(SIM_COVERAGE_DIR) && verilator --binary --timing --assert \
 	-Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR --timescale $(SIM_TIMESCALE) \
-	--x-assign unique --x-initial unique -Mdir $(1)/verilator --top-module $(2) -o sim $(3))
-sim_run = $(1)/verilator/sim +verilator+seed+$(4) +verilator+rand+reset+2 $(5)
+	$(if $(SIM_COVERAGE_DIR),--coverage-line --coverage-user) -j $(SIM_JOBS) \
+	--x-assign unique --x-initial unique -Mdir $(call sim_object,$(1)) --top-module $(2) -o sim $(3))
+sim_run = $(call sim_object,$(1))/sim +verilator+seed+$(4) +verilator+rand+reset+2 \
+	$(if $(SIM_COVERAGE_DIR),+verilator+coverage+file+$$(mktemp --suffix=.dat -p $(abspath $(SIM_COVERAGE_DIR)) $(2)_XXXXXXXX)) $(5)
 else
 $(error SIM=$(SIM) is not supported, use poppy or verilator)
 endif
