@@ -8,7 +8,9 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "$root"
 build="$(realpath -m "${BUILD:-build}")"
 rtl="$(realpath -m "${RTL_DIR:-rtl}")"
-case_dir="$build/cases/$name${seed:+_$seed}"
+run_name="$name${seed:+_$seed}"
+[ "${SIM:-poppy}" = verilator ] && run_name="${run_name}_verilator"
+case_dir="$build/cases/$run_name"
 
 rm -rf "$case_dir"
 mkdir -p "$case_dir"
@@ -29,9 +31,10 @@ sources=(
 extra=()
 [ "$two_state" != "-" ] && extra=(--two-state "$two_state")
 
-# The testbench reads and writes its files in the current directory
+# The testbench reads and writes its files in the current directory. Cases differ
+# only in those files, so every case of a build variant shares one compiled bench.
 status=0
-(cd "$case_dir" && BUILD="$build/sim_$name${seed:+_$seed}" "$root/tools/sim.sh" --top tb_top --seed "$sim_seed" \
+(cd "$case_dir" && "$root/tools/sim.sh" --top tb_top --seed "$sim_seed" --build "$build/sim_top" --large \
   "${extra[@]}" -- "${sources[@]}") >"$case_dir/sim.log" 2>&1 || status=$?
 grep -E "ERROR|Error|FATAL|FIGURE|TEST (PASSED|FAILED)|watchdog|^case |^end at" "$case_dir/sim.log" | head -n 40 || true
 if [ "$status" -ne 0 ] || ! grep -q "TEST PASSED" "$case_dir/sim.log"; then

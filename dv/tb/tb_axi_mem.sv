@@ -159,7 +159,7 @@ module tb_axi_mem (
   endfunction
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_applied) begin
       // A reset drops everything in flight without a response
       if (addresses.size() + beats.size() + responses.size() > 0) begin
         $fwrite(times_file, "# reset drops %0d addresses, %0d beats, %0d responses\n",
@@ -176,7 +176,7 @@ module tb_axi_mem (
       if (!in_reset && times_file != 0) $fwrite(times_file, "# reset\n");
       in_reset = 1'b1;
       #(SETTLE);
-      if (awvalid !== 1'b0 || wvalid !== 1'b0) begin
+      if (reset_applied && (awvalid !== 1'b0 || wvalid !== 1'b0)) begin
         fail($sformatf("awvalid %b wvalid %b in reset", awvalid, wvalid));
       end
     end else begin

@@ -32,6 +32,7 @@ module tb_axil_host (
 
   localparam int RESPONSE_BOUND = 300;
   localparam int ACCESS_LIMIT = 4000;
+  localparam int POWER_UP_CYCLES = 16;
 
   int          log_file;
   int unsigned random_state;
@@ -383,7 +384,12 @@ module tb_axil_host (
     string line;
     int    line_number;
     bit    ended;
-    // Reset falls just after time 0, so every asynchronous reset sees an edge even from a random start
+    // Power-up. rst_n stays high for a few cycles, so that every reset synchronizer
+    // output is high before rst_n falls and falls with it. Verilator applies an
+    // asynchronous reset only on an edge, and an output that started low would leave
+    // its flops random until the first clock edge. Nothing is defined before the
+    // reset, so the checkers start when rst_n falls.
+    $assertoff(0);
     rst_n = 1'b1;
     idle_outputs();
     awaddr = '0;
@@ -398,8 +404,11 @@ module tb_axil_host (
     resets = 0;
     releases = 0;
     first_after_reset = 1'b0;
-    #1ps;
+    repeat (POWER_UP_CYCLES) @(negedge clk);
+    #300ps;
     rst_n = 1'b0;
+    reset_applied = 1'b1;
+    $asserton(0);
     random_state = seed_state(param_int("seed", 1), 5);
     skew_enable = param_int("host_skew", 1) != 0;
     log_file = $fopen(case_path("host_log.txt"), "w");
@@ -456,7 +465,7 @@ module tb_axil_host (
   always @(negedge clk) begin
     #(SETTLE / 2);
     if (!rst_n || cycle < 0) begin
-      if ({awready, wready, arready, bvalid, rvalid} !== 5'b0) begin
+      if (reset_applied && {awready, wready, arready, bvalid, rvalid} !== 5'b0) begin
         fail($sformatf(
              "awready %b wready %b arready %b bvalid %b rvalid %b in reset",
              awready,

@@ -14,6 +14,9 @@ package tb_pkg;
 
   string case_dir = ".";
 
+  // Set by the host when rst_n first falls, after the power-up cycles
+  bit reset_applied = 1'b0;
+
   function automatic string case_path(string name);
     return {case_dir, "/", name};
   endfunction

@@ -71,8 +71,8 @@ module tb_top;
 
   // Cycle counts per the specification's sample timing
   always @(posedge clk) begin
-    cycle <= rst_n ? cycle + 1 : IN_RESET;
-    if (rst_n || abs_cycle != IN_RESET) abs_cycle <= abs_cycle + 1;
+    cycle <= rst_n && reset_applied ? cycle + 1 : IN_RESET;
+    if (reset_applied && (rst_n || abs_cycle != IN_RESET)) abs_cycle <= abs_cycle + 1;
   end
 
   initial begin
@@ -201,8 +201,9 @@ module tb_top;
   // Interrupt and PPS logs, with registered outputs checked for X after reset
   int         irq_file;
   int         pps_file;
-  logic [3:0] irq_last = 4'hx;
-  logic       pps_last = 1'bx;
+  logic [3:0] irq_last;
+  logic       pps_last;
+  bit         outputs_logged = 1'b0;
 
   initial begin
     #1ps;
@@ -213,21 +214,24 @@ module tb_top;
   always @(negedge clk) begin
     #(SETTLE);
     if (!rst_n) begin
-      irq_last = 4'hx;
-      pps_last = 1'bx;
+      outputs_logged = 1'b0;
     end else if (cycle >= 0) begin
       if ($isunknown({irq, pps})) begin
         top_errors++;
         $error("cycle %0d: irq %b pps %b unknown after reset", cycle, irq, pps);
       end
-      if (irq !== irq_last) begin
+
+      // The first values after a reset go in the logs by a flag, not by an X in the
+      // last value, because a two-state simulator has no X to compare with
+      if (!outputs_logged || irq !== irq_last) begin
         $fwrite(irq_file, "%0d %h\n", cycle, irq);
         irq_last = irq;
       end
-      if (pps !== pps_last) begin
+      if (!outputs_logged || pps !== pps_last) begin
         $fwrite(pps_file, "%0d %0d\n", cycle, pps);
         pps_last = pps;
       end
+      outputs_logged = 1'b1;
     end
   end
 
