@@ -45,10 +45,11 @@ case "${SIM:-poppy}" in
     done
     options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module "$top")
 
-    # The whole block's C++ takes too long to optimize, so a large build compiles it
-    # at -O0 in small functions and trades some run time for a build of about a minute
+    # The whole block's C++ takes too long to optimize at the default level, so a
+    # large build compiles it in small functions, at -O0 but for the per-cycle code.
+    # That code at -O1 adds about a minute to the build and runs four times faster.
     if [ -n "$large" ]; then
-      options+=(--output-split-cfuncs 300 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+      options+=(--output-split-cfuncs 300 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
     fi
     coverage_run=()
     if [ -n "${SIM_COVERAGE_DIR:-}" ]; then

@@ -56,6 +56,34 @@ else
 $(error SIM=$(SIM) is not supported, use poppy or verilator)
 endif
 
+# Line and branch coverage: the tests of COVERAGE_FILTER under Verilator with
+# coverage on, their data merged, annotated sources and the summary per unit
+COVERAGE_WORK = $(BUILD)/coverage
+define coverage_recipe
+	@$(call need_tool,verilator)
+	@$(call need_tool,verilator_coverage)
+	@rm -rf $(COVERAGE_WORK) && mkdir -p $(COVERAGE_WORK)/data
+	@start=$$(date +%s); status=0; \
+	SIM=verilator SIM_COVERAGE_DIR=$(abspath $(COVERAGE_WORK))/data \
+	  python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt \
+	  --build $(COVERAGE_WORK)/tests --jobs $(JOBS) --filter '$(COVERAGE_FILTER)' \
+	  | tee $(COVERAGE_WORK)/tests.log || status=1; \
+	empty=$$(find $(COVERAGE_WORK)/data -name '*.dat' -empty | wc -l); \
+	find $(COVERAGE_WORK)/data -name '*.dat' -empty -delete; \
+	echo "coverage: $$(ls $(COVERAGE_WORK)/data | wc -l) runs wrote data, $$empty ended without"; \
+	if verilator_coverage --write $(COVERAGE_WORK)/merged.dat $(COVERAGE_WORK)/data/*.dat \
+	    > $(COVERAGE_WORK)/merge.log 2>&1; then \
+	  verilator_coverage --annotate $(COVERAGE_WORK)/annotated $(COVERAGE_WORK)/merged.dat \
+	    > $(COVERAGE_WORK)/annotate.log 2>&1 || { cat $(COVERAGE_WORK)/annotate.log; status=1; }; \
+	  python3 dv/coverage/coverage_summary.py $(COVERAGE_WORK)/merged.dat \
+	    --misses $(COVERAGE_WORK)/missed.txt || status=1; \
+	else \
+	  cat $(COVERAGE_WORK)/merge.log; echo "coverage: the data could not be merged"; status=1; \
+	fi; \
+	echo "coverage: $$(( $$(date +%s) - start )) s, annotated sources in $(COVERAGE_WORK)/annotated"; \
+	exit $$status
+endef
+
 # Elaboration check: the whole default build through synthesis' lint mode,
 # with the macros as black boxes. Any warning counts as a finding.
 define elab_recipe
