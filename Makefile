@@ -21,7 +21,7 @@ include dv/bench/front/bench.mk
 
 LINT_EXTRA_LISTS = -F $(RTL_DIR)/jnd_macros.f -F $(RTL_DIR)/jnd_checkers.f
 
-.PHONY: help lint test elab formal synth pnr mutants figures check_tools print-%
+.PHONY: help lint test elab formal coverage synth pnr mutants figures check_tools print-%
 
 help:
 	@echo "Targets:"
@@ -29,6 +29,7 @@ help:
 	@echo "  test       every test of dv/tests.list (FILTER=REGEX to pick some, JOBS=N)"
 	@echo "  elab       synthesis' lint mode on the default build: no latch, loop, undriven or multiply driven net"
 	@echo "  formal     every SymbiYosys job in dv/formal"
+	@echo "  coverage   line and branch coverage per unit under Verilator (outside CI)"
 	@echo "  figures    the tests that measure the stated targets, and their figures"
 	@echo "  synth      full-size synthesis of $(TOP) with timing reports in $(BUILD)/synth"
 	@echo "  pnr        layout of one unit, PNR_TOP=$(PNR_TOP) (outside CI)"
@@ -82,6 +83,12 @@ figures:
 # Elaboration check
 elab:
 	$(elab_recipe)
+
+# Line and branch coverage: every top-level case and the unit benches, under
+# Verilator. The copies of tests that already run under Verilator are left out.
+COVERAGE_FILTER ?= ^(?!.*_verilator$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_)
+coverage:
+	$(coverage_recipe)
 
 # Proofs
 formal:

@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+"""Line and branch coverage per unit from merged Verilator coverage data."""
+
+import argparse
+import fnmatch
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+# Units are the folders of rtl/, except the front end, whose two modules count apart
+SPLIT_FOLDERS = {"front"}
+
+# Point types that Verilator writes for its own measures. Every other type is a
+# cover point of the checkers or the testbench.
+MEASURE_TYPES = {"line", "branch", "toggle", "expr", "fsm_state", "fsm_arc"}
+
+POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+EXCLUSION_PLACE = re.compile(r"^(?P<glob>[^:]+)(?::(?P<first>\d+)(?:-(?P<last>\d+))?)?$")
+
+
+class DataError(Exception):
+    pass
+
+
+def parse_point(text):
+    fields = {}
+    for item in text.split("\x01")[1:]:
+        if "\x02" not in item:
+            raise DataError(f"coverage key without a value: {item!r}")
+        key, value = item.split("\x02", 1)
+        fields[key] = value
+    for key in ("f", "l", "t"):
+        if key not in fields:
+            raise DataError(f"coverage point without '{key}': {text!r}")
+    return fields
+
+
+def read_points(path):
+    points = []
+    for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), start=1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        match = POINT_LINE.match(raw)
+        if not match:
+            raise DataError(f"{path}:{number}: unparsed line {raw[:80]!r}")
+        points.append((parse_point(match.group(1)), int(match.group(2))))
+    return points
+
+
+def repository_path(name):
+    path = Path(name)
+    if path.is_absolute():
+        try:
+            return path.resolve().relative_to(ROOT).as_posix()
+        except ValueError:
+            return path.as_posix()
+    return Path(name).as_posix()
+
+
+def unit_of(path):
+    parts = path.split("/")
+    if len(parts) < 3 or parts[0] != "rtl":
+        return None
+    if parts[1] in SPLIT_FOLDERS:
+        return Path(parts[-1]).stem.removeprefix("jnd_")
+    return parts[1]
+
+
+def read_exclusions(path):
+    rules = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        if "|" not in line:
+            raise DataError(f"{path}:{number}: expected 'place | reason'")
+        place, reason = (part.strip() for part in line.split("|", 1))
+        match = EXCLUSION_PLACE.match(place)
+        if not match or not reason:
+            raise DataError(f"{path}:{number}: expected 'path[:line[-line]] | reason'")
+        first = int(match.group("first")) if match.group("first") else None
+        last = int(match.group("last")) if match.group("last") else first
+        rules.append({"glob": match.group("glob"), "first": first, "last": last,
+                      "reason": reason, "points": 0})
+    return rules
+
+
+def excluded_by(rules, path, line):
+    for rule in rules:
+        if not fnmatch.fnmatchcase(path, rule["glob"]):
+            continue
+        if rule["first"] is None or rule["first"] <= line <= rule["last"]:
+            return rule
+    return None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("data", help="merged coverage data written by verilator_coverage")
+    parser.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage" / "exclusions.txt"))
+    parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--misses", help="write every missed point to this file")
+    args = parser.parse_args()
+
+    try:
+        points = read_points(args.data)
+        rules = read_exclusions(args.exclusions)
+    except (DataError, OSError) as error:
+        print(f"coverage: {error}")
+        return 2
+    if not points:
+        print(f"coverage: {args.data} holds no coverage point")
+        return 2
+
+    # The same source point seen from several instances, parameter sets or
+    # benches counts once, as hit when any of them hit it
+    folded = defaultdict(int)
+    for fields, count in points:
+        path = repository_path(fields["f"])
+        key = (path, int(fields["l"]), int(fields.get("n", 0)), fields["t"],
+               fields.get("o", ""), fields.get("page", ""))
+        folded[key] += count
+
+    measures = defaultdict(lambda: defaultdict(lambda: [0, 0]))
+    covers = []
+    misses = []
+    for (path, line, column, kind, comment, page), count in sorted(folded.items()):
+        if kind not in MEASURE_TYPES:
+            covers.append((path, line, comment or page, count))
+            continue
+        if kind not in ("line", "branch"):
+            continue
+        unit = unit_of(path)
+        if unit is None or not path.endswith(".v"):
+            continue
+        rule = excluded_by(rules, path, line)
+        if rule:
+            rule["points"] += 1
+            continue
+        tally = measures[unit][kind]
+        tally[1] += 1
+        if count > 0:
+            tally[0] += 1
+        else:
+            misses.append(f"{path}:{line}:{column} {kind} {comment}")
+
+    print(f"{'Unit':<12} {'Line':>20} {'Branch':>20}")
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    below = []
+    for unit in sorted(measures):
+        cells = []
+        for kind in ("line", "branch"):
+            hit, total = measures[unit][kind]
+            totals[kind][0] += hit
+            totals[kind][1] += total
+            cells.append(f"{percent(hit, total):6.1f}% {hit:5d}/{total:<5d}")
+            if total and percent(hit, total) < args.threshold:
+                below.append(f"{unit} {kind}")
+        print(f"{unit:<12} {cells[0]:>20} {cells[1]:>20}")
+    cells = [f"{percent(*totals[kind]):6.1f}% {totals[kind][0]:5d}/{totals[kind][1]:<5d}"
+             for kind in ("line", "branch")]
+    print(f"{'total':<12} {cells[0]:>20} {cells[1]:>20}")
+
+    print("\nExclusions:")
+    for rule in rules:
+        place = rule["glob"]
+        if rule["first"] is not None:
+            place += f":{rule['first']}" + (f"-{rule['last']}" if rule["last"] != rule["first"] else "")
+        print(f"  {place}: {rule['points']} points, {rule['reason']}")
+    stale = [rule for rule in rules if rule["points"] == 0]
+
+    hit_covers = sum(1 for cover in covers if cover[3] > 0)
+    print(f"\nCover points of the checkers and the testbench: {hit_covers} of {len(covers)} hit")
+    for path, line, name, count in covers:
+        if count == 0:
+            print(f"  missed {path}:{line} {name}")
+
+    if args.misses:
+        Path(args.misses).write_text("".join(f"{miss}\n" for miss in misses))
+        print(f"\n{len(misses)} missed line and branch points listed in {args.misses}")
+
+    status = 0
+    for kind in ("line", "branch"):
+        value = percent(*totals[kind])
+        verdict = "PASS" if totals[kind][1] and value >= args.threshold else "FAIL"
+        print(f"{verdict} {kind} coverage {value:.1f}% against {args.threshold:.0f}%")
+        if verdict == "FAIL":
+            status = 1
+    if below:
+        print("Units below the threshold: " + ", ".join(below))
+    for rule in stale:
+        print(f"FAIL exclusion {rule['glob']} matches no point")
+        status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
