@@ -85,8 +85,10 @@ elab:
 	$(elab_recipe)
 
 # Line and branch coverage: every top-level case and the unit benches, under
-# Verilator. The copies of tests that already run under Verilator are left out.
-COVERAGE_FILTER ?= ^(?!.*_verilator$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_)
+# Verilator. The copies of tests that already run under Verilator are left out,
+# and so is front_cond_first_window, whose 2^27 cycles take longer than its
+# time limit under Verilator.
+COVERAGE_FILTER ?= ^(?!.*_verilator$$)(?!front_cond_first_window$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_)
 coverage:
 	$(coverage_recipe)
 

@@ -176,6 +176,15 @@ def main():
         print(f"  {place}: {rule['points']} points, {rule['reason']}")
     stale = [rule for rule in rules if rule["points"] == 0]
 
+    # Verilator gives a continuous assignment no line point, so a file of instances
+    # and assignments has none, and neither has a file that no bench builds
+    seen = {key[0] for key in folded}
+    silent = [path.relative_to(ROOT).as_posix() for path in sorted((ROOT / "rtl").rglob("*.v"))]
+    silent = [path for path in silent
+              if path not in seen and unit_of(path) and not excluded_by(rules, path, 0)]
+    if silent:
+        print("\nFiles without a line or branch point: " + ", ".join(silent))
+
     hit_covers = sum(1 for cover in covers if cover[3] > 0)
     print(f"\nCover points of the checkers and the testbench: {hit_covers} of {len(covers)} hit")
     for path, line, name, count in covers:
