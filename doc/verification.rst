@@ -41,9 +41,16 @@ exits 0 only if the simulation prints ``TEST PASSED`` and every check passes.
    * - ``check_case.py``
      - Checks of the logs against the case's ``checks.json``
 
-``rst_n`` is driven high at time 0 and falls 1 ps later, so every asynchronous
-reset in the block sees an edge even when the simulation starts from a random
-state. Every test has the cycle watchdog (parameter ``watchdog``, by default
+A run begins with 16 power-up cycles in which ``rst_n`` is high, and then
+``rst_n`` falls. We need them for Verilator, which applies an asynchronous
+reset only on an edge of the reset or of the clock. From a random start, a reset
+synchronizer whose output began low would give the flops behind it no reset
+edge, and they would hold random values into the first clock edge in reset.
+After the power-up cycles every synchronizer output is high, so it falls with
+``rst_n``. Nothing is defined before the first reset, so the bound checkers
+are switched off (``$assertoff``) until ``rst_n`` falls, and the cycle counts,
+the memory model and the testbench's own checks start at the same moment.
+Every test has the cycle watchdog (parameter ``watchdog``, by default
 twice the run length plus 20,000 cycles), and a time-out is a failure. Outputs are driven
 and sampled at the falling clock edge, with a 100 ps settling time for
 combinational answers, so the same bench gives the same result in both
