@@ -104,9 +104,11 @@ The model uses the same files. All are plain text with one item a line.
    * - ``fe0.txt`` .. ``fe3.txt``
      - ``N i q``, ``M 0 0`` or ``D i q i2 q2`` per front-end period, from period 0
    * - ``params.txt``
-     - ``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges, in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``
+     - ``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges, in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program), and for the model ``codeless`` (0 for a build without the monitor) and ``num_engines``
+   * - ``sim.json``
+     - ``build`` (the file list ``rtl/jnd_<build>.f``, default ``default``), ``engines`` (a smaller ``NUM_ENGINES`` for a long run), ``two_state`` (random initial state) and ``seed``
    * - ``host.txt``
-     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``END``, all numbers but samples and cycles in hex
+     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``END``, all numbers but samples and cycles in hex
    * - ``host_log.txt``
      - ``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, and a ``WR`` as a ``W`` line and an ``R`` line. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0
    * - ``axi_writes.txt``
@@ -115,6 +117,8 @@ The model uses the same files. All are plain text with one item a line.
      - ``awaddr awlen bresp aw_cycle last_beat_cycle b_cycle`` per burst in the same order, ``# reset`` at every reset (the first one included) and ``# reset drops ...`` when a reset cut bursts in flight
    * - ``irq_log.txt``, ``pps_log.txt``
      - ``cycle value`` at every change
+   * - ``run_end.txt``
+     - the front-end cycle at which the run ended, which the model takes as the end of the stimulus
 
 ``RESET cycles at_cycle`` lowers ``rst_n`` during cycle ``at_cycle`` while the
 host program goes on, so a reset can hit an access in flight. ``WAIT s``
@@ -278,6 +282,38 @@ seconds together, about 5 minutes of wall time two at a time.
      - Reset in mid-tracking, then both channels restarted on the other satellite: records of both reset periods against the model (DR-2)
      - restart after reset on a new satellite
      - 18 s
+   * - ``top_codeless_shape``
+     - Passive codeless monitoring of a BOC component with a random code (half the aiding chip rate, four subcarrier half periods a chip) on a carrier 1.0625 times the aiding one, aided by channel 13 warm-started locked: every monitor record and symbol against the model, the records among the symbols, FIRST, the mean 21-delay shape peaking at the prompt and a steady carrier phase
+     - blanked samples in a run, loop symbols and monitor entries in one queue
+     - 31 s
+   * - ``top_codeless_pullin``
+     - Codeless PLL and SLL closed from a replica 0.05 monitored chip ahead and a carrier 0.1 cycle behind, with an aiding channel that holds exact rates: over the last 10 of 32 records the carrier error stays within 0.04 cycle (0.02 on average) and the replica within 0.02 chip (0.01 on average), records against the model
+     - 
+     - 29 s
+   * - ``top_codeless_spoof``
+     - A clean component, then a copy 0.08 chip late, then neither: no flag while clean, ASYMMETRY alone with the copy, POWER_LOW always and ABSENT on most records without the component, ``MONITOR_ALARM`` clear before and set after, records against the model
+     - 
+     - 25 s
+   * - ``top_codeless_jitter``
+     - Phase jitter of the codeless PLL against ``(sigma_d/G_d)*sqrt(2*B_eq*T_c)`` over 400 updates, with the conditions in the case's docstring, on the build with one engine; ``PHI`` rebuilt from the records must reach the next record's value; 426 records against the model
+     - 
+     - 42 s
+   * - ``top_codeless_events``
+     - Under a running monitor: a run setting in mid-integration, a loop gain between updates, the aiding channel stopped and started again, a restart apply and a loss of lock (``AID_LOCK_LOST``): runs, generations, ``MON_STATUS``, ``MON_BREAK_COUNT`` and ``MON_RECORD_COUNT`` against the model
+     - break on a generation change, loss of lock mid-run
+     - 20 s
+   * - ``top_codeless_reset``
+     - Reset 70 samples after an integration ends, the window read as reset in the first access after it, the monitor programmed again with ``OWN_INPUT``: sequence numbers from 0 in both reset periods, records against the model
+     - reset in mid-integration, first access after reset
+     - 20 s
+   * - ``top_codeless_aid_switch``
+     - ``MON_AID`` written to an idle channel (on the sample that ends an integration), to a channel the one-engine build lacks and back: no break, waiting until the new channel runs, records against the model
+     - write on an integration end, channel without a tap
+     - 10 s
+   * - ``top_codeless_absent_build``
+     - ``top_e5b_track`` on the build without the monitor: CAPS without it, every access to 0x0900 SLVERR with reads of 0, tracking and records against the model
+     - 
+     - 19 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -289,6 +325,15 @@ directly. We check that every one of 64 coincident updates is in force on the
 apply sample (its capture on that sample shows the new rates) and that no
 update was late, which bounds the latency by 84 samples plus the slot offset,
 679 cycles.
+
+The codeless PLL's jitter figure is the ratio of the measured phase jitter to
+``(sigma_d/G_d)*sqrt(2*B_eq*T_c)`` ("Codeless Processing of BOC Modulated
+Signals", section III-B), with ``sigma_d`` and the phase error taken from the
+records and the stimulus and ``2*B_eq*T_c`` from the loop as built. The
+specification sets no target for it, so the case holds it to the 15% of the
+PLL jitter target. With 400 updates the ratio depends on the noise: model runs
+of the case on seeds 1 to 5 gave 0.90, 0.93, 0.98, 1.02 and 1.07, and the
+simulation on seed 1 matched the model's records bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -302,6 +347,10 @@ update was late, which bounds the latency by 84 samples plus the slot offset,
      - 9,000 cycles
      - 678 cycles
      - ``top_64ch_epoch``
+   * - Codeless PLL phase jitter against the linear bound, 400 updates
+     - within 15%
+     - ratio 0.901
+     - ``top_codeless_jitter``
    * - Dump to NCO update, 64 channels on one sample
      - 700 cycles
      - at most 679 cycles (no late update, all applied on dump + 84)
@@ -365,7 +414,11 @@ and the model follow the choice below.
 Planned tests for units not built yet
 -------------------------------------
 
-These cases are fixed now so that the units are built against them.
+These cases are fixed now so that the units are built against them. The
+acquisition engine is built and has a bench of its own (``doc/units/acq.rst``,
+Verification), which covers DR-10 and DR-12 at the unit and reports a busy or
+refused handoff target. The top-level cases below still wait for the engine
+in the top.
 
 .. list-table::
    :header-rows: 1
@@ -391,7 +444,7 @@ the testbench alone. No test has run under Verilator with the whole design,
 because its C++ build did not finish within 45 minutes on this machine, so the
 bench was run under Verilator only against a stand-in of the top outside the
 repository. Not covered at the top level are acquisition and handoff, the
-blanker, the notch and the codeless monitor (not built), secondary and bit sync
+blanker and the notch (not built), secondary and bit sync
 reached by the loop itself (covered on the loop bench), accumulator saturation
 (covered on the engine bench), the loop debug window, a full symbol FIFO, and
 epochs closer than 4,096 samples.
@@ -416,28 +469,102 @@ names of ``dv/mutants/renames.tsv`` replaced.
 ``python3 dv/mutants/mutants.py locate --elaborate UNIT`` shows where each row
 applies and that the RTL still elaborates with the fault in place.
 
-A survivor got a new test, was proved equivalent or, once, was waived. We proved a mutant
-equivalent with eqy where only combinational logic changed. For M023 the eqy
-run did not finish within 15 minutes over its 38,848 partitions, so the same
-check ran as one Yosys ``equiv_simple`` job on the loop datapath. Where a reset
-value changed, we ran a k-induction proof of the unchanged module against the
-mutant in SymbiYosys. It starts in reset and compares every output and every
-register pair, except the changed register, which is tied to its twin by an
-invariant (for M001, the next epoch agrees whenever an epoch is armed or due).
-Storage without a reset starts with the same value in both copies.
-RAM instances are cut out of both copies, so their inputs are compared and
-their read data is one free input. ``make mutants`` does not rerun these proofs.
-The equivalent rows and the waived one are listed in
-``dv/mutants/verdicts.tsv``, and ``make mutants`` prints them as not run
-instead of applying them. The proof jobs were one-off files outside the
-repository, so they are not yet reproducible from it, which is a known issue.
+A survivor got a new test, was proved equivalent or, once, was waived. Every
+equivalent row has one proof job in ``dv/mutants/proofs``, named after the row,
+and ``make mutants`` runs it in place of the row's test. The runner copies
+``rtl/``, applies the row to a second copy and renames the module that holds
+the line there, so that ``jnd_meas`` becomes ``jnd_meas_mutant`` in
+``jnd_meas_mutant.v`` beside the job. The row passes only when the job ends
+with the status PASS. A failed or undecided proof, a tool error, a missing file
+and a job still running after 10 minutes all count as failures.
+``python3 dv/mutants/mutants.py prove [ROW...]`` runs the jobs alone, and
+``dv/mutants/verdicts.tsv`` names the job of every equivalent row.
+
+Where only combinational logic changed (M005 and M020), eqy compares the
+unchanged module with the mutant, with registers matched by name and each
+matched wire in a partition of its own. M023 clears a valid flag of the loop
+discriminator that drives nothing. Its job first removes the logic that
+reaches no output from both copies, which takes the flag and the CORDIC's
+valid pipeline with it. Then it cuts every register of both copies, matches it
+by name and checks in one induction step that the outputs and next register
+values agree from every shared state.
+
+Where a reset value changed (M001, M008, M009, M015 and M027), the job is a
+miter of the unchanged module and the mutant in SymbiYosys, proved by
+k-induction. It starts in reset and may reset again in any later cycle. It
+asserts that every output and every register pair agree, except the changed
+register, which is tied to its twin by an invariant whose reason is given in
+the miter. Where the induction also needs a fact of the design, the miter
+asserts that too, so it is proved along with the rest (for M001, the arm
+sequence of the time base is one-hot, and no epoch is armed while it runs).
+Storage without a reset starts with the same value in both copies. RAM
+instances are cut out of both copies, so their inputs are compared and their
+read data is one free input. M015 compares the response tag only while a
+response is valid, because the mutant's tag differs in the first cycle after a
+reset, when no response is valid, and the code generators take the tag only
+with its valid. M027 covers the three queue shapes of the block. The reader of
+the proof tools leaves the drop count of the streaming queue undriven, because
+only its reset writes it, so its two free copies are tied together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 50 20
+
+   * - Row
+     - Job
+     - Method
+     - Run time
+   * - M001
+     - ``M001.sby``, ``M001.sv``
+     - miter, k-induction with k = 4
+     - 39.6 s
+   * - M005
+     - ``M005.eqy``
+     - eqy, registers matched by name
+     - 147.4 s
+   * - M008
+     - ``M008.sby``, ``M008.sv``
+     - miter, k-induction with k = 2
+     - 17.2 s
+   * - M009
+     - ``M009.sby``, ``M009.sv``
+     - miter, k-induction with k = 2
+     - 11.4 s
+   * - M015
+     - ``M015.sby``, ``M015.sv``
+     - miter of both bank shapes, k-induction with k = 2
+     - 10.2 s
+   * - M020
+     - ``M020.eqy``
+     - eqy, registers matched by name
+     - 137.6 s
+   * - M023
+     - ``M023.sby``, ``M023.sv``
+     - registers cut and matched by name, induction with k = 1
+     - 19.3 s
+   * - M027
+     - ``M027.sby``, ``M027.sv``
+     - miter of the three queue shapes, k-induction with k = 2
+     - 29.0 s
+
+The run times come from one run of ``make mutants`` with ``JOBS=2``, in which
+the tests of the other rows shared the machine. The whole run of the seven
+units took 6 minutes 16 seconds.
+
+To see that the jobs can fail, we ran each of them once with a row of the same
+module that a test kills in place of its own row, for example
+``python3 dv/mutants/mutants.py prove --fault M002 M001``. We used M002 and
+M003 for M001, M004 and M006 for M005, M007 for M008 and M009, M010 and M013
+for M015, M021 for M023, and M025, M026 and M028 for M027. Every one of them
+ended in FAIL or in an undecided induction, and none passed. The module of
+M020 holds no other row, so its job was not tried this way.
 
 One row is waived. M014 sets the started flags of the code generator to ones
 in reset. A flag is read only together with the slot's ready bit, and the load
 that raises the ready bit clears the flag in the same cycle, so we expect no
 test to see it. The base case of its k-induction proof passed, but the
 induction step was still undecided after 18 minutes, so the row stays a
-survivor.
+survivor. That proof job is not in the repository, and it was not tried again.
 
 .. list-table::
    :header-rows: 1
@@ -561,7 +688,7 @@ survivor.
    * - M023
      - loop
      - datapath
-     - equivalent, Yosys equiv_simple with matched registers (the valid flag it changes drives nothing)
+     - equivalent, registers matched by name (the valid flag it changes drives nothing)
      - ``loop_cases`` (survives)
    * - M024
      - loop
@@ -598,6 +725,76 @@ survivor.
      - datapath
      - killed
      - ``host_dma_s1``
+   * - M035
+     - blanker
+     - control
+     - killed by a new checker property (answer and commit registers known out of reset)
+     - ``front_blanker_random_s1``
+   * - M036
+     - blanker
+     - control
+     - killed
+     - ``front_blanker_random_s1``
+   * - M037
+     - blanker
+     - datapath
+     - killed
+     - ``front_blanker_pulses_s1``
+   * - M038
+     - blanker
+     - datapath
+     - killed by a new checker property (a write is taken only with its answer)
+     - ``front_blanker_pulses_s1``
+   * - M039
+     - notch_section
+     - control
+     - killed by a new checker property (gradient known out of reset)
+     - ``front_notch_settings_s1``
+   * - M040
+     - notch_section
+     - datapath
+     - killed
+     - ``front_notch_tones``
+   * - M041
+     - acq_regs
+     - control
+     - killed (watchdog)
+     - ``acq_unit_regs``
+   * - M042
+     - acq_regs
+     - control
+     - killed by a new check (outputs low and known in reset)
+     - ``acq_unit_regs``
+   * - M043
+     - acq_cache
+     - control
+     - killed
+     - ``acq_unit_cache``
+   * - M044
+     - acq_prod
+     - datapath
+     - killed
+     - ``acq_unit_search``
+   * - M045
+     - acq_snap
+     - datapath
+     - equivalent, PDR proof that the point sums are read only after a start clears them (``dv/formal/acq_snap_sums.sby``)
+     - ``acq_unit_search`` (survives)
+   * - M046
+     - acq_code
+     - datapath
+     - killed after the bench's Gold code took a register-B start that is not all ones
+     - ``acq_unit_cache``
+
+Rows M041 to M046 were drawn later, after the codeless, blanker and notch rows, for the acquisition engine's own modules,
+with ``draw.sh`` and the same seed, two control rows from the control and
+register modules, one from the cache, two datapath rows from the datapath
+modules and one from the code replica, each with the unit bench test that
+exercises its module. Two survived their first run: M042 (a reset value of
+the unit bus answer) is now caught by a check that every output is low and
+known in reset, and M046 (a wrong stage mask on register B's start) by a
+start of register B that is not all ones. M045 is equivalent, and its proof
+is a job of ``make formal``.
 
 The four new tests check points that the older ones left open. The first AGC
 window after a reset, with ``COND_CTRL`` never written, must count from empty
@@ -607,6 +804,19 @@ and must grant and answer nothing and keep every output known. A shadow write
 to one channel must not be refused while a command of another channel waits
 for its apply sample. The host interface must not request the code RAMs in
 reset or before the first host access.
+
+The rows M035 to M040 were drawn later over the blanker (module ``blanker``)
+and the notch sections (module ``notch_section``), two control and two
+datapath rows for the blanker and one of each for the notch. Three of them
+survived their tests at first. M035 leaves the blanker's answer word without a
+reset value and M039 the notch's first gradient product, and both registers
+are written again before anything reads them. So we added checker properties
+that every register of the blanker's answer and commit path and both
+gradient registers are known from the first cycle out of reset. M038 resets
+the blanker's write flag to one, which commits a write of zeros to
+``BLANK_CTRL`` after reset and shifts the first duty window by two periods.
+Every bench writes ``BLANK_CTRL`` before it reads a window, so the checker
+now also asserts that a write is taken only together with its own answer.
 
 M021 is killed because the loop bench stops on an unknown value in its log,
 not by a compared field. M026 is killed by the watchdog of the DMA bench.

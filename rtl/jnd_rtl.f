@@ -3,8 +3,12 @@
 -F jnd_lib.f
 front/jnd_timebase.v
 front/jnd_cond.v
+front/jnd_blanker.v
 code/jnd_code_rr.v
 code/jnd_code_fetch.v
+code/jnd_code_defs.v
+code/jnd_code_step.v
+code/jnd_code_words.v
 code/jnd_code_gen.v
 code/jnd_code_ram_bank.v
 code/jnd_code_ram.v
@@ -44,4 +48,5 @@ host/jnd_host_ctx.v
 host/jnd_host.v
 host/jnd_dma_queue.v
 host/jnd_dma.v
+-F jnd_acq.f
 top/jnd_top.v

@@ -20,10 +20,8 @@ The engine sends one operation per cycle, and a slot comes back no sooner than
 eight cycles later. We process an operation in two stages:
 
 * Stage 0 picks the slot and copies its state into stage 1 registers: the
-  chip counts, the windows, the LFSR and short-cycle registers and the code
-  definition. When the engine sends the slot that stage 1 is updating, the
-  copy is taken from stage 1's new state instead, so operations on one slot in
-  consecutive cycles see each other.
+  chip counts, the wrap flags of the head, the windows, the LFSR and
+  short-cycle registers and the code definition.
 * Stage 1 reads the memory-code bits that the head can reach (the two chips
   after the head in the current word, the first two chips of the next word and
   of the first word), computes both codes for an advance of up to two chips and
@@ -31,9 +29,30 @@ eight cycles later. We process an operation in two stages:
   they appear exactly two cycles after the operation.
 
 Stage 1 works on the copies because selecting the slot's state there, in the
-same cycle as the two LFSR steps and the write-back, did not meet 450 MHz. A
-load kills an operation of its slot in stage 0, so a copy is never older than a
-load.
+same cycle as the two LFSR steps and the write-back, did not meet 450 MHz. For
+the same reason the head is not compared with the last chip in stage 1. Each
+slot keeps two wrap flags (head on chip ``CODE_LEN - 1``, head on chip
+``CODE_LEN - 2``), and stage 1 works out the flags of the new head from
+compares of the old head with ``CODE_LEN - 3`` and ``CODE_LEN - 4``, which run
+beside the LFSR steps.
+
+Stage 0 reads the slot's state even when stage 1 is writing the same slot
+back, and there is no bypass. Under the interface rules such an operation never
+changes anything: an operation that updates a slot comes at least eight cycles
+after the last one of that slot, and the only update that can precede an
+operation of its slot by one cycle is a prepare, after which the slot is still
+loading for that cycle. The checker asserts that no updating operation meets an
+update of its slot (``a_no_stale_copy``), and the ``prep_meets_op`` test makes
+the harmless case happen.
+
+A load kills an operation of its slot in stage 0, so a copy is never older than
+a load.
+
+The generator is split into the slot pipeline (``jnd_code_gen``), the code
+definitions and their decode at the load (``jnd_code_defs``), the two-chip
+advance of one stream (``jnd_code_step``, one per code), the memory-code word
+buffers with the secondary-code cache (``jnd_code_words``) and the fetch logic
+(``jnd_code_fetch``).
 
 The outputs describe the sample before the advance. For example, a slot at
 prompt chip 100 that gets an advance of 2 returns the window of chips 98 to 102
@@ -98,8 +117,8 @@ Code RAMs
 
 The memory-code RAM (1,024 x 64) and the secondary RAM (128 x 64) each sit
 behind ``jnd_ram_sp`` with a round-robin arbiter. The memory-code arbiter serves
-the engines and the host, and the secondary arbiter serves the engines, the host
-and the sync engine. A request is granted in the cycle it is seen, the RAM is
+the engines, the host and the acquisition engine's replica, and the secondary
+arbiter serves the engines, the host and the sync engine. A request is granted in the cycle it is seen, the RAM is
 accessed in the next cycle, and the response comes two cycles after the grant.
 Neither RAM is reset.
 
@@ -139,14 +158,15 @@ later, 256 cycles after the one that raised the fetch. The fetch flag is set
 three cycles after that operation (the request is registered once on its way
 to the flags), so the word must land within 252 cycles of the flag.
 
-On the RAM side, the memory-code arbiter has nine requesters, so a held request
-is granted within nine cycles. Within an engine, next-word fetches of running
+On the RAM side, the memory-code arbiter has ten requesters, so a held request
+is granted within ten cycles. Within an engine, next-word fetches of running
 slots go ahead of the start fetches of loading slots, and each stream has at
 most one fetch outstanding. In the worst case all 16 streams of an engine raise
 their fetches together, behind one start fetch already waiting in the request
-register. The last of them is then granted within 17 x 9 = 153 cycles, and its
-word lands within 156 cycles of its flag, which leaves 96 cycles in hand. The
-host cannot take more than its own turn, however hard it drives its port.
+register. The last of them is then granted within 17 x 10 = 170 cycles, and its
+word lands within 173 cycles of its flag, which leaves 79 cycles in hand. The
+host and the acquisition engine cannot take more than their own turns, however
+hard they drive their ports.
 
 Starts use the same argument. A load raises at most four fetches per RAM, so
 eight slots loaded together queue 32 fetches per engine. On the secondary RAM,
@@ -204,8 +224,9 @@ on the prompt chips that the RTL produced.
      - pass
    * - ``mc_streams``
      - 128 memory-code streams at 2.0 chips per sample, all crossing words in
-       the same samples, with the host ports and the sync port busy
-     - pass, worst wait 120 cycles
+       the same samples, with the host ports, the acquisition port and the
+       sync port busy
+     - pass, worst wait 135 cycles
    * - ``mc_reload_storm``
      - One running slot per engine at 2.0 chips per sample while the other
        seven are loaded again every 250 to 252 cycles
@@ -223,6 +244,11 @@ on the prompt chips that the RTL produced.
      - Taps before chip 0 read invalid, and slots reloaded with a new code
        (LFSR and memory in every order, reloads while fetching). One run
        starts the generators from a random state.
+     - pass
+   * - ``prep_meets_op``
+     - 12 rounds of loads with idle operations on random cycles, so that an
+       operation lands on its slot in the cycle after the prepare (40 such
+       cases at seed 1), then every slot started and checked
      - pass
    * - ``reset_traffic``
      - Reset during running codes and host traffic, host writes from the first

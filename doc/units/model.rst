@@ -32,19 +32,21 @@ Modules
    * - ``lo``
      - the 32-phase local-oscillator table
    * - ``cond``
-     - sample files, strobe faults, DC removal, mixer, ``FE_DELAY``
+     - sample files, strobe faults, DC removal, mixer, and the chain of conditioning, blanker and notch up to ``FE_DELAY``
    * - ``codes``
      - LFSR codes with ``A_SHORT`` and truncation, memory codes, secondary codes, E5b, E5a and L5-style codes
    * - ``context``
      - channel window words and their fields, ``make_words`` for benches
    * - ``engine``
-     - ``ChannelSim``: correlation, integration, dumps, commands, updates, captures
+     - ``ChannelSim``: correlation, integration, dumps, commands, updates, captures, and the codeless tap (``TapRecord``)
    * - ``records``
      - dump records, updates and captures as dicts and as packed vectors
    * - ``loop``
      - CORDIC, discriminators, filters, lock detectors, C/N0, sync jobs, ladder, updates and symbols
    * - ``meas``
      - measurement record sets, symbol records, ring streams
+   * - ``codeless``
+     - the codeless monitor: runs, derived timing, the 21 squaring delays, the loop update, flags, monitor records and the reads of its window
    * - ``top``
      - ``replay(case_dir)``: a whole test case on the sample grid, per reset segment
    * - ``check``
@@ -52,13 +54,19 @@ Modules
    * - ``siggen``
      - codes with Doppler, C/N0, noise, 4-bit quantization and strobe faults
    * - ``blanker``
-     - DME X-mode pulse pairs and the floating-point blanker that is the SNR reference
+     - the pulse blanker bit for bit with its recovery from a low estimate, the same blanker with a floating-point floor estimate (the SNR reference), DME X-mode pulse pairs and the pooled prompt SNR
+   * - ``notch``
+     - the two notch sections bit for bit, with their frequency estimates
    * - ``hostreads``
      - expected values of register reads that follow from the host's own writes
    * - ``cases``
      - ``python3 -m jndmodel.cases NAME DIR``: case builder
    * - ``engine_run``
      - ``python3 -m jndmodel.engine_run DIR``: file front end of the engine model
+   * - ``acq``
+     - acquisition requests, resampler and snapshot, code replica, search surfaces (floating point and on the bit-accurate snapshot), peak rules, handoff arithmetic and result records
+   * - ``acqrun``
+     - the acquisition requests of one reset segment replayed against the records in memory, the code-FFT cache and the handoffs
 
 Using it
 --------
@@ -160,16 +168,100 @@ below until the specification says otherwise.
      - saturates at ``2^21 - 1``
    * - Epochs before the measurement queue is enabled
      - need not be in memory
+   * - Read of a blanker or notch state register answered in sample ``s``
+     - any value the state held at the end of periods ``s - 5`` to ``s``, and for a notch frequency also the one of period ``s + 1``, which is already fixed
+   * - Monitor header field "integration length (``INT_LEN`` as read)"
+     - the length in force, with 0 read as 1 and values over 20 as 20
+   * - Loop and alarm settings used by a monitor update
+     - those written more than one sample before ``n_end``; a write from then until ``MON_RECORD_BOUND`` cycles after the tick of ``n_end`` is order free
+   * - ``PLL_RATE`` in ``PHI[n+1] = PHI[n] + RS[n] + PLL_RATE``
+     - the rate in force on sample ``n``, so the new rate first advances the apply sample itself
+   * - ``STEP`` without ``PLL_CLOSE``
+     - 0, so ``PHI`` gets no step
+   * - A reported loss of lock on the sample that ends an integration
+     - marks the integration that the sample begins
+   * - Handoff channel and ``HO_EN`` in a found or not-found record
+     - copied from the request whatever the status
+   * - A code-FFT entry whose request was aborted
+     - unknown, so the cached bit is not compared again until the cache is emptied
+   * - Sequence number in ``ACQ_STATUS`` after an invalid or flushed request
+     - not compared
+   * - A refused handoff and ``REFUSED_COUNT``
+     - not read by the cases
+   * - Replacement pointer of the code-FFT cache after reset
+     - region 0
+
+Acquisition
+-----------
+
+The acquisition model follows the acquisition window of the interface
+specification. The snapshot, the replica, the handoff arithmetic and every
+record field except ``PEAK`` and ``SECOND`` are bit-exact. The surface is
+computed from its definition with NumPy's FFT in double precision on the
+bit-accurate snapshot, so ``PEAK`` and ``SECOND`` are compared within 0.5 dB,
+and the cell and lag must be the model's. The model also reports how far the
+runner-up cell, the runner-up lag and the threshold test are from the
+decision. When any of them is within 0.5 dB the check fails, because the case
+cannot decide the outcome, and the case has to be changed.
+
+A request's stamp and the end of its search depend on cycles. The replay takes
+each stamp from the request's record and checks it against the windows of the
+specification: at least one sample after the push, at most three after it
+when the engine was idle, and after the end of the previous request. A search
+ends between the last sample of its snapshot and the bound of the
+specification, or the cycle in which its record reached the master port if
+that is earlier. A handoff is decided against the target channel's state at
+both ends of that window, and a started handoff joins the channel's commands
+as a ``START`` with the handoff's words. A read of that channel's ``STATE``
+inside the window is not judged. Status and counter reads of the window are
+judged only where no request can be in progress.
+
+``acq.surface`` is the floating-point reference of the search (ideal mixing,
+no fixed point). The self-tests compare it with the correlation written out
+as a sum, and use it for the two-period case of the review (DR-15).
+
+Codeless monitor
+----------------
+
+The monitor follows the aiding channel's tap, which ``ChannelSim`` keeps for
+every sample when the replay names the channel in a ``MON_AID`` write (channel
+0 always). The tap is the channel's state at the start of each sample, the same
+moment as a capture, with the new-epoch flag on a start and after every code
+wrap. A channel that the build does not have stays idle in its tap.
+
+The replay takes the monitor's writes from the host log with ``m`` one cycle
+before the write response, because the monitor answers in the cycle before
+``bvalid``. Between two events (a write taking effect, an integration end, an
+update apply, a break or a reported loss of lock) the loop corrections are
+constant, so ``PHI``, the derived chip phases, the wipe-off and every delay's
+chip ends are computed for the whole stretch with NumPy. A delay whose chip
+sum or integration sum could reach its limit in the stretch is run sample by
+sample. At an integration end the model normalizes, runs the CORDIC of the loop
+model, updates the filters and the flags, and writes the record, whose
+``words()`` are the 26 entries. Losses of lock come from the loop model's events
+for the aiding channel, with the dump sample that caused them.
+
+The check gathers the monitor's entries from the symbol ring (type ``0x43``)
+into records of 26 entries with one sequence number, and compares each record
+with the model's record of the same ``n_end``, entry by entry. A record that
+ends within the end margin of a segment may be missing or cut short.
+``MON_STATUS``, ``MON_RECORD_COUNT`` and ``MON_BREAK_COUNT`` reads are checked
+where the timing leaves no doubt, the read-write registers of the window read
+back as written, and every access to the window must answer as its register
+map says (SLVERR for all of them when ``params.txt`` has ``codeless 0``).
 
 What is not modelled
 --------------------
 
-The fixed-point pulse blankers, the notches, acquisition and handoff, the
-codeless monitor, AGC statistics and the histogram, PPS, the ``irq`` lines, the
-queue-driven interrupt bits, the queue registers written by hardware,
+AGC statistics and the histogram, PPS, the ``irq`` lines, the queue-driven
+interrupt bits (``MONITOR_ALARM`` among them, which the codeless cases check
+themselves), the queue registers written by hardware,
 ``LAST_DUMP`` and the loop debug window are not modelled. Records of a queue
 enabled more than once in one reset segment are compared only for the last
-configuration. Monitor records in the symbol queue are not recognized. An
+configuration. Monitor entries dropped by a full symbol FIFO are not modelled,
+so a case must keep the FIFO from filling. A loop or alarm setting written
+while an update may be computed (order free) is reported as a problem of the
+case. An
 LFSR code is generated chip by chip at about two million chips a second, so a
 code near the 2^25-chip limit takes about 40 s to prepare.
 
@@ -181,12 +273,40 @@ references: the E5b polynomials are primitive and Berlekamp-Massey (galois)
 recovers their product from the generated chips, truncation and ``A_SHORT``
 follow the register sequences, dumps and accumulators match a scalar
 sample-by-sample reading of the correlation rules (BOC, wipe, long stage,
-two-chip advances, blanked samples), dump samples follow the code NCO in
+two-chip advances, blanked samples), the codeless monitor's records match a
+scalar sample-by-sample reading of its specification (random settings, rate
+steps, blanked samples, clamped squares, saturated chip sums, breaks,
+restarts, a loss of lock and writes in mid-run), a noise-free component gives
+the squared subcarrier correlation across the 21 delays, the discriminators
+read a known carrier error and code lead, the tap equals a capture on every
+sample, the record entries follow the field layout, dump samples follow the code NCO in
 closed form, carrier cycles follow the Doppler, the conditioning matches a
 scalar reading, the CORDIC and the dB table follow ``atan2`` and
 ``10*log10``, secondary and bit sync find a known offset, the prompt SNR of the
-signal generator is ``2*C/N0*T``, the floating-point blanker restores the
-prompt SNR under 3% DME duty, a reset moves every strobe phase by the release
+signal generator is ``2*C/N0*T``, the blanker blanks from ``PRE`` before to
+``POST`` after a crossing with windows that merge and survive a guard write,
+compares by multiplication, trains for ``4*2^k`` periods and settles its
+estimate where the fixed-point update says, never tests upstream-blanked
+samples, saturates its count with one event and counts duty per window, recovers
+from a low estimate after reset, after a ``FLOOR_SHIFT`` change and after a
+step up in noise exactly when the excess count fills (missing strobes outside a
+window holding it), follows a literal sample-by-sample reading of the steps on
+random input with writes, never fills the excess count with one DME pair or
+with pairs at 3% duty and guards up to their largest, the
+floating-point blanker follows the same rules and restores the prompt SNR
+under 3% DME duty, the notch coefficients follow the exponential, a section
+follows a floating-point filter with the same frequencies, a frequency write
+sets two periods, blanked samples freeze adaptation, disabled sections and
+the build without notches delay by two samples, the chain with nothing
+enabled is the plain ``FE_DELAY``, and the four performance rows of the
+specification (one tone, two tones, a swept tone and a tone with blanked
+pulses) hold at the stated input, a reset moves every strobe phase by the release
 cycle, and the check fails on a flipped bit, a
 missing record and an empty memory while it accepts a record written again
-after an error response.
+after an error response, and fails on a flipped bit, a lost entry and a missing
+monitor record. For acquisition, the surface matches the
+correlation written out as a sum, the snapshot and the replica follow scalar
+readings of the resampler and the code NCO, the handoff puts the code epoch on
+the signal, two-period segments find the true Doppler where one-period
+segments do not (DR-15), and the replay of a handoff case passes on a stand-in
+of the testbench and fails on a flipped lag bit.

@@ -15,7 +15,7 @@ localparam integer INPUT_SEL_W = 2;
 // Front end
 localparam integer FE_W = 4;
 localparam integer CS_W = 6;
-localparam integer FE_DELAY = 4;
+localparam integer COND_DELAY = 2;
 localparam integer DC_ACC_W = 24;
 localparam integer COND_NCO_W = 32;
 localparam integer HIST_BINS = 16;
@@ -23,6 +23,47 @@ localparam integer HIST_COUNT_W = 32;
 localparam integer AGC_SUM_W = 32;
 localparam integer STROBE_COUNT_W = 16;
 localparam integer TMARK_LATENCY = 3;
+
+// Blanker
+localparam integer BLANK_PRE_MAX = 127;
+localparam integer BLANK_POST_MAX = 255;
+localparam integer BLANK_PRE_W = 7;
+localparam integer BLANK_POST_W = 8;
+localparam integer BLANK_DELAY = BLANK_PRE_MAX + 1;
+localparam integer BLANK_POWER_W = 12;
+localparam integer BLANK_FLOOR_W = 27;
+localparam integer BLANK_SHIFT_W = 4;
+localparam integer BLANK_THRESHOLD_W = 10;
+localparam integer BLANK_THRESHOLD_FRAC = 4;
+localparam integer BLANK_TRAIN_W = 18;
+localparam integer BLANK_TRAIN_SHIFT = 2;
+localparam integer BLANK_TOTAL_W = 32;
+localparam integer BLANK_DUTY_W = 25;
+localparam integer BLANK_RUN_MAX = 8192;
+localparam integer BLANK_RUN_W = 14;
+localparam integer DUTY_WINDOW_MIN = 8;
+localparam integer DUTY_WINDOW_MAX = 24;
+
+// Notch: two sections per input, each a one-pole one-zero complex filter
+localparam integer NOTCH_SECTIONS = 2;
+localparam integer NOTCH_DELAY = 2;
+localparam integer NOTCH_FREQ_W = 32;
+localparam integer NOTCH_STATE_W = 24;
+localparam integer NOTCH_STATE_FRAC = 8;
+localparam integer NOTCH_COEF_W = 16;
+localparam integer NOTCH_COEF_FRAC = 14;
+localparam integer NOTCH_TABLE_W = 8;
+localparam integer NOTCH_RESIDUAL_W = 12;
+localparam integer NOTCH_TWO_PI = 51472;
+localparam integer NOTCH_DELTA_SHIFT = 19;
+localparam integer NOTCH_GRAD_SHIFT = 8;
+localparam integer NOTCH_RADIUS_W = 4;
+localparam integer NOTCH_RADIUS_MIN = 2;
+localparam integer NOTCH_RADIUS_MAX = 8;
+localparam integer NOTCH_STEP_W = 5;
+
+// Front-end chain: conditioning, blanker, notch
+localparam integer FE_DELAY = COND_DELAY + BLANK_DELAY + NOTCH_DELAY;
 
 // Local oscillator tables, 32 phases, amplitude 15
 localparam integer LO_INDEX_W = 5;
@@ -71,6 +112,124 @@ localparam integer MCODE_ADDR_W = 10;
 localparam integer SCODE_WORD_W = 64;
 localparam integer SCODE_DEPTH = 128;
 localparam integer SCODE_ADDR_W = 7;
+
+// Acquisition
+localparam integer ACQ_LOG2N_MIN = 12;
+localparam integer ACQ_LOG2N_W = 4;
+localparam integer ACQ_SNAP_POINTS = 131072;
+localparam integer ACQ_SNAP_ADDR_W = 17;
+localparam integer ACQ_POINT_W = 4;
+localparam integer ACQ_FIFO_DEPTH = 4;
+localparam integer ACQ_FIFO_LEVEL_W = 3;
+localparam integer ACQ_RATE_W = 32;
+localparam integer ACQ_RATE_FRAC_W = 31;
+localparam [ACQ_RATE_W-1:0] ACQ_RATE_MIN = 32'h0800_0000;
+localparam [ACQ_RATE_W-1:0] ACQ_RATE_MAX = 32'h8000_0000;
+localparam integer ACQ_QUANT_W = 3;
+localparam integer ACQ_SEGMENTS_W = 6;
+localparam integer ACQ_COUNT_W = 8;
+localparam integer ACQ_COARSE_W = 16;
+localparam integer ACQ_FINE_W = 32;
+localparam integer ACQ_THRESHOLD_W = 16;
+localparam integer ACQ_THRESHOLD_FRAC_W = 12;
+localparam integer ACQ_ZONE_W = 14;
+localparam integer ACQ_LAG_W = 15;
+localparam integer ACQ_SURF_W = 40;
+localparam integer ACQ_SURF_BASE = 19;
+localparam integer ACQ_SEQ_W = 16;
+localparam integer ACQ_TPL_COUNT = 4;
+localparam integer ACQ_TPL_WORDS = 16;
+localparam integer ACQ_TPL_ADDR_W = 6;
+localparam integer ACQ_REGION_W = 12;
+localparam integer ACQ_MAX_REGIONS = 8;
+localparam integer ACQ_RSP_LATENCY = 2;
+localparam integer ACQ_START_LEAD = 2;
+
+// Acquisition request fields in ACQ_CFG, ACQ_CELLS, ACQ_PEAK and ACQ_HO_CTRL
+localparam integer ACFG_INPUT_LSB = 0;
+localparam integer ACFG_QUANT_LSB = 4;
+localparam integer ACFG_LOG2N_LSB = 8;
+localparam integer ACFG_SEGMENTS_LSB = 16;
+localparam integer ACFG_BOC = 24;
+localparam integer ACFG_MEM = 25;
+localparam integer ACELLS_FINE_LSB = 0;
+localparam integer ACELLS_COARSE_LSB = 16;
+localparam integer APEAK_THRESHOLD_LSB = 0;
+localparam integer APEAK_ZONE_LSB = 16;
+localparam integer AHO_CHANNEL_LSB = 0;
+localparam integer AHO_EN = 8;
+localparam integer AHO_TEMPLATE_LSB = 12;
+
+// Acquisition handoff arithmetic: fraction bits and shifts
+localparam integer ACQ_TIME_FRAC_W = 24;
+localparam integer ACQ_PERIOD_W = 48;
+localparam integer ACQ_CARR_SHIFT = 15;
+localparam integer ACQ_CODE_K_SHIFT = 54;
+localparam integer ACQ_PERIOD_K_SHIFT = 40;
+localparam integer ACQ_INV_PERIOD_SHIFT = 42;
+localparam integer ACQ_FRAC_SHIFT = 22;
+
+// Acquisition result status
+localparam integer ACQ_STATUS_W = 3;
+localparam [ACQ_STATUS_W-1:0] ACQ_FOUND = 3'd0;
+localparam [ACQ_STATUS_W-1:0] ACQ_NOT_FOUND = 3'd1;
+localparam [ACQ_STATUS_W-1:0] ACQ_TARGET_BUSY = 3'd2;
+localparam [ACQ_STATUS_W-1:0] ACQ_REFUSED = 3'd3;
+localparam [ACQ_STATUS_W-1:0] ACQ_ABORTED = 3'd4;
+localparam [ACQ_STATUS_W-1:0] ACQ_INVALID = 3'd5;
+
+// Acquisition stages in ACQ_STATUS
+localparam integer ACQ_STAGE_W = 3;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_IDLE = 3'd0;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_SNAPSHOT = 3'd1;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_SEARCH = 3'd2;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_RERUN = 3'd3;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_HANDOFF = 3'd4;
+localparam [ACQ_STAGE_W-1:0] ACQ_STAGE_ABORT = 3'd5;
+
+// Acquisition frame descriptor, from the feed to the product and the sums
+localparam integer ACQ_PASS_W = 2;
+localparam [ACQ_PASS_W-1:0] ACQ_PASS_TRANSFORM = 2'd0;
+localparam [ACQ_PASS_W-1:0] ACQ_PASS_MAIN = 2'd1;
+localparam [ACQ_PASS_W-1:0] ACQ_PASS_RERUN = 2'd2;
+localparam integer ADESC_PASS_LSB = 0;
+localparam integer ADESC_SEG_FIRST = 2;
+localparam integer ADESC_SEG_LAST = 3;
+localparam integer ADESC_CELL_LAST = 4;
+localparam integer ADESC_FINE_LSB = 8;
+localparam integer ADESC_COARSE_LSB = 16;
+localparam integer ADESC_FREQ_LSB = 32;
+localparam integer ADESC_W = 64;
+
+// Acquisition FFT widths and the replica amplitude
+localparam integer ACQ_FWD_IN_W = 10;
+localparam integer ACQ_FWD_OUT_W = 16;
+localparam integer ACQ_INV_IN_W = 12;
+localparam integer ACQ_INV_OUT_W = 16;
+localparam integer ACQ_REPLICA_AMP = 256;
+localparam integer ACQ_CACHE_W = 32;
+localparam integer ACQ_MAG_IN_W = 16;
+
+// Acquisition result record fields (bit offsets in the 256-bit record)
+localparam integer AREC_TYPE_LSB = 0;
+localparam integer AREC_STATUS_LSB = 8;
+localparam integer AREC_HO_EN = 12;
+localparam integer AREC_CACHED = 13;
+localparam integer AREC_INPUT_LSB = 14;
+localparam integer AREC_SEQ_LSB = 16;
+localparam integer AREC_CHANNEL_LSB = 32;
+localparam integer AREC_SHIFT_LSB = 40;
+localparam integer AREC_LOG2N_LSB = 44;
+localparam integer AREC_FINE_LSB = 48;
+localparam integer AREC_SEGMENTS_LSB = 56;
+localparam integer AREC_STAMP_LSB = 64;
+localparam integer AREC_STAMP_W = 48;
+localparam integer AREC_COARSE_LSB = 112;
+localparam integer AREC_PEAK_LSB = 128;
+localparam integer AREC_SECOND_LSB = 160;
+localparam integer AREC_START_LSB = 192;
+localparam integer AREC_LAG_LSB = 240;
+localparam integer AREC_W = 256;
 
 // Accumulators
 localparam integer NUM_ACC = 7;
@@ -255,6 +414,69 @@ localparam integer TAP_STATE_LSB = TAP_EPOCH_LSB + 1;
 localparam integer TAP_GEN_LSB = TAP_STATE_LSB + CH_STATE_W;
 localparam integer TAP_INPUT_LSB = TAP_GEN_LSB + GEN_W;
 localparam integer TAP_W = TAP_INPUT_LSB + INPUT_SEL_W;
+// Cycles from the tick of a sample to the tap of slot 0 for that sample; slot
+// s follows s cycles later
+localparam integer TAP_LATENCY = 8;
+
+// Codeless monitor
+localparam integer MON_DELAYS = 21;
+localparam integer MON_PROMPT = 10;
+localparam integer MON_SLL_TAP_MAX = 10;
+localparam integer MON_PHASE_W = 32;
+localparam integer MON_RATIO_W = 16;
+localparam integer MON_CHIP_RATIO_FRAC = 12;
+localparam integer MON_CARR_RATIO_FRAC = 15;
+localparam integer MON_SC_HALF_W = 6;
+localparam integer MON_SC_INDEX_W = 12;
+localparam integer MON_CHIP_SHIFT_W = 4;
+localparam integer MON_CHIP_ACC_W = 24;
+localparam integer MON_SQ_IN_W = 16;
+localparam integer MON_SQ_IN_MAX = 32767;
+localparam integer MON_SUM_W = 48;
+localparam integer MON_CHIP_COUNT_W = 24;
+localparam integer MON_NORM_BITS = 28;
+localparam integer MON_SHIFT_W = 5;
+localparam integer MON_MAG_W = 30;
+localparam integer MON_ASYM_W = 35;
+localparam integer MON_ERR_W = 16;
+localparam integer MON_GAIN_W = 16;
+localparam integer MON_GAIN_SHIFT_W = 5;
+localparam integer MON_UPDATE_DELAY = 256;
+localparam integer MON_RECORD_BOUND = 2048;
+localparam integer MON_SEQ_W = 8;
+localparam integer MON_FLAGS_W = 5;
+localparam integer MON_FLAG_ABSENT = 0;
+localparam integer MON_FLAG_ASYMMETRY = 1;
+localparam integer MON_FLAG_POWER_LOW = 2;
+localparam integer MON_FLAG_SATURATED = 3;
+localparam integer MON_FLAG_AID_LOCK_LOST = 4;
+
+// Monitor record entries: two words, index in word 0 [55:48], sequence in
+// word 1 [63:56]
+localparam integer MON_ENTRIES = 26;
+localparam integer MON_ENTRY_HEADER = 0;
+localparam integer MON_ENTRY_DELAY0 = 1;
+localparam integer MON_ENTRY_PLL = 22;
+localparam integer MON_ENTRY_SLL = 23;
+localparam integer MON_ENTRY_POWER = 24;
+localparam integer MON_ENTRY_SHAPE = 25;
+localparam integer MON_TYPE_LSB = 56;
+localparam integer MON_INDEX_LSB = 48;
+localparam integer MON_FIELD_W = 48;
+localparam integer MON_SEQ_LSB = 56;
+localparam integer MON_FIELD1_W = 56;
+localparam integer MON_HDR_CHANNEL_LSB = 0;
+localparam integer MON_HDR_GEN_LSB = 6;
+localparam integer MON_HDR_LEN_LSB = 14;
+localparam integer MON_HDR_FIRST = 19;
+localparam integer MON_HDR_PLL_CLOSE = 20;
+localparam integer MON_HDR_SLL_CLOSE = 21;
+localparam integer MON_HDR_FLAGS_LSB = 22;
+localparam integer MON_HDR_SHIFT_LSB = 27;
+localparam integer MON_HDR_CHIPS_LSB = 32;
+localparam integer MON_DELAY_SAT = 48;
+localparam integer MON_SLL_EP_LSB = 0;
+localparam integer MON_SLL_ES_LSB = 16;
 
 // Records in memory (64-bit words)
 localparam integer REC_WORD_W = 64;

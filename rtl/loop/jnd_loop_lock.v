@@ -170,6 +170,23 @@ module jnd_loop_lock (
     end
   endfunction
 
+  // 32-bit sum in two carry-selected halves, to keep the carry from rippling
+  // through 32 bits in one cycle
+  function [31:0] select_add;
+    input [31:0] left;
+    input [31:0] right;
+    input carry_in;
+    reg [16:0] low;
+    reg [15:0] high;
+    reg [15:0] high_carry;
+    begin
+      low = {1'b0, left[15:0]} + {1'b0, right[15:0]} + {16'd0, carry_in};
+      high = left[31:16] + right[31:16];
+      high_carry = left[31:16] + right[31:16] + 16'd1;
+      select_add = {low[16] ? high_carry : high, low[15:0]};
+    end
+  endfunction
+
   function [31:0] part_sum;
     input [23:0] low;
     input [23:0] high;
@@ -234,56 +251,85 @@ module jnd_loop_lock (
       lp_qq_s8 <= part_sum(lp_qq_lo_s7, lp_qq_hi_s7);
     end
     if (lock_valid[8]) begin
-      lp_nbd_s9 <= lp_ii_s8 - lp_qq_s8;
-      lp_nbp_s9 <= lp_ii_s8 + lp_qq_s8;
+      lp_nbd_s9 <= select_add(lp_ii_s8, ~lp_qq_s8, 1'b1);
+      lp_nbp_s9 <= select_add(lp_ii_s8, lp_qq_s8, 1'b0);
     end
   end
 
   // ---------------------------------------------------------------------
-  // Cycles 9 to 11: lock and C/N0 filters
-  reg [31:0] lp_dld_s10;
-  reg [31:0] lp_dlp_s10;
-  reg [31:0] lp_dca_s10;
-  reg [31:0] lp_dcw_s10;
+  // Cycles 9 to 11: lock and C/N0 filters. No 32-bit add ripples through a
+  // whole cycle, because those paths came within 100 ps of the clock: the
+  // differences are formed in halves, the upper half for both carries, and
+  // joined ahead of the shift, and the sums are carry-selected.
+  reg [48:0] lp_dld_s10;
+  reg [48:0] lp_dlp_s10;
+  reg [48:0] lp_dca_s10;
+  reg [48:0] lp_dcw_s10;
   reg [31:0] lp_sld_s11;
   reg [31:0] lp_slp_s11;
   reg [31:0] lp_sca_s11;
   reg [31:0] lp_scw_s11;
-  reg [31:0] lp_ldn_tag_s12[0:15];
+  reg [31:0] lp_ldn_tag_s12 [0:15];
   reg [31:0] lp_ldn_s12;
   reg [31:0] lp_ldn_s91;
-  reg [31:0] lp_lpn_tag_s12[0:15];
+  reg [31:0] lp_lpn_tag_s12 [0:15];
   reg [31:0] lp_lpn_s12;
   reg [31:0] lp_lpn_s91;
-  reg [31:0] lp_can_tag_s12[0:15];
+  reg [31:0] lp_can_tag_s12 [0:15];
   reg [31:0] lp_can_s12;
   reg [31:0] lp_can_s91;
-  reg [31:0] lp_cwn_tag_s12[0:15];
+  reg [31:0] lp_cwn_tag_s12 [0:15];
   reg [31:0] lp_cwn_s12;
   reg [15:0] lp_pll_thr_s12;
   reg [31:0] lp_cwn_s91;
 
+  // Difference in halves: {upper with carry, upper without, carry and lower}
+  function [48:0] split_sub;
+    input [31:0] left;
+    input [31:0] right;
+    reg [16:0] low;
+    reg [15:0] high;
+    reg [15:0] high_carry;
+    begin
+      low = {1'b0, left[15:0]} + {1'b0, ~right[15:0]} + 17'd1;
+      high = left[31:16] + ~right[31:16];
+      high_carry = left[31:16] + ~right[31:16] + 16'd1;
+      split_sub = {high_carry, high, low};
+    end
+  endfunction
+
+  function [31:0] split_join;
+    input [48:0] halves;
+    begin
+      split_join = {halves[16] ? halves[48:33] : halves[32:17], halves[15:0]};
+    end
+  endfunction
+
   wire [15:0] abs_i16 = lp_i16_s6[15] ? (~lp_i16_s6 + 16'd1) : lp_i16_s6;
-  wire [3:0] lock_k = lp_pll_word_s4[16+:4];
-  wire [3:0] cn0_k = lp_cn0_word_s4[16+:4];
+  wire [ 3:0] lock_k = lp_pll_word_s4[16+:4];
+  wire [ 3:0] cn0_k = lp_cn0_word_s4[16+:4];
+  wire [31:0] sld = $signed(split_join(lp_dld_s10)) >>> lock_k;
+  wire [31:0] slp = $signed(split_join(lp_dlp_s10)) >>> lock_k;
+  wire [31:0] sca = $signed(split_join(lp_dca_s10)) >>> cn0_k;
+  wire [31:0] scw = $signed(split_join(lp_dcw_s10)) >>> cn0_k;
   always @(posedge clk) begin
     if (lock_valid[9]) begin
-      lp_dld_s10 <= lp_nbd_s9 - lp_ld_s4;
-      lp_dlp_s10 <= lp_nbp_s9 - lp_lpw_s4;
-      lp_dca_s10 <= {8'd0, abs_i16, 8'd0} - lp_ca_s4;
-      lp_dcw_s10 <= lp_nbp_s9 - lp_cw_s4;
+      lp_dld_s10 <= split_sub(lp_nbd_s9, lp_ld_s4);
+      lp_dlp_s10 <= split_sub(lp_nbp_s9, lp_lpw_s4);
+      lp_dca_s10 <= split_sub({8'd0, abs_i16, 8'd0}, lp_ca_s4);
+      lp_dcw_s10 <= split_sub(lp_nbp_s9, lp_cw_s4);
     end
     if (lock_valid[10]) begin
-      lp_sld_s11 <= $signed(lp_dld_s10) >>> lock_k;
-      lp_slp_s11 <= $signed(lp_dlp_s10) >>> lock_k;
-      lp_sca_s11 <= $signed(lp_dca_s10) >>> cn0_k;
-      lp_scw_s11 <= $signed(lp_dcw_s10) >>> cn0_k;
+      lp_sld_s11 <= sld;
+      lp_slp_s11 <= slp;
+      lp_sca_s11 <= sca;
+      lp_scw_s11 <= scw;
     end
     if (lock_valid[11]) begin
-      lp_ldn_s12 <= lp_ld_s4 + lp_sld_s11;
-      lp_lpn_s12 <= lp_lpw_s4 + lp_slp_s11;
-      lp_can_s12 <= lp_ca_s4 + lp_sca_s11;
-      lp_cwn_s12 <= lp_cw_s4 + lp_scw_s11;
+      lp_ldn_s12 <= select_add(lp_ld_s4, lp_sld_s11, 1'b0);
+      lp_lpn_s12 <= select_add(lp_lpw_s4, lp_slp_s11, 1'b0);
+      lp_can_s12 <= select_add(lp_ca_s4, lp_sca_s11, 1'b0);
+      lp_cwn_s12 <= select_add(lp_cw_s4, lp_scw_s11, 1'b0);
       lp_pll_thr_s12 <= lp_pll_word_s4[15:0];
     end
   end

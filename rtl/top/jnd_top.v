@@ -62,8 +62,10 @@ module jnd_top #(
 );
 
   `include "jnd_defs.vh"
+  `include "jnd_regs.vh"
 
   localparam integer NUM_CH = SLOTS_PER_ENGINE * NUM_ENGINES;
+  localparam [SAMPLE_PHASE_W-1:0] SAMPLE_LAST_PHASE = {SAMPLE_PHASE_W{1'b1}};
 
   // Reset
   wire rst_sync_n;
@@ -144,10 +146,48 @@ module jnd_top #(
   wire [               NUM_INPUTS-1:0] cond_ev_miss;
   wire [               NUM_INPUTS-1:0] cond_ev_double;
 
+  // Unit register bus from the host, and the units' answers OR-ed back
+  wire                                 unit_req_valid;
+  wire [               UNIT_SEL_W-1:0] unit_req_sel;
+  wire                                 unit_req_write;
+  wire [                          7:0] unit_req_addr;
+  wire [                         31:0] unit_req_wdata;
+  reg                                  unit_rsp_valid;
+  reg                                  unit_rsp_err;
+  reg  [                         31:0] unit_rsp_rdata;
+  wire                                 mon_rsp_valid;
+  wire                                 mon_rsp_err;
+  wire [                         31:0] mon_rsp_rdata;
+  wire                                 acq_rsp_valid;
+  wire                                 acq_rsp_err;
+  wire [                         31:0] acq_rsp_rdata;
+  wire                                 acq_ho_valid;
+  wire [                CHANNEL_W-1:0] acq_ho_ch;
+  wire [                        767:0] acq_ho_words;
+  wire                                 acq_valid;
+  wire [                        255:0] acq_data;
+  wire [               NUM_INPUTS-1:0] blank_ev_sat;
+
+  // Front-end chain of each input: conditioning, blanker, notch
+  wire [          NUM_INPUTS*CS_W-1:0] blank_out_i;
+  wire [          NUM_INPUTS*CS_W-1:0] blank_out_q;
+  wire [               NUM_INPUTS-1:0] blank_out_flag;
+  wire [          NUM_INPUTS*CS_W-1:0] front_i;
+  wire [          NUM_INPUTS*CS_W-1:0] front_q;
+  wire [               NUM_INPUTS-1:0] front_blank;
+  wire [               NUM_INPUTS-1:0] blank_rsp_valid;
+  wire [               NUM_INPUTS-1:0] blank_rsp_err;
+  wire [            NUM_INPUTS*32-1:0] blank_rsp_rdata;
+  wire [               NUM_INPUTS-1:0] notch_rsp_valid;
+  wire [               NUM_INPUTS-1:0] notch_rsp_err;
+  wire [            NUM_INPUTS*32-1:0] notch_rsp_rdata;
+
   genvar gi;
   generate
-    for (gi = 0; gi < NUM_INPUTS; gi = gi + 1) begin : g_cond
-      jnd_cond u_cond (
+    for (gi = 0; gi < NUM_INPUTS; gi = gi + 1) begin : g_input
+      jnd_cond #(
+          .OUT_DELAY(COND_DELAY)
+      ) u_cond (
           .clk              (clk),
           .rst_n            (rst_sync_n),
           .tb_tick          (tb_tick),
@@ -176,8 +216,104 @@ module jnd_top #(
           .cond_ev_miss     (cond_ev_miss[gi]),
           .cond_ev_double   (cond_ev_double[gi])
       );
+
+      jnd_blanker #(
+          .INPUT(gi)
+      ) u_blanker (
+          .clk            (clk),
+          .rst_n          (rst_sync_n),
+          .tb_tick        (tb_tick),
+          .cond_i         (cond_i[CS_W*gi+:CS_W]),
+          .cond_q         (cond_q[CS_W*gi+:CS_W]),
+          .cond_blank     (cond_blank[gi]),
+          .unit_req_valid (unit_req_valid),
+          .unit_req_sel   (unit_req_sel),
+          .unit_req_write (unit_req_write),
+          .unit_req_addr  (unit_req_addr),
+          .unit_req_wdata (unit_req_wdata),
+          .blank_rsp_valid(blank_rsp_valid[gi]),
+          .blank_rsp_err  (blank_rsp_err[gi]),
+          .blank_rsp_rdata(blank_rsp_rdata[32*gi+:32]),
+          .blank_out_i    (blank_out_i[CS_W*gi+:CS_W]),
+          .blank_out_q    (blank_out_q[CS_W*gi+:CS_W]),
+          .blank_out_flag (blank_out_flag[gi]),
+          .blank_ev_sat   (blank_ev_sat[gi])
+      );
+
+      if (NOTCH_EN != 0) begin : g_notch
+        jnd_notch #(
+            .INPUT(gi)
+        ) u_notch (
+            .clk            (clk),
+            .rst_n          (rst_sync_n),
+            .tb_tick        (tb_tick),
+            .blank_out_i    (blank_out_i[CS_W*gi+:CS_W]),
+            .blank_out_q    (blank_out_q[CS_W*gi+:CS_W]),
+            .blank_out_flag (blank_out_flag[gi]),
+            .unit_req_valid (unit_req_valid),
+            .unit_req_sel   (unit_req_sel),
+            .unit_req_write (unit_req_write),
+            .unit_req_addr  (unit_req_addr),
+            .unit_req_wdata (unit_req_wdata),
+            .notch_rsp_valid(notch_rsp_valid[gi]),
+            .notch_rsp_err  (notch_rsp_err[gi]),
+            .notch_rsp_rdata(notch_rsp_rdata[32*gi+:32]),
+            .notch_out_i    (front_i[CS_W*gi+:CS_W]),
+            .notch_out_q    (front_q[CS_W*gi+:CS_W]),
+            .notch_out_flag (front_blank[gi])
+        );
+      end else begin : g_notch_delay
+        // Same latency as the two notch sections, one sample each, loaded
+        // in the last phase so that the output changes on the tick
+        reg     [2*CS_W:0] delay_q[0:NOTCH_DELAY-1];
+        integer            stage;
+
+        always @(posedge clk or negedge rst_sync_n) begin
+          if (!rst_sync_n) begin
+            for (stage = 0; stage < NOTCH_DELAY; stage = stage + 1) begin
+              delay_q[stage] <= {1'b1, {(2 * CS_W) {1'b0}}};
+            end
+          end else if (tb_phase == SAMPLE_LAST_PHASE) begin
+            delay_q[0] <= {
+              blank_out_flag[gi], blank_out_i[CS_W*gi+:CS_W], blank_out_q[CS_W*gi+:CS_W]
+            };
+            for (stage = 1; stage < NOTCH_DELAY; stage = stage + 1) begin
+              delay_q[stage] <= delay_q[stage-1];
+            end
+          end
+        end
+
+        assign {front_blank[gi], front_i[CS_W*gi+:CS_W], front_q[CS_W*gi+:CS_W]} = delay_q[NOTCH_DELAY-1];
+        assign notch_rsp_valid[gi] = 1'b0;
+        assign notch_rsp_err[gi] = 1'b0;
+        assign notch_rsp_rdata[32*gi+:32] = 32'd0;
+      end
     end
   endgenerate
+
+  // Offsets 0x80 to 0xFF of the blanker and notch windows belong to no input
+  reg     unit_spare_q;
+  integer unit;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      unit_spare_q <= 1'b0;
+    end else begin
+      unit_spare_q <= unit_req_valid && unit_req_addr[UNIT_ADDR_W-1] &&
+          (unit_req_sel == UNIT_SEL_BLANKER || (unit_req_sel == UNIT_SEL_NOTCH && NOTCH_EN != 0));
+    end
+  end
+
+  always @(*) begin
+    unit_rsp_valid = unit_spare_q | mon_rsp_valid | acq_rsp_valid;
+    unit_rsp_err   = unit_spare_q | mon_rsp_err | acq_rsp_err;
+    unit_rsp_rdata = mon_rsp_rdata | acq_rsp_rdata;
+    for (unit = 0; unit < NUM_INPUTS; unit = unit + 1) begin
+      unit_rsp_valid = unit_rsp_valid | blank_rsp_valid[unit] | notch_rsp_valid[unit];
+      unit_rsp_err = unit_rsp_err | blank_rsp_err[unit] | notch_rsp_err[unit];
+      unit_rsp_rdata = unit_rsp_rdata | blank_rsp_rdata[32*unit+:32] | notch_rsp_rdata[32*unit+:32];
+    end
+  end
 
   // Host-side buses to the engines
   wire                                ctx_wr_valid;
@@ -205,10 +341,10 @@ module jnd_top #(
   // issue bound, and the checker asserts that it never fires.
   wire [             NUM_ENGINES-1:0] eng_mbox_overrun;
 
-  // Codeless taps and dump spacing events, unused until the codeless monitor and
-  // the host's spacing counter are connected
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NUM_ENGINES-1:0] eng_spacing;
+
+  // Codeless taps, read only by the codeless monitor, which a build can leave out
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NUM_ENGINES-1:0] eng_tap_valid;
   wire [      SLOT_W*NUM_ENGINES-1:0] eng_tap_slot;
   wire [       TAP_W*NUM_ENGINES-1:0] eng_tap_data;
@@ -258,9 +394,9 @@ module jnd_top #(
           .tb_tick           (tb_tick),
           .tb_sample_count   (tb_sample_count),
           .tb_epoch          (tb_epoch),
-          .cond_i            (cond_i),
-          .cond_q            (cond_q),
-          .cond_blank        (cond_blank),
+          .cond_i            (front_i),
+          .cond_q            (front_q),
+          .cond_blank        (front_blank),
           .ctx_wr_valid      (ctx_wr_valid),
           .ctx_wr_ch         (ctx_wr_ch),
           .ctx_wr_word       (ctx_wr_word),
@@ -384,10 +520,13 @@ module jnd_top #(
   wire                    host_sc_ready;
   wire                    host_sc_rsp_valid;
   wire [SCODE_WORD_W-1:0] host_sc_rdata;
-  // Invalidates the acquisition code-FFT cache once acquisition is built
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                    mc_host_write_event;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    acq_mc_req_valid;
+  wire [MCODE_ADDR_W-1:0] acq_mc_req_addr;
+  wire [             4:0] acq_mc_req_tag;
+  wire                    acq_mc_req_ready;
+  wire                    acq_mc_rsp_valid;
+  wire [MCODE_WORD_W-1:0] acq_mc_rsp_data;
 
   jnd_code_ram #(
       .NUM_ENGINES(NUM_ENGINES)
@@ -427,6 +566,12 @@ module jnd_top #(
       .host_sc_ready      (host_sc_ready),
       .host_sc_rsp_valid  (host_sc_rsp_valid),
       .host_sc_rdata      (host_sc_rdata),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (acq_mc_req_tag),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
       .mc_host_write_event(mc_host_write_event)
   );
 
@@ -514,29 +659,105 @@ module jnd_top #(
   wire                     dma_q_full_event;
   wire                     dma_axi_error;
 
-  // Units that join the host's register bus, handoff port and events, tied
-  // off until they land. The notch and the codeless monitor are reported absent
-  // whatever the build parameters ask for until then.
-  localparam integer NOTCH_BUILT = 0;
-  localparam integer CODELESS_BUILT = 0;
+  wire                     host_ho_done;
+  wire [  HO_RESULT_W-1:0] host_ho_result;
 
-  // Outputs toward those units, read by nobody yet
+  // Acquisition engine
+  jnd_acq #(
+      .LOG2N_MAX(ACQ_LOG2N_MAX)
+  ) u_acq (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .tb_tick            (tb_tick),
+      .tb_sample_count    (tb_sample_count),
+      .cond_i             (front_i),
+      .cond_q             (front_q),
+      .cond_blank         (front_blank),
+      .unit_req_valid     (unit_req_valid),
+      .unit_req_sel       (unit_req_sel),
+      .unit_req_write     (unit_req_write),
+      .unit_req_addr      (unit_req_addr),
+      .unit_req_wdata     (unit_req_wdata),
+      .acq_rsp_valid      (acq_rsp_valid),
+      .acq_rsp_err        (acq_rsp_err),
+      .acq_rsp_rdata      (acq_rsp_rdata),
+      .acq_ho_valid       (acq_ho_valid),
+      .acq_ho_ch          (acq_ho_ch),
+      .acq_ho_words       (acq_ho_words),
+      .host_ho_done       (host_ho_done),
+      .host_ho_result     (host_ho_result),
+      .acq_mc_req_valid   (acq_mc_req_valid),
+      .acq_mc_req_addr    (acq_mc_req_addr),
+      .acq_mc_req_tag     (acq_mc_req_tag),
+      .acq_mc_req_ready   (acq_mc_req_ready),
+      .acq_mc_rsp_valid   (acq_mc_rsp_valid),
+      .acq_mc_rsp_data    (acq_mc_rsp_data),
+      .mc_host_write_event(mc_host_write_event),
+      .acq_valid          (acq_valid),
+      .acq_data           (acq_data)
+  );
+
+
+  // Codeless monitor
+  wire                     mon_sym_valid;
+  wire [            127:0] mon_sym_data;
+  // Read only by the monitor, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   unit_req_valid;
-  wire [ UNIT_SEL_W-1:0] unit_req_sel;
-  wire                   unit_req_write;
-  wire [            7:0] unit_req_addr;
-  wire [           31:0] unit_req_wdata;
-  wire                   host_ho_done;
-  wire [HO_RESULT_W-1:0] host_ho_result;
+  wire                     mon_sym_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                     mon_ev_alarm;
+
+  generate
+    if (CODELESS_EN != 0) begin : g_codeless
+      jnd_codeless #(
+          .NUM_ENGINES(NUM_ENGINES)
+      ) u_codeless (
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .tb_tick          (tb_tick),
+          .tb_sample_count  (tb_sample_count),
+          .cond_i           (front_i),
+          .cond_q           (front_q),
+          .cond_blank       (front_blank),
+          .eng_tap_valid    (eng_tap_valid),
+          .eng_tap_slot     (eng_tap_slot),
+          .eng_tap_data     (eng_tap_data),
+          .loop_lock_loss   (loop_lock_loss),
+          .loop_lock_loss_ch(loop_lock_loss_ch),
+          .unit_req_valid   (unit_req_valid),
+          .unit_req_sel     (unit_req_sel),
+          .unit_req_write   (unit_req_write),
+          .unit_req_addr    (unit_req_addr),
+          .unit_req_wdata   (unit_req_wdata),
+          .mon_rsp_valid    (mon_rsp_valid),
+          .mon_rsp_err      (mon_rsp_err),
+          .mon_rsp_rdata    (mon_rsp_rdata),
+          .mon_sym_valid    (mon_sym_valid),
+          .mon_sym_data     (mon_sym_data),
+          .mon_sym_ready    (mon_sym_ready),
+          .mon_ev_alarm     (mon_ev_alarm)
+      );
+    end else begin : g_no_codeless
+      assign mon_rsp_valid = 1'b0;
+      assign mon_rsp_err   = 1'b0;
+      assign mon_rsp_rdata = 32'd0;
+      assign mon_sym_valid = 1'b0;
+      assign mon_sym_data  = 128'd0;
+      assign mon_ev_alarm  = 1'b0;
+    end
+  endgenerate
+
+  // Monitor record entries join the symbol push; the loop's symbols go first
+  wire         dma_sym_valid = sym_valid || mon_sym_valid;
+  wire [127:0] dma_sym_data = sym_valid ? sym_data : mon_sym_data;
+  assign mon_sym_ready = !sym_valid;
 
   jnd_host #(
       .NUM_ENGINES  (NUM_ENGINES),
-      .ACQ_EN       (0),
-      .BLANKER_EN   (0),
-      .NOTCH_EN     ((NOTCH_EN != 0 && NOTCH_BUILT != 0) ? 1 : 0),
-      .CODELESS_EN  ((CODELESS_EN != 0 && CODELESS_BUILT != 0) ? 1 : 0),
+      .ACQ_EN       (1),
+      .BLANKER_EN   (1),
+      .NOTCH_EN     (NOTCH_EN),
+      .CODELESS_EN  (CODELESS_EN),
       .ACQ_LOG2N_MAX(ACQ_LOG2N_MAX)
   ) u_host (
       .clk               (clk),
@@ -612,7 +833,7 @@ module jnd_top #(
       .eng_late          (eng_late),
       .eng_stale         (eng_stale),
       .eng_sat           (eng_sat),
-      .eng_spacing       ({NUM_ENGINES{1'b0}}),
+      .eng_spacing       (eng_spacing),
       .host_mc_valid     (host_mc_valid),
       .host_mc_write     (host_mc_write),
       .host_mc_addr      (host_mc_addr),
@@ -643,17 +864,17 @@ module jnd_top #(
       .unit_req_write    (unit_req_write),
       .unit_req_addr     (unit_req_addr),
       .unit_req_wdata    (unit_req_wdata),
-      .unit_rsp_valid    (1'b0),
-      .unit_rsp_err      (1'b0),
-      .unit_rsp_rdata    (32'd0),
-      .acq_ho_valid      (1'b0),
-      .acq_ho_ch         ({CHANNEL_W{1'b0}}),
-      .acq_ho_words      (768'd0),
+      .unit_rsp_valid    (unit_rsp_valid),
+      .unit_rsp_err      (unit_rsp_err),
+      .unit_rsp_rdata    (unit_rsp_rdata),
+      .acq_ho_valid      (acq_ho_valid),
+      .acq_ho_ch         (acq_ho_ch),
+      .acq_ho_words      (acq_ho_words),
       .host_ho_done      (host_ho_done),
       .host_ho_result    (host_ho_result),
       .meas_drop         (meas_drop),
-      .blank_ev_sat      (4'd0),
-      .mon_ev_alarm      (1'b0),
+      .blank_ev_sat      (blank_ev_sat),
+      .mon_ev_alarm      (mon_ev_alarm),
       .host_q_base       (host_q_base),
       .host_q_size       (host_q_size),
       .host_q_read_idx   (host_q_read_idx),
@@ -668,7 +889,7 @@ module jnd_top #(
       .dma_axi_error     (dma_axi_error)
   );
 
-  // DMA; the acquisition queue has its FIFO, and no producer until acquisition lands
+  // DMA
   jnd_dma #(
       .ACQ_STORAGE(1)
   ) u_dma (
@@ -678,10 +899,10 @@ module jnd_top #(
       .meas_data       (meas_data),
       .meas_last       (meas_last),
       .meas_ready      (meas_ready),
-      .sym_valid       (sym_valid),
-      .sym_data        (sym_data),
-      .acq_valid       (1'b0),
-      .acq_data        (256'd0),
+      .sym_valid       (dma_sym_valid),
+      .sym_data        (dma_sym_data),
+      .acq_valid       (acq_valid),
+      .acq_data        (acq_data),
       .host_q_base     (host_q_base),
       .host_q_size     (host_q_size),
       .host_q_read_idx (host_q_read_idx),

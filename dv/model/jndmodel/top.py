@@ -12,14 +12,20 @@ import os
 
 import numpy as np
 
-from . import defs, regs
+from . import acqrun, defs, regs
+from .codeless import Monitor, check_reads, monitor_writes
 from .codes import CodeCache, CodeMemory, TimedMemory
-from .cond import CondSamples, CondSetting, FeInput, condition, read_fe
-from .engine import ChannelSim, Command
+from .blanker import BlankerWrite
+from .cond import CondSamples, CondSetting, FeInput, condition, front_chain, read_fe
+from .engine import ChannelSim, Command, TapRecord
 from .hostreads import ReadModel
-from .meas import RecordSet
+from .meas import RecordSet, RingStream
+from .notch import NotchWrite
 
 COND_APPLY_DELAY = 2
+FRONT_APPLY_DELAY = 2
+# Samples by which the strobe status and its events may follow the strobe
+STROBE_STATUS_LAG = 6
 EPOCH_ARM_DELAY = 2
 EPOCH_PAST_LEAD = 24
 EPOCH_PERIOD_MIN = 4096
@@ -103,6 +109,13 @@ class SegmentResult:
     problems: list = field(default_factory=list)
     notes: list = field(default_factory=list)
     epoch_samples: list = field(default_factory=list)
+    samples: object = None
+    traces: list = field(default_factory=list)
+    host: object = None
+    monitor: object = None
+    acq: object = None
+    acq_compared: int = 0
+    acq_figures: list = field(default_factory=list)
 
 
 @dataclass
@@ -124,6 +137,8 @@ class HostState:
         self.scode_hi = 0
         self.cond = [[CondSetting(0)] for _ in range(defs.NUM_INPUTS)]
         self.cond_ctrl = [0] * defs.NUM_INPUTS
+        self.blanker_writes = [[] for _ in range(defs.NUM_INPUTS)]
+        self.notch_writes = [[] for _ in range(defs.NUM_INPUTS)]
         self.nco_rate = [0] * defs.NUM_INPUTS
         self.epoch_start = 0
         self.epoch_period = 0
@@ -173,6 +188,16 @@ class HostState:
             elif addr == regs.cond(k, regs.COND_NCO_RATE):
                 self.nco_rate[k] = _merge(self.nco_rate[k], data, access.strb)
                 self.cond[k].append(CondSetting(m + COND_APPLY_DELAY, self.cond_ctrl[k], self.nco_rate[k]))
+        slice_offset = addr % regs.BLANK_STRIDE
+        if full and regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.NUM_INPUTS:
+            k = (addr - regs.BLANKER_WINDOW) // regs.BLANK_STRIDE
+            self.blanker_writes[k].append(BlankerWrite(m + FRONT_APPLY_DELAY, slice_offset, data))
+        elif full and regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.NUM_INPUTS:
+            k = (addr - regs.NOTCH_WINDOW) // regs.NOTCH_STRIDE
+            if slice_offset < regs.NOTCH_SECTION_STRIDE * defs.NOTCH_SECTIONS:
+                section = slice_offset // regs.NOTCH_SECTION_STRIDE
+                freq = slice_offset % regs.NOTCH_SECTION_STRIDE == regs.NOTCH0_FREQ
+                self.notch_writes[k].append(NotchWrite(m + FRONT_APPLY_DELAY, section, freq, data))
         if addr == regs.REG_MCODE_ADDR:
             self.mcode_addr = data & (defs.MCODE_DEPTH - 1)
         elif addr == regs.REG_MCODE_DATA_HI and full:
@@ -244,10 +269,17 @@ def epoch_schedule(arms, end, notes):
     return sorted(set(samples))
 
 
-def segment_samples(fes, phases, release, end_sample, settings):
-    """Conditioned samples of one reset segment, with each input's lines mapped to its sample periods."""
+def segment_samples(fes, phases, release, end_sample, settings, blanker_writes=None, notch_writes=None, exact=True):
+    """Correlator samples of one reset segment, with each input's lines mapped to its sample periods.
+
+    The conditioning, blanker and notch of every input run from the reset on. exact=False runs
+    the floating-point blanker. Returns the samples, the inputs' lines, their strobe phases and
+    the ChainTrace of every input.
+    """
     per_input = []
     seg_phases = []
+    chains = []
+    traces = []
     for k, fe in enumerate(fes):
         shift = (phases[k] - release) // defs.CLK_PER_SAMPLE
         seg_phases.append((phases[k] - release) % defs.CLK_PER_SAMPLE)
@@ -259,17 +291,33 @@ def segment_samples(fes, phases, release, end_sample, settings):
             sub = FeInput(np.concatenate([np.full(pad, ord("M"), dtype=np.uint8), sub.kind]),
                           np.concatenate([np.zeros(pad, dtype=np.int64), sub.i]),
                           np.concatenate([np.zeros(pad, dtype=np.int64), sub.q]))
-        per_input.append((sub, condition(sub, settings[k], end_sample)))
-    samples = CondSamples.from_conditioned([c for _, c in per_input], end_sample)
-    return samples, [s for s, _ in per_input], seg_phases
+        per_input.append(sub)
+        chain, trace = front_chain(condition(sub, settings[k], end_sample), end_sample,
+                                   blanker_writes[k] if blanker_writes else (), notch_writes[k] if notch_writes else (),
+                                   exact=exact)
+        chains.append(chain)
+        traces.append(trace)
+    return CondSamples.from_chain(chains), per_input, seg_phases, traces
 
 
-def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
-    """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None."""
+def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_blanker=True, bursts=None,
+           acq_stamps=None):
+    """Expected results of a case. loop_factory(channel, profiles) -> loop callable or None.
+
+    exact_blanker=False replaces the bit-accurate blankers by the floating-point reference.
+    bursts (from meas.read_bursts) give the acquisition records, whose stamps the acquisition replay needs.
+    acq_stamps (segment -> {sequence: stamp}) stand in for records that are not in memory.
+    """
     params = read_params(os.path.join(case_dir, "params.txt"))
     total_samples = param_int(params, "samples", 0)
+    run_end = os.path.join(case_dir, "run_end.txt")
+    if os.path.exists(run_end):
+        # a run that stops with its host program ends before the stimulus does
+        with open(run_end) as handle:
+            total_samples = min(total_samples, int(handle.read().split()[0]) // defs.CLK_PER_SAMPLE)
     phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
     engines = num_engines or param_int(params, "num_engines", defs.MAX_ENGINES)
+    codeless = bool(param_int(params, "codeless", 1))
     fes = [read_fe(os.path.join(case_dir, f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
     marks = [float(v) for v in params.get("time_mark", [])]
     segments = read_host_log(host_log or os.path.join(case_dir, "host_log.txt"))
@@ -282,20 +330,83 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None):
             end_sample = max(segment.end_cycle, 0) // defs.CLK_PER_SAMPLE
         else:
             end_sample = max(total_samples - segment.release // defs.CLK_PER_SAMPLE, 0)
-        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory))
+        seg_bursts = [b for b in (bursts or []) if b.segment == number]
+        stamps = (acq_stamps or {}).get(number)
+        results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker,
+                                       codeless, seg_bursts, stamps))
     return Expected(results, params, segments)
 
 
-def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory):
+def acq_records(queue, seg_bursts):
+    """Acquisition records in the queue 2 ring, in write order, and the response cycle of each one's last burst."""
+    if queue.start is None or not queue.size:
+        return [], {}
+    stream = RingStream(queue.base, queue.size, queue.start, acqrun.RECORD_BYTES)
+    cycles = {}
+    for burst in seg_bursts:
+        if stream.contains(burst.addr):
+            before = len(stream.records)
+            stream.push(burst)
+            for offset, _ in stream.records[before:]:
+                cycles[offset] = burst
+    return stream.records, cycles
+
+
+def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result, stamps=None):
+    records, completing = acq_records(host.queues[defs.Q_ACQ], seg_bursts)
+    pushes = [a for a in segment.accesses if a.addr == regs.ACQ_WINDOW + regs.ACQ_PUSH]
+    if not pushes and not records:
+        return None
+    cycles = {offset: burst.aw_cycle for offset, burst in completing.items() if burst.aw_cycle is not None}
+    run = acqrun.AcqReplay(segment.accesses, samples, memory, records, end_sample, num_engines=engines,
+                           stamps=stamps, record_cycles=cycles).run()
+    run.resolve()
+    run.plan_handoffs()
+    result.acq = run
+    return run
+
+
+def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample):
+    """START commands of the handoffs to one channel that the model decides are made."""
+    extra = []
+    if run is None:
+        return extra
+    for attempt in [a for a in run.attempts if a.channel == ch]:
+        probe = ChannelSim(ch, samples, memory, cache, engines)
+        probe.run(min(attempt.hi + 3, end_sample), [c for c, _ in plan] + extra)
+        states = []
+        for when in (attempt.lo, attempt.hi):
+            view = probe.state_at(when)
+            states.append(view[0] if view is not None else None)
+        outcomes = run.decide(attempt, states[0], states[1], probe.exists)
+        seen = acqrun.acq.unpack_record(attempt.pushed.record)["status"] if attempt.pushed.record else None
+        start = outcomes == {defs.ACQ_FOUND} or (defs.ACQ_FOUND in outcomes and seen == defs.ACQ_FOUND)
+        if start:
+            latest = attempt.latest
+            m = latest if attempt.start_sample >= latest + defs.START_LEAD else attempt.lo
+            extra.append(Command(m, defs.CMD_START, attempt.words))
+    return extra
+
+
+def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker=True, codeless=True,
+                    seg_bursts=(), stamps=None):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
+    shadow_reads = []
+    written_at = {}
     for access in segment.accesses:
         if access.cmd in ("R", "RV") and access.resp == "OKAY":
             expected = reads.expect(access, host.shadow)
-            if expected is not None and (access.data ^ expected[0]) & expected[1]:
+            shadow_word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4 <= defs.CTX_RESTART_LAST
+            if regs.CH_BASE <= access.addr < regs.CH_WINDOW_END and shadow_word:
+                # judged once the handoffs are known, since a handoff load rewrites the shadow
+                shadow_reads.append((access, expected, written_at.get(access.addr, -1)))
+            elif expected is not None and (access.data ^ expected[0]) & expected[1]:
                 result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
                                        f"model expects {expected[0]:08x} under mask {expected[1]:08x}")
+        if access.cmd in ("W", "WE") and access.resp == "OKAY":
+            written_at[access.addr] = access.sample
         if access.cmd in ("R", "RV") and access.resp == "OKAY":
             reads.read(access)
         if access.cmd in ("W", "WE"):
@@ -304,21 +415,32 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     result.queues = host.queues
     for access in host.partial_accepted:
         result.problems.append(f"host_log line {access.line}: partial write to CH_CMD answered OKAY")
-    samples, seg_fes, seg_phases = segment_samples(fes, phases, segment.release, end_sample, host.cond)
+    samples, seg_fes, seg_phases, traces = segment_samples(fes, phases, segment.release, end_sample, host.cond,
+                                                           host.blanker_writes, host.notch_writes, exact_blanker)
+    result.samples = samples
+    result.traces = traces
+    result.host = host
     epochs = epoch_schedule(host.epoch_arms, end_sample, result.notes)
     result.epoch_samples = epochs
     cache = CodeCache()
     memory = TimedMemory(host.memory_log)
+    acquisition = _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result,
+                                      stamps)
     captures = {}
     sims = {}
     loops = {}
+    writes, aiding, problems = monitor_writes(segment.accesses, codeless)
+    result.problems.extend(problems)
     for ch in range(defs.NUM_CHANNELS):
         plan = host.commands.get(ch, [])
+        handoffs = _handoff_commands(acquisition, ch, plan, samples, memory, cache, engines, end_sample)
         sim = ChannelSim(ch, samples, memory, cache, engines)
+        if codeless and ch in aiding:
+            sim.tap = TapRecord(end_sample)
         sims[ch] = sim
-        loop = loop_factory(ch, host) if (loop_factory and plan) else None
+        loop = loop_factory(ch, host) if (loop_factory and (plan or handoffs)) else None
         loops[ch] = loop
-        channel_result = sim.run(end_sample, [c for c, _ in plan], (), epochs, loop)
+        channel_result = sim.run(end_sample, [c for c, _ in plan] + handoffs, (), epochs, loop)
         result.channels[ch] = channel_result
         captures[ch] = {c.sample: c for c in channel_result.captures}
         refused = set(id(c) for c in channel_result.refused)
@@ -339,16 +461,40 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
                 result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered OKAY "
                                        f"while the model has a commit or restart pending at sample {access.sample}")
 
+    _check_shadow_reads(shadow_reads, acquisition, sims, result)
+    if acquisition is not None:
+        acquisition.finish()
+        acquisition.check_fifo()
+        acquisition.check_reads()
+        drops = [a.data for a in segment.accesses if a.cmd in ("R", "RV") and a.resp == "OKAY"
+                 and a.addr == regs.queue(defs.Q_ACQ, regs.Q_DROP_COUNT)]
+        result.acq_compared, result.acq_figures = acquisition.compare(end_sample, drops[-1] if drops else 0)
+        result.problems += [f"acquisition: {p}" for p in acquisition.problems]
+        result.notes += [f"acquisition: {n}" for n in acquisition.notes]
+    if codeless:
+        losses = {ch: [event[2] for event in getattr(loops[ch], "events", []) if event[0] == "lock_loss"]
+                  for ch in aiding if loops.get(ch) is not None}
+        taps = {ch: sims[ch].tap for ch in aiding}
+        result.monitor = Monitor(samples, taps, writes, losses, end_sample).run()
+        for text in result.monitor.ambiguous:
+            result.problems.append(f"monitor: {text}; the case must keep such writes apart")
+        result.problems.extend(check_reads(segment.accesses, result.monitor))
+
     # time marks of this segment, in segment cycles
     seg_marks = []
     for mark in marks:
         cycle = math.floor(mark) - segment.release
         if cycle >= 0 and (segment.end_cycle is None or math.floor(mark) < segment.end_cycle + segment.release):
             seg_marks.append(cycle)
-    _check_channel_reads(segment, sims, result)
+    windows = {}
+    if acquisition is not None:
+        for attempt in acquisition.attempts:
+            windows.setdefault(attempt.channel, []).append((attempt.lo, attempt.latest))
+    _check_channel_reads(segment, sims, result, windows)
     _check_counter_reads(segment, sims, loops, result)
-    _check_interrupt_reads(segment, sims, loops, seg_fes, marks, result)
+    _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result)
     _check_input_reads(segment, seg_fes, seg_phases, marks, result)
+    _check_front_reads(segment, traces, result)
     for seq, epoch in enumerate(epochs):
         taken = [c for c in seg_marks if c + 4 <= epoch * defs.CLK_PER_SAMPLE]
         close = [c for c in seg_marks if abs(c + 4 - epoch * defs.CLK_PER_SAMPLE) <= 2]
@@ -363,8 +509,39 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     return result
 
 
-def _check_channel_reads(segment, sims, result):
-    """STATE and STATUS words and REFUSED_COUNT against the channels' own timelines."""
+def _check_shadow_reads(shadow_reads, acquisition, sims, result):
+    """Shadow reads against the host's writes, or the words of a handoff load that wrote the shadow later.
+
+    A load writes the shadow when it starts the channel or when the engine refuses its START; a busy
+    target and a channel that the build does not have keep their shadow.
+    """
+    loads = {}
+    if acquisition is not None:
+        acquisition.finish()
+        for attempt in acquisition.attempts:
+            status = attempt.pushed.status
+            if status == defs.ACQ_FOUND or (status == defs.ACQ_REFUSED and sims[attempt.channel].exists):
+                loads.setdefault(attempt.channel, []).append(attempt)
+    for access, expected, last_write in shadow_reads:
+        ch = (access.addr - regs.CH_BASE) // regs.CH_STRIDE
+        word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4
+        value, mask = expected if expected is not None else (0, 0)
+        judged = True
+        for attempt in loads.get(ch, []):
+            if attempt.lo - 1 <= access.sample <= attempt.latest + 1:
+                judged = False
+            elif access.sample > attempt.latest + 1 and last_write < attempt.lo:
+                value, mask = attempt.words[word], 0xFFFFFFFF
+        if judged and (access.data ^ value) & mask:
+            result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:08x}, "
+                                   f"model expects {value:08x} under mask {mask:08x}")
+
+
+def _check_channel_reads(segment, sims, result, handoff_windows=None):
+    """STATE and STATUS words and REFUSED_COUNT against the channels' own timelines.
+
+    A read inside the window in which a handoff may load the channel is not judged.
+    """
     refused_before = 0
     refused_ids = set()
     for sim in sims.values():
@@ -392,6 +569,8 @@ def _check_channel_reads(segment, sims, result):
         ch = (access.addr - regs.CH_BASE) // regs.CH_STRIDE
         word = (access.addr - regs.CH_BASE) % regs.CH_STRIDE // 4
         if word not in (defs.CTX_STATE, defs.CTX_STATUS):
+            continue
+        if any(lo - 1 <= access.sample <= hi + 1 for lo, hi in (handoff_windows or {}).get(ch, [])):
             continue
         view = sims[ch].state_at(access.sample)
         if view is None:
@@ -431,8 +610,8 @@ def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
             first = int(strobed.argmax()) if strobed.any() else len(fe.kind)
             after = (fe.kind[:len(fe.kind)] == ord("M")) & (_indices(len(fe.kind)) > first)
             doubles = (fe.kind == ord("D")) & (_indices(len(fe.kind)) >= first)
-            # the strobe status may be kept anywhere along the FE_DELAY pipeline, so allow that much lag
-            lag = defs.FE_DELAY + 2
+            # the strobe status may be kept anywhere along the conditioning's pipeline
+            lag = STROBE_STATUS_LAG
             if access.addr == regs.cond(k, regs.COND_STROBE):
                 if first < s - lag:
                     expected = ((1 << regs.STROBE_SEEN) | seg_phases[k],) * 2
@@ -450,6 +629,46 @@ def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
         if not ok:
             result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {value} at sample {s}, "
                                    f"model expects {lo}" + (f" to {hi}" if hi != lo else ""))
+
+
+# A unit read is answered within a few cycles, so the state it returns is one of these periods
+FRONT_READ_SPAN = 4
+
+
+def _front_state(traces, addr):
+    """(per-period values, value before period 0, periods a read may run ahead) of a state register, or None."""
+    if regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.NUM_INPUTS:
+        trace = traces[(addr - regs.BLANKER_WINDOW) // regs.BLANK_STRIDE].blanker
+        offset = addr % regs.BLANK_STRIDE
+        values = {regs.BLANK_FLOOR: trace.floor, regs.BLANK_COUNT: trace.count, regs.BLANK_DUTY: trace.duty,
+                  regs.BLANK_DUTY_SEQ: trace.duty_seq, regs.BLANK_STATUS: trace.training}.get(offset)
+        return None if values is None else (values, 0, 0)
+    if regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.NUM_INPUTS:
+        offset = addr % regs.NOTCH_STRIDE
+        freqs = traces[(addr - regs.NOTCH_WINDOW) // regs.NOTCH_STRIDE].notch_freqs
+        if offset in (regs.NOTCH0_FREQ, regs.NOTCH1_FREQ):
+            # F of the next period is already fixed, so a read may show it
+            return freqs[offset // regs.NOTCH_SECTION_STRIDE], 0, 1
+    return None
+
+
+def _check_front_reads(segment, traces, result):
+    """Blanker and notch state reads: a value the state held in the periods around the answer."""
+    for access in segment.accesses:
+        if access.cmd not in ("R", "RV") or access.resp != "OKAY":
+            continue
+        state = _front_state(traces, access.addr)
+        if state is None:
+            continue
+        values, initial, ahead = state
+        last = min(access.sample + ahead, len(values) - 1)
+        first = access.sample - FRONT_READ_SPAN
+        allowed = {int(v) & 0xFFFFFFFF for v in values[max(first, 0):last + 1]}
+        allowed.add(int(values[first - 1]) & 0xFFFFFFFF if first >= 1 else initial)
+        if access.data not in allowed:
+            shown = ", ".join(f"{v:#x}" for v in sorted(allowed)[:6])
+            result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {access.data:#x} at "
+                                   f"sample {access.sample}, model allows {shown}")
 
 
 def _indices(count):
@@ -485,10 +704,10 @@ def _check_counter_reads(segment, sims, loops, result):
                                    f"{s}, model expects {lo}" + (f" to {hi}" if hi != lo else ""))
 
 
-def _interrupt_events(segment, sims, loops, seg_fes, marks):
+def _interrupt_events(segment, sims, loops, seg_fes, marks, traces):
     """Per INT_STATUS bit that the model follows: (event samples, samples the event may lag)."""
     events = {}
-    lag = defs.FE_DELAY + 2
+    lag = STROBE_STATUS_LAG
     miss, double = [], []
     for fe in seg_fes:
         strobed = fe.kind != ord("M")
@@ -509,12 +728,13 @@ def _interrupt_events(segment, sims, loops, seg_fes, marks):
     tmarks = [(math.floor(m) - segment.release + 3) // defs.CLK_PER_SAMPLE for m in marks
               if math.floor(m) >= segment.release]
     events[regs.INT_TIME_MARK] = (tmarks, 1)
+    events[regs.INT_BLANK_SATURATION] = (sorted(t for trace in traces for t in trace.blanker.saturation_events), 2)
     return events
 
 
-def _check_interrupt_reads(segment, sims, loops, seg_fes, marks, result):
+def _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result):
     """INT_STATUS bits of events on the sample grid, where no event or clear lies close to the read."""
-    events = _interrupt_events(segment, sims, loops, seg_fes, marks)
+    events = _interrupt_events(segment, sims, loops, seg_fes, marks, traces)
     cleared = {bit: -10 for bit in events}
     for access in segment.accesses:
         if access.resp != "OKAY" or access.addr != regs.REG_INT_STATUS:
