@@ -40,7 +40,7 @@ module tb_dump_probe #(
 
   // Logged with the front-end cycle, so the checker can find the reset period
   always @(negedge clk) begin
-    if (rst_n && valid_pipe[READ_LATENCY-1]) begin
+    if (rst_n && reset_applied && valid_pipe[READ_LATENCY-1]) begin
       $fwrite(dump_file, "%0d %0d %h\n", tb_top.abs_cycle, channel_pipe[READ_LATENCY-1], rd_data);
       $fflush(dump_file);
     end
