@@ -42,7 +42,7 @@ exist yet says so.
      - An armed channel counted as idle, so a second handoff or a host start overwrote it.
      - medium
      - Idle, armed and active states. Armed is busy, and host shadow writes during a handoff load answer SLVERR.
-     - ``engine_start_lead``, ``top_channel_commands`` for the host side. At the acquisition unit, ``acq_unit_regs`` checks that a busy or refused target is reported in the record. A handoff through the host at the top level has not been run yet.
+     - ``engine_start_lead``, ``top_channel_commands`` for the host side. At the acquisition unit, ``acq_unit_regs`` checks that a busy or refused target is reported in the record, and ``top_acq_dr5`` hands off through the host to an idle, an armed and an active channel and inside the lead, with host commands to the armed channel answered SLVERR.
    * - DR-6
      - Strobe phases changed at every reset without trace.
      - medium
@@ -67,7 +67,7 @@ exist yet says so.
      - One N-word buffer could not give the second peak of an early winning cell.
      - medium
      - Per-cell peak and a rerun of the winning cell.
-     - ``acq_unit_search`` (the winner is the second cell of fourteen, and its peak and second peak match NumPy within 0.5 dB). Not yet run at the top level.
+     - ``acq_unit_search`` (the winner is the second cell of fourteen, and its peak and second peak match NumPy within 0.5 dB) and ``top_acq_dr10`` (an 8k search whose winner is the first cell, with a second peak well below the last cell's peak).
    * - DR-11
      - The jitter test's own sampling error was about 8% of a 15% window.
      - medium
@@ -77,7 +77,7 @@ exist yet says so.
      - The code-FFT cache stayed valid after the memory-code RAM was rewritten.
      - low
      - Any host write to the memory-code RAM invalidates the cache.
-     - ``acq_unit_cache`` (a code-RAM write between two requests for one memory code forces a new transform, whose surface matches the new code). Not yet run at the top level.
+     - ``acq_unit_cache`` (a code-RAM write between two requests for one memory code forces a new transform, whose surface matches the new code) and ``top_acq_dr12`` (the same through the host, then a cache hit, then a transform after the cache is emptied).
    * - DR-13
      - A channel that never dumps could never be reprogrammed.
      - low
@@ -92,7 +92,7 @@ exist yet says so.
      - A 32,768-point acquisition of L5-I whose snapshot starts halfway through secondary chip 5 has a reversal in the middle of every segment. The true peak cancels and side peaks about 740 Hz away pass the test.
      - high
      - Each segment spans two primary periods with the replica zero-padded over the second, only one period of lags is searched, and segments step by one period.
-     - Built as specified. The L5-I case at 32,768 points has not been run on the engine yet (it needs the engine in the top).
+     - ``top_acq_dr15_32k`` (L5-I with its 10-chip secondary code and the snapshot starting halfway through secondary chip 5: the true Doppler and lag are found, while one-period segments on the same points pick another cell, 9.1 dB lower in the model).
    * - DR-16
      - A two-quadrant PLL that locked at 180 degrees reads about plus or minus pi after wipe-on, and the loop is kicked half a cycle as integration lengthens.
      - high
