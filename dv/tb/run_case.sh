@@ -9,7 +9,7 @@ cd "$root"
 build="$(realpath -m "${BUILD:-build}")"
 rtl="$(realpath -m "${RTL_DIR:-rtl}")"
 run_name="$name${seed:+_$seed}"
-[ "${SIM:-poppy}" = verilator ] && run_name="${run_name}_verilator"
+[ "${SIM:-}" = verilator ] && run_name="${run_name}_verilator"
 case_dir="$build/cases/$run_name"
 
 rm -rf "$case_dir"
