@@ -820,3 +820,599 @@ now also asserts that a write is taken only together with its own answer.
 
 M021 is killed because the loop bench stops on an unknown value in its log,
 not by a compared field. M026 is killed by the watchdog of the DMA bench.
+
+Run times of every test
+-----------------------
+
+The times below are wall-clock seconds of each test in one run of ``make test``
+in a fresh clone, with ``JOBS`` equal to the 8 cores of the machine, so tests
+shared the cores with seven others. The 193 tests took 4719 seconds together,
+added up. The three top-level cases under Verilator failed in that run and are
+now listed as known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Test
+     - Result
+     - Seconds
+   * - ``lib_ram_sp_s1``
+     - pass
+     - 0.8
+   * - ``lib_ram_sp_s2``
+     - pass
+     - 0.7
+   * - ``lib_ram_1r1w_s1``
+     - pass
+     - 0.5
+   * - ``lib_ram_1r1w_s2``
+     - pass
+     - 0.5
+   * - ``lib_sync_s1``
+     - pass
+     - 0.1
+   * - ``lib_shape_errors``
+     - pass
+     - 0.3
+   * - ``model_selftest``
+     - pass
+     - 67.0
+   * - ``loop_sched``
+     - pass
+     - 2.6
+   * - ``loop_sched_rand``
+     - pass
+     - 2.5
+   * - ``loop_sync``
+     - pass
+     - 8.3
+   * - ``loop_cases``
+     - pass
+     - 3.9
+   * - ``loop_jitter``
+     - pass
+     - 17.0
+   * - ``front_timebase_s1``
+     - pass
+     - 0.9
+   * - ``front_timebase_s2``
+     - pass
+     - 0.7
+   * - ``front_cond_s1``
+     - pass
+     - 0.7
+   * - ``front_cond_s2``
+     - pass
+     - 0.4
+   * - ``front_meas_s1``
+     - pass
+     - 0.4
+   * - ``front_meas_s2``
+     - pass
+     - 0.6
+   * - ``front_timebase_random``
+     - pass
+     - 1.0
+   * - ``front_cond_random``
+     - pass
+     - 1.0
+   * - ``front_meas_random``
+     - pass
+     - 0.3
+   * - ``front_cond_model``
+     - pass
+     - 1.3
+   * - ``front_blanker_pulses_s1``
+     - pass
+     - 2.8
+   * - ``front_blanker_pulses_s2``
+     - pass
+     - 3.1
+   * - ``front_blanker_mid_pulse_write``
+     - pass
+     - 3.0
+   * - ``front_blanker_reset_mid_pulse``
+     - pass
+     - 2.4
+   * - ``front_blanker_random_s1``
+     - pass
+     - 2.8
+   * - ``front_blanker_random_s2``
+     - pass
+     - 2.4
+   * - ``front_blanker_random_start``
+     - pass
+     - 1.8
+   * - ``front_blanker_verilator``
+     - pass
+     - 30.0
+   * - ``front_blanker_recover_reset``
+     - pass
+     - 1.7
+   * - ``front_blanker_recover_step``
+     - pass
+     - 2.7
+   * - ``front_blanker_recover_shift``
+     - pass
+     - 4.0
+   * - ``front_blanker_dme_recovery_s1``
+     - pass
+     - 17.2
+   * - ``front_blanker_dme_recovery_s2``
+     - pass
+     - 21.6
+   * - ``front_notch_tones``
+     - pass
+     - 3.1
+   * - ``front_notch_settings_s1``
+     - pass
+     - 2.4
+   * - ``front_notch_settings_s2``
+     - pass
+     - 2.7
+   * - ``front_notch_reset``
+     - pass
+     - 2.4
+   * - ``front_notch_full_scale``
+     - pass
+     - 1.9
+   * - ``front_notch_random_start``
+     - pass
+     - 2.0
+   * - ``front_notch_verilator``
+     - pass
+     - 29.9
+   * - ``engine_basic``
+     - pass
+     - 4.9
+   * - ``engine_doppler_wrap``
+     - pass
+     - 4.8
+   * - ``engine_commit_pending_dump``
+     - pass
+     - 4.5
+   * - ``engine_new_prn``
+     - pass
+     - 4.4
+   * - ``engine_stop_zero_rate``
+     - pass
+     - 4.4
+   * - ``engine_start_lead``
+     - pass
+     - 2.9
+   * - ``engine_pilot_in_data``
+     - pass
+     - 4.8
+   * - ``engine_commit_in_data``
+     - pass
+     - 4.7
+   * - ``engine_warm_sec3``
+     - pass
+     - 4.8
+   * - ``engine_updates``
+     - pass
+     - 4.8
+   * - ``engine_update_at_due``
+     - pass
+     - 3.0
+   * - ``engine_reset_traffic``
+     - pass
+     - 4.5
+   * - ``engine_saturation``
+     - pass
+     - 3.4
+   * - ``engine_tap``
+     - pass
+     - 6.4
+   * - ``engine_spacing_short``
+     - pass
+     - 7.4
+   * - ``engine_spacing_long``
+     - pass
+     - 6.0
+   * - ``engine_basic_random_init``
+     - pass
+     - 4.2
+   * - ``engine_basic_verilator``
+     - pass
+     - 57.4
+   * - ``codegen_lfsr_galois``
+     - pass
+     - 11.0
+   * - ``codegen_trunc_two_chip_s1``
+     - pass
+     - 9.1
+   * - ``codegen_trunc_two_chip_s2``
+     - pass
+     - 9.8
+   * - ``codegen_mc_streams``
+     - pass
+     - 15.3
+   * - ``codegen_mc_reload_storm``
+     - pass
+     - 10.0
+   * - ``codegen_load_storm``
+     - pass
+     - 10.9
+   * - ``codegen_reload_running``
+     - pass
+     - 10.6
+   * - ``codegen_start_reload``
+     - pass
+     - 7.0
+   * - ``codegen_start_reload_x``
+     - pass
+     - 5.7
+   * - ``codegen_reset_traffic``
+     - pass
+     - 8.1
+   * - ``codegen_prep_meets_op``
+     - pass
+     - 10.1
+   * - ``host_dma_s1``
+     - pass
+     - 1.0
+   * - ``host_dma_s2_random_start``
+     - pass
+     - 1.2
+   * - ``host_regs_e8_s1``
+     - pass
+     - 0.6
+   * - ``host_regs_e6_s2``
+     - pass
+     - 0.6
+   * - ``host_regs_e8_s3_random_start``
+     - pass
+     - 0.7
+   * - ``host_regs_units_e8_s4``
+     - pass
+     - 0.6
+   * - ``codeless_basic``
+     - pass
+     - 13.7
+   * - ``codeless_long``
+     - pass
+     - 11.2
+   * - ``codeless_spoof_absent``
+     - pass
+     - 13.2
+   * - ``codeless_spoof_echo``
+     - pass
+     - 11.8
+   * - ``codeless_aiding_events``
+     - pass
+     - 17.8
+   * - ``codeless_reset``
+     - pass
+     - 11.1
+   * - ``codeless_saturation``
+     - pass
+     - 21.9
+   * - ``codeless_end_writes``
+     - pass
+     - 11.6
+   * - ``codeless_basic_random_init``
+     - pass
+     - 14.5
+   * - ``codeless_echo_verilator``
+     - pass
+     - 57.1
+   * - ``top_reg_smoke``
+     - pass
+     - 11.2
+   * - ``top_smoke_random_init``
+     - pass
+     - 11.4
+   * - ``top_caps_units``
+     - pass
+     - 7.0
+   * - ``top_codeless_smoke``
+     - pass
+     - 33.0
+   * - ``top_host_collision``
+     - pass
+     - 8.6
+   * - ``top_random_host_s1``
+     - pass
+     - 18.8
+   * - ``top_random_host_s2``
+     - pass
+     - 18.6
+   * - ``top_random_host_s3``
+     - pass
+     - 18.2
+   * - ``top_random_commands_s1``
+     - pass
+     - 39.5
+   * - ``top_random_commands_s2``
+     - pass
+     - 33.5
+   * - ``top_random_commands_s3``
+     - pass
+     - 34.2
+   * - ``top_reset_traffic``
+     - pass
+     - 17.1
+   * - ``top_strobe_phase_reset``
+     - pass
+     - 18.4
+   * - ``top_strobe_errors``
+     - pass
+     - 15.9
+   * - ``top_cond_stats``
+     - pass
+     - 17.9
+   * - ``top_cond_track``
+     - pass
+     - 30.2
+   * - ``top_time_mark_pps``
+     - pass
+     - 24.1
+   * - ``top_meas_idle``
+     - pass
+     - 20.7
+   * - ``top_epoch_past``
+     - pass
+     - 25.3
+   * - ``top_meas_epoch``
+     - pass
+     - 24.1
+   * - ``top_e5b_track``
+     - pass
+     - 33.7
+   * - ``top_track_random_init``
+     - pass
+     - 22.3
+   * - ``top_strobe_faults_track``
+     - pass
+     - 29.5
+   * - ``top_memory_code``
+     - pass
+     - 29.6
+   * - ``top_boc_taps``
+     - pass
+     - 32.0
+   * - ``top_lock_loss``
+     - pass
+     - 35.0
+   * - ``top_channel_commands``
+     - pass
+     - 32.4
+   * - ``top_collisions``
+     - pass
+     - 29.9
+   * - ``top_commit_locked``
+     - pass
+     - 34.0
+   * - ``top_symbols_warm``
+     - pass
+     - 58.3
+   * - ``top_axi_error``
+     - pass
+     - 19.7
+   * - ``top_queue_backpressure``
+     - pass
+     - 39.8
+   * - ``top_ring_edges``
+     - pass
+     - 32.2
+   * - ``top_mcode_128``
+     - pass
+     - 51.7
+   * - ``top_64ch_epoch``
+     - pass
+     - 47.1
+   * - ``top_64ch_stress``
+     - pass
+     - 93.3
+   * - ``top_dump_nco``
+     - pass
+     - 44.5
+   * - ``top_dump_nco_before``
+     - pass
+     - 53.2
+   * - ``top_epoch_64_dump``
+     - pass
+     - 45.5
+   * - ``top_reset_restart``
+     - pass
+     - 59.7
+   * - ``top_symbols_e5b``
+     - pass
+     - 80.4
+   * - ``top_symbols_l5``
+     - pass
+     - 75.6
+   * - ``top_commit_locked_long``
+     - pass
+     - 90.0
+   * - ``front_cond_first_window``
+     - pass
+     - 11.0
+   * - ``codegen_code_reset``
+     - pass
+     - 0.3
+   * - ``engine_write_during_hold``
+     - pass
+     - 4.0
+   * - ``host_ram_idle_e8_s1``
+     - pass
+     - 1.2
+   * - ``host_dma_s2``
+     - pass
+     - 2.0
+   * - ``fft_fwd_4k``
+     - pass
+     - 5.3
+   * - ``fft_fwd_8k``
+     - pass
+     - 6.1
+   * - ``fft_fwd_16k``
+     - pass
+     - 7.2
+   * - ``fft_fwd_32k``
+     - pass
+     - 11.0
+   * - ``fft_inv_4k``
+     - pass
+     - 3.6
+   * - ``fft_inv_8k``
+     - pass
+     - 4.3
+   * - ``fft_inv_16k``
+     - pass
+     - 7.0
+   * - ``fft_inv_32k``
+     - pass
+     - 11.6
+   * - ``fft_fwd_reset_random_init``
+     - pass
+     - 3.5
+   * - ``fft_inv_reset_random_init``
+     - pass
+     - 3.8
+   * - ``fft_fwd_max12_4k``
+     - pass
+     - 2.3
+   * - ``fft_inv_max12_4k``
+     - pass
+     - 2.8
+   * - ``fft_fwd_max13_reset``
+     - pass
+     - 3.8
+   * - ``fft_inv_max13_reset``
+     - pass
+     - 3.8
+   * - ``fft_fwd_max14_8k``
+     - pass
+     - 3.9
+   * - ``fft_inv_max14_16k``
+     - pass
+     - 5.1
+   * - ``fft_fwd_4k_verilator``
+     - pass
+     - 68.5
+   * - ``fft_checker_probe``
+     - pass
+     - 8.8
+   * - ``acq_unit_search``
+     - pass
+     - 14.8
+   * - ``acq_unit_search_random_init``
+     - pass
+     - 9.6
+   * - ``acq_unit_cache``
+     - pass
+     - 17.7
+   * - ``acq_unit_regs``
+     - pass
+     - 16.6
+   * - ``acq_unit_rotate``
+     - pass
+     - 12.2
+   * - ``acq_unit_16k``
+     - pass
+     - 26.3
+   * - ``acq_unit_32k``
+     - pass
+     - 25.4
+   * - ``top_dme_snr``
+     - pass
+     - 368.2
+   * - ``top_blank_dump_straddle``
+     - pass
+     - 47.8
+   * - ``top_blank_invariant``
+     - pass
+     - 97.3
+   * - ``top_blank_reset_pulse``
+     - pass
+     - 54.8
+   * - ``top_blank_write_pulse``
+     - pass
+     - 53.1
+   * - ``top_blank_recover_reset``
+     - pass
+     - 59.0
+   * - ``top_blank_recover_step``
+     - pass
+     - 74.2
+   * - ``top_notch_track``
+     - pass
+     - 145.1
+   * - ``top_notch_build_e5b``
+     - pass
+     - 40.9
+   * - ``top_notch_build_cond``
+     - pass
+     - 45.2
+   * - ``top_codeless_shape``
+     - pass
+     - 44.6
+   * - ``top_codeless_pullin``
+     - pass
+     - 46.0
+   * - ``top_codeless_spoof``
+     - pass
+     - 42.4
+   * - ``top_codeless_jitter``
+     - pass
+     - 64.3
+   * - ``top_codeless_events``
+     - pass
+     - 43.8
+   * - ``top_codeless_reset``
+     - pass
+     - 41.2
+   * - ``top_codeless_absent_build``
+     - pass
+     - 39.5
+   * - ``top_codeless_aid_switch``
+     - pass
+     - 22.8
+   * - ``top_acq_invalid``
+     - pass
+     - 44.1
+   * - ``top_acq_queue_full``
+     - pass
+     - 29.9
+   * - ``top_acq_abort``
+     - pass
+     - 45.2
+   * - ``top_acq_reset``
+     - pass
+     - 47.7
+   * - ``top_acq_resampler``
+     - pass
+     - 44.3
+   * - ``top_acq_dr10``
+     - pass
+     - 45.8
+   * - ``top_acq_dr12``
+     - pass
+     - 62.3
+   * - ``top_acq_dr5``
+     - pass
+     - 82.7
+   * - ``top_acq_handoff``
+     - pass
+     - 62.2
+   * - ``top_acq_surface_16k``
+     - pass
+     - 53.6
+   * - ``top_acq_dr15_32k``
+     - pass
+     - 70.7
+   * - ``top_acq_random_init``
+     - pass
+     - 25.4
+   * - ``top_reg_smoke_verilator``
+     - fail
+     - 111.3
+   * - ``top_e5b_track_verilator``
+     - fail
+     - 94.0
+   * - ``top_64ch_epoch_verilator``
+     - fail
+     - 84.1
