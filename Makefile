@@ -88,10 +88,10 @@ elab:
 	$(elab_recipe)
 
 # Line and branch coverage: every top-level case and the unit benches, under
-# Verilator. The copies of tests that already run under Verilator are left out,
-# and so is front_cond_first_window, whose 2^27 cycles take longer than its
-# time limit under Verilator.
-COVERAGE_FILTER ?= ^(?!.*_verilator$$)(?!front_cond_first_window$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_)
+# Verilator. Left out are the copies of tests that already run under Verilator,
+# front_cond_first_window, whose 2^27 cycles take longer than its time limit
+# under Verilator, and fft_checker_probe, which breaks the port rules on purpose.
+COVERAGE_FILTER ?= ^(?!.*_verilator$$)(?!front_cond_first_window$$)(?!fft_checker_probe$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_|fft_|acq_|codeless_)
 coverage:
 	$(coverage_recipe)
 
