@@ -116,7 +116,7 @@ The model uses the same files. All are plain text with one item a line.
    * - ``axi_times.txt``
      - ``awaddr awlen bresp aw_cycle last_beat_cycle b_cycle`` per burst in the same order, ``# reset`` at every reset (the first one included) and ``# reset drops ...`` when a reset cut bursts in flight
    * - ``irq_log.txt``, ``pps_log.txt``
-     - ``cycle value`` at every change
+     - ``cycle value`` in cycle 0 after each reset and at every change
    * - ``run_end.txt``
      - the front-end cycle at which the run ended, which the model takes as the end of the stimulus
 
@@ -125,10 +125,58 @@ host program goes on, so a reset can hit an access in flight. ``WAIT s``
 directly followed by ``RESET n`` always puts the new cycle 0 at front-end cycle
 ``8s + 3 + n``, which cases use to align a restart with the signal.
 
+Simulators
+----------
+
+Every test runs in Poppy unless ``SIM=verilator`` is set, in which case the
+same benches run under Verilator through ``tools/sim.sh``. ``make test`` runs
+three top-level cases under Verilator as well (``top_reg_smoke_verilator``,
+``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator``), beside the unit
+bench copies that end in ``_verilator``. Before the blanker and notch were
+merged, the three and ``engine_basic_verilator`` passed in 176 s of wall time
+with their builds, two at a time with one compile job each.
+
+The whole block's C++ takes too long to optimize at Verilator's default level,
+so ``run_case.sh`` asks for a large build. It splits the C++ into small
+functions and compiles it at ``-O0``, except for the code that runs every
+cycle, which gets ``-O1``. That adds about a minute and a half to the build and
+makes the runs about four times faster (``top_e5b_track`` ran in 10 s against
+42 s at ``-O0``). The default build then took 2.5 to 4.5 minutes on 3 cores
+while the machine carried a load of 25 to 45 from other jobs (56 s at ``-O0``
+under a load of 6). All cases of one build variant share one build in
+``$BUILD/sim_top``, named by a hash of its options and sources. Verilator skips
+the build when no source has changed, and runs that share a build wait for it
+under a lock. ``SIM_JOBS`` sets the compile jobs of one build (all cores by
+default).
+
+Verilator is two-state. It starts every flop, memory and testbench variable
+from random values drawn from the run's seed, so a case's ``two_state`` makes
+no difference there, and the checks for unknown values (``$isunknown``) can
+fail only in Poppy. A ``$error`` stops a Verilator run at once, while Poppy
+counts the errors and fails the run at its end.
+
+Two faults of the testbench showed up under Verilator only and were fixed in
+the bench. The first was the reset edge described above. The second was in
+the interrupt and PPS logs, which found the first value after a reset by
+comparing it with an X. A two-state simulator has no X, so the first PPS
+value was missing from the log and ``top_time_mark_pps`` failed. The first
+values are now logged by a flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tree
+     - Top-level cases under Verilator
+   * - Before the blanker, notch, codeless monitor and acquisition engine were merged
+     - All 42 runs passed but ``top_caps_units``, which failed as it did in Poppy because those units were missing. At ``-O0``, two at a time under a load of 15 to 55, a case took 4 to 294 s besides the build. At ``-O1`` with coverage on, two at a time, a case took 2.6 to 120 s, and all 42 runs 1,697 s with the build.
+   * - With them
+     - Every case stops in cycle 1,058 (at 2,425,313 ps), where the front-end checker's ``a_sample_on_tick`` fails on input 1 (on input 2 later in ``top_blank_recover_reset``). The same runs pass in Poppy. We traced the checker's inputs (the blanker's and the front end's samples and flags and the tick) in both simulators and they are the same up to that cycle, so the design behaves the same and the checker is evaluated differently. The failure comes in the same cycle with every seed and with zero initial values, and a longer reset moves it by as many cycles. The three ``_verilator`` cases are in the known issues.
+
 Tests
 -----
 
-The tests below run with ``dv/tb/run_case.sh`` on the shipped file lists,
+The tests below run in Poppy with ``dv/tb/run_case.sh`` on the shipped file lists,
 with the bound checkers. The run times are wall-clock times of one run of the
 whole list, two tests at a time, on a machine that was busy with other jobs
 (load about 22 on 8 cores), so they are upper figures. The 39 runs took 606
@@ -356,6 +404,151 @@ simulation on seed 1 matched the model's records bit for bit.
      - at most 679 cycles (no late update, all applied on dump + 84)
      - ``top_dump_nco``
 
+Line and branch coverage
+------------------------
+
+``make coverage`` measures line and branch coverage under Verilator. It runs
+every top-level case and the unit benches picked by ``COVERAGE_FILTER`` in the
+``Makefile`` with builds that have ``--coverage-line --coverage-user``, and
+each run writes its own data file into ``$BUILD/coverage/data``. The target
+merges them with ``verilator_coverage``, writes annotated sources to
+``$BUILD/coverage/annotated`` and the missed points to
+``$BUILD/coverage/missed.txt``, and prints the summary of
+``dv/coverage/coverage_summary.py``: line and branch coverage per unit and in
+total, with a pass or fail against 90% for each total. It also fails when a
+test fails or an exclusion matches nothing, and it counts the runs that ended
+without writing data (a run that stops on an error writes none). It is not in
+CI yet.
+
+A line point of Verilator is a block of statements, so every arm of an ``if``
+or a ``case`` is one point. Its branch points are the two sides of each
+conditional operator and the implied ``else`` of an ``if`` that has none. A
+continuous assignment has no line point, so a file of instances and
+assignments has no point at all, and the summary names such files. A point
+counts as hit when any run hit it, in any instance or parameter set. Only the
+Verilog files under ``rtl/`` count, one unit per folder, with the front end's
+modules (timebase, conditioning, blanker, notch) counted apart.
+``dv/coverage/exclusions.txt`` lists what is left out, with the reason. Today
+that is only the simulation models of the RAM macros.
+
+Left out of the coverage runs are the copies of tests that already run under
+Verilator, ``fft_checker_probe``, which breaks the FFT's port rules on
+purpose, and ``front_cond_first_window``. Its 2^27 cycles took 124 s of
+simulation under Verilator without coverage, over the test's limit of 120 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Unit
+     - Line, first run
+     - Branch, first run
+     - Line, second run
+     - Branch, second run
+   * - acquisition (``acq``)
+     - not built yet
+     - not built yet
+     - 97.6% (5,317/5,446)
+     - 89.5% (5,512/6,158)
+   * - blanker
+     - not built yet
+     - not built yet
+     - 77.1% (111/144)
+     - 74.1% (243/328)
+   * - code generator (``code``)
+     - 100.0% (73/73)
+     - 93.7% (178/190)
+     - 100.0% (78/78)
+     - 98.4% (179/182)
+   * - codeless monitor
+     - not built yet
+     - not built yet
+     - 99.6% (268/269)
+     - 91.8% (402/438)
+   * - conditioning (``cond``)
+     - 98.6% (68/69)
+     - 100.0% (68/68)
+     - 74.6% (103/138)
+     - 89.7% (122/136)
+   * - engine
+     - 94.2% (583/619)
+     - 96.4% (966/1,002)
+     - 66.2% (410/619)
+     - 70.2% (715/1,018)
+   * - host and DMA (``host``)
+     - 96.4% (581/603)
+     - 95.8% (502/524)
+     - 81.4% (491/603)
+     - 90.3% (473/524)
+   * - wrappers (``lib``)
+     - 100.0% (21/21)
+     - 100.0% (46/46)
+     - 100.0% (35/35)
+     - 98.7% (77/78)
+   * - loop
+     - 91.6% (174/190)
+     - 97.6% (490/502)
+     - 90.8% (177/195)
+     - 97.0% (487/502)
+   * - measurement (``meas``)
+     - 100.0% (8/8)
+     - 100.0% (40/40)
+     - 100.0% (8/8)
+     - 100.0% (40/40)
+   * - notch
+     - not built yet
+     - not built yet
+     - 96.6% (57/59)
+     - 75.9% (85/112)
+   * - timebase
+     - 100.0% (11/11)
+     - 98.0% (96/98)
+     - 100.0% (11/11)
+     - 98.0% (96/98)
+   * - top
+     - 100.0% (3/3)
+     - 100.0% (2/2)
+     - 100.0% (6/6)
+     - 100.0% (6/6)
+   * - total
+     - 95.3% (1,522/1,597)
+     - 96.6% (2,388/2,472)
+     - 92.9% (7,072/7,611)
+     - 87.7% (8,437/9,620)
+
+The first run measured the tree before the blanker, notch, codeless monitor and
+acquisition engine were merged, with every top-level case passing
+(``front_cond_first_window`` was still in it and ran out of time). It took
+3,954 s of wall time with two tests at a time and one compile job each, under
+a load of 15 to 60 from other jobs, most of it in the unit benches' builds.
+The second run measured the tree with those units, on which every top-level
+case stops at the front-end checker, so its figures come from the unit benches
+alone. It took 3,639 s with three tests at a time and one compile job each,
+under a load of 0.3 to 50. Its totals are 92.9% of lines, which passes, and
+87.7% of branches, which fails. Below 90% are the blanker, the conditioning
+and the engine in both measures, the host in lines, and the notch and the
+acquisition engine in branches. The conditioning, engine and host were above
+90% with the top-level cases in the first run, and the blanker and notch have
+top-level cases of their own that did not run, so we expect these figures to
+rise once the top level runs under Verilator again. The acquisition engine's branches were measured on
+its own benches only. Four FFT bench cases failed under Verilator in this run
+(``fft_fwd_reset_random_init``, ``fft_inv_reset_random_init``,
+``fft_fwd_max13_reset`` and ``fft_inv_max13_reset``). After the first drain
+their stimulus runs one cycle later than in Poppy, and the FFT checker's
+``a_flush_between_frames`` fires on the next flush. The bench's drain loop
+reads ``fft_busy`` straight after a rising clock edge, where a simulator may
+see the value from before or after the edge, and we take that to be the
+cause. These cases pass in
+Poppy and are not in ``make test`` under Verilator.
+
+In the first run 41 of the checkers' 45 cover points were hit. The four
+handoff cover points of the host checker were missed because the
+acquisition engine was not in the top. In the second run 70 of 74 were hit.
+Missed were the FFT checker's ``c_gap_in_frame`` and the two points of
+``c_back_to_back``, and the top checker's ``c_epoch_captured``, which only
+the top-level cases reach. The test plan's cover points in the tables above
+are checked by each case's own checks, not counted by this target.
+
 Design review coverage
 ----------------------
 
@@ -440,11 +633,11 @@ Known issues
 
 The known-issues list of the block is kept in ``README.rst``, and the failing
 tests that it names are listed in ``dv/known_issues.txt``. Two points concern
-the testbench alone. No test has run under Verilator with the whole design,
-because its C++ build did not finish within 45 minutes on this machine, so the
-bench was run under Verilator only against a stand-in of the top outside the
-repository. Not covered at the top level are acquisition and handoff, the
-blanker and the notch (not built), secondary and bit sync
+the testbench alone. Under Verilator every top-level case stops at the
+front-end checker (see Simulators), so the top level runs in Poppy only until
+that is resolved, and the coverage figures of the whole block come from the
+tree before the blanker and notch joined it. Not covered at the top level are
+acquisition and handoff, the blanker and the notch (not built), secondary and bit sync
 reached by the loop itself (covered on the loop bench), accumulator saturation
 (covered on the engine bench), the loop debug window, a full symbol FIFO, and
 epochs closer than 4,096 samples.

@@ -10,7 +10,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 
-# Units are the folders of rtl/, except the front end, whose two modules count apart
+# Units are the folders of rtl/, except the front end, whose modules count apart by
+# the first word of their names (jnd_notch_section.v belongs to notch)
 SPLIT_FOLDERS = {"front"}
 
 # Point types that Verilator writes for its own measures. Every other type is a
@@ -65,7 +66,7 @@ def unit_of(path):
     if len(parts) < 3 or parts[0] != "rtl":
         return None
     if parts[1] in SPLIT_FOLDERS:
-        return Path(parts[-1]).stem.removeprefix("jnd_")
+        return Path(parts[-1]).stem.removeprefix("jnd_").split("_")[0]
     return parts[1]
 
 
