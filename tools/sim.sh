@@ -2,6 +2,7 @@
 # Simulation front end used by every bench: sim.sh --top TB --seed N [--two-state SEED] [--large] [--] FILES/OPTIONS...
 # SIM=poppy (default) or SIM=verilator. SIM_JOBS=N limits Verilator's compile jobs,
 # SIM_COVERAGE_DIR=DIR builds with line and user coverage and writes one file per run there.
+# SIM_COVERAGE_BUILD=DIR shares one build per key in DIR, and SIM_BUILD_ONLY=1 only builds.
 set -euo pipefail
 top=tb
 seed=1
@@ -62,14 +63,27 @@ case "${SIM:-poppy}" in
     # One build per set of options and sources. A build takes the lock alone and a
     # run holds it shared, so no binary is replaced under a run. Verilator skips the
     # build when no source has changed.
+    # A coverage run (SIM_COVERAGE_BUILD) builds each key once into one folder and
+    # runs without the lock. Otherwise the next run's build, which waits for the
+    # lock alone, would hold back every run of the bench until the others end.
     key="$(printf '%s\n' "${options[@]}" ${compile_args[@]+"${compile_args[@]}"} | sha1sum | cut -c1-12)"
-    obj="$build/obj_${top}_$key"
+    obj="${SIM_COVERAGE_BUILD:-$build}/obj_${top}_$key"
     mkdir -p "$obj"
     exec 9>"$obj.lock"
     flock 9
-    verilator "${options[@]}" -j "${SIM_JOBS:-$(nproc)}" -Mdir "$obj" ${compile_args[@]+"${compile_args[@]}"} >"$obj.log" 2>&1 ||
-      { cat "$obj.log"; exit 2; }
-    flock -s 9
+    if [ -z "${SIM_COVERAGE_BUILD:-}" ] || [ ! -f "$obj.built" ]; then
+      verilator "${options[@]}" -j "${SIM_JOBS:-$(nproc)}" -Mdir "$obj" ${compile_args[@]+"${compile_args[@]}"} >"$obj.log" 2>&1 ||
+        { cat "$obj.log"; exit 2; }
+      [ -z "${SIM_COVERAGE_BUILD:-}" ] || touch "$obj.built"
+    fi
+    if [ -n "${SIM_COVERAGE_BUILD:-}" ]; then flock -u 9; else flock -s 9; fi
+
+    # The build pass of a coverage run stops here, with an exit code that cuts
+    # the bench script short
+    if [ -n "${SIM_BUILD_ONLY:-}" ]; then
+      echo "sim.sh: built $obj, not run"
+      exit 3
+    fi
     exec "$obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 ${coverage_run[@]+"${coverage_run[@]}"} \
       ${run_args[@]+"${run_args[@]}"}
     ;;

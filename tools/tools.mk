@@ -23,8 +23,10 @@ PNR_TOOL := laypnr
 
 need_tool = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH"; exit 1; }
 
-# Tools that CI runs: lint, the simulator, the elaboration check and the mutant proofs
-CI_TOOLS = verilator slang $(if $(filter verilator,$(SIM)),,$(SIM)) $(SYNTH_TOOL) sby eqy yosys yices-smt2
+# Tools that CI runs: lint, the simulator, the elaboration check, coverage, the
+# proofs and the mutant proofs
+CI_TOOLS = verilator verilator_coverage slang $(if $(filter verilator,$(SIM)),,$(SIM)) $(SYNTH_TOOL) \
+	sby eqy yosys yosys-abc yices-smt2 flock timeout
 
 check_tools:
 	@status=0; for tool in $(CI_TOOLS); do \
@@ -43,43 +45,65 @@ sim_run = poppy sim --timescale $(SIM_TIMESCALE) --top $(2) --seed $(4) $(3) $(5
 else ifeq ($(SIM),verilator)
 # SIM_JOBS limits the compile jobs of one build. SIM_COVERAGE_DIR, when set, adds line
 # and user coverage in a build folder of its own and writes one data file per run there.
+# SIM_COVERAGE_BUILD, set by the coverage target, holds one build per top and sources,
+# made by the first run that needs it and never rebuilt within the coverage run.
+# SIM_BUILD_ONLY stops every bench after its build.
 SIM_JOBS ?= $(shell nproc)
 SIM_COVERAGE_DIR ?=
-sim_object = $(1)/verilator$(if $(SIM_COVERAGE_DIR),_coverage)
-sim_build = ($(call need_tool,verilator) && mkdir -p $(1) $(SIM_COVERAGE_DIR) && verilator --binary --timing --assert \
+SIM_COVERAGE_BUILD ?=
+sim_key = $(shell printf '%s\n' $(1) $(2) | sha1sum | cut -c1-12)
+sim_object = $(if $(SIM_COVERAGE_BUILD),$(SIM_COVERAGE_BUILD)/obj_$(2)_$(call sim_key,$(2),$(3)),$(1)/verilator$(if $(SIM_COVERAGE_DIR),_coverage))
+sim_verilate = verilator --binary --timing --assert \
 	-Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR --timescale $(SIM_TIMESCALE) \
 	$(if $(SIM_COVERAGE_DIR),--coverage-line --coverage-user) -j $(SIM_JOBS) \
-	--x-assign unique --x-initial unique -Mdir $(call sim_object,$(1)) --top-module $(2) -o sim $(3))
-sim_run = $(call sim_object,$(1))/sim +verilator+seed+$(4) +verilator+rand+reset+2 \
-	$(if $(SIM_COVERAGE_DIR),+verilator+coverage+file+$$(mktemp --suffix=.dat -p $(abspath $(SIM_COVERAGE_DIR)) $(2)_XXXXXXXX)) $(5)
+	--x-assign unique --x-initial unique -Mdir $(call sim_object,$(1),$(2),$(3)) --top-module $(2) -o sim $(3)
+sim_build = ($(call need_tool,verilator) && mkdir -p $(1) $(SIM_COVERAGE_DIR) && \
+	$(if $(SIM_COVERAGE_BUILD),mkdir -p $(SIM_COVERAGE_BUILD) && \
+	  (flock 9 && { test -f $(call sim_object,$(1),$(2),$(3)).built || \
+	    { $(call sim_verilate,$(1),$(2),$(3)) && touch $(call sim_object,$(1),$(2),$(3)).built; }; }) \
+	  9>$(call sim_object,$(1),$(2),$(3)).lock,$(call sim_verilate,$(1),$(2),$(3))))
+sim_run = $(if $(SIM_BUILD_ONLY),{ echo "built and not run"; exit 3; },$(call sim_object,$(1),$(2),$(3))/sim \
+	+verilator+seed+$(4) +verilator+rand+reset+2 \
+	$(if $(SIM_COVERAGE_DIR),+verilator+coverage+file+$$(mktemp --suffix=.dat -p $(abspath $(SIM_COVERAGE_DIR)) $(2)_XXXXXXXX)) $(5))
 else
 $(error SIM=$(SIM) is not supported, use poppy or verilator)
 endif
 
 # Line and branch coverage: the tests of COVERAGE_FILTER under Verilator with
-# coverage on, their data merged, annotated sources and the summary per unit
+# coverage on, their data merged, annotated sources and the summary per unit.
+# Every run gets a data folder of its own, and the summary fails a run that
+# passed without writing data.
 COVERAGE_WORK = $(BUILD)/coverage
+COVERAGE_SIM_JOBS ?= $(JOBS)
 define coverage_recipe
 	@$(call need_tool,verilator)
 	@$(call need_tool,verilator_coverage)
-	@rm -rf $(COVERAGE_WORK) && mkdir -p $(COVERAGE_WORK)/data
-	@start=$$(date +%s); status=0; \
-	SIM=verilator SIM_COVERAGE_DIR=$(abspath $(COVERAGE_WORK))/data \
-	  python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt \
-	  --build $(COVERAGE_WORK)/tests --jobs $(JOBS) --filter '$(COVERAGE_FILTER)' \
-	  | tee $(COVERAGE_WORK)/tests.log || status=1; \
-	empty=$$(find $(COVERAGE_WORK)/data -name '*.dat' -empty | wc -l); \
-	find $(COVERAGE_WORK)/data -name '*.dat' -empty -delete; \
-	echo "coverage: $$(ls $(COVERAGE_WORK)/data | wc -l) runs wrote data, $$empty ended without"; \
-	if verilator_coverage --write $(COVERAGE_WORK)/merged.dat $(COVERAGE_WORK)/data/*.dat \
+	@rm -rf $(COVERAGE_WORK) && mkdir -p $(COVERAGE_WORK)/data $(COVERAGE_WORK)/sim
+	@start=$$(date +%s); \
+	for pass in builds tests; do \
+	  python3 dv/coverage/coverage_list.py --list dv/tests.list --filter '$(COVERAGE_FILTER)' \
+	    --data $(abspath $(COVERAGE_WORK))/data $$([ $$pass = tests ] || echo --build-only) > $(COVERAGE_WORK)/$$pass.list || true; \
+	  SIM=verilator SIM_JOBS=$(COVERAGE_SIM_JOBS) SIM_COVERAGE_BUILD=$(abspath $(COVERAGE_WORK))/sim \
+	    python3 dv/run_tests.py --list $(COVERAGE_WORK)/$$pass.list --known dv/known_issues.txt \
+	    --build $(COVERAGE_WORK)/tests --jobs $(JOBS) > $(COVERAGE_WORK)/$$pass.log 2>&1 || true; \
+	  grep '^error' $(COVERAGE_WORK)/$$pass.log || true; \
+	  echo "coverage: $$pass pass done at $$(( $$(date +%s) - start )) s"; \
+	done; \
+	rm -rf $(COVERAGE_WORK)/data/build_pass; \
+	data=$$(find $(COVERAGE_WORK)/data -name '*.dat' -size +0 | sort); \
+	echo "coverage: $$(echo "$$data" | grep -c . || true) data files"; \
+	rm -f $(COVERAGE_WORK)/merged.dat; \
+	if [ -n "$$data" ] && verilator_coverage --write $(COVERAGE_WORK)/merged.dat $$data \
 	    > $(COVERAGE_WORK)/merge.log 2>&1; then \
 	  verilator_coverage --annotate $(COVERAGE_WORK)/annotated $(COVERAGE_WORK)/merged.dat \
-	    > $(COVERAGE_WORK)/annotate.log 2>&1 || { cat $(COVERAGE_WORK)/annotate.log; status=1; }; \
-	  python3 dv/coverage/coverage_summary.py $(COVERAGE_WORK)/merged.dat \
-	    --misses $(COVERAGE_WORK)/missed.txt || status=1; \
+	    > $(COVERAGE_WORK)/annotate.log 2>&1 || cat $(COVERAGE_WORK)/annotate.log; \
 	else \
-	  cat $(COVERAGE_WORK)/merge.log; echo "coverage: the data could not be merged"; status=1; \
+	  cat $(COVERAGE_WORK)/merge.log 2>/dev/null || true; \
 	fi; \
+	status=0; \
+	python3 dv/coverage/coverage_summary.py $(COVERAGE_WORK)/merged.dat \
+	  --runs $(COVERAGE_WORK)/tests/tests/results.tsv --run-data $(COVERAGE_WORK)/data \
+	  --known dv/known_issues.txt --misses $(COVERAGE_WORK)/missed.txt || status=$$?; \
 	echo "coverage: $$(( $$(date +%s) - start )) s, annotated sources in $(COVERAGE_WORK)/annotated"; \
 	exit $$status
 endef
