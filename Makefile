@@ -29,7 +29,7 @@ help:
 	@echo "  test       every test of dv/tests.list (FILTER=REGEX to pick some, JOBS=N)"
 	@echo "  elab       synthesis' lint mode on the default build: no latch, loop, undriven or multiply driven net"
 	@echo "  formal     every SymbiYosys job in dv/formal"
-	@echo "  coverage   line and branch coverage per unit under Verilator (outside CI)"
+	@echo "  coverage   line and branch coverage per unit under Verilator, and the checkers' cover points"
 	@echo "  figures    the tests that measure the stated targets, and their figures"
 	@echo "  synth      full-size synthesis of $(TOP) with timing reports in $(BUILD)/synth"
 	@echo "  pnr        layout of one unit, PNR_TOP=$(PNR_TOP) (outside CI)"
@@ -95,20 +95,31 @@ COVERAGE_FILTER ?= ^(?!.*_verilator$$)(?!front_cond_first_window$$)(?!fft_checke
 coverage:
 	$(coverage_recipe)
 
-# Proofs
+# Proofs: every SymbiYosys job of dv/formal at once, each under a wall-clock
+# limit. A job passes only when SymbiYosys reports PASS.
+FORMAL_TIMEOUT ?= 1800
 formal:
 	@mkdir -p $(BUILD)/formal
 	@jobs="$$(ls dv/formal/*.sby 2>/dev/null || true)"; \
 	if [ -z "$$jobs" ]; then echo "formal: no SymbiYosys jobs in dv/formal"; echo "0 passed, 1 failed"; exit 1; fi; \
+	out=$(abspath $(BUILD))/formal; \
+	rm -f $$out/*.exit $$out/*.seconds; \
+	for job in $$jobs; do \
+	  name=$$(basename $$job .sby); \
+	  ( begin=$$(date +%s); status=0; cd dv/formal; \
+	    timeout $(FORMAL_TIMEOUT) sby -f -d $$out/$$name $$name.sby > $$out/$$name.log 2>&1 || status=$$?; \
+	    echo $$status > $$out/$$name.exit; echo $$(( $$(date +%s) - begin )) > $$out/$$name.seconds ) & \
+	done; \
+	wait; \
 	passed=0; failed=0; \
 	for job in $$jobs; do \
 	  name=$$(basename $$job .sby); \
-	  if (cd $$(dirname $$job) && sby -f -d $(abspath $(BUILD))/formal/$$name $$(basename $$job)) \
-	      > $(BUILD)/formal/$$name.log 2>&1 \
-	      && grep -q '^PASS' $(BUILD)/formal/$$name/status; then \
-	    echo "PASS $$name"; passed=$$((passed + 1)); \
+	  seconds=$$(cat $$out/$$name.seconds); \
+	  if [ "$$(cat $$out/$$name.exit)" = 0 ] && grep -q '^PASS' $$out/$$name/status 2>/dev/null; then \
+	    echo "PASS $$name $${seconds}s"; passed=$$((passed + 1)); \
 	  else \
-	    tail -n 20 $(BUILD)/formal/$$name.log; echo "FAIL $$name"; failed=$$((failed + 1)); \
+	    tail -n 20 $$out/$$name.log; echo "FAIL $$name $${seconds}s (exit $$(cat $$out/$$name.exit))"; \
+	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \

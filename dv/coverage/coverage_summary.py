@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import os
 import re
 import sys
 from collections import defaultdict
@@ -18,6 +19,8 @@ SPLIT_FOLDERS = {"front"}
 # cover point of the checkers or the testbench.
 MEASURE_TYPES = {"line", "branch", "toggle", "expr", "fsm_state", "fsm_arc"}
 
+# Verilator names a module built with other parameters MODULE__piN
+PARAMETER_SET = re.compile(r"__pi\d+$")
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 EXCLUSION_PLACE = re.compile(r"^(?P<glob>[^:]+)(?::(?P<first>\d+)(?:-(?P<last>\d+))?)?$")
 
@@ -58,7 +61,7 @@ def repository_path(name):
             return path.resolve().relative_to(ROOT).as_posix()
         except ValueError:
             return path.as_posix()
-    return Path(name).as_posix()
+    return Path(os.path.normpath(name)).as_posix()
 
 
 def unit_of(path):
@@ -102,31 +105,131 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def read_known(path):
+    known = {}
+    if not path or not Path(path).exists():
+        return known
+    for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        if "|" not in line:
+            raise DataError(f"{path}:{number}: expected 'name | reason'")
+        name, reason = (part.strip() for part in line.split("|", 1))
+        if not reason:
+            raise DataError(f"{path}:{number}: '{name}' has no reason")
+        known[name] = reason
+    return known
+
+
+def read_runs(results, run_data):
+    """Verdicts of the coverage runs, with every run that passed but wrote no data failed."""
+    runs = []
+    lines = Path(results).read_text().splitlines()
+    if not lines or lines[0].split("\t") != ["name", "verdict", "seconds"]:
+        raise DataError(f"{results}: no header line")
+    for number, raw in enumerate(lines[1:], start=2):
+        fields = raw.split("\t")
+        if len(fields) != 3:
+            raise DataError(f"{results}:{number}: unparsed line {raw[:80]!r}")
+        name, verdict, _ = fields
+        folder = Path(run_data) / name
+        written = [path for path in folder.glob("*.dat") if path.stat().st_size > 0] \
+            if folder.is_dir() else []
+        if verdict in ("PASS", "XPASS") and not written:
+            runs.append((name, False, "passed but wrote no coverage data"))
+        else:
+            log = Path(results).parent / f"{name}.log"
+            runs.append((name, verdict in ("PASS", "XPASS"), "" if verdict != "FAIL" else f"log {log}"))
+    if not runs:
+        raise DataError(f"{results}: no run")
+    return runs
+
+
+def cover_names(covers):
+    """One name per cover point: checker module and label, with a count for repeats."""
+    names = []
+    seen = defaultdict(int)
+    for path, line, module, label, count in covers:
+        base = f"cover.{module}.{label}"
+        seen[base] += 1
+        names.append((base if seen[base] == 1 else f"{base}.{seen[base]}", path, line, count))
+    return names
+
+
+class Verdicts:
+    """PASS, FAIL, XFAIL and XPASS of named checks, as dv/run_tests.py gives them to tests."""
+
+    def __init__(self, known):
+        self.known = known
+        self.passed = 0
+        self.failed = 0
+        self.expected = []
+
+    def judge(self, name, good, detail=""):
+        suffix = f" ({detail})" if detail else ""
+        if name in self.known:
+            if good:
+                print(f"XPASS {name}{suffix} (listed in dv/known_issues.txt)")
+                self.passed += 1
+            else:
+                print(f"XFAIL {name}{suffix}")
+                self.expected.append(name)
+        elif good:
+            print(f"PASS {name}{suffix}")
+            self.passed += 1
+        else:
+            print(f"FAIL {name}{suffix}")
+            self.failed += 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", help="merged coverage data written by verilator_coverage")
     parser.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage" / "exclusions.txt"))
+    parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
     parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--runs", help="results.tsv of the coverage runs")
+    parser.add_argument("--run-data", help="folder with one data folder per run")
     parser.add_argument("--misses", help="write every missed point to this file")
     args = parser.parse_args()
 
     try:
-        points = read_points(args.data)
         rules = read_exclusions(args.exclusions)
+        verdicts = Verdicts(read_known(args.known))
     except (DataError, OSError) as error:
         print(f"coverage: {error}")
+        print("0 passed, 1 failed")
         return 2
-    if not points:
-        print(f"coverage: {args.data} holds no coverage point")
-        return 2
+
+    # Every run must pass and leave data
+    if args.runs:
+        try:
+            runs = read_runs(args.runs, args.run_data or ".")
+        except (DataError, OSError) as error:
+            runs = [("coverage_runs", False, str(error))]
+        print("Runs:")
+        for name, good, detail in runs:
+            verdicts.judge(name, good, detail)
+        print()
+
+    try:
+        points = read_points(args.data)
+        if not points:
+            raise DataError(f"{args.data} holds no coverage point")
+    except (DataError, OSError) as error:
+        verdicts.judge("coverage_data", False, str(error))
+        print(f"{verdicts.passed} passed, {verdicts.failed} failed")
+        return 1
 
     # The same source point seen from several instances, parameter sets or
     # benches counts once, as hit when any of them hit it
     folded = defaultdict(int)
     for fields, count in points:
         path = repository_path(fields["f"])
+        page = PARAMETER_SET.sub("", fields.get("page", ""))
         key = (path, int(fields["l"]), int(fields.get("n", 0)), fields["t"],
-               fields.get("o", ""), fields.get("page", ""))
+               fields.get("o", ""), page)
         folded[key] += count
 
     measures = defaultdict(lambda: defaultdict(lambda: [0, 0]))
@@ -134,7 +237,8 @@ def main():
     misses = []
     for (path, line, column, kind, comment, page), count in sorted(folded.items()):
         if kind not in MEASURE_TYPES:
-            covers.append((path, line, comment or page, count))
+            module = page.split("/", 1)[1] if "/" in page else Path(path).stem
+            covers.append((path, line, module, comment or f"line{line}", count))
             continue
         if kind not in ("line", "branch"):
             continue
@@ -168,6 +272,8 @@ def main():
     cells = [f"{percent(*totals[kind]):6.1f}% {totals[kind][0]:5d}/{totals[kind][1]:<5d}"
              for kind in ("line", "branch")]
     print(f"{'total':<12} {cells[0]:>20} {cells[1]:>20}")
+    if below:
+        print("Units below the threshold: " + ", ".join(below))
 
     print("\nExclusions:")
     for rule in rules:
@@ -175,7 +281,6 @@ def main():
         if rule["first"] is not None:
             place += f":{rule['first']}" + (f"-{rule['last']}" if rule["last"] != rule["first"] else "")
         print(f"  {place}: {rule['points']} points, {rule['reason']}")
-    stale = [rule for rule in rules if rule["points"] == 0]
 
     # Verilator gives a continuous assignment no line point, so a file of instances
     # and assignments has none, and neither has a file that no bench builds
@@ -186,29 +291,26 @@ def main():
     if silent:
         print("\nFiles without a line or branch point: " + ", ".join(silent))
 
-    hit_covers = sum(1 for cover in covers if cover[3] > 0)
-    print(f"\nCover points of the checkers and the testbench: {hit_covers} of {len(covers)} hit")
-    for path, line, name, count in covers:
-        if count == 0:
-            print(f"  missed {path}:{line} {name}")
-
     if args.misses:
         Path(args.misses).write_text("".join(f"{miss}\n" for miss in misses))
         print(f"\n{len(misses)} missed line and branch points listed in {args.misses}")
 
-    status = 0
+    # Checks: the two totals, every cover point and every exclusion
+    print("\nChecks:")
     for kind in ("line", "branch"):
-        value = percent(*totals[kind])
-        verdict = "PASS" if totals[kind][1] and value >= args.threshold else "FAIL"
-        print(f"{verdict} {kind} coverage {value:.1f}% against {args.threshold:.0f}%")
-        if verdict == "FAIL":
-            status = 1
-    if below:
-        print("Units below the threshold: " + ", ".join(below))
-    for rule in stale:
-        print(f"FAIL exclusion {rule['glob']} matches no point")
-        status = 1
-    return status
+        hit, total = totals[kind]
+        value = percent(hit, total)
+        verdicts.judge(f"coverage_{kind}_total", total > 0 and value >= args.threshold,
+                       f"{value:.1f}% of {total} points against {args.threshold:.0f}%")
+    for name, path, line, count in cover_names(covers):
+        verdicts.judge(name, count > 0, f"{path}:{line}, hit {count} times")
+    for rule in rules:
+        verdicts.judge(f"coverage_exclusion.{rule['glob']}", rule["points"] > 0,
+                       f"{rule['points']} points")
+
+    print(f"known issues: {len(verdicts.expected)} (see dv/known_issues.txt)")
+    print(f"{verdicts.passed} passed, {verdicts.failed} failed")
+    return 1 if verdicts.failed else 0
 
 
 if __name__ == "__main__":
