@@ -31,6 +31,8 @@ module jnd_acq_chk (
     input logic         ctl_dif_flush,
     input logic         prod_fft_valid,
     input logic         ctl_dit_flush,
+    input logic         snap_start,
+    input logic         snap_add,
     input logic         snap_write,
     input logic         feed_rd_valid,
     input logic         cache_write,
@@ -175,6 +177,19 @@ module jnd_acq_chk (
   a_dit_flush :
   assert property (ctl_dit_flush |-> !prod_fft_valid)
   else $error("acq %m: inverse flush with a point");
+
+  // The resampler adds to its point sums only after a start since reset,
+  // which clears them, so the sums' reset value is never read
+  logic snap_started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snap_started <= 1'b0;
+    else if (snap_start) snap_started <= 1'b1;
+  end
+
+  a_sums_after_start :
+  assert property (snap_add |-> snap_started)
+  else $error("acq %m: sample added to the point sums before any start");
 
   // One-port RAMs: never a read and a write in one cycle
   a_snap_port :

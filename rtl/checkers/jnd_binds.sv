@@ -405,6 +405,8 @@ bind jnd_acq jnd_acq_chk u_acq_chk (
     .ctl_dif_flush   (ctl_dif_flush),
     .prod_fft_valid  (prod_fft_valid),
     .ctl_dit_flush   (ctl_dit_flush),
+    .snap_start      (ctl_snap_start),
+    .snap_add        (u_snap.add_s2),
     .snap_write      (u_snap.write_s5),
     .feed_rd_valid   (feed_rd_valid),
     .cache_write     (prod_cache_wr_valid),

@@ -58,6 +58,48 @@ module jnd_corr_engine_chk (
   assert property (p_rotation)
   else $error("engine: slot %0d read in phase %0d", eng_slot_s0, eng_phase);
 
+  // Every slot comes back to stage 0 exactly eight cycles after its last
+  // visit, with exactly one sample latch in between, so a context swap neither
+  // skips nor repeats a sample
+  localparam logic [2:0] LATCH_PHASE = 3'd2;
+
+  logic [3:0] since_visit  [8];
+  logic [1:0] latches_since[8];
+  logic [7:0] visited;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visited <= '0;
+      for (int s = 0; s < 8; s++) begin
+        since_visit[s]   <= '0;
+        latches_since[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < 8; s++) begin
+        if (eng_valid_s0 && eng_slot_s0 == 3'(s)) begin
+          visited[s] <= 1'b1;
+          since_visit[s] <= '0;
+          latches_since[s] <= '0;
+        end else begin
+          if (since_visit[s] != 4'd15) since_visit[s] <= since_visit[s] + 4'd1;
+          if (eng_phase == LATCH_PHASE && latches_since[s] != 2'd3) begin
+            latches_since[s] <= latches_since[s] + 2'd1;
+          end
+        end
+      end
+    end
+  end
+
+  property p_slot_each_sample;
+    @(posedge clk) disable iff (!rst_n) (eng_valid_s0 && visited[eng_slot_s0]) |->
+        since_visit[eng_slot_s0] == 4'd7 &&
+        (latches_since[eng_slot_s0] == 2'd1 ||
+         (latches_since[eng_slot_s0] == 2'd0 && eng_phase == LATCH_PHASE));
+  endproperty
+  a_slot_each_sample :
+  assert property (p_slot_each_sample)
+  else $error("engine: slot %0d back in stage 0 off its sample", eng_slot_s0);
+
   // Slot state read in stage 0 is one of idle, armed and active
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) eng_valid_s0 |-> eng_state_s0 inside {CH_IDLE, CH_ARMED, CH_ACTIVE})

@@ -129,6 +129,11 @@ module jnd_loop_chk #(
     else $error("jnd_loop %m: channel %0d not issued within %0d cycles", ch, ISSUE_BOUND);
   end
 
+  // Exactly once per dump, in the concurrent form
+  a_issue_once_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) mbox_rd_valid |-> !served[mbox_rd_ch])
+  else $error("jnd_loop %m: channel %0d issued twice for one dump", mbox_rd_ch);
+
   // State RAM port
   a_ram_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(sched_issue && dp_wr_valid))
