@@ -28,9 +28,15 @@ module jnd_front_chk #(
     assign chain_q     = front_q[6*k+:6];
     assign chain_blank = front_blank[k];
 
-    // One sample per tick and input, zero when blanked
+    // One sample per tick and input, zero when blanked. The first property
+    // names the port slices, not the nets above, because Verilator took $stable
+    // of those nets as changed in the cycle after each tick.
     a_sample_on_tick :
-    assert property ($past(rst_n) && !tb_tick |-> $stable({chain_i, chain_q, chain_blank}))
+    assert property ($past(
+        rst_n
+    ) && !tb_tick |-> $stable(
+        {front_i[6*k+:6], front_q[6*k+:6], front_blank[k]}
+    ))
     else $error("front end %0d: sample to the engines changed away from the tick", k);
 
     a_blank_is_zero :
