@@ -10,7 +10,14 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from run_tests import ListError, parse_test_list  # noqa: E402
 
-BUILD_TIMEOUT = 3600
+BUILD_TIMEOUT = 1800
+
+# Tests left out of the build pass, which build within their own run
+BUILD_IN_RUN = {
+    # Feeds the simulation through named pipes and waits on them, so it hangs
+    # when the simulation stops after its build
+    "loop_jitter",
+}
 
 
 def main():
@@ -46,6 +53,8 @@ def main():
     print("# name | command | timeout, written by dv/coverage/coverage_list.py")
     for test in picked:
         if args.build_only:
+            if test["name"] in BUILD_IN_RUN:
+                continue
             name = f"{test['name']}_build"
             folder = shlex.quote(str(data / "build_pass"))
             print(f"{name} | export SIM_BUILD_ONLY=1 SIM_COVERAGE_DIR={folder}; "
