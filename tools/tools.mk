@@ -75,6 +75,9 @@ endif
 # passed without writing data.
 COVERAGE_WORK = $(BUILD)/coverage
 COVERAGE_SIM_JOBS ?= $(JOBS)
+# The builds take over ten gigabytes, so they are deleted at the end unless
+# COVERAGE_KEEP is set
+COVERAGE_KEEP ?=
 define coverage_recipe
 	@$(call need_tool,verilator)
 	@$(call need_tool,verilator_coverage)
@@ -105,6 +108,7 @@ define coverage_recipe
 	  --runs $(COVERAGE_WORK)/tests/tests/results.tsv --run-data $(COVERAGE_WORK)/data \
 	  --known dv/known_issues.txt --misses $(COVERAGE_WORK)/missed.txt || status=$$?; \
 	echo "coverage: $$(( $$(date +%s) - start )) s, annotated sources in $(COVERAGE_WORK)/annotated"; \
+	if [ -z "$(COVERAGE_KEEP)" ]; then rm -rf $(COVERAGE_WORK)/sim; fi; \
 	exit $$status
 endef
 
