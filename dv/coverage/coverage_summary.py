@@ -19,8 +19,8 @@ SPLIT_FOLDERS = {"front"}
 # cover point of the checkers or the testbench.
 MEASURE_TYPES = {"line", "branch", "toggle", "expr", "fsm_state", "fsm_arc"}
 
-# Verilator names a module built with other parameters MODULE__piN
-PARAMETER_SET = re.compile(r"__pi\d+$")
+# Verilator names a module built with other parameters MODULE__ and a suffix
+PARAMETER_SET = re.compile(r"__.*$")
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 EXCLUSION_PLACE = re.compile(r"^(?P<glob>[^:]+)(?::(?P<first>\d+)(?:-(?P<last>\d+))?)?$")
 
