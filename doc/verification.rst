@@ -172,8 +172,10 @@ values are now logged by a flag.
      - Top-level cases under Verilator
    * - Before the blanker, notch, codeless monitor and acquisition engine were merged
      - All 42 runs passed but ``top_caps_units``, which failed as it did in the default simulator because those units were missing. At ``-O0``, two at a time under a load of 15 to 55, a case took 4 to 294 s besides the build. At ``-O1`` with coverage on, two at a time, a case took 2.6 to 120 s, and all 42 runs 1,697 s with the build.
-   * - With them
-     - Every case stops in cycle 1,058 (at 2,425,313 ps), where the front-end checker's ``a_sample_on_tick`` fails on input 1 (on input 2 later in ``top_blank_recover_reset``). The same runs pass in the default simulator. We traced the checker's inputs (the blanker's and the front end's samples and flags and the tick) in both simulators and they are the same up to that cycle, so the design behaves the same and the checker is evaluated differently. The failure comes in the same cycle with every seed and with zero initial values, and a longer reset moves it by as many cycles. The three ``_verilator`` cases are in the known issues.
+   * - With them, before the fix of the front-end checker
+     - Every case stopped in cycle 1,058, where the front-end checker's ``a_sample_on_tick`` failed, while the same runs passed in the default simulator. The property took ``$stable`` of nets that the checker assigned itself, and Verilator saw them change in the cycle after each tick. The property now names the port slices.
+   * - With them, after that fix
+     - In the run of ``make coverage`` below, with coverage on, 72 of the 73 top-level runs passed. ``top_dme_snr`` reached its limit of 900 s on a machine loaded by other jobs. The others took 10.7 to 818 s each besides the build.
 
 Tests
 -----
@@ -407,150 +409,210 @@ simulation on seed 1 matched the model's records bit for bit.
      - at most 679 cycles (no late update, all applied on dump + 84)
      - ``top_dump_nco``
 
+Proofs
+------
+
+``make formal`` runs the SymbiYosys jobs of ``dv/formal`` side by side. A job
+passes only when SymbiYosys ends with PASS, and one still running after
+``FORMAL_TIMEOUT`` seconds (1,800 by default) is stopped and fails. Each job
+takes one unit at a small size, with the parts it does not need cut out and
+their outputs left free. The proof tools read immediate assertions only, so a
+harness keeps its bookkeeping (served flags, wait counts, expected ring
+offsets) in plain logic beside the unit. Every property is written again as
+concurrent assertions in a bound checker, at the size of the block, and those
+run in the default simulator in the test named in the table and in every
+top-level case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 12 30 16
+
+   * - Property
+     - Job
+     - Depth
+     - Concurrent assertions
+     - Test
+   * - The scheduler serves each dumping channel exactly once within the bound
+     - ``loop_scheduler``, 4 channels, bound 48 cycles
+     - unbounded
+     - ``jnd_loop_chk``: ``a_served_sva`` (bound 528 cycles at 64 channels), ``a_issue_once_sva``, ``a_issue_full``, ``a_issue_interval``
+     - ``loop_sched``
+   * - Context swaps lose or duplicate no sample
+     - ``engine_context``, one engine
+     - unbounded
+     - ``jnd_corr_engine_chk``: ``a_slot_each_sample``, ``a_once``, ``a_no_extra``
+     - ``engine_basic``
+   * - Shadow contexts apply only at dump boundaries
+     - ``engine_context``
+     - unbounded
+     - ``jnd_corr_engine_chk``: ``a_apply_at_dump``
+     - ``engine_commit_pending_dump``
+   * - The queues lose nothing under AXI backpressure
+     - ``dma_queues``, 4-word measurement and 2-record symbol FIFOs, two bursts outstanding
+     - 21 cycles
+     - ``jnd_dma_chk``: ``a_write_position``, ``a_commit_position``, ``a_ready_space``, ``a_drop_full``, ``a_take_in_order``, ``a_read_in_order``, ``a_burst_place``, ``a_write_index``, ``a_commit_once``, ``a_commit_read``
+     - ``host_dma_s1``, ``top_queue_backpressure``
+   * - The resampler adds to its point sums only after a start since reset (mutant M045)
+     - ``acq_snap_sums``
+     - unbounded
+     - ``jnd_acq_chk``: ``a_sums_after_start``
+     - ``acq_unit_search``
+
+The unbounded jobs use ABC's PDR and the queue job ABC's bounded model check.
+The proofs and their twins do not watch quite the same signals. The shadow
+proof ties an apply to the pilot dump record that the channel posted to its
+mailbox, while ``a_apply_at_dump`` ties it to the dump flag of the slot's
+stage 0. ``jnd_dma_chk`` compares against its own counts of words accepted,
+sent, read and committed, where the queue harness numbers the data words. The
+queue proof stops at 21 cycles, because a run to 24 cycles had spent over
+three minutes on cycle 22 alone. A cover run of its harness writes a record again after a cleared halt in cycle
+19 but commits it only in cycle 25, so that commit is checked by the DMA bench
+and ``jnd_dma_chk`` alone.
+
+``a_slot_each_sample``, ``a_issue_once_sva`` and ``a_sums_after_start`` were
+added as twins of the proofs. To see that they can fail, we ran each once
+against a fault on a copy of the RTL. With the engine's sample phase made to
+skip phase 6, ``engine_basic`` stopped at ``a_slot_each_sample``. With the
+resampler's add flag set in reset, ``acq_unit_search`` stopped at
+``a_sums_after_start``. For the scheduler, a fault that samples the mailboxes
+one cycle after an issue and no longer holds the last channel out stopped
+``loop_sched`` at the bench's own check for a read of an empty mailbox, and
+``top_64ch_epoch`` passed with it. So ``a_issue_once_sva`` was only seen to
+fire on a small harness that drives the checker alone with a second issue to a
+channel whose mailbox stayed full.
+
+The four jobs took 11 minutes of wall time in one run of ``make formal``,
+with the machine under a load of 65 to 77 from other jobs: ``engine_context``
+660 s, ``dma_queues`` 460 s, ``loop_scheduler`` 200 s and ``acq_snap_sums``
+10 s. In an earlier run of the same jobs one after the other, under a load of
+about 30, they needed 432, 89, 96 and 1 s of wall time and 257, 81, 45 and 1 s
+of processor time, so on an idle machine the target ends in about the time of
+``engine_context`` alone.
+
 Line and branch coverage
 ------------------------
 
-``make coverage`` measures line and branch coverage under Verilator. It runs
-every top-level case and the unit benches picked by ``COVERAGE_FILTER`` in the
-``Makefile`` with builds that have ``--coverage-line --coverage-user``, and
-each run writes its own data file into ``$BUILD/coverage/data``. The target
-merges them with ``verilator_coverage``, writes annotated sources to
+``make coverage`` measures line and branch coverage under Verilator over every
+top-level case and the unit benches picked by ``COVERAGE_FILTER`` in the
+``Makefile``. It goes through that list twice. The first pass only builds,
+with ``--coverage-line --coverage-user``, and each bench stops right after its
+build. Every distinct build is made once and shared by the runs that use it.
+The second pass runs the tests, so a test's wall-clock limit covers its run
+and not a build that can take several minutes. Each run writes its data into a
+folder of its own under ``$BUILD/coverage/data``. The target then merges the
+data with ``verilator_coverage``, writes annotated sources to
 ``$BUILD/coverage/annotated`` and the missed points to
 ``$BUILD/coverage/missed.txt``, and prints the summary of
-``dv/coverage/coverage_summary.py``: line and branch coverage per unit and in
-total, with a pass or fail against 90% for each total. It also fails when a
-test fails or an exclusion matches nothing, and it counts the runs that ended
-without writing data (a run that stops on an error writes none). It is not in
-CI yet.
+``dv/coverage/coverage_summary.py``. ``loop_jitter`` builds within its own run
+instead, because it feeds the simulation through named pipes and would wait
+forever on a simulation that stops after its build.
+
+The summary judges named checks, and the target fails when any of them fails:
+
+* every run, named after its test with ``_coverage`` added, which fails when
+  the test fails or when it passed without writing data,
+* ``coverage_line_total`` and ``coverage_branch_total``, which fail below 90%,
+* every cover point of the bound checkers (``cover property``), named
+  ``cover.MODULE.LABEL``, which fails when no run hit it,
+* every line of ``dv/coverage/exclusions.txt``, which fails when it matches no
+  point.
+
+A failing check that is named in ``dv/known_issues.txt`` is reported as XFAIL
+and counted neither as passed nor as failed, as ``make test`` does with tests.
+The target ends with the line of passed and failed counts that CI reads.
 
 A line point of Verilator is a block of statements, so every arm of an ``if``
 or a ``case`` is one point. Its branch points are the two sides of each
 conditional operator and the implied ``else`` of an ``if`` that has none. A
 continuous assignment has no line point, so a file of instances and
 assignments has no point at all, and the summary names such files. A point
-counts as hit when any run hit it, in any instance or parameter set. Only the
-Verilog files under ``rtl/`` count, one unit per folder, with the front end's
-modules (timebase, conditioning, blanker, notch) counted apart.
-``dv/coverage/exclusions.txt`` lists what is left out, with the reason. Today
-that is only the simulation models of the RAM macros.
+counts once, as hit when any run hit it, in any instance, parameter set or
+bench. Only the Verilog files under ``rtl/`` count, one unit per folder, with
+the front end's modules (timebase, conditioning, blanker, notch) counted
+apart. ``dv/coverage/exclusions.txt`` lists what is left out, with the reason.
+Today that is only the simulation models of the RAM macros. The units are
+judged by the totals, and the summary names every unit below 90% as well.
 
 Left out of the coverage runs are the copies of tests that already run under
 Verilator, ``fft_checker_probe``, which breaks the FFT's port rules on
 purpose, and ``front_cond_first_window``. Its 2^27 cycles took 124 s of
 simulation under Verilator without coverage, over the test's limit of 120 s.
 
+The figures below come from one run of ``make coverage JOBS=8`` on the tree
+with every unit. The run took 4,558 s of wall time while other jobs kept the
+machine at a load of 40 to 85 on its 8 cores. The build pass took 3,414 s and
+the test pass 1,123 s. The run used 213 minutes of processor time, so on 8
+cores of its own it needs at least 27 minutes. The engine, code generator, acquisition, FFT and loop
+benches name their case's files in defines, so they compile a bench of their
+own for every case, and the build pass made over 70 builds. The top-level
+cases share three. In the build pass ``loop_jitter`` hung as described
+above and was stopped by hand when the other builds were done. The summary was
+then run again on the same merged data with the counting of parameter sets
+above. The summary had counted every parameter set of a module apart until
+then, which gave 94.9% of lines and 91.3% of branches, with the host at 74.6%
+of lines, because a point that the default build hit still counted as missed
+in the one-engine build or in another queue shape.
+
 .. list-table::
    :header-rows: 1
-   :widths: 16 21 21 21 21
+   :widths: 40 30 30
 
    * - Unit
-     - Line, first run
-     - Branch, first run
-     - Line, second run
-     - Branch, second run
+     - Line
+     - Branch
    * - acquisition (``acq``)
-     - not built yet
-     - not built yet
-     - 97.6% (5,317/5,446)
-     - 89.5% (5,512/6,158)
+     - 99.6% (2,384/2,393)
+     - 98.9% (522/528)
    * - blanker
-     - not built yet
-     - not built yet
-     - 77.1% (111/144)
-     - 74.1% (243/328)
+     - 100.0% (36/36)
+     - 100.0% (82/82)
    * - code generator (``code``)
-     - 100.0% (73/73)
-     - 93.7% (178/190)
-     - 100.0% (78/78)
-     - 98.4% (179/182)
+     - 100.0% (68/68)
+     - 99.4% (165/166)
    * - codeless monitor
-     - not built yet
-     - not built yet
-     - 99.6% (268/269)
-     - 91.8% (402/438)
+     - 99.6% (222/223)
+     - 96.9% (281/290)
    * - conditioning (``cond``)
      - 98.6% (68/69)
      - 100.0% (68/68)
-     - 74.6% (103/138)
-     - 89.7% (122/136)
    * - engine
-     - 94.2% (583/619)
-     - 96.4% (966/1,002)
-     - 66.2% (410/619)
-     - 70.2% (715/1,018)
+     - 99.4% (163/164)
+     - 98.9% (259/262)
    * - host and DMA (``host``)
-     - 96.4% (581/603)
-     - 95.8% (502/524)
-     - 81.4% (491/603)
-     - 90.3% (473/524)
+     - 98.5% (198/201)
+     - 98.7% (229/232)
    * - wrappers (``lib``)
-     - 100.0% (21/21)
-     - 100.0% (46/46)
-     - 100.0% (35/35)
-     - 98.7% (77/78)
+     - 100.0% (7/7)
+     - 100.0% (16/16)
    * - loop
-     - 91.6% (174/190)
-     - 97.6% (490/502)
-     - 90.8% (177/195)
-     - 97.0% (487/502)
+     - 92.3% (180/195)
+     - 98.0% (492/502)
    * - measurement (``meas``)
      - 100.0% (8/8)
      - 100.0% (40/40)
-     - 100.0% (8/8)
-     - 100.0% (40/40)
    * - notch
-     - not built yet
-     - not built yet
-     - 96.6% (57/59)
-     - 75.9% (85/112)
+     - 94.7% (36/38)
+     - 100.0% (52/52)
    * - timebase
      - 100.0% (11/11)
      - 98.0% (96/98)
-     - 100.0% (11/11)
-     - 98.0% (96/98)
    * - top
-     - 100.0% (3/3)
-     - 100.0% (2/2)
-     - 100.0% (6/6)
-     - 100.0% (6/6)
+     - 100.0% (10/10)
+     - 100.0% (8/8)
    * - total
-     - 95.3% (1,522/1,597)
-     - 96.6% (2,388/2,472)
-     - 92.9% (7,072/7,611)
-     - 87.7% (8,437/9,620)
+     - 99.1% (3,391/3,423)
+     - 98.5% (2,310/2,344)
 
-The first run measured the tree before the blanker, notch, codeless monitor and
-acquisition engine were merged, with every top-level case passing
-(``front_cond_first_window`` was still in it and ran out of time). It took
-3,954 s of wall time with two tests at a time and one compile job each, under
-a load of 15 to 60 from other jobs, most of it in the unit benches' builds.
-The second run measured the tree with those units, on which every top-level
-case stops at the front-end checker, so its figures come from the unit benches
-alone. It took 3,639 s with three tests at a time and one compile job each,
-under a load of 0.3 to 50. Its totals are 92.9% of lines, which passes, and
-87.7% of branches, which fails. Below 90% are the blanker, the conditioning
-and the engine in both measures, the host in lines, and the notch and the
-acquisition engine in branches. The conditioning, engine and host were above
-90% with the top-level cases in the first run, and the blanker and notch have
-top-level cases of their own that did not run, so we expect these figures to
-rise once the top level runs under Verilator again. The acquisition engine's branches were measured on
-its own benches only. Four FFT bench cases failed under Verilator in this run
-(``fft_fwd_reset_random_init``, ``fft_inv_reset_random_init``,
-``fft_fwd_max13_reset`` and ``fft_inv_max13_reset``). After the first drain
-their stimulus runs one cycle later than in the default simulator, and the FFT checker's
-``a_flush_between_frames`` fires on the next flush. The bench's drain loop
-reads ``fft_busy`` straight after a rising clock edge, where a simulator may
-see the value from before or after the edge, and we take that to be the
-cause. These cases pass in
-the default simulator and are not in ``make test`` under Verilator.
-
-In the first run 41 of the checkers' 45 cover points were hit. The four
-handoff cover points of the host checker were missed because the
-acquisition engine was not in the top. In the second run 70 of 74 were hit.
-Missed were the FFT checker's ``c_gap_in_frame`` and the two points of
-``c_back_to_back``, and the top checker's ``c_epoch_captured``, which only
-the top-level cases reach. The test plan's cover points in the tables above
-are checked by each case's own checks, not counted by this target.
+Both totals pass, and no unit is below 90%. The loop is lowest in lines,
+because 14 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` and a
+few states of the sync engine were never reached. All 30 cover points of the
+checkers were hit. Of the 181 runs, 176 passed. The four FFT bench reset
+cases failed under Verilator only, as in the README's known issues, and
+``top_dme_snr`` reached its 900 s limit. All five are listed in
+``dv/known_issues.txt``. The longest runs were ``top_notch_track`` (818 s),
+``top_acq_dr15_32k`` (397 s) and ``top_codeless_jitter`` (395 s). The test
+plan's cover points in the tables above are checked by each case's own checks,
+not counted by this target.
 
 Design review coverage
 ----------------------
@@ -636,10 +698,9 @@ Known issues
 
 The known-issues list of the block is kept in ``README.rst``, and the failing
 tests that it names are listed in ``dv/known_issues.txt``. Two points concern
-the testbench alone. Under Verilator every top-level case stops at the
-front-end checker (see Simulators), so the top level runs in the default
-simulator only until that is resolved, and the coverage figures of the whole
-block come from the tree before the blanker and notch joined it. Not covered
+the testbench alone. Under Verilator the four FFT bench reset cases fail and
+``top_dme_snr`` ran past its time limit with coverage on (see Line and branch
+coverage), so these runs add nothing to the coverage figures. Not covered
 at the top level are acquisition and handoff, the blanker and the notch (not
 built), secondary and bit sync reached by the loop itself (covered on the loop
 bench), accumulator saturation (covered on the engine bench), the loop debug
