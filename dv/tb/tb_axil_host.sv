@@ -373,6 +373,32 @@ module tb_axil_host (
         end
         first_after_reset = 1'b0;
       end
+      "POLL": begin
+        // Reads until the masked value matches, failing at the sample given. Every read
+        // is logged as RP, which the model leaves alone, so the case judges the values.
+        longint limit;
+        bit     polling;
+        if (tokens.size() < 5 || $sscanf(tokens[4], "%d", limit) != 1) begin
+          $fatal(1, "host.txt line %0d: %s", line_number, line);
+        end
+        addr = parse_hex(tokens[1]);
+        expected = parse_hex(tokens[2]);
+        mask = parse_hex(tokens[3]);
+        polling = 1'b1;
+        while (polling) begin
+          do_read(addr, resp, data, resp_cycle);
+          accesses++;
+          log_access("RP", addr, data, resp, resp_cycle, 4'hF);
+          polling = 1'b0;
+          if (resp == "OKAY" && (data & mask) !== (expected & mask)) begin
+            if (cycle / 8 < limit) polling = 1'b1;
+            else fail($sformatf("host.txt line %0d: %h never read %h mask %h by sample %0d",
+                                line_number, addr, expected, mask, limit));
+          end else if (resp != "OKAY" && resp != "LOST") begin
+            fail($sformatf("host.txt line %0d: poll of %h answered %s", line_number, addr, resp));
+          end
+        end
+      end
       "RESET": begin
         longint low_cycles;
         longint at_cycle;
