@@ -108,9 +108,9 @@ The model uses the same files. All are plain text with one item a line.
    * - ``sim.json``
      - ``build`` (the file list ``rtl/jnd_<build>.f``, default ``default``), ``engines`` (a smaller ``NUM_ENGINES`` for a long run), ``two_state`` (random initial state) and ``seed``
    * - ``host.txt``
-     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``END``, all numbers but samples and cycles in hex
+     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``POLL addr expected mask sample`` (read until the value under the mask is the one given, failing at the sample given), ``END``, all numbers but samples and cycles in hex
    * - ``host_log.txt``
-     - ``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, and a ``WR`` as a ``W`` line and an ``R`` line. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0
+     - ``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, a ``WR`` as a ``W`` line and an ``R`` line, and every read of a ``POLL`` as an ``RP`` line, which the model does not judge. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0
    * - ``axi_writes.txt``
      - ``awaddr bresp beat...`` per burst in response order
    * - ``axi_times.txt``
