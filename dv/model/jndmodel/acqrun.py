@@ -316,19 +316,23 @@ class AcqReplay:
                 pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_ABORTED, stamp)
                 if not pushed.cached:
                     # whether a transform cut short or finished under an abort is kept is not specified
-                    cache.known = False
+                    self._lose_cache(cache, pushed.start)
                 previous_end = (pushed.end_lo, pushed.end_hi)
                 continue
             if aborts and aborts[0] < snapshot_end:
                 self.problems.append(f"request {pushed.seq}: an abort at sample {aborts[0]} came during its snapshot, "
                                      f"but its record has status {fields['status']}")
             if cache.known and not pushed.cached:
-                writes = [w for w in mcode if pushed.start - 1 <= w <= snapshot_end + 1]
+                # A memory-code write after the lookup removes the new entry if it holds a memory code,
+                # whether the transform has finished or not, and that follows from the writes below. One
+                # near the lookup may come before or after it, and a clear during the transform is not
+                # specified for the entry being computed.
+                near = [w for w in mcode if pushed.start - 1 <= w <= pushed.start + 2]
                 clears = [s for s, a in ctrl if a.data >> regs.ACTRL_CACHE_CLEAR & 1 and pushed.start - 1 <= s <= snapshot_end + 1]
-                if clears or (writes and request.memory):
-                    self.notes.append(f"request {pushed.seq}: cache changed during its transform, so the cache "
-                                      "is not followed further")
-                    cache.known = False
+                if clears or near:
+                    self.notes.append(f"request {pushed.seq}: cache changed at its lookup or by a clear during its "
+                                      "transform, so the cache is not followed further")
+                    self._lose_cache(cache, pushed.start)
                 else:
                     cache.insert(request)
                     cache.transforms += 1
@@ -354,17 +358,22 @@ class AcqReplay:
         for sample in mcode:
             if after < sample < before:
                 if abs(sample - before) <= 2:
-                    cache.known = False
+                    self._lose_cache(cache, sample)
                     return
                 cache.drop_memory()
                 self._note_cache(cache, sample)
         for sample, access in ctrl:
             if after < sample < before and access.data >> regs.ACTRL_CACHE_CLEAR & 1:
                 if abs(sample - before) <= 2:
-                    cache.known = False
+                    self._lose_cache(cache, sample)
                     return
                 cache.clear()
                 self._note_cache(cache, sample)
+
+    def _lose_cache(self, cache, sample):
+        """From `sample` on, the model no longer knows the cache, so its reads are not judged."""
+        cache.known = False
+        self._note_cache(cache, sample)
 
     def _note_cache(self, cache, sample):
         self.history.append((sample, cache.transforms, cache.register() if cache.known else None))
