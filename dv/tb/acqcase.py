@@ -13,6 +13,7 @@ if str(REPO / "dv" / "model") not in sys.path:
     sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from jndmodel import acq, defs, regs  # noqa: E402
+from jndmodel.acqrun import RECORD_SLACK_CYCLES  # noqa: E402
 from jndmodel.meas import read_bursts  # noqa: E402
 from jndmodel.top import acq_records, read_host_log  # noqa: E402
 
@@ -307,6 +308,14 @@ def setup(case, ring=True, interrupts=True):
     return host
 
 
+def poll(case, addr, expected, mask, limit):
+    """Reads addr until its value under mask is `expected`, and fails the run at sample `limit`.
+
+    The reads are logged as RP lines, which the model does not judge.
+    """
+    case.host.append(f"POLL {addr:04x} {expected & 0xFFFFFFFF:08x} {mask & 0xFFFFFFFF:08x} {int(limit)}")
+
+
 def await_record(case, limit):
     """Waits for the acquisition interrupt (a record in memory) and clears it."""
     case.wait_irq(case.reg.INT_ACQ, limit)
@@ -319,6 +328,13 @@ def run_check(lib, function, *arguments):
         return function(*arguments)
     except CheckFailure as failure:
         raise lib.Failure(str(failure))
+
+
+def search_cycles(fields, written, words):
+    """Cycles from the end of a request's snapshot to its record's first write, and the specification's bound."""
+    request = acq.Request(words)
+    last = fields["stamp"] + request.snapshot_samples() - 1
+    return written - 8 * (last + 1), request.search_bound_cycles()
 
 
 def model_replay(directory, segment=0):
