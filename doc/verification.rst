@@ -314,6 +314,30 @@ seconds together, about 5 minutes of wall time two at a time.
      - ``top_e5b_track`` on the build without the monitor: CAPS without it, every access to 0x0900 SLVERR with reads of 0, tracking and records against the model
      - 
      - 19 s
+   * - ``top_acq_ho_absent_channel``
+     - On the one-engine build, a found satellite handed to channels 7, 8 and 63: channel 7 starts (active, generation 1), the two that the build lacks give status refused with the start sample computed, and neither counts in ``REFUSED_COUNT`` or sets ``CMD_REFUSED``, against the model
+     - handoff to the first missing channel and to channel 63
+     - 62 s
+   * - ``top_acq_mcode_write_transform``
+     - A memory-code write while a request's code transform runs (``ACQ_CACHE`` bit 16 set before and after it): the satellite is still found, the entry is not kept and the same request transforms again, this time keeping it. A write during the snapshot of a request that hit the cache: the search uses its transform, the entry goes and the next request transforms. Records, counts and ``ACQ_CACHE`` against the model
+     - both memory-code collision rows
+     - 47 s
+   * - ``top_acq_abort_after_load``
+     - An abort written once the handoff channel's ``STATE`` shows the load (bit 4): ``ACQ_STATUS`` read with it still shows the handoff stage, the record is found and the channel armed with the handed words, against the model
+     - abort after the load request
+     - 36 s
+   * - ``top_acq_max_segments``
+     - 63 segments at N = 4,096, which fill the 131,072-point snapshot, on a signal strong enough that the sum passes 2^32: found at the satellite's lag with a value shift, peaks against the model, search within its bound (the figure is printed). At N = 8,192 to 32,768 the largest segment count is accepted and one more is refused, and the accepted requests are flushed
+     - largest snapshot, sums past 32 bits
+     - 147 s
+   * - ``top_acq_flush_waiting``
+     - A flush during a search with three requests waiting: ``ACQ_STATUS`` shows none waiting, four pushes fit and a fifth is refused, and the records come in order (fails, see ``dv/known_issues.txt``)
+     - flush with a search in progress
+     - 36 s
+   * - ``top_acq_queue_priority``
+     - Eight acquisition records and a measurement set held with both queues stopped, under 200-cycle latency and 30% stalls, then both queues enabled, the measurement queue first and, after a reset, last: no acquisition burst starts between the set's first and last bursts, and records are left after the set, against the model
+     - acquisition bursts before and after a set
+     - 24 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1407,6 +1431,24 @@ now listed as known issues.
    * - ``top_acq_random_init``
      - pass
      - 25.4
+   * - ``top_acq_ho_absent_channel``
+     - pass
+     - 61.7
+   * - ``top_acq_mcode_write_transform``
+     - pass
+     - 47.2
+   * - ``top_acq_abort_after_load``
+     - pass
+     - 35.8
+   * - ``top_acq_max_segments``
+     - pass
+     - 146.5
+   * - ``top_acq_flush_waiting``
+     - fail (known issue)
+     - 35.5
+   * - ``top_acq_queue_priority``
+     - pass
+     - 23.5
    * - ``top_reg_smoke_verilator``
      - fail
      - 111.3
@@ -1416,3 +1458,7 @@ now listed as known issues.
    * - ``top_64ch_epoch_verilator``
      - fail
      - 84.1
+
+The six rows from ``top_acq_ho_absent_channel`` to ``top_acq_queue_priority``
+come from a later run of ``make test FILTER='^top_acq' JOBS=2``, in which the
+18 acquisition cases took 13 minutes 39 seconds of wall time.
