@@ -145,6 +145,7 @@ module tb_cond;
   int exp_dc_i, exp_dc_q;
   int dut_phase_events, dut_miss_events, dut_double_events;
   int samples_checked, windows_checked, bins_checked;
+  int saturated_high, saturated_low;
 
   function automatic int to_signed4(input logic [3:0] value);
     return int'(signed'(value));
@@ -241,6 +242,8 @@ module tb_cond;
         acc_q += yq;
       end
     end
+    if (yi > 31 || yq > 31) saturated_high++;
+    if (yi < -32 || yq < -32) saturated_low++;
     yi = saturate(yi, -32, 31);
     yq = saturate(yq, -32, 31);
     exp_dc_i = acc_i >>> shift;
@@ -633,6 +636,13 @@ module tb_cond;
     write_ctrl(ctrl_word(1, 0, 15, 8));
     run_samples(100);
 
+    // The same with a negative offset, which saturates y at the top
+    value_bias = -5;
+    write_ctrl(ctrl_word(1, 0, 6, 8));
+    run_samples(600);
+    write_ctrl(ctrl_word(1, 0, 0, 8));
+    run_samples(20);
+
     // Mixing at several rates, with the window restarted by each write
     value_bias = 0;
     write_ctrl(ctrl_word(0, 1, 0, 8));
@@ -673,9 +683,17 @@ module tb_cond;
     check_counters("after reset");
     check_histogram();
 
+    if (saturated_high == 0 || saturated_low == 0) begin
+      fail($sformatf(
+           "y saturated %0d times at the top and %0d at the bottom, expected both",
+           saturated_high,
+           saturated_low
+           ));
+    end
     if (errors == 0 && samples_checked > 3000 && agc_seq >= 1 && bins_checked == 128) begin
-      $display("cond: %0d samples, %0d bins checked, %0d missing, %0d double", samples_checked,
-               bins_checked, miss_count, double_count);
+      $display("cond: %0d samples, %0d bins checked, %0d missing, %0d double, y saturated %0d/%0d",
+               samples_checked, bins_checked, miss_count, double_count, saturated_high,
+               saturated_low);
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: %0d errors, %0d samples, %0d bins checked", errors, samples_checked,
