@@ -20,7 +20,7 @@ from jndmodel import notch as project_notch  # noqa: E402
 
 OP_WRITE, OP_READ, OP_RESET, OP_END = 0, 1, 2, 3
 PROBE = 1 << 31
-SLICE = 0x20  # the benches run input 1
+SLICE_STRIDE = 0x20
 CYCLES = 8
 
 
@@ -35,8 +35,12 @@ def noise(rng, count, sigma):
 
 
 class Case:
+    # The unit's input number, which picks its slice of the register window
+    input_index = 1
+
     def __init__(self, unit, seed):
         self.unit = unit
+        self.slice = SLICE_STRIDE * self.input_index
         self.rng = np.random.default_rng(seed)
         self.samples = None
         self.ops = []
@@ -46,11 +50,11 @@ class Case:
         self.cycle = max(self.cycle, cycle)
 
     def write(self, offset, value, gap=6):
-        self.ops.append((self.cycle, OP_WRITE, SLICE + offset, value & 0xFFFFFFFF))
+        self.ops.append((self.cycle, OP_WRITE, self.slice + offset, value & 0xFFFFFFFF))
         self.cycle += gap
 
     def read(self, offset, gap=6):
-        self.ops.append((self.cycle, OP_READ, SLICE + offset, 0))
+        self.ops.append((self.cycle, OP_READ, self.slice + offset, 0))
         self.cycle += gap
 
     def probe(self, address, write):
@@ -111,7 +115,7 @@ def case_blanker_pulses(seed):
     case.write(regs.BLANK_COUNT, 0xFFFF_FFF0)
     case.write(regs.BLANK_DUTY, 5)
     case.probe(0x80 + 4 * int(case.rng.integers(32)), True)
-    case.probe(SLICE + PROBE, False)
+    case.probe(case.slice + PROBE, False)
     case.at(30000 * CYCLES)
     case.write(regs.BLANK_FLOOR, 18 << 6)
     for period in range(31000, 39000, 1100):
@@ -195,6 +199,119 @@ def case_blanker_random(seed):
         else:
             case.read(4 * int(rng.integers(8)))
         case.cycle += int(rng.integers(20, 900))
+    return case
+
+
+def probe_neighbours(case):
+    """Reads and writes of the other seven slices and of this slice under another unit select."""
+    for other in range(8):
+        if other != case.input_index:
+            for write in (False, True):
+                case.probe(SLICE_STRIDE * other + 4 * int(case.rng.integers(8)), write)
+    for write in (False, True):
+        case.probe(case.slice + PROBE + 4 * int(case.rng.integers(8)), write)
+
+
+def pulse_starts(hits, after):
+    return [p for p in range(max(after, 1), len(hits)) if hits[p] and not hits[p - 1]]
+
+
+def case_blanker_window(seed):
+    """Every register of the input's slice at its limits, in one run: recovery from a floor of
+    0, a count written to its maximum and to just below it, training, the largest floor with the
+    largest threshold and shift, duty windows in and out of range, the enable cleared and the
+    guards cut while a pulse is blanked, and a reset in mid-pulse."""
+    case = Case(0, seed)
+    count = 40000
+    quiet = 16000
+    values = noise(case.rng, count, 3.0)
+    pulses = dme.dme_pairs(count, peak_power=2 * 9.0 * 100.0, duty=0.06, seed=seed + 11, offset_hz=0.9e6)
+    pulses[:quiet] = 0
+    i, q = quantize(values + pulses)
+    flag = np.zeros(count, bool)
+    flag[20000:] = case.rng.random(count - 20000) < 0.02
+    flag[24000:24300] = True
+    case.set_samples(i, q, flag)
+    hits = np.abs(pulses) > 6.0
+
+    # Floor 0 after reset: the recovery rule must act. The pre-guard reaches back to
+    # the samples before the enable, which would otherwise seed the estimate.
+    case.write(regs.BLANK_GUARD, 16)
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_CTRL, 1 | (6 << 4) | (8 << 8))
+    for period in (2000, 9500, 12000):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        read_all_blanker(case)
+
+    # Read-only offsets refuse writes, and a count written to its maximum stays there
+    case.at(12500 * CYCLES)
+    for offset in (regs.BLANK_DUTY, regs.BLANK_DUTY_SEQ, regs.BLANK_STATUS):
+        case.write(offset, int(case.rng.integers(1 << 32)))
+    case.at(13000 * CYCLES + 3)
+    case.write(regs.BLANK_COUNT, 0xFFFF_FFFF)
+
+    # Training with a smaller shift and a window size out of range
+    case.at(13500 * CYCLES + 5)
+    case.write(regs.BLANK_CTRL, 1 | 2 | (4 << 4) | (31 << 8))
+    for _ in range(4):
+        case.read(regs.BLANK_STATUS, gap=60)
+    case.at(13700 * CYCLES)
+    read_all_blanker(case)
+
+    # The largest floor, threshold and shift: the widest compare, and nothing crosses
+    case.at(14000 * CYCLES + 1)
+    case.write(regs.BLANK_FLOOR, regs.BLANK_FLOOR_MASK)
+    case.write(regs.BLANK_THRESHOLD, 0x3FF)
+    case.write(regs.BLANK_CTRL, 1 | (15 << 4) | (9 << 8))
+    for period in (14200, 14900):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        read_all_blanker(case)
+
+    # Trained floor, the largest guards and the smallest duty window before the pulses
+    case.at(15500 * CYCLES)
+    case.write(regs.BLANK_FLOOR, 18 << 6)
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_GUARD, 127 | (255 << 16))
+    case.write(regs.BLANK_CTRL, 1 | (6 << 4) | (8 << 8))
+
+    # A count just below its maximum: the saturation event
+    case.at(20000 * CYCLES + 2)
+    case.write(regs.BLANK_COUNT, 0xFFFF_FFF0)
+
+    # The enable cleared while a pulse is blanked, and set again later
+    first = pulse_starts(hits, 21000)[0]
+    case.at((first + 60) * CYCLES + int(case.rng.integers(8)))
+    case.write(regs.BLANK_CTRL, 0 | (6 << 4) | (8 << 8))
+    case.read(regs.BLANK_CTRL)
+    case.at((first + 2500) * CYCLES + int(case.rng.integers(8)))
+    case.write(regs.BLANK_CTRL, 1 | (6 << 4) | (10 << 8))
+
+    # Both guards cut to 0 while a pulse is blanked
+    second = pulse_starts(hits, 26000)[0]
+    case.at((second + 40) * CYCLES + int(case.rng.integers(8)))
+    case.write(regs.BLANK_GUARD, 0)
+    case.at((second + 3000) * CYCLES)
+    case.write(regs.BLANK_GUARD, 64 | (128 << 16))
+
+    # Other slices and the other unit selects do not answer
+    case.at(29000 * CYCLES)
+    probe_neighbours(case)
+
+    # Reset in mid-pulse, an access in the first cycle after it, then the same program
+    third = pulse_starts(hits, 31000)[0]
+    case.at((third + 20) * CYCLES + int(case.rng.integers(8)))
+    case.reset(5 + int(case.rng.integers(12)))
+    case.read(regs.BLANK_CTRL, gap=4)
+    case.write(regs.BLANK_FLOOR, 18 << 6)
+    case.write(regs.BLANK_GUARD, 20 | (40 << 16))
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_CTRL, 1 | (6 << 4) | (8 << 8))
+
+    # All registers at random phases through the pulses, in between the steps above
+    for period in range(16500, 39500, 1300):
+        case.cycle = period * CYCLES + int(case.rng.integers(8))
+        read_all_blanker(case)
+    case.needs = ["events", "recovery segments", "writes refused"]
     return case
 
 
@@ -366,6 +483,84 @@ def case_notch_full_scale(seed):
     return case
 
 
+def read_all_notch(case):
+    for offset in range(0, 0x20, 4):
+        case.read(offset)
+
+
+def case_notch_window(seed):
+    """Every offset of the input's slice, radius and step at and beyond their limits, a section
+    disabled and enabled again in mid-run, frequency writes in one period and at every phase,
+    and a reset in mid-run."""
+    case = Case(1, seed)
+    count = 16000
+    values = tones(case, count, [(2.2e6, 20), (-6.1e6, 12)], 1.5)
+    flag = np.zeros(count, bool)
+    for start in case.rng.integers(1000, count - 500, 6):
+        flag[start:start + int(case.rng.integers(50, 300))] = True
+    i, q = quantize(values)
+    case.set_samples(i, q, flag)
+    program = [(regs.NOTCH0_FREQ, freq_word(2.0e6)), (regs.NOTCH1_FREQ, freq_word(-6.0e6)),
+               (regs.NOTCH0_CTRL, 1 | (6 << 4) | (14 << 8)), (regs.NOTCH1_CTRL, 1 | (6 << 4) | (14 << 8))]
+    for offset, value in program:
+        case.write(offset, value)
+    read_all_notch(case)
+
+    # Unmapped offsets refuse writes too
+    case.at(1000 * CYCLES)
+    for offset in range(0x10, 0x20, 4):
+        case.write(offset, int(case.rng.integers(1 << 32)))
+
+    # Radius below 2 and above 8, step 0 and 31, on both sections
+    limits = [(regs.NOTCH0_CTRL, 1 | (0 << 4) | (31 << 8)), (regs.NOTCH0_CTRL, 1 | (15 << 4) | (0 << 8)),
+              (regs.NOTCH1_CTRL, 1 | (1 << 4) | (31 << 8)), (regs.NOTCH1_CTRL, 1 | (9 << 4) | (14 << 8)),
+              (regs.NOTCH0_CTRL, 1 | (8 << 4) | (14 << 8)), (regs.NOTCH1_CTRL, 1 | (2 << 4) | (12 << 8))]
+    for index, (offset, value) in enumerate(limits):
+        case.at((2000 + 300 * index) * CYCLES + int(case.rng.integers(8)))
+        case.write(offset, value)
+        read_all_notch(case)
+
+    # Two frequency writes to one section in one period, then a control and a frequency
+    # write to the other section in one period
+    case.at(4200 * CYCLES + 1)
+    case.write(regs.NOTCH0_FREQ, freq_word(1.0e6), gap=3)
+    case.write(regs.NOTCH0_FREQ, freq_word(2.1e6), gap=3)
+    case.at(4500 * CYCLES + 1)
+    case.write(regs.NOTCH1_CTRL, 1 | (6 << 4) | (13 << 8), gap=3)
+    case.write(regs.NOTCH1_FREQ, freq_word(-6.2e6), gap=3)
+    read_all_notch(case)
+
+    # Section 0 disabled in mid-run and enabled again with a new frequency
+    case.at(5000 * CYCLES + int(case.rng.integers(8)))
+    case.write(regs.NOTCH0_CTRL, 0 | (6 << 4) | (14 << 8))
+    case.at(6000 * CYCLES + int(case.rng.integers(8)))
+    read_all_notch(case)
+    case.write(regs.NOTCH0_FREQ, freq_word(2.3e6))
+    case.write(regs.NOTCH0_CTRL, 1 | (6 << 4) | (14 << 8))
+
+    # Frequency writes answered at every phase of a period
+    for phase in range(8):
+        case.at((7000 + 100 * phase) * CYCLES + phase)
+        case.write(regs.NOTCH1_FREQ, freq_word(-6.1e6 + 1e4 * phase), gap=3)
+        case.read(regs.NOTCH1_FREQ, gap=3)
+
+    # Other slices and the other unit selects do not answer
+    case.at(9000 * CYCLES)
+    probe_neighbours(case)
+
+    # Reset in mid-run, an access in the first cycle after it, then the same program
+    case.at(11000 * CYCLES + int(case.rng.integers(8)))
+    case.reset(4 + int(case.rng.integers(10)))
+    case.read(regs.NOTCH0_FREQ, gap=4)
+    for offset, value in program:
+        case.write(offset, value)
+    for period in range(11500, count - 500, 700):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        read_all_notch(case)
+    case.needs = ["writes refused"]
+    return case
+
+
 CASES = {
     "blanker_pulses": case_blanker_pulses,
     "blanker_mid_pulse": case_blanker_mid_pulse,
@@ -375,10 +570,12 @@ CASES = {
     "blanker_recover_step": case_blanker_recover_step,
     "blanker_recover_shift": case_blanker_recover_shift,
     "blanker_dme_recovery": case_blanker_dme_recovery,
+    "blanker_window": case_blanker_window,
     "notch_tones": case_notch_tones,
     "notch_settings": case_notch_settings,
     "notch_reset": case_notch_reset,
     "notch_full_scale": case_notch_full_scale,
+    "notch_window": case_notch_window,
 }
 
 
@@ -442,6 +639,8 @@ class Checker:
                 error = int(fields[6])
                 read_only = offset in (regs.BLANK_DUTY, regs.BLANK_DUTY_SEQ, regs.BLANK_STATUS)
                 self.checked["writes"] += 1
+                if read_only and error:
+                    self.checked["writes refused"] = self.checked.get("writes refused", 0) + 1
                 if error != read_only:
                     self.fail(f"segment {segment}: write of {offset:#x} answered error {error}")
                 if not read_only:
@@ -486,6 +685,8 @@ class Checker:
                     self.fail(f"segment {segment} period {t} phase {phase}: read {offset:#x} gave {data:#x} "
                               f"error {error}, reference {expected:#x}")
         self.checked["events"] += len(events)
+        if excess_peak >= defs.BLANK_RUN_MAX:
+            self.checked["recovery segments"] = self.checked.get("recovery segments", 0) + 1
         if events != model.events:
             self.fail(f"segment {segment}: saturation events at {events}, reference {model.events}")
         if periods and segment in self.segment_ends and model.blanking(max(periods)):
@@ -565,6 +766,7 @@ class Checker:
                 if error != (offset >= 0x10):
                     self.fail(f"segment {segment}: write of {offset:#x} answered error {error}")
                 if offset >= 0x10:
+                    self.checked["writes refused"] = self.checked.get("writes refused", 0) + error
                     continue
                 section = offset >> 3
                 m = int(fields[2])
@@ -629,12 +831,16 @@ def main():
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--two-state", type=int, default=None)
+    parser.add_argument("--input", type=int, default=1, choices=range(4), help="the unit's input number")
     args = parser.parse_args()
     build = Path(os.environ.get("BUILD", "build"))
     if not build.is_absolute():
         build = ROOT / build
     name = f"front_{args.case}_s{args.seed}" + (f"_x{args.two_state}" if args.two_state is not None else "")
+    if args.input != 1:
+        name += f"_i{args.input}"
     work = build / "sim" / name
+    Case.input_index = args.input
     case = CASES[args.case](args.seed)
     end = case.files(work)
     rtl = Path(os.environ.get("RTL_DIR", ROOT / "rtl"))
@@ -649,6 +855,7 @@ def main():
     if args.two_state is not None:
         command += ["--two-state", str(args.two_state)]
     command += ["--", f"+incdir+{rtl / 'include'}", "-F", str(rtl / "jnd_lib.f"), f"-GUNIT={case.unit}",
+                f"-GINPUT={args.input}",
                 *unit_sources, str(BENCH / "tb_front_unit.sv"), f"+samples={work / 'samples.hex'}",
                 f"+ops={work / 'ops.hex'}", f"+log={work / 'unit.log'}", f"+watchdog={end + 20000}"]
     env = dict(os.environ)
@@ -663,9 +870,10 @@ def main():
     checker = Checker(case.unit, getattr(case, "recovery", None))
     checker.run(parse(work / "unit.log"))
     summary = ", ".join(f"{count} {what}" for what, count in checker.checked.items())
-    needs = {"blanker_mid_pulse": "writes while blanking", "blanker_reset": "resets while blanking"}
-    if args.case in needs and checker.checked[needs[args.case]] == 0:
-        checker.errors.append(f"the case never reached its condition ({needs[args.case]})")
+    needs = {"blanker_mid_pulse": ["writes while blanking"], "blanker_reset": ["resets while blanking"]}
+    for what in needs.get(args.case, []) + getattr(case, "needs", []):
+        if checker.checked.get(what, 0) == 0:
+            checker.fail(f"the case never reached its condition ({what})")
     if checker.errors or checker.checked["samples"] == 0:
         print(f"TEST FAILED: {name}: {len(checker.errors)} mismatches ({summary})")
         return 1

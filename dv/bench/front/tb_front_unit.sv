@@ -5,6 +5,7 @@
 module tb_front_unit;
 
   parameter int UNIT = 0;
+  parameter int INPUT = 1;
 
   localparam int MAX_SAMPLES = 1 << 20;
   localparam int MAX_OPS = 1 << 14;
@@ -87,7 +88,7 @@ module tb_front_unit;
   generate
     if (UNIT == 0) begin : g_blanker
       jnd_blanker #(
-          .INPUT(1)
+          .INPUT(INPUT)
       ) u_dut (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -110,7 +111,7 @@ module tb_front_unit;
       );
     end else begin : g_notch
       jnd_notch #(
-          .INPUT(1)
+          .INPUT(INPUT)
       ) u_dut (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -150,6 +151,10 @@ module tb_front_unit;
   logic   op_due;
   int     op_kind;
 
+  // Only the unit's own slice of the window answers
+  logic   own_slice;
+
+  assign own_slice = unit_req_addr[7:5] == INPUT[2:0];
   assign release_now = !rst_n && cycle + 1 >= reset_until;
   assign op_kind = int'(ops[4*op_index+1]);
   assign op_due = !waiting && op_kind != OP_END && cycle + 1 >= longint'(ops[4*op_index]);
@@ -185,14 +190,14 @@ module tb_front_unit;
           $fdisplay(log_file, "R %0d %0d %0d %h %h %0d", segment, request_sample, request_phase,
                     unit_req_addr, rsp_rdata, rsp_err);
         end
-        if (answer_delay != 1 || ops[4*op_index+2][31] || unit_req_addr[7]) begin
+        if (answer_delay != 1 || ops[4*op_index+2][31] || !own_slice) begin
           $display("ERROR: answer to %h %0d cycles after the request", unit_req_addr, answer_delay);
           errors++;
         end
         waiting  <= 1'b0;
         op_index <= op_index + 1;
       end else if (answer_delay > 4) begin
-        if (ops[4*op_index+2][31] || unit_req_addr[7]) begin
+        if (ops[4*op_index+2][31] || !own_slice) begin
           $fdisplay(log_file, "N %0d %h", segment, unit_req_addr);
         end else begin
           $display("ERROR: no answer to the access of %h", unit_req_addr);
