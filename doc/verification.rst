@@ -828,7 +828,10 @@ The times below are wall-clock seconds of each test in one run of ``make test``
 in a fresh clone, with ``JOBS`` equal to the 8 cores of the machine, so tests
 shared the cores with seven others. The 193 tests took 4719 seconds together,
 added up. The three top-level cases under Verilator failed in that run and are
-now listed as known issues.
+now listed as known issues. The eight register-window cases of the blanker and
+the notch (``front_blanker_window_i0`` to ``_i3`` and ``front_notch_window_i0``
+to ``_i3``) came later and were timed in a run of the blanker and notch tests
+alone, two at a time on a busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -963,6 +966,30 @@ now listed as known issues.
    * - ``front_notch_verilator``
      - pass
      - 29.9
+   * - ``front_blanker_window_i0``
+     - pass
+     - 4.5
+   * - ``front_blanker_window_i1``
+     - pass
+     - 4.3
+   * - ``front_blanker_window_i2``
+     - pass
+     - 4.5
+   * - ``front_blanker_window_i3``
+     - pass
+     - 4.6
+   * - ``front_notch_window_i0``
+     - pass
+     - 4.0
+   * - ``front_notch_window_i1``
+     - pass
+     - 3.8
+   * - ``front_notch_window_i2``
+     - pass
+     - 4.2
+   * - ``front_notch_window_i3``
+     - pass
+     - 3.4
    * - ``engine_basic``
      - pass
      - 4.9
