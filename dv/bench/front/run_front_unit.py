@@ -212,8 +212,17 @@ def probe_neighbours(case):
         case.probe(case.slice + PROBE + 4 * int(case.rng.integers(8)), write)
 
 
-def pulse_starts(hits, after):
-    return [p for p in range(max(after, 1), len(hits)) if hits[p] and not hits[p - 1]]
+def pulse_pairs(count, starts, peak_power, offset_hz, rng):
+    """DME pulse pairs of the project model's shape, the first pulse of each pair centred on a given period."""
+    t = np.arange(count)
+    sigma = dme.DME_PULSE_WIDTH * dme.SAMPLE_RATE / (2 * math.sqrt(2 * math.log(2)))
+    spacing = dme.DME_PAIR_SPACING * dme.SAMPLE_RATE
+    envelope = np.zeros(count)
+    for start in starts:
+        for centre in (start, start + spacing):
+            envelope += np.exp(-0.5 * ((t - centre) / sigma) ** 2)
+    phase = 2 * math.pi * offset_hz / dme.SAMPLE_RATE * t + rng.uniform(0, 2 * math.pi)
+    return math.sqrt(peak_power) * envelope * np.exp(1j * phase)
 
 
 def case_blanker_window(seed):
@@ -223,16 +232,19 @@ def case_blanker_window(seed):
     guards cut while a pulse is blanked, and a reset in mid-pulse."""
     case = Case(0, seed)
     count = 40000
-    quiet = 16000
     values = noise(case.rng, count, 3.0)
-    pulses = dme.dme_pairs(count, peak_power=2 * 9.0 * 100.0, duty=0.06, seed=seed + 11, offset_hz=0.9e6)
-    pulses[:quiet] = 0
+    # Pairs 20 dB above the noise from period 16500 on, three of them placed for the
+    # steps below
+    first, second, third = 21500, 26500, 31500
+    starts = [16500, 18000, 19500, first, 23500, second, 29000, third, 33500, 35500, 37500]
+    starts = [start + int(case.rng.integers(-100, 100)) for start in starts]
+    first, second, third = starts[3], starts[5], starts[7]
+    pulses = pulse_pairs(count, starts, 2 * 9.0 * 100.0, 0.9e6, case.rng)
     i, q = quantize(values + pulses)
     flag = np.zeros(count, bool)
     flag[20000:] = case.rng.random(count - 20000) < 0.02
     flag[24000:24300] = True
     case.set_samples(i, q, flag)
-    hits = np.abs(pulses) > 6.0
 
     # Floor 0 after reset: the recovery rule must act. The pre-guard reaches back to
     # the samples before the enable, which would otherwise seed the estimate.
@@ -250,9 +262,12 @@ def case_blanker_window(seed):
     case.at(13000 * CYCLES + 3)
     case.write(regs.BLANK_COUNT, 0xFFFF_FFFF)
 
-    # Training with a smaller shift and a window size out of range
-    case.at(13500 * CYCLES + 5)
-    case.write(regs.BLANK_CTRL, 1 | 2 | (4 << 4) | (31 << 8))
+    # Training with a smaller shift and a window size out of range, started at every
+    # phase of a period
+    for phase in range(8):
+        case.at((13400 + 12 * phase) * CYCLES + phase)
+        case.write(regs.BLANK_CTRL, 1 | 2 | (4 << 4) | (31 << 8))
+        case.read(regs.BLANK_STATUS, gap=60)
     for _ in range(4):
         case.read(regs.BLANK_STATUS, gap=60)
     case.at(13700 * CYCLES)
@@ -274,21 +289,24 @@ def case_blanker_window(seed):
     case.write(regs.BLANK_GUARD, 127 | (255 << 16))
     case.write(regs.BLANK_CTRL, 1 | (6 << 4) | (8 << 8))
 
-    # A count just below its maximum: the saturation event
+    # Count writes at every phase of a period, then a count just below its maximum:
+    # the saturation event
+    for phase in range(8):
+        case.at((19000 + 10 * phase) * CYCLES + phase)
+        case.write(regs.BLANK_COUNT, 1000 * phase)
+        case.read(regs.BLANK_COUNT)
     case.at(20000 * CYCLES + 2)
     case.write(regs.BLANK_COUNT, 0xFFFF_FFF0)
 
     # The enable cleared while a pulse is blanked, and set again later
-    first = pulse_starts(hits, 21000)[0]
-    case.at((first + 60) * CYCLES + int(case.rng.integers(8)))
+    case.at((first - 60) * CYCLES + int(case.rng.integers(8)))
     case.write(regs.BLANK_CTRL, 0 | (6 << 4) | (8 << 8))
     case.read(regs.BLANK_CTRL)
     case.at((first + 2500) * CYCLES + int(case.rng.integers(8)))
     case.write(regs.BLANK_CTRL, 1 | (6 << 4) | (10 << 8))
 
     # Both guards cut to 0 while a pulse is blanked
-    second = pulse_starts(hits, 26000)[0]
-    case.at((second + 40) * CYCLES + int(case.rng.integers(8)))
+    case.at((second - 80) * CYCLES + int(case.rng.integers(8)))
     case.write(regs.BLANK_GUARD, 0)
     case.at((second + 3000) * CYCLES)
     case.write(regs.BLANK_GUARD, 64 | (128 << 16))
@@ -298,8 +316,7 @@ def case_blanker_window(seed):
     probe_neighbours(case)
 
     # Reset in mid-pulse, an access in the first cycle after it, then the same program
-    third = pulse_starts(hits, 31000)[0]
-    case.at((third + 20) * CYCLES + int(case.rng.integers(8)))
+    case.at((third - 60) * CYCLES + int(case.rng.integers(8)))
     case.reset(5 + int(case.rng.integers(12)))
     case.read(regs.BLANK_CTRL, gap=4)
     case.write(regs.BLANK_FLOOR, 18 << 6)
@@ -311,7 +328,7 @@ def case_blanker_window(seed):
     for period in range(16500, 39500, 1300):
         case.cycle = period * CYCLES + int(case.rng.integers(8))
         read_all_blanker(case)
-    case.needs = ["events", "recovery segments", "writes refused"]
+    case.needs = ["events", "recovery segments", "writes refused", "writes while blanking", "resets while blanking"]
     return case
 
 
