@@ -830,7 +830,7 @@ shared the cores with seven others. The 193 tests took 4719 seconds together,
 added up. The three top-level cases under Verilator failed in that run and are
 now listed as known issues. The eight register-window cases of the blanker and
 the notch (``front_blanker_window_i0`` to ``_i3`` and ``front_notch_window_i0``
-to ``_i3``) came later and were timed in a run of the blanker and notch tests
+to ``_i3``) came later and were timed in a run of the front-end unit tests
 alone, two at a time on a busy machine.
 
 .. list-table::
@@ -968,28 +968,28 @@ alone, two at a time on a busy machine.
      - 29.9
    * - ``front_blanker_window_i0``
      - pass
-     - 4.5
+     - 6.3
    * - ``front_blanker_window_i1``
      - pass
-     - 4.3
+     - 4.7
    * - ``front_blanker_window_i2``
      - pass
-     - 4.5
+     - 4.9
    * - ``front_blanker_window_i3``
      - pass
-     - 4.6
+     - 4.0
    * - ``front_notch_window_i0``
      - pass
-     - 4.0
+     - 3.5
    * - ``front_notch_window_i1``
      - pass
-     - 3.8
+     - 3.5
    * - ``front_notch_window_i2``
      - pass
-     - 4.2
+     - 3.4
    * - ``front_notch_window_i3``
      - pass
-     - 3.4
+     - 3.8
    * - ``engine_basic``
      - pass
      - 4.9
