@@ -852,7 +852,10 @@ The times below are wall-clock seconds of each test in one run of ``make test``
 in a fresh clone, with ``JOBS`` equal to the 8 cores of the machine, so tests
 shared the cores with seven others. The 193 tests took 4719 seconds together,
 added up. The three top-level cases under Verilator failed in that run and are
-now listed as known issues.
+now listed as known issues. The eight register-window cases of the blanker and
+the notch (``front_blanker_window_i0`` to ``_i3`` and ``front_notch_window_i0``
+to ``_i3``) came later and were timed in a run of the front-end unit tests
+alone, two at a time on a busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -987,6 +990,30 @@ now listed as known issues.
    * - ``front_notch_verilator``
      - pass
      - 29.9
+   * - ``front_blanker_window_i0``
+     - pass
+     - 6.3
+   * - ``front_blanker_window_i1``
+     - pass
+     - 4.7
+   * - ``front_blanker_window_i2``
+     - pass
+     - 4.9
+   * - ``front_blanker_window_i3``
+     - pass
+     - 4.0
+   * - ``front_notch_window_i0``
+     - pass
+     - 3.5
+   * - ``front_notch_window_i1``
+     - pass
+     - 3.5
+   * - ``front_notch_window_i2``
+     - pass
+     - 3.4
+   * - ``front_notch_window_i3``
+     - pass
+     - 3.8
    * - ``engine_basic``
      - pass
      - 4.9
