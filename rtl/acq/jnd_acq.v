@@ -60,6 +60,14 @@ module jnd_acq #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [783:0] regs_fifo_head;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire         regs_flushed_waiting;
+  wire         ctl_flushed_take;
+  wire [ 15:0] regs_flushed_seq;
+  wire [  1:0] regs_flushed_input;
+  wire [  3:0] regs_flushed_log2n;
+  wire [  5:0] regs_flushed_segments;
+  wire         regs_flushed_ho_en;
+  wire [  5:0] regs_flushed_channel;
   wire         regs_abort;
   wire         regs_flush;
   wire         regs_cache_clear;
@@ -92,6 +100,14 @@ module jnd_acq #(
       .regs_fifo_level      (regs_fifo_level),
       .ctl_fifo_pop         (ctl_fifo_pop),
       .regs_fifo_head       (regs_fifo_head),
+      .regs_flushed_waiting (regs_flushed_waiting),
+      .ctl_flushed_take     (ctl_flushed_take),
+      .regs_flushed_seq     (regs_flushed_seq),
+      .regs_flushed_input   (regs_flushed_input),
+      .regs_flushed_log2n   (regs_flushed_log2n),
+      .regs_flushed_segments(regs_flushed_segments),
+      .regs_flushed_ho_en   (regs_flushed_ho_en),
+      .regs_flushed_channel (regs_flushed_channel),
       .regs_abort           (regs_abort),
       .regs_flush           (regs_flush),
       .regs_cache_clear     (regs_cache_clear),
@@ -187,58 +203,63 @@ module jnd_acq #(
   wire ctl_ho_abort;
   wire ho_done;
   wire [2:0] ho_status;
+  wire ctl_rec_flushed;
   wire [2:0] ctl_rec_status;
   wire ctl_rec_full;
   wire ctl_rec_stamp;
   wire ctl_rec_cached;
 
   jnd_acq_ctl u_ctl (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .regs_fifo_level   (regs_fifo_level),
-      .ctl_fifo_pop      (ctl_fifo_pop),
-      .regs_fifo_head    (regs_fifo_head),
-      .regs_abort        (regs_abort),
-      .regs_flush        (regs_flush),
-      .ctl_busy          (ctl_busy),
-      .ctl_stage         (ctl_stage),
-      .ctl_seq           (ctl_seq),
-      .ctl_snap_start    (ctl_snap_start),
-      .ctl_snap_stop     (ctl_snap_stop),
-      .snap_busy         (snap_busy),
-      .snap_done         (snap_done),
-      .ctl_cache_lookup  (ctl_cache_lookup),
-      .cache_lookup_done (cache_lookup_done),
-      .cache_hit         (cache_hit),
-      .ctl_cache_commit  (ctl_cache_commit),
-      .ctl_cache_drop    (ctl_cache_drop),
-      .ctl_code_start    (ctl_code_start),
-      .ctl_code_stop     (ctl_code_stop),
-      .code_busy         (code_busy),
-      .ctl_feed_transform(ctl_feed_transform),
-      .ctl_feed_search   (ctl_feed_search),
-      .ctl_feed_rerun    (ctl_feed_rerun),
-      .ctl_feed_abort    (ctl_feed_abort),
-      .feed_busy         (feed_busy),
-      .feed_fft_valid    (feed_fft_valid),
-      .dif_busy          (dif_busy),
-      .ctl_dif_flush     (ctl_dif_flush),
-      .prod_busy         (prod_busy),
-      .prod_fft_valid    (prod_fft_valid),
-      .dit_busy          (dit_busy),
-      .ctl_dit_flush     (ctl_dit_flush),
-      .ctl_discard       (ctl_discard),
-      .ctl_accum_start   (ctl_accum_start),
-      .accum_busy        (accum_busy),
-      .ctl_ho_go         (ctl_ho_go),
-      .ctl_ho_abort      (ctl_ho_abort),
-      .ho_done           (ho_done),
-      .ho_status         (ho_status),
-      .ctl_rec_push      (ctl_rec_push),
-      .ctl_rec_status    (ctl_rec_status),
-      .ctl_rec_full      (ctl_rec_full),
-      .ctl_rec_stamp     (ctl_rec_stamp),
-      .ctl_rec_cached    (ctl_rec_cached)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_fifo_level     (regs_fifo_level),
+      .ctl_fifo_pop        (ctl_fifo_pop),
+      .regs_fifo_head      (regs_fifo_head),
+      .regs_flushed_waiting(regs_flushed_waiting),
+      .ctl_flushed_take    (ctl_flushed_take),
+      .regs_flushed_seq    (regs_flushed_seq),
+      .regs_abort          (regs_abort),
+      .regs_flush          (regs_flush),
+      .ctl_busy            (ctl_busy),
+      .ctl_stage           (ctl_stage),
+      .ctl_seq             (ctl_seq),
+      .ctl_snap_start      (ctl_snap_start),
+      .ctl_snap_stop       (ctl_snap_stop),
+      .snap_busy           (snap_busy),
+      .snap_done           (snap_done),
+      .ctl_cache_lookup    (ctl_cache_lookup),
+      .cache_lookup_done   (cache_lookup_done),
+      .cache_hit           (cache_hit),
+      .ctl_cache_commit    (ctl_cache_commit),
+      .ctl_cache_drop      (ctl_cache_drop),
+      .ctl_code_start      (ctl_code_start),
+      .ctl_code_stop       (ctl_code_stop),
+      .code_busy           (code_busy),
+      .ctl_feed_transform  (ctl_feed_transform),
+      .ctl_feed_search     (ctl_feed_search),
+      .ctl_feed_rerun      (ctl_feed_rerun),
+      .ctl_feed_abort      (ctl_feed_abort),
+      .feed_busy           (feed_busy),
+      .feed_fft_valid      (feed_fft_valid),
+      .dif_busy            (dif_busy),
+      .ctl_dif_flush       (ctl_dif_flush),
+      .prod_busy           (prod_busy),
+      .prod_fft_valid      (prod_fft_valid),
+      .dit_busy            (dit_busy),
+      .ctl_dit_flush       (ctl_dit_flush),
+      .ctl_discard         (ctl_discard),
+      .ctl_accum_start     (ctl_accum_start),
+      .accum_busy          (accum_busy),
+      .ctl_ho_go           (ctl_ho_go),
+      .ctl_ho_abort        (ctl_ho_abort),
+      .ho_done             (ho_done),
+      .ho_status           (ho_status),
+      .ctl_rec_push        (ctl_rec_push),
+      .ctl_rec_flushed     (ctl_rec_flushed),
+      .ctl_rec_status      (ctl_rec_status),
+      .ctl_rec_full        (ctl_rec_full),
+      .ctl_rec_stamp       (ctl_rec_stamp),
+      .ctl_rec_cached      (ctl_rec_cached)
   );
 
   // Resampler and snapshot
@@ -546,7 +567,14 @@ module jnd_acq #(
       .host_ho_result   (host_ho_result)
   );
 
-  // Result record
+  // Result record: a flushed request's fields come from the record RAM
+  wire [1:0] rec_input = ctl_rec_flushed ? regs_flushed_input : req_cfg[ACFG_INPUT_LSB+:INPUT_SEL_W];
+  wire [3:0] rec_log2n = ctl_rec_flushed ? regs_flushed_log2n : req_log2n;
+  wire [5:0] rec_segments = ctl_rec_flushed ? regs_flushed_segments : req_segments;
+  wire rec_ho_en = ctl_rec_flushed ? regs_flushed_ho_en : req_ho_ctrl[AHO_EN];
+  wire [5:0] rec_ho_channel = ctl_rec_flushed ? regs_flushed_channel :
+      req_ho_ctrl[AHO_CHANNEL_LSB+:CHANNEL_W];
+
   jnd_acq_record u_record (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -556,11 +584,11 @@ module jnd_acq #(
       .ctl_rec_stamp (ctl_rec_stamp),
       .ctl_rec_cached(ctl_rec_cached),
       .ctl_seq       (ctl_seq),
-      .req_input     (req_cfg[ACFG_INPUT_LSB+:INPUT_SEL_W]),
-      .req_log2n     (req_log2n),
-      .req_segments  (req_segments),
-      .req_ho_en     (req_ho_ctrl[AHO_EN]),
-      .req_ho_channel(req_ho_ctrl[AHO_CHANNEL_LSB+:CHANNEL_W]),
+      .req_input     (rec_input),
+      .req_log2n     (rec_log2n),
+      .req_segments  (rec_segments),
+      .req_ho_en     (rec_ho_en),
+      .req_ho_channel(rec_ho_channel),
       .snap_stamp    (snap_stamp[AREC_STAMP_W-1:0]),
       .accum_peak    (accum_peak),
       .accum_second  (accum_second),

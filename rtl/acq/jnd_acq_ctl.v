@@ -3,7 +3,9 @@
 // The search streams every cell and segment through both FFTs, the pipelines
 // are drained once, the winning cell is searched again for the second peak,
 // and the handoff unit decides and hands off. An abort lets the feed finish
-// its frame with zeros and drains the pipelines before the record.
+// its frame with zeros and drains the pipelines before the record. Requests
+// removed by a flush get their records whenever the control is idle, ahead
+// of the next pop.
 module jnd_acq_ctl (
     input wire clk,
     input wire rst_n,
@@ -14,6 +16,9 @@ module jnd_acq_ctl (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [783:0] regs_fifo_head,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire         regs_flushed_waiting,
+    output reg          ctl_flushed_take,
+    input  wire [ 15:0] regs_flushed_seq,
     input  wire         regs_abort,
     input  wire         regs_flush,
     output wire         ctl_busy,
@@ -59,6 +64,7 @@ module jnd_acq_ctl (
     input  wire       ho_done,
     input  wire [2:0] ho_status,
     output reg        ctl_rec_push,
+    output reg        ctl_rec_flushed,
     output reg  [2:0] ctl_rec_status,
     output reg        ctl_rec_full,
     output reg        ctl_rec_stamp,
@@ -94,10 +100,8 @@ module jnd_acq_ctl (
   wire [3:0] req_log2n = regs_fifo_head[32*ACQW_CFG+ACFG_LOG2N_LSB+:ACQ_LOG2N_W];
 
   reg  [ 4:0] state;
-  reg  [ 2:0] flush_left;
   reg         lookup_pending;
   reg         stamp_taken;
-  reg         popping_flush;
   reg         drain_dif;
   reg         drain_dit;
 
@@ -150,13 +154,12 @@ module jnd_acq_ctl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state              <= ST_IDLE;
-      flush_left         <= 3'd0;
       lookup_pending     <= 1'b0;
       stamp_taken        <= 1'b0;
-      popping_flush      <= 1'b0;
       drain_dif          <= 1'b0;
       drain_dit          <= 1'b0;
       ctl_fifo_pop       <= 1'b0;
+      ctl_flushed_take   <= 1'b0;
       ctl_stage          <= ACQ_STAGE_IDLE;
       ctl_seq            <= 16'd0;
       ctl_snap_start     <= 1'b0;
@@ -174,12 +177,14 @@ module jnd_acq_ctl (
       ctl_accum_start    <= 1'b0;
       ctl_ho_go          <= 1'b0;
       ctl_rec_push       <= 1'b0;
+      ctl_rec_flushed    <= 1'b0;
       ctl_rec_status     <= ACQ_NOT_FOUND;
       ctl_rec_full       <= 1'b0;
       ctl_rec_stamp      <= 1'b0;
       ctl_rec_cached     <= 1'b0;
     end else begin
       ctl_fifo_pop     <= 1'b0;
+      ctl_flushed_take <= 1'b0;
       ctl_snap_start   <= 1'b0;
       ctl_snap_stop    <= 1'b0;
       ctl_cache_lookup <= 1'b0;
@@ -193,13 +198,6 @@ module jnd_acq_ctl (
       ctl_accum_start  <= 1'b0;
       ctl_ho_go        <= 1'b0;
       ctl_rec_push     <= 1'b0;
-
-      // Requests waiting at a flush are taken out one by one
-      if (regs_flush) begin
-        flush_left <= regs_fifo_level;
-      end else if (state == ST_IDLE && regs_fifo_level != 3'd0 && flush_left != 3'd0) begin
-        flush_left <= flush_left - 3'd1;
-      end
 
       if (cache_lookup_done) begin
         lookup_pending <= 1'b0;
@@ -217,17 +215,22 @@ module jnd_acq_ctl (
       end else begin
         case (state)
           ST_IDLE: begin
+            // A flush in this cycle still moves the waiting requests
             ctl_stage <= ACQ_STAGE_IDLE;
-            if (!regs_flush && regs_fifo_level != 3'd0) begin
-              ctl_fifo_pop  <= 1'b1;
-              popping_flush <= (flush_left != 3'd0);
-              state         <= ST_POP;
+            if (!regs_flush && regs_flushed_waiting) begin
+              ctl_flushed_take <= 1'b1;
+              ctl_rec_flushed  <= 1'b1;
+              state            <= ST_POP;
+            end else if (!regs_flush && regs_fifo_level != 3'd0) begin
+              ctl_fifo_pop    <= 1'b1;
+              ctl_rec_flushed <= 1'b0;
+              state           <= ST_POP;
             end
           end
-          ST_POP: state <= popping_flush ? ST_FLUSH_READ : ST_READ;
+          ST_POP: state <= ctl_rec_flushed ? ST_FLUSH_READ : ST_READ;
           ST_FLUSH_READ: begin
-            // The entry arrives now; its record carries no stamp
-            ctl_seq        <= regs_fifo_head[783:768];
+            // The flushed request's fields arrive now; its record carries no stamp
+            ctl_seq        <= regs_flushed_seq;
             ctl_rec_status <= ACQ_ABORTED;
             ctl_rec_full   <= 1'b0;
             ctl_rec_stamp  <= 1'b0;

@@ -2,7 +2,9 @@
 // into a request FIFO of four entries by a push, which we refuse when a field is
 // out of range or the FIFO is full. The FIFO's read register holds the request
 // in progress, because the control reads an entry again only after that
-// request's record. The handoff templates sit in a small RAM that the host
+// request's record. A flush empties the FIFO at once and leaves the flushed
+// requests' record fields in a small RAM by sequence number, where the control
+// takes them one by one. The handoff templates sit in a small RAM that the host
 // reaches through an address and data pair.
 module jnd_acq_regs #(
     parameter integer LOG2N_MAX = 15
@@ -24,6 +26,16 @@ module jnd_acq_regs #(
     output reg  [  2:0] regs_fifo_level,
     input  wire         ctl_fifo_pop,
     output wire [783:0] regs_fifo_head,
+
+    // Flushed requests waiting for their records
+    output wire        regs_flushed_waiting,
+    input  wire        ctl_flushed_take,
+    output wire [15:0] regs_flushed_seq,
+    output wire [ 1:0] regs_flushed_input,
+    output wire [ 3:0] regs_flushed_log2n,
+    output wire [ 5:0] regs_flushed_segments,
+    output wire        regs_flushed_ho_en,
+    output wire [ 5:0] regs_flushed_channel,
 
     // Commands
     output reg regs_abort,
@@ -55,6 +67,8 @@ module jnd_acq_regs #(
   localparam [3:0] LOG2N_LOW = ACQ_LOG2N_MIN[3:0];
   localparam [3:0] LOG2N_HIGH = LOG2N_MAX[3:0];
   localparam [ACQ_FIFO_LEVEL_W-1:0] LEVEL_FULL = ACQ_FIFO_DEPTH[ACQ_FIFO_LEVEL_W-1:0];
+  localparam [ACQ_FLUSHED_COUNT_W-1:0] KEPT_FULL = ACQ_FLUSHED_DEPTH[ACQ_FLUSHED_COUNT_W-1:0];
+  localparam integer SHORT_W = ACQ_SEQ_W + 1 + CHANNEL_W + INPUT_SEL_W + ACQ_LOG2N_W + ACQ_SEGMENTS_W;
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
   localparam [1:0] WINDOW_SEL = 2'd0;
 
@@ -137,6 +151,7 @@ module jnd_acq_regs #(
   wire [31:0] stage_cfg = stage_word[ACQW_CFG];
   wire [31:0] stage_rate = stage_word[ACQW_RATE];
   wire [31:0] stage_cells = stage_word[ACQW_CELLS];
+  wire [31:0] stage_ho_ctrl = stage_word[ACQW_HO_CTRL];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] stage_log2n = stage_cfg[ACFG_LOG2N_LSB+:ACQ_LOG2N_W];
   wire [6:0] stage_segments = {1'b0, stage_cfg[ACFG_SEGMENTS_LSB+:ACQ_SEGMENTS_W]};
@@ -174,16 +189,20 @@ module jnd_acq_regs #(
     end
   end
 
-  // Request FIFO: one port, so a push waits a cycle when the control pops
-  reg  [ENTRY_W-1:0] fifo_wdata;
-  reg  [        1:0] fifo_wr_ptr;
-  reg  [        1:0] fifo_rd_ptr;
-  reg  [ ACQ_SEQ_W-1:0] rq_next_seq;
-  reg                rq_push_wait;
-  wire               rq_push_now = (rq_valid_s1 && rq_push) || rq_push_wait;
-  wire               rq_push_ok = stage_ok && (regs_fifo_level != LEVEL_FULL);
-  wire               fifo_write = rq_push_now && rq_push_ok && !ctl_fifo_pop;
-  wire               rq_push_done = rq_push_now && !(rq_push_ok && ctl_fifo_pop);
+  // Request FIFO: one port, so a push waits a cycle when the control pops.
+  // Flushed requests without a record still count against the record RAM.
+  reg  [            ENTRY_W-1:0] fifo_wdata;
+  reg  [                    1:0] fifo_wr_ptr;
+  reg  [                    1:0] fifo_rd_ptr;
+  reg  [          ACQ_SEQ_W-1:0] rq_next_seq;
+  reg  [ACQ_FLUSHED_COUNT_W-1:0] flushed_count;
+  reg                            rq_push_wait;
+  wire [ACQ_FLUSHED_COUNT_W-1:0] rq_kept = {1'b0, regs_fifo_level} + flushed_count;
+  wire                           rq_push_now = (rq_valid_s1 && rq_push) || rq_push_wait;
+  wire                           rq_push_ok = stage_ok && (regs_fifo_level != LEVEL_FULL) &&
+      (rq_kept != KEPT_FULL);
+  wire                           fifo_write = rq_push_now && rq_push_ok && !ctl_fifo_pop;
+  wire                           rq_push_done = rq_push_now && !(rq_push_ok && ctl_fifo_pop);
 
   integer fill_index;
 
@@ -206,12 +225,19 @@ module jnd_acq_regs #(
       .ram_rdata(regs_fifo_head)
   );
 
+  // A flush takes every waiting request but one popped in the same cycle. A
+  // push in that cycle is judged on the levels before it and stays queued.
+  wire [ACQ_FLUSHED_COUNT_W-1:0] flush_moved = regs_flush ?
+      {1'b0, regs_fifo_level} - {{(ACQ_FLUSHED_COUNT_W - 1) {1'b0}}, ctl_fifo_pop} :
+      {ACQ_FLUSHED_COUNT_W{1'b0}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fifo_wr_ptr     <= 2'd0;
       fifo_rd_ptr     <= 2'd0;
       regs_fifo_level <= {ACQ_FIFO_LEVEL_W{1'b0}};
       rq_next_seq     <= {ACQ_SEQ_W{1'b0}};
+      flushed_count   <= {ACQ_FLUSHED_COUNT_W{1'b0}};
       rq_push_wait    <= 1'b0;
     end else begin
       rq_push_wait <= rq_push_now && rq_push_ok && ctl_fifo_pop;
@@ -219,16 +245,55 @@ module jnd_acq_regs #(
         fifo_wr_ptr <= fifo_wr_ptr + 2'd1;
         rq_next_seq <= rq_next_seq + 1'b1;
       end
-      if (ctl_fifo_pop) begin
+      if (regs_flush) begin
+        fifo_rd_ptr <= fifo_wr_ptr;
+      end else if (ctl_fifo_pop) begin
         fifo_rd_ptr <= fifo_rd_ptr + 2'd1;
       end
-      if (fifo_write && !ctl_fifo_pop) begin
+      if (regs_flush) begin
+        regs_fifo_level <= {{(ACQ_FIFO_LEVEL_W - 1) {1'b0}}, fifo_write};
+      end else if (fifo_write && !ctl_fifo_pop) begin
         regs_fifo_level <= regs_fifo_level + 1'b1;
       end else if (ctl_fifo_pop && !fifo_write) begin
         regs_fifo_level <= regs_fifo_level - 1'b1;
       end
+      flushed_count <= flushed_count + flush_moved -
+          {{(ACQ_FLUSHED_COUNT_W - 1) {1'b0}}, ctl_flushed_take};
     end
   end
+
+  // Record fields of every accepted request by sequence number. The requests
+  // not yet recorded, besides the one in progress, have consecutive numbers
+  // that end with the FIFO's newest, and the push check keeps them within
+  // the RAM, so the oldest flushed one sits at a fixed distance behind it.
+  wire [SHORT_W-1:0] short_wdata = {
+    rq_next_seq,
+    stage_ho_ctrl[AHO_EN],
+    stage_ho_ctrl[AHO_CHANNEL_LSB+:CHANNEL_W],
+    stage_cfg[ACFG_INPUT_LSB+:INPUT_SEL_W],
+    stage_log2n,
+    stage_segments[ACQ_SEGMENTS_W-1:0]
+  };
+  wire [ACQ_FLUSHED_ADDR_W-1:0] flushed_oldest = rq_next_seq[ACQ_FLUSHED_ADDR_W-1:0] -
+      regs_fifo_level[ACQ_FLUSHED_ADDR_W-1:0] - flushed_count[ACQ_FLUSHED_ADDR_W-1:0];
+  wire [SHORT_W-1:0] short_rdata;
+
+  jnd_ram_1r1w #(
+      .WIDTH(SHORT_W),
+      .DEPTH(ACQ_FLUSHED_DEPTH)
+  ) u_short (
+      .clk        (clk),
+      .ram_rd_en  (ctl_flushed_take),
+      .ram_rd_addr(flushed_oldest),
+      .ram_rd_data(short_rdata),
+      .ram_wr_en  (fifo_write),
+      .ram_wr_addr(rq_next_seq[ACQ_FLUSHED_ADDR_W-1:0]),
+      .ram_wr_data(short_wdata)
+  );
+
+  assign regs_flushed_waiting = (flushed_count != {ACQ_FLUSHED_COUNT_W{1'b0}});
+  assign {regs_flushed_seq, regs_flushed_ho_en, regs_flushed_channel, regs_flushed_input,
+          regs_flushed_log2n, regs_flushed_segments} = short_rdata;
 
   // Template RAM, host first
   reg  [ACQ_TPL_ADDR_W-1:0] tpl_addr;

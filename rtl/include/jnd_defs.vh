@@ -121,6 +121,10 @@ localparam integer ACQ_SNAP_ADDR_W = 17;
 localparam integer ACQ_POINT_W = 4;
 localparam integer ACQ_FIFO_DEPTH = 4;
 localparam integer ACQ_FIFO_LEVEL_W = 3;
+// Short records kept for waiting and flushed requests
+localparam integer ACQ_FLUSHED_DEPTH = 8;
+localparam integer ACQ_FLUSHED_ADDR_W = 3;
+localparam integer ACQ_FLUSHED_COUNT_W = 4;
 localparam integer ACQ_RATE_W = 32;
 localparam integer ACQ_RATE_FRAC_W = 31;
 localparam [ACQ_RATE_W-1:0] ACQ_RATE_MIN = 32'h0800_0000;
