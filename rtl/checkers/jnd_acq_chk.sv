@@ -1,6 +1,6 @@
-// Checker bound into jnd_acq: the request FIFO, the unit bus answers, the
-// memory-code port, the handoff handshake, the result push and the
-// one-port RAM schedules inside the engine.
+// Checker bound into jnd_acq: the request FIFO and the flushed requests, the
+// unit bus answers, the memory-code port, the handoff handshake, the result
+// push and the one-port RAM schedules inside the engine.
 module jnd_acq_chk (
     input logic         clk,
     input logic         rst_n,
@@ -13,6 +13,10 @@ module jnd_acq_chk (
     input logic         fifo_write,
     input logic         ctl_fifo_pop,
     input logic         ctl_busy,
+    // Flushed requests
+    input logic         regs_flush,
+    input logic [  3:0] flushed_count,
+    input logic         ctl_flushed_take,
     // Memory-code port
     input logic         acq_mc_req_valid,
     input logic [  9:0] acq_mc_req_addr,
@@ -60,41 +64,89 @@ module jnd_acq_chk (
   assert property (ctl_fifo_pop |-> regs_fifo_level != 0)
   else $error("acq %m: pop of an empty FIFO");
 
-  a_fifo_level_step :
-  assert property (regs_fifo_level == $past(
-      regs_fifo_level
-  ) + $past(
-      fifo_write
-  ) - $past(
-      ctl_fifo_pop
-  ))
-  else $error("acq %m: FIFO level out of step with its pushes and pops");
+  // A flush leaves only a push of its own cycle in the FIFO, and moves the
+  // other waiting requests but one popped to the flushed count, which falls
+  // only by one taken for its record
+  int level_next;
+  int flushed_next;
 
-  // Every accepted push ends in exactly one record
+  always_comb begin
+    level_next = regs_flush ? int'(fifo_write) :
+        int'(regs_fifo_level) + int'(fifo_write) - int'(ctl_fifo_pop);
+    flushed_next = int'(flushed_count) - int'(ctl_flushed_take) +
+        (regs_flush ? int'(regs_fifo_level) - int'(ctl_fifo_pop) : 0);
+  end
+
+  a_fifo_level_step :
+  assert property (int'(regs_fifo_level) == $past(level_next))
+  else $error("acq %m: FIFO level out of step with its pushes, pops and flushes");
+
+  a_flushed_bound :
+  assert property (int'(flushed_count) + int'(regs_fifo_level) <= ACQ_FLUSHED_DEPTH)
+  else
+    $error("acq %m: %0d flushed and %0d waiting, more than %0d", flushed_count, regs_fifo_level,
+           ACQ_FLUSHED_DEPTH);
+
+  a_flushed_step :
+  assert property (int'(flushed_count) == $past(flushed_next))
+  else $error("acq %m: flushed count %0d out of step with flushes and records", flushed_count);
+
+  a_flushed_take :
+  assert property (ctl_flushed_take |-> flushed_count != 0 && !ctl_fifo_pop)
+  else $error("acq %m: flushed record taken with none waiting");
+
+  a_flushed_first :
+  assert property (ctl_fifo_pop |-> flushed_count == 0)
+  else $error("acq %m: request popped ahead of %0d flushed ones", flushed_count);
+
+  a_flushed_record :
+  assert property (ctl_flushed_take |-> ##4 acq_valid &&
+                   acq_data[AREC_STATUS_LSB+:ACQ_STATUS_W] == ACQ_ABORTED &&
+                   acq_data[AREC_STAMP_LSB+:AREC_STAMP_W] == 0)
+  else $error("acq %m: a flushed request did not get its aborted record");
+
+  // Every accepted push ends in exactly one record, and the records come in
+  // the order of the sequence numbers
   int accepted;
   int recorded;
+  logic [ACQ_SEQ_W-1:0] record_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accepted <= 0;
-      recorded <= 0;
+      accepted   <= 0;
+      recorded   <= 0;
+      record_seq <= '0;
     end else begin
       accepted <= accepted + int'(fifo_write);
       recorded <= recorded + int'(acq_valid);
+      if (acq_valid) begin
+        record_seq <= record_seq + 1'b1;
+      end
     end
   end
 
   a_records_balance :
-  assert property (accepted - recorded >= int'(regs_fifo_level) &&
-                   accepted - recorded <= int'(regs_fifo_level) + 1)
+  assert property (accepted - recorded >= int'(regs_fifo_level) + int'(flushed_count) &&
+                   accepted - recorded <= int'(regs_fifo_level) + int'(flushed_count) + 1)
   else
     $error(
-        "acq %m: %0d pushes accepted, %0d records, %0d waiting", accepted, recorded, regs_fifo_level
+        "acq %m: %0d pushes accepted, %0d records, %0d waiting, %0d flushed",
+        accepted,
+        recorded,
+        regs_fifo_level,
+        flushed_count
     );
 
   a_idle_balanced :
-  assert property (!ctl_busy && !acq_valid |-> accepted - recorded == int'(regs_fifo_level))
-  else $error("acq %m: idle with a request neither waiting nor recorded");
+  assert property (!ctl_busy && !acq_valid |->
+                   accepted - recorded == int'(regs_fifo_level) + int'(flushed_count))
+  else $error("acq %m: idle with a request neither waiting, flushed nor recorded");
+
+  a_records_in_order :
+  assert property (acq_valid |-> acq_data[AREC_SEQ_LSB+:ACQ_SEQ_W] == record_seq)
+  else
+    $error("acq %m: record with sequence number %0d, expected %0d",
+           acq_data[AREC_SEQ_LSB+:ACQ_SEQ_W], record_seq);
 
   // Unit bus: one answer per request, within the bus bound
   localparam int RSP_MAX = 16;
