@@ -170,7 +170,8 @@ def run(scenario, work, seed, two_state=None):
 
 
 def parse(path):
-    log = {"access": [], "rec": [], "ho": [], "release": [], "mcw": [], "reset": [], "end": None}
+    log = {"access": [], "rec": [], "ho": [], "release": [], "mcw": [], "reset": [], "flushpop": [],
+           "end": None}
     if not os.path.exists(path):
         check(False, "no log")
         return log
@@ -197,6 +198,8 @@ def parse(path):
                 log["mcw"].append(int(fields[1]))
             elif tag == "RESET":
                 log["reset"].append(int(fields[1]))
+            elif tag == "FLUSHPOP":
+                log["flushpop"].append(int(fields[1]))
             elif tag == "END":
                 log["end"] = [int(v) for v in fields[1:]]
             else:
@@ -682,6 +685,189 @@ def boc_chips_signal(s, input_index, chips, chip_rate, doppler, amplitude, noise
     s.samples_q[:, input_index] = np.clip(np.round(value.imag), -32, 31)
 
 
+def scenario_flush(args):
+    """Flushes, which empty the FIFO at once: three requests flushed behind a
+    search and four pushes taken after it, a second flush in the same search,
+    which leaves seven flushed requests and room for one push, a flush while
+    the flushed records are still going out, flushes swept across the pops of
+    a chain of invalid requests, and a reset with flushed requests held."""
+    log2n = 12
+    s = Scenario("flush", 12, args.seed, 200000)
+    s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    good = gold_request(log2n, 1, RATE=1 << 31)
+    busy = 0x8
+    level_mask = 0x0F
+    expect = []          # records in order: (kind, request, seq, epoch, sweep step)
+    reads = []           # (label, offset, expected data, expected err, mask)
+    staged_words = {}
+    refused = 0
+
+    def read(offset, label, value, err=0, mask=0xFFFFFFFF):
+        s.read(offset)
+        reads.append((label, offset, value, err, mask))
+
+    def variant(seq, invalid):
+        """good with word-0 fields of its own, so that every record shows whose
+        fields it carries, and a coarse range outside the bins if invalid."""
+        words = dict(good.words)
+        words["CFG"] = (good["CFG"] & ~0x003F0003) | (seq % 4) | ((1 + seq % 5) << 16)
+        words["HO_CTRL"] = ((7 * seq + 3) % 64) | ((seq & 1) << 8)
+        if invalid:
+            words["COARSE"] = (-(1 << (log2n - 1)) - 1) & 0xFFFF
+        return Request(**words)
+
+    def stage(request):
+        for name in Request.NAMES:
+            if staged_words.get(name) != request[name]:
+                s.write(name, request[name])
+                staged_words[name] = request[name]
+
+    def push(request):
+        stage(request)
+        s.write(PUSH, 0)
+
+    # A search, three requests flushed behind it, and four pushes after the flush
+    push(good)
+    expect.append(("full", good, 0, 0, None))
+    s.add("WAITSTAGE 1")
+    seq = 1
+    for _ in range(3):
+        request = variant(seq, False)
+        push(request)
+        expect.append(("flushed", request, seq, 0, None))
+        seq += 1
+    read(STATUS, "status with three waiting", busy | 3, mask=level_mask)
+    s.write(CTRL, 2)
+    read(STATUS, "status after the flush", busy, mask=level_mask)
+    for _ in range(4):
+        request = variant(seq, True)
+        push(request)
+        expect.append(("flushed", request, seq, 0, None))
+        seq += 1
+    s.write(PUSH, 0)
+    refused += 1
+    read(STATUS, "status with four pushed after the flush", busy | 4, mask=level_mask)
+
+    # A second flush: seven flushed and one waiting fill the eight places
+    s.write(CTRL, 2)
+    read(STATUS, "status after the second flush", busy, mask=level_mask)
+    request = variant(seq, True)
+    push(request)
+    expect.append(("flushed", request, seq, 0, None))
+    seq += 1
+    s.write(PUSH, 0)
+    refused += 1
+    read(STATUS, "status with one waiting behind seven flushed", busy | 1, mask=level_mask)
+    read(NEXT_SEQ, "next sequence after the second flush", seq)
+    read(REFUSED_COUNT, "refused count after the second flush", refused)
+
+    # A push and a flush while the flushed records go out after the search's
+    request = variant(seq, True)
+    stage(request)
+    s.add("WAITREC 1")
+    s.write(PUSH, 0)
+    s.write(CTRL, 2)
+    expect.append(("flushed", request, seq, 0, None))
+    seq += 1
+    s.add("WAITREC %d" % seq)
+    read(STATUS, "status once the flushed records are out", 0, mask=level_mask)
+    read(DONE_COUNT, "done count after the flushes", seq)
+
+    # Flushes swept across the pops of three invalid requests behind an abort
+    sweep = 14
+    for step in range(sweep):
+        push(good)
+        expect.append(("aborted", good, seq, 0, None))
+        seq += 1
+        s.add("WAITSTAGE 1")
+        s.add("WAIT 200")
+        for _ in range(3):
+            request = variant(seq, True)
+            push(request)
+            expect.append(("split", request, seq, 0, step))
+            seq += 1
+        s.write(CTRL, 1)
+        s.add("WAITREC %d" % (seq - 3))
+        s.add("WAIT %d" % step)
+        s.write(CTRL, 2)
+        s.add("WAITREC %d" % seq)
+    read(STATUS, "status after the sweep", 0, mask=level_mask)
+    read(DONE_COUNT, "done count after the sweep", seq)
+
+    # Reset with a search in progress and two flushed requests held
+    push(good)
+    s.add("WAITSTAGE 1")
+    for index in range(2):
+        push(variant(seq + 1 + index, False))
+    s.write(CTRL, 2)
+    read(STATUS, "status with two flushed held", busy, mask=level_mask)
+    s.add("RESET 6")
+    staged_words.clear()
+    read(STATUS, "status after reset", 0)
+    read(NEXT_SEQ, "next sequence after reset", 0)
+    read(DONE_COUNT, "done count after reset", 0)
+    request = variant(0, True)
+    push(request)
+    expect.append(("invalid", request, 0, 1, None))
+    s.add("WAITREC 1")
+    s.add("WAIT 100")
+    read(DONE_COUNT, "done count after one request", 1)
+    s.max_cycles = 4_000_000
+
+    log = run(s, args.work, args.seed, args.two_state)
+    read_log = [a for a in log["access"] if not a["write"]]
+    if check(len(read_log) == len(reads), "%d reads logged, %d scripted" % (len(read_log), len(reads))):
+        for (label, offset, value, err, mask), got in zip(reads, read_log):
+            check(got["addr"] == offset and (got["data"] & mask) == (value & mask) and got["err"] == err,
+                  "%s: read %02x gave %08x err %d, expected %08x err %d"
+                  % (label, offset, got["data"], got["err"], value, err))
+    pushes = push_answers(log)
+    check(sum(a["err"] for a in pushes) == refused, "%d pushes refused, expected %d"
+          % (sum(a["err"] for a in pushes), refused))
+    accepted = [a for a in pushes if not a["err"]]
+    if not check(len(log["rec"]) == len(expect), "%d records, expected %d" % (len(log["rec"]), len(expect))):
+        return
+    reset_cycle = log["reset"][0] if log["reset"] else None
+    splits = {}
+    for index, (kind, request, seq, epoch, step) in enumerate(expect):
+        record = log["rec"][index]
+        label = "record %d (%s, sequence %d)" % (index, kind, seq)
+        after_reset = reset_cycle is not None and record["cycle"] > reset_cycle
+        check(after_reset == (epoch == 1), "%s: on the wrong side of the reset" % label)
+        if kind == "full":
+            fields, _ = check_search_record(s, log, record, request, accepted[seq], label,
+                                            expect_cached=decode(record)["cached"])
+            check(fields["seq"] == seq, "%s: sequence %d" % (label, fields["seq"]))
+        elif kind == "flushed":
+            expect_short_record(record, request, seq, ABORTED, label)
+        elif kind == "aborted":
+            stamp = decode(record)["stamp"]
+            check(accepted[seq]["sample"] + 2 <= stamp <= accepted[seq]["sample"] + 3,
+                  "%s: stamp %d for a push at sample %d" % (label, stamp, accepted[seq]["sample"]))
+            expect_short_record(record, request, seq, ABORTED, label, stamp)
+        elif kind == "invalid":
+            expect_short_record(record, request, seq, INVALID, label)
+        else:
+            status = decode(record)["status"]
+            check(status in (INVALID, ABORTED), "%s: status %d" % (label, status))
+            expect_short_record(record, request, seq, status, label)
+            splits.setdefault(step, []).append(status)
+
+    # Requests that started before the flush are invalid, the rest flushed
+    started = []
+    for step in range(sweep):
+        statuses = splits.get(step, [])
+        count = statuses.count(INVALID)
+        check(statuses == [INVALID] * count + [ABORTED] * (len(statuses) - count),
+              "sweep step %d: statuses %s, invalid ones must come first" % (step, statuses))
+        started.append(count)
+    print("sweep: requests started before the flush, by step: %s; flushes that met a pop at cycles %s"
+          % (started, log["flushpop"]))
+    check(started == sorted(started) and started[0] < started[-1],
+          "sweep: started counts %s must grow with the delay" % started)
+    check(len(log["flushpop"]) >= 1, "no flush met a pop in the sweep")
+
+
 def scenario_rotate(args):
     """Coarse shifts at both ends of the bins, so the cache is read across its
     wrap, on a BOC(1,1) signal: first near -N/2, then near +N/2."""
@@ -789,7 +975,7 @@ def check_search_time(record, request, fields, push):
 
 
 SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenario_regs,
-             "rotate": scenario_rotate, "large": scenario_large}
+             "rotate": scenario_rotate, "large": scenario_large, "flush": scenario_flush}
 
 
 def main():

@@ -199,6 +199,13 @@ module tb_acq;
     end
   end
 
+  // Flushes that meet a pop of the request FIFO
+  always @(posedge clk) begin
+    if (rst_n && u_dut.regs_flush && u_dut.ctl_fifo_pop) begin
+      $fdisplay(log_fd, "FLUSHPOP %0d", cycle);
+    end
+  end
+
   logic ho_seen = 1'b0;
 
   always @(posedge clk) begin
