@@ -1696,6 +1696,8 @@ A push is refused with SLVERR, and nothing is queued, ``ACQ_REFUSED_COUNT``
 incremented and no record written, when any of these holds:
 
 * the FIFO already holds four requests,
+* eight requests are held between the FIFO and the flushed requests whose
+  records have not been written yet (see Abort and reset),
 * ``LOG2N`` is below 12 or above ``ACQ_LOG2N_MAX``,
 * ``SEGMENTS`` is 0, or the snapshot ``(SEGMENTS + 1) * N/2`` points exceeds
   131,072 (so at most 63, 31, 15 and 7 segments at N = 4,096 to 32,768),
@@ -1725,15 +1727,28 @@ handoff load request has already been raised, in which case the abort is
 ignored and the record gives the handoff's outcome. An aborted request writes a
 record with status aborted and its stamp, and all later fields 0, within
 ``3N + 200`` cycles of the write (the FFT pipelines are drained first). Bit 1
-removes every request waiting in the FIFO, and each of them gets a record with
-status aborted and stamp 0, in FIFO order, after the record of the request in
-progress. Bit 2 empties the code-FFT cache. With no request in progress, bit 0
-does nothing. The write always answers OKAY.
+removes every request waiting in the FIFO at once, so ``ACQ_STATUS`` [2:0]
+reads 0 after the write and the FIFO takes four new pushes. Each removed
+request gets a record with status aborted and stamp 0, in FIFO order, after
+the record of the request in progress and before the record of any request
+pushed after the flush. Bit 2 empties the code-FFT cache. With no request in
+progress, bit 0 does nothing. The write always answers OKAY.
+
+A second flush while the records of an earlier one are still due removes the
+requests waiting at that time too, and their records follow the earlier
+ones. Flushed requests whose records are still due count toward the limit of
+eight under Requests, so after a second flush during one request a push can
+be refused with fewer than four requests waiting. A request that starts just as
+the flush is written either runs as the request in progress or is removed with
+the others, and its record tells which. With bits 0 and 1 set together, the
+request in progress is aborted and its record comes first, followed by those
+of the removed requests.
 
 ``rst_n`` empties the FIFO and the cache and ends the request in progress
-without a record, drops a held handoff load request (the host is reset with
-it), and clears the staging registers, counters and sequence numbers. The
-template words keep no defined value.
+without a record, drops the records still due to flushed requests and a held
+handoff load request (the host is reset with it), and clears the staging
+registers, counters and sequence numbers. The template words keep no defined
+value.
 
 Snapshot and resampler
 ^^^^^^^^^^^^^^^^^^^^^^

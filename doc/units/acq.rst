@@ -32,13 +32,13 @@ Structure
      - Lines
      - Job
    * - ``jnd_acq``
-     - 575
+     - 603
      - Top of the unit: request fields, instances and wiring
    * - ``jnd_acq_regs``
-     - 366
-     - Register decode, staging registers, push checks, request FIFO, templates, counters
+     - 431
+     - Register decode, staging registers, push checks, request FIFO, flushed requests, templates, counters
    * - ``jnd_acq_ctl``
-     - 370
+     - 373
      - Request sequencing, drains, abort and flush
    * - ``jnd_acq_snap``
      - 307
@@ -271,8 +271,33 @@ their frames with zero points (a partial frame would leave the FFT framing
 out of step), discards every output, and drains both pipelines with flush
 steps. An entry being built in the cache is dropped. The record follows the
 drain, within ``3N + 200`` cycles. Reset clears all control state, the FIFO
-pointers and the cache tags' valid bits. The RAMs keep their contents, but
-nothing reads a RAM word that was not written after the reset.
+pointers, the flushed count and the cache tags' valid bits. The RAMs keep
+their contents, but nothing reads a RAM word that was not written after the
+reset.
+
+A flush empties the FIFO in one cycle. It moves the read pointer to the write
+pointer, sets the level to 0 and adds the requests it removed to a flushed
+count, so the host can push four new requests at once. The records of the
+flushed requests need only the fields of word 0, and those sit in a second
+small RAM (``jnd_ram_1r1w``, 8 x 35 bits in flops) that every accepted push
+writes at its sequence number modulo 8. The control takes one flushed request
+whenever it is idle, ahead of any pop, and writes its aborted record from
+that RAM, which takes four cycles a record. Until the flushed count is 0, no
+request starts.
+
+This works because no request starts while flushed ones wait. The requests
+not yet recorded, other than the one in progress, therefore have consecutive
+sequence numbers, the flushed ones first and the waiting ones after them, and
+the oldest flushed one is ``ACQ_NEXT_SEQ - level - count``. A second flush
+simply adds to the count. For example, three requests flushed behind a search
+and four pushed after it, then flushed again, give a count of 7, and then a
+single push fills the RAM. The push check therefore refuses a push once the
+level and the count add up to 8, which the specification states as a refusal
+rule. A pop in the cycle of the flush takes the head as the request in
+progress, and the flush moves only the others. A push cannot meet the flush in
+one cycle on the unit bus, because the flush acts in the cycle of its write's
+answer. Should one meet it, the push is judged on the levels before the flush
+and stays queued after it.
 
 Timing of a search
 ------------------
@@ -372,6 +397,15 @@ start sample and handoff words bit for bit. The checker
      - A BOC(1,1) signal at coarse shifts near -N/2 and +N/2, so the cache
        is read across its wrap
      - 12 s
+   * - ``acq_unit_flush``
+     - Three requests flushed behind a search and four pushes taken at once
+       after the flush, a second flush in the same search (seven flushed, one
+       push taken and the next refused), a push and a third flush while the
+       flushed records go out, flushes swept over 14 delays across the pops
+       of three invalid requests (two of them meet a pop in the same cycle),
+       and a reset with flushed requests held. Every record is checked for its
+       own request's fields in sequence order
+     - 17 s
    * - ``acq_unit_16k``, ``acq_unit_32k``
      - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
        those sizes, with the specification's E5b constants and the handoff
