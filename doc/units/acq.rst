@@ -405,7 +405,7 @@ start sample and handoff words bit for bit. The checker
        of three invalid requests (two of them meet a pop in the same cycle),
        and a reset with flushed requests held. Every record is checked for its
        own request's fields in sequence order
-     - 17 s
+     - 19 s
    * - ``acq_unit_16k``, ``acq_unit_32k``
      - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
        those sizes, with the specification's E5b constants and the handoff
