@@ -109,7 +109,8 @@ def monitor_writes(accesses, present=True):
         if not present:
             expect = "SLVERR"
         elif write:
-            expect = "OKAY" if offset in MASKS else "SLVERR"
+            # the host refuses a partial write to a unit window before the monitor sees it
+            expect = "OKAY" if offset in MASKS and access.strb == 0xF else "SLVERR"
         else:
             expect = "OKAY" if offset in MASKS or offset in READ_ONLY else "SLVERR"
         if access.resp != expect:
