@@ -8,6 +8,7 @@ REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from jndmodel import defs  # noqa: E402
+from jndmodel.meas import read_bursts  # noqa: E402
 from jndmodel.records import DumpRecord  # noqa: E402
 from jndmodel.top import replay  # noqa: E402
 
@@ -24,7 +25,10 @@ def replay_of(directory, exact_blanker=True):
     """The model's replay of a case, computed once per run of the checks."""
     key = (str(Path(directory).resolve()), exact_blanker)
     if key not in _REPLAYS:
-        _REPLAYS[key] = replay(key[0], exact_blanker=exact_blanker)
+        # acquisition records in memory give the model their stamps
+        writes, times = Path(key[0]) / "axi_writes.txt", Path(key[0]) / "axi_times.txt"
+        bursts = read_bursts(str(writes), str(times) if times.exists() else None) if writes.exists() else None
+        _REPLAYS[key] = replay(key[0], exact_blanker=exact_blanker, bursts=bursts)
     return _REPLAYS[key]
 
 
