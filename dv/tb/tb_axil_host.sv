@@ -119,6 +119,7 @@ module tb_axil_host (
     int     b_seen;
     longint aw_cycle;
     longint w_cycle;
+    longint seen_resets;
     bit     first;
     first = first_after_reset;
     first_after_reset = 1'b0;
@@ -163,7 +164,10 @@ module tb_axil_host (
         end
         if (bready) begin
           resp = resp_name(bresp);
+          seen_resets = resets;
           @(negedge clk);
+          // A reset that falls before the handshake edge takes the response with it
+          if (resets != seen_resets) resp = "LOST";
           idle_write();
           return;
         end
@@ -185,6 +189,7 @@ module tb_axil_host (
     int     step;
     int     r_seen;
     longint ar_cycle;
+    longint seen_resets;
     bit     first;
     first = first_after_reset;
     first_after_reset = 1'b0;
@@ -222,7 +227,9 @@ module tb_axil_host (
         if (rready) begin
           resp = resp_name(rresp);
           data = rdata;
+          seen_resets = resets;
           @(negedge clk);
+          if (resets != seen_resets) resp = "LOST";
           idle_read();
           return;
         end
