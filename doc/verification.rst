@@ -2,7 +2,8 @@ Jundiai-GNSS verification
 =========================
 
 We verify the block at two levels. The hardest units (code generator, engine,
-loop, DMA) have benches of their own under ``dv/bench``. The whole block runs
+loop, host and DMA, the front-end units, FFT, acquisition engine and codeless
+monitor) have benches of their own under ``dv/bench``. The whole block runs
 in one directed SystemVerilog testbench, ``dv/tb/tb_top.sv``, which plays
 front-end sample files through a behavioral front end, answers the AXI4 master
 with a memory model and drives the AXI4-Lite slave from a host program. After
@@ -11,7 +12,9 @@ the run, two checkers read what the testbench logged: our own case checks
 and the interface specification, and the comparison with the Python NumPy
 reference model (``python3 -m jndmodel.check``), which replays the same
 stimulus and host log and compares every record in memory field by field.
-Neither checker reads a value from the design to decide what is right.
+Cases that name the ``dumps`` check also compare every dump that the loop
+received with the model, bit for bit. Neither checker reads a value from the
+design to decide what is right.
 
 Top-level testbench
 -------------------
@@ -129,10 +132,15 @@ Tests
 -----
 
 The tests below run with ``dv/tb/run_case.sh`` on the shipped file lists,
-with the bound checkers. The run times are wall-clock times of one run of the
-whole list, two tests at a time, on a machine that was busy with other jobs
-(load about 22 on 8 cores), so they are upper figures. The 39 runs took 606
-seconds together, about 5 minutes of wall time two at a time.
+with the bound checkers. The run times are wall-clock times, so they are upper
+figures. The rows down to ``top_codeless_absent_build`` come from one run of
+those cases, two tests at a time, on a machine that was busy with other jobs
+(load about 22 on 8 cores), in which the 39 runs took 606 seconds together.
+The rows from ``top_codeless_smoke`` to ``top_acq_handoff`` come from the full
+run under "Run times of every test", eight tests at a time. The last nine
+rows come from one run of every top-level case (``make test FILTER='^top_'
+JOBS=2``) under a load of 60 to 85 from other jobs, and
+``top_template_unwritten`` from its own run.
 
 .. list-table::
    :header-rows: 1
@@ -314,6 +322,138 @@ seconds together, about 5 minutes of wall time two at a time.
      - ``top_e5b_track`` on the build without the monitor: CAPS without it, every access to 0x0900 SLVERR with reads of 0, tracking and records against the model
      - 
      - 19 s
+   * - ``top_codeless_smoke``
+     - The monitor aided by a tracked channel whose pilot it squares away: the window, the framing of every record entry in the symbol ring, the record cadence and the shape peaking at the prompt
+     - 
+     - 33 s
+   * - ``top_commit_locked_long``
+     - New tap offsets committed on a channel locked in the long stage while its pilot integration runs: phases continue and lock holds, against the model (DR-1)
+     - commit in the long stage
+     - 90 s
+   * - ``top_symbols_e5b``
+     - Warm starts in the locked stage with 20-epoch pilot and 4-epoch data integration at secondary positions off a boundary: symbol cadence, symbols and records against the model
+     - shortened first integrations
+     - 80 s
+   * - ``top_symbols_l5``
+     - As ``top_symbols_e5b`` with 20-epoch pilot and 10-epoch data integration
+     - 
+     - 76 s
+   * - ``top_blank_dump_straddle``
+     - Bursts centred on a channel's first dump on every input, with different guards: the blanked counts split between the two integrations as the model says
+     - blanking window across a dump
+     - 48 s
+   * - ``top_blank_invariant``
+     - Pulse trains at 10% duty on all inputs, strobe faults and settings rewritten in the run, channels in both stages: every dump bit for bit, so every sample is in each accumulator once or counted blanked
+     - blanking on every input
+     - 97 s
+   * - ``top_blank_recover_reset``
+     - Blankers enabled from reset with no floor written: blanking stops by itself through the excess count
+     - recovery from an estimate of 0
+     - 59 s
+   * - ``top_blank_recover_step``
+     - A 12 dB noise step and a ``FLOOR_SHIFT`` change without a floor write: the blankers recover by themselves
+     - recovery after a step
+     - 74 s
+   * - ``top_blank_reset_pulse``
+     - Reset inside a blanked burst, the blanker registers read as reset in the first cycle after it, and the rest of the burst blanked in the new period
+     - first access to the blanker window after reset
+     - 55 s
+   * - ``top_blank_write_pulse``
+     - Guard, enable, threshold and floor writes while a pulse is blanked, and the saturation event of ``BLANK_COUNT``
+     - write while blanking, count saturation
+     - 53 s
+   * - ``top_dme_snr``
+     - Prompt SNR under DME pulse pairs 20 dB above the noise at 3% duty over 10 ms against the model's floating-point blanker, and two tones in a notch (a stated target)
+     - 
+     - 368 s
+   * - ``top_notch_track``
+     - One tone, a swept tone, a tone between blanked pulses, and eight satellites under a tone: convergence from the frequency registers, suppression and the SNR gain against the model
+     - notch sweep, notch behind the blanker
+     - 145 s
+   * - ``top_notch_build_e5b``
+     - ``top_e5b_track`` on the build without notches: ``CAPS``, the notch window unmapped, ``FE_DELAY`` unchanged
+     - 
+     - 41 s
+   * - ``top_notch_build_cond``
+     - ``top_cond_track`` on the build without notches
+     - 
+     - 45 s
+   * - ``top_acq_invalid``
+     - Acquisition window access rules, refused pushes, and requests whose coarse range leaves the bins
+     - every refusal rule
+     - 44 s
+   * - ``top_acq_random_init``
+     - ``top_acq_invalid`` from a random initial state, cache and snapshot included
+     - 
+     - 25 s
+   * - ``top_acq_queue_full``
+     - A full result FIFO drops records and a full request FIFO refuses the push
+     - both FIFOs full
+     - 30 s
+   * - ``top_acq_abort``
+     - An abort in mid-search, an abort with a flush during the next snapshot, and a search after both
+     - abort and flush
+     - 45 s
+   * - ``top_acq_reset``
+     - Reset in mid-search: no record, every acquisition register cleared, a clean search after it
+     - first access to the acquisition window after reset
+     - 48 s
+   * - ``top_acq_resampler``
+     - BOC(1,1) on a conditioned input at 0.75 points per sample over three segments
+     - 
+     - 44 s
+   * - ``top_acq_surface_16k``
+     - A search at N = 16,384 over three cells, its surface against NumPy's FFT
+     - 
+     - 54 s
+   * - ``top_acq_dr10``
+     - The winning cell is the first one searched, and its second peak comes from its rerun (DR-10)
+     - 
+     - 46 s
+   * - ``top_acq_dr12``
+     - A memory-code write between two requests for one code forces a new transform (DR-12)
+     - 
+     - 62 s
+   * - ``top_acq_dr15_32k``
+     - L5-I with its 10-chip secondary code at N = 32,768, the snapshot starting halfway through chip 5 (DR-15), and the search time (a stated figure)
+     - 
+     - 71 s
+   * - ``top_acq_dr5``
+     - Handoffs to an armed and to an active channel answered busy, and one inside the lead refused (DR-5)
+     - 
+     - 83 s
+   * - ``top_acq_handoff``
+     - A satellite found at N = 4,096, handed to a channel and tracked on the signal's code phase
+     - handoff without a gap
+     - 62 s
+   * - ``top_random_units_s1`` .. ``s3``
+     - 320 random accesses twice per seed to the unit windows 0x0600 to 0x0BFF, with a register file kept from the register map: read-back, partial writes and read-only and unlisted offsets answered SLVERR, state registers judged by the model, a bounded push and two refused ones, every dump of two open-loop channels behind the random blanker and notch settings against the model
+     - every unit register, random blanker and notch settings under traffic
+     - 61, 93 and 77 s
+   * - ``top_units_reset``
+     - Two resets with the blanker, both notch sections, an acquisition request (in the search, then in the snapshot) and the monitor all busy and master bursts in flight: a notch read and an acquisition write cut, each unit's window as the first access after a release, then everything set up again; records, monitor and acquisition records and dumps of all three periods against the model
+     - all units busy at a reset
+     - 123 s
+   * - ``top_units_random_init``
+     - Every unit at work from a random initial state: blanker, notches, acquisition, monitor, tracking and measurements against the model
+     - random start with every unit
+     - 48 s
+   * - ``top_trunc_two_chip``
+     - Five truncated LFSR codes (with and without register-A short cycles, 5 to 25 stages) at 1.5 to 2.0 chips per sample, open loop on signals made from the case's own LFSRs: every dump against the model, each prompt far above the noise, and the epoch ends and A reloads met inside two-chip advances counted
+     - truncation and A reload inside a two-chip advance
+     - 77 s
+   * - ``top_doppler_wrap``
+     - Seven channels whose carrier phase wraps on the dump sample where a restart changes the rate's sign (or to 0, or between the largest rates): phase, cycles and rate on the epoch sample as the specification's NCO gives them, and the model
+     - sign change at a wrap, both directions
+     - 86 s
+   * - ``top_sec128_sync``
+     - Four channels warm-started in phase lock on pilots with a 128-chip secondary code, with the sync job launched at positions 127, 0, 126 and 99, two with bit sync: every dump against the model, locked on the signal's secondary position, symbols on bit edges with the bits sent, one spacing break per channel in ``SPACING_COUNT``
+     - 128-chip wrap during sync
+     - 72 s
+   * - ``top_template_unwritten``
+     - A read of a template word never written answers OKAY and moves the address on, and a word written then reads back. Fails (known issue): the host's checker stops on the unknown read data.
+     - 
+     - 22 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -366,7 +506,7 @@ Design review coverage
    * - ID
      - Top-level coverage
    * - DR-1
-     - ``top_commit_locked`` on channels in phase lock. The short top-level runs do not reach the locked stage with long integration, which stays with the engine bench.
+     - ``top_commit_locked`` on channels in phase lock, and ``top_commit_locked_long`` on a channel locked in the long stage, committed while its pilot integration runs
    * - DR-2
      - ``top_reset_restart``, ``top_track_random_init``
    * - DR-3
@@ -374,23 +514,27 @@ Design review coverage
    * - DR-4
      - ``top_symbols_warm`` with warm starts in the locked stage and a data integration shorter than the pilot one
    * - DR-5
-     - ``top_channel_commands`` for the host side. Handoff is not covered here.
+     - ``top_channel_commands`` for the host side, and ``top_acq_dr5`` for handoffs to an armed and an active channel and one inside the lead. A host access to a channel while a handoff loads it is checked on the host bench (``host_regs_e8_s1`` and the other ``host_regs`` runs), not at the top level.
    * - DR-6
      - ``top_strobe_phase_reset``
    * - DR-7
      - ``top_channel_commands`` (start inside the lead refused, start on a new code after a stop)
    * - DR-8
-     - The run times in this document
+     - ``top_sec128_sync`` (secondary and bit sync reached by the loop itself over a 128-chip code), ``top_symbols_e5b`` and ``top_symbols_l5`` with warm starts, and the run times in this document
    * - DR-9
      - ``top_mcode_128``
    * - DR-10
-     - Not at the top level (acquisition)
+     - ``top_acq_dr10``
    * - DR-11
      - Not at the top level (loop bench)
    * - DR-12
-     - Not at the top level (acquisition)
+     - ``top_acq_dr12``
    * - DR-13
      - ``top_channel_commands``
+   * - DR-14
+     - ``engine_warm_sec3`` on the engine bench. At the top level ``top_symbols_e5b`` warm-starts two channels at secondary positions 88 and 53 of 100 with 20-epoch pilot integration, so their first integrations are shortened and the rest line up, and its symbol cadence check follows that.
+   * - DR-15
+     - ``top_acq_dr15_32k``
 
 Decisions taken in the testbench
 --------------------------------
@@ -411,43 +555,106 @@ and the model follow the choice below.
 * A write to a plain RW register with ``wstrb`` of 0 answers OKAY and changes nothing.
 * A read offered in the same cycle as a write answers no earlier than the write.
 
-Planned tests for units not built yet
--------------------------------------
+Top-level coverage
+------------------
 
-These cases are fixed now so that the units are built against them. The
-acquisition engine is built and has a bench of its own (``doc/units/acq.rst``,
-Verification), which covers DR-10 and DR-12 at the unit and reports a busy or
-refused handoff target. The top-level cases below still wait for the engine
-in the top.
+The table sets each point that the top-level environment must cover against
+the tests that check it. A point counts as covered only where a test checks
+it, and the last column says what is still open. The unit benches named in
+the table cover the same point below the top level.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 26 44 30
 
-   * - Finding
-     - Test
-   * - DR-10
-     - An acquisition whose winning cell is an early one: peak, index and second peak against NumPy's FFT within 0.5 dB.
-   * - DR-12
-     - Rewrite a memory code and repeat the request: the new surface matches NumPy, so the code-FFT cache was invalidated.
-   * - DR-15
-     - L5-I with N = 32,768 and a snapshot that starts halfway through secondary chip 5, so every one-period segment would hold a reversal at its midpoint: the peak is at the true Doppler and code phase, and the handoff starts within the FLL's pull-in range.
-   * - DR-5
-     - Two handoffs to one channel, and a host commit inside the arm window: the second handoff reports the channel busy and the host access answers SLVERR.
+   * - Point
+     - Tests that check it
+     - Open
+   * - One NumPy model, sample-based and bit-exact at dumps and measurements: conditioning, codes, correlation, loop, update and apply timing, measurement and symbol records
+     - The ``model`` check of every tracking case compares each record in memory field by field. The ``dumps`` check compares every dump the loop received, bit for bit, in the blanker, notch, ``top_units_*``, ``top_random_units``, ``top_trunc_two_chip`` and ``top_sec128_sync`` cases. ``model_selftest`` checks the model's own parts.
+     - 
+   * - Acquisition, blanker, notch and codeless monitor in the model and compared at the top level
+     - Acquisition records in ``top_acq_*`` (surfaces against NumPy's FFT within 0.5 dB), blankers in ``top_blank_*`` and ``top_dme_snr``, notches in ``top_notch_*``, monitor records in ``top_codeless_*``. All four busy together in ``top_units_reset`` and ``top_units_random_init``.
+     - Blankers and notches write no record, so they are compared through the dumps and their register reads.
+   * - Signal generator: codes from the documents' polynomials, secondary codes, Doppler, signal level, four inputs with their own strobe phases
+     - ``dv/tb/tbcase.py`` builds E5b-register Gold codes, memory codes, secondary codes and data bits, BOC, tones and DME pulse pairs for every case. L5-style timing in ``top_symbols_l5`` and ``top_acq_dr15_32k``.
+     - The cases' generator has no Doppler rate, and sets the signal level as an amplitude against the noise rather than a C/N0. ``jndmodel/siggen.py`` has both but only the model's own tests use it.
+   * - Front end with four inputs, strobe phases, missing and double strobes
+     - ``top_strobe_errors``, ``top_strobe_faults_track``, ``top_strobe_phase_reset``, ``top_blank_invariant``, distinct phases in every case
+     - 
+   * - Memory model with 200-cycle latency, random AW, W and B stalls and error responses
+     - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, ``top_axi_error``
+     - Error responses reach only the measurement queue. Symbol and acquisition queue halts are checked on the DMA bench.
+   * - Every record in memory compared with the model
+     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records
+     - A record due within the last 9,000 cycles of a run may be missing without failing.
+   * - Default simulator and Verilator, assertions on, fixed seeds
+     - Every case in the default simulator with the bound checkers. ``top_reg_smoke_verilator``, ``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator`` under Verilator.
+     - The three Verilator cases fail at the front-end checker (known issue), so no top-level case passes under Verilator.
+   * - Random initial state for the smoke test
+     - ``top_smoke_random_init`` (registers), ``top_track_random_init``, ``top_acq_random_init``, and ``top_units_random_init`` with every unit at work
+     - 
+   * - E5b channels tracked from a programmed start to memory, measurements and symbols against the model
+     - ``top_e5b_track``, ``top_cond_track``, ``top_boc_taps``, ``top_memory_code``, ``top_symbols_warm``, ``top_symbols_e5b``, ``top_symbols_l5``
+     - 
+   * - 64 channels active
+     - ``top_64ch_epoch``, ``top_64ch_stress``, ``top_mcode_128``, ``top_dump_nco``, ``top_dump_nco_before``, ``top_epoch_64_dump``
+     - 
+   * - Reset in mid-traffic and restart
+     - ``top_reset_traffic``, ``top_reset_restart``, ``top_blank_reset_pulse``, ``top_codeless_reset``, ``top_acq_reset``, and ``top_units_reset`` with the blanker, notch, acquisition engine and monitor all busy and master bursts and a host access cut
+     - 
+   * - No port takes a transfer in reset, and an access in the first cycle after each reset
+     - The bench's protocol checks in every case. A unit window as the first access: blanker (``top_blank_reset_pulse``), monitor (``top_codeless_reset``), acquisition (``top_acq_reset``, and a write in ``top_units_reset``), notch (``top_units_reset``).
+     - ``rst_n`` is the block's only reset, so there is no reset of one domain alone to test.
+   * - Random host programming on fixed seeds
+     - ``top_random_host_s1`` to ``s3`` (global, time base, conditioning, code RAM address, loop debug address, profiles, shadows), ``top_random_commands_s1`` to ``s3`` (channel commands), ``top_random_units_s1`` to ``s3`` (0x0600 to 0x0BFF against a register file kept from the register map)
+     - ``top_random_units`` makes one acquisition push of bounded size per seed instead of random pushes, names only idle channels in ``MON_AID``, writes ``ACQ_CTRL`` only to empty the cache, and reads only template words it has written, because a read of an unwritten one fails the host's read-data checker (``top_template_unwritten``, a known issue).
+   * - Cycle watchdog in every test, a time-out fails
+     - ``tb_top.sv`` in every case
+     - 
+   * - Every sample enters each active accumulator once or is flagged blanked
+     - ``top_blank_invariant``, and the ``dumps`` check wherever it runs
+     - 
+   * - Code phase continuous through NCO wraps and handoff
+     - ``top_acq_handoff`` (the handed channel on the signal's code phase at two epochs), ``top_trunc_two_chip`` (code NCO), ``top_doppler_wrap`` (carrier NCO)
+     - 
+   * - All channels of one epoch on one sample
+     - ``top_epoch_64_dump``, ``top_64ch_epoch``, the header sample of every record set
+     - 
+   * - Corner: LFSR truncation with a two-chip advance
+     - ``top_trunc_two_chip``, ``codegen_trunc_two_chip_s1`` and ``s2``
+     - 
+   * - Corner: a blanking window straddling a dump
+     - ``top_blank_dump_straddle``
+     - 
+   * - Corner: Doppler sign change at an NCO wrap
+     - ``top_doppler_wrap``, ``engine_doppler_wrap``
+     - The sign changes come from restarts. A sign change by the loop itself is not placed on a wrap.
+   * - Corner: a channel reprogrammed with a dump pending
+     - ``top_commit_locked`` (commit with the dump in the mailbox), ``top_collisions`` (restart pending at the dump, stop on the dump sample, stop with the update held), ``engine_commit_pending_dump``
+     - A stop followed by a new start while the old dump still waits in the mailbox is not tested. ``engine_stop_zero_rate`` stops a channel with a dump in its mailbox, without a new start.
+   * - Corner: a 128-chip secondary-code wrap during bit sync
+     - ``top_sec128_sync``, ``loop_sync``
+     - 
+   * - Stated targets
+     - ``make figures``: ``top_64ch_epoch``, ``top_64ch_stress``, ``top_dump_nco``, ``top_dme_snr``, ``loop_jitter``
+     - 
 
 Known issues
 ------------
 
 The known-issues list of the block is kept in ``README.rst``, and the failing
-tests that it names are listed in ``dv/known_issues.txt``. Two points concern
-the testbench alone. No test has run under Verilator with the whole design,
-because its C++ build did not finish within 45 minutes on this machine, so the
-bench was run under Verilator only against a stand-in of the top outside the
-repository. Not covered at the top level are acquisition and handoff, the
-blanker and the notch (not built), secondary and bit sync
-reached by the loop itself (covered on the loop bench), accumulator saturation
-(covered on the engine bench), the loop debug window, a full symbol FIFO, and
-epochs closer than 4,096 samples.
+tests that it names are listed in ``dv/known_issues.txt``. For the testbench
+the main one is that every top-level case stops at the front-end checker under
+Verilator, so the top level runs in the default simulator only. The longest
+case, ``top_dme_snr``, took 368 s in the full run and reached its 900 s limit
+under a load of about 80, so on a busy machine it can fail by time alone. Not
+covered at the top level are accumulator saturation (covered on the engine
+bench), the loop debug data word, a full symbol FIFO, error responses on the
+symbol and acquisition queues (covered on the DMA bench), epochs closer than
+4,096 samples, and a host access to a channel during its handoff load
+(covered on the host bench). The open points of the table above apply as
+well.
 
 Mutants
 -------
@@ -828,7 +1035,11 @@ The times below are wall-clock seconds of each test in one run of ``make test``
 in a fresh clone, with ``JOBS`` equal to the 8 cores of the machine, so tests
 shared the cores with seven others. The 193 tests took 4719 seconds together,
 added up. The three top-level cases under Verilator failed in that run and are
-now listed as known issues.
+now listed as known issues. The last nine rows were added later, from the run
+of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
+81 top-level tests took 61 minutes of wall time. ``top_dme_snr`` reached its
+900 s limit in that run and so failed, and the other top-level cases took
+1.0 to 3.3 times their time below, 1.8 times at the median.
 
 .. list-table::
    :header-rows: 1
@@ -1416,3 +1627,30 @@ now listed as known issues.
    * - ``top_64ch_epoch_verilator``
      - fail
      - 84.1
+   * - ``top_random_units_s1``
+     - pass
+     - 60.5
+   * - ``top_random_units_s2``
+     - pass
+     - 93.1
+   * - ``top_random_units_s3``
+     - pass
+     - 77.1
+   * - ``top_units_random_init``
+     - pass
+     - 47.5
+   * - ``top_units_reset``
+     - pass
+     - 123.1
+   * - ``top_trunc_two_chip``
+     - pass
+     - 76.6
+   * - ``top_doppler_wrap``
+     - pass
+     - 86.0
+   * - ``top_sec128_sync``
+     - pass
+     - 71.6
+   * - ``top_template_unwritten``
+     - fail (known issue)
+     - 22
