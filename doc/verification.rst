@@ -614,7 +614,7 @@ the table cover the same point below the top level.
      - A record due within the last 9,000 cycles of a run may be missing without failing.
    * - Default simulator and Verilator, assertions on, fixed seeds
      - Every case in the default simulator with the bound checkers. ``top_reg_smoke_verilator``, ``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator`` under Verilator.
-     - The three Verilator cases fail at the front-end checker (known issue), so no top-level case passes under Verilator.
+     - Only three top-level cases run under Verilator in ``make test``. The others run under Verilator in ``make coverage``.
    * - Random initial state for the smoke test
      - ``top_smoke_random_init`` (registers), ``top_track_random_init``, ``top_acq_random_init``, and ``top_units_random_init`` with every unit at work
      - 
@@ -668,9 +668,7 @@ Known issues
 ------------
 
 The known-issues list of the block is kept in ``README.rst``, and the failing
-tests that it names are listed in ``dv/known_issues.txt``. For the testbench
-the main one is that every top-level case stops at the front-end checker under
-Verilator, so the top level runs in the default simulator only. The longest
+tests that it names are listed in ``dv/known_issues.txt``. The longest
 case, ``top_dme_snr``, took 368 s in the full run and reached its 900 s limit
 under a load of about 80, so on a busy machine it can fail by time alone. Not
 covered at the top level are accumulator saturation (covered on the engine
@@ -1058,8 +1056,9 @@ Run times of every test
 The times below are wall-clock seconds of each test in one run of ``make test``
 in a fresh clone, with ``JOBS`` equal to the 8 cores of the machine, so tests
 shared the cores with seven others. The 193 tests took 4719 seconds together,
-added up. The three top-level cases under Verilator failed in that run and are
-now listed as known issues. The eight register-window cases of the blanker and
+added up. The three top-level cases under Verilator failed in that run at the
+front-end checker, whose property Verilator evaluated differently, and were
+timed again after that was changed (rows marked below). The eight register-window cases of the blanker and
 the notch (``front_blanker_window_i0`` to ``_i3`` and ``front_notch_window_i0``
 to ``_i3``) came later and were timed in a run of the front-end unit tests
 alone, two at a time on a busy machine. The six acquisition rows from
@@ -1691,14 +1690,14 @@ of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
      - pass
      - 23.5
    * - ``top_reg_smoke_verilator``
-     - fail
-     - 111.3
+     - pass (timed again, with the build, three at a time under a load of about 70)
+     - 409
    * - ``top_e5b_track_verilator``
-     - fail
-     - 94.0
+     - pass (timed again, as above)
+     - 385
    * - ``top_64ch_epoch_verilator``
-     - fail
-     - 84.1
+     - pass (timed again, as above)
+     - 397
    * - ``top_random_units_s1``
      - pass
      - 60.5
