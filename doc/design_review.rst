@@ -22,7 +22,7 @@ exist yet says so.
      - A commit copied the whole context over loop-owned fields. A locked 20 ms channel given a new tap spacing got its start rates, 1 ms integration and wipe-off back, and lost lock.
      - high
      - Host-owned and loop-owned fields. A plain commit copies only the committable host part, and only start, stop and restart change the generation.
-     - ``engine_commit_pending_dump`` (engine bench) and ``top_commit_locked``. The top-level test commits on channels in phase lock, not yet in the locked long-integration stage.
+     - ``engine_commit_pending_dump`` (engine bench), ``top_commit_locked`` on channels in phase lock, and ``top_commit_locked_long`` on a channel in the locked long-integration stage.
    * - DR-2
      - Loop state lived in an unreset RAM, so a channel restarted on another satellite inherited the old ladder state, histories and previous prompt.
      - high
@@ -57,7 +57,7 @@ exist yet says so.
      - Sync and lock could not be reached at the top level in CI time.
      - high
      - Sync corner cases on the loop bench with back-to-back dumps, short codes or warm starts at the top level.
-     - ``loop_sync`` (4-, 20-, 100- and 128-chip codes, bit sync and a 128-chip wrap during bit sync), and the run times in ``doc/verification.rst``
+     - ``loop_sync`` (4-, 20-, 100- and 128-chip codes, bit sync and a 128-chip wrap during bit sync), ``top_sec128_sync`` (sync and bit sync reached by the loop at the top level over a 128-chip secondary code), and the run times in ``doc/verification.rst``
    * - DR-9
      - The code-RAM arbiter was oversubscribed at 2 chips per sample.
      - medium
