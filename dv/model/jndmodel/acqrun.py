@@ -19,6 +19,13 @@ RECORD_BYTES = defs.ACQ_WORDS * 8
 RECORD_SLACK_CYCLES = 200
 # A handoff load's START takes effect as a host command answered within 290 cycles of the request
 LOAD_SAMPLES = 37
+# Requests held between the FIFO and the flushed requests still due a record (interface.rst, Requests)
+HELD_LIMIT = 8
+# Samples either side of a host access within which the model leaves an event's order open
+ACCESS_SLACK = 2
+# The specification gives no time for a flushed request's record, so where memory holds none the
+# model allows the queue's slack after the request in progress
+FLUSHED_RECORD_SAMPLES = RECORD_SLACK_CYCLES // defs.CLK_PER_SAMPLE
 
 
 def offset_of(addr):
@@ -42,7 +49,12 @@ class Pushed:
     record: list = None
     expected: acq.Expected = None
     flushed_at: int = None
+    flush_line: int = None
+    leave_lo: int = None
+    leave_hi: int = None
     aborted_at: int = None
+    abort_line: int = None
+    behind_line: int = None
     attempt: "Attempt" = None
     points: tuple = None
     result: acq.Search = None
@@ -212,8 +224,8 @@ class AcqReplay:
             reason = request.refusal(0, self.log2n_max)
             if access.resp == "SLVERR":
                 if reason is None:
-                    # only a full FIFO can explain it; checked against the timing below
-                    self.refused.append((access, "FIFO full"))
+                    # only a full FIFO or eight held requests can explain it, judged by check_fifo
+                    self.refused.append((access, "FIFO full or eight held"))
                 else:
                     self.refused.append((access, reason))
                 continue
@@ -229,23 +241,25 @@ class AcqReplay:
         """Stamps from the records, the windows of every request, flushes and aborts, the cache."""
         cache = Cache(self.log2n_max)
         ctrl = [(e[1], e[2]) for e in self.events if e[0] == "ctrl"]
+        flushes = [a for _, a in ctrl if a.data >> regs.ACTRL_FLUSH & 1]
         mcode = [e[1] for e in self.events if e[0] == "mcode"]
         previous_end = (-10, -10)
+        last_started = None
         for pushed in self.pushed:
             request = pushed.request
+            # an abort of the request before this one shows that request still in progress at that write
+            busy_line = last_started.abort_line if last_started is not None else None
+            pushed.behind_line = busy_line
             entry = self.by_seq.get(pushed.seq)
             fields = acq.unpack_record(entry[1]) if entry else None
             pushed.record = entry[1] if entry else None
             earliest = max(pushed.sample + 1, previous_end[0])
-            # flushed before it started
-            flush = [s for s, a in ctrl if a.data >> regs.ACTRL_FLUSH & 1 and s >= pushed.sample]
-            if fields is not None and fields["status"] == defs.ACQ_ABORTED and fields["stamp"] == 0:
-                if not flush:
-                    self.problems.append(f"request {pushed.seq}: aborted with stamp 0, but no flush followed its push")
-                pushed.flushed_at = flush[0] if flush else None
-                pushed.status = defs.ACQ_ABORTED
-                pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_ABORTED)
+            latest = max(pushed.sample + 3, previous_end[1] + 3)
+            flush = next((a for a in flushes if a.line > pushed.line), None)
+            if self._removed(pushed, flush, earliest, latest, fields, busy_line):
+                previous_end = self._flushed(pushed, flush, earliest, previous_end, entry)
                 continue
+            last_started = pushed
             if request.invalid:
                 pushed.status = defs.ACQ_INVALID
                 pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_INVALID)
@@ -255,22 +269,23 @@ class AcqReplay:
                 written = self.record_cycles.get(entry[0]) if entry else None
                 if written is not None:
                     pushed.end_hi = min(pushed.end_hi, written // defs.CLK_PER_SAMPLE + 1)
+                pushed.leave_lo, pushed.leave_hi = earliest, pushed.end_hi
                 previous_end = (pushed.end_lo, pushed.end_hi)
                 continue
             if fields is None and pushed.seq in self.stamps:
                 fields = {"stamp": self.stamps[pushed.seq], "status": defs.ACQ_FOUND}
             if fields is None:
                 # no record: it is missing unless the request may still run at the end of the segment
-                start_lo = max(pushed.sample + 1, previous_end[0])
-                start_hi = max(pushed.sample + 3, previous_end[1] + 3)
-                pushed.end_lo = start_lo + defs.ACQ_START_LEAD + request.snapshot_samples() - 1
-                pushed.end_hi = (start_hi + defs.ACQ_START_LEAD + request.snapshot_samples()
+                pushed.leave_lo, pushed.leave_hi = earliest, latest
+                pushed.end_lo = earliest + defs.ACQ_START_LEAD + request.snapshot_samples() - 1
+                pushed.end_hi = (latest + defs.ACQ_START_LEAD + request.snapshot_samples()
                                  + -(-request.search_bound_cycles() // defs.CLK_PER_SAMPLE) + 2)
                 previous_end = (pushed.end_lo, pushed.end_hi)
                 continue
             stamp = fields["stamp"]
             pushed.stamp = stamp
             pushed.start = stamp - defs.ACQ_START_LEAD
+            pushed.leave_lo = pushed.leave_hi = pushed.start
             if stamp < pushed.sample + 1:
                 self.problems.append(f"request {pushed.seq}: stamp {stamp} before its push answered at {pushed.sample}")
             if previous_end[1] < pushed.sample - 1 and stamp > pushed.sample + 3:
@@ -293,7 +308,9 @@ class AcqReplay:
                     self.problems.append(f"request {pushed.seq}: record written at cycle {written}, before its "
                                          f"snapshot can end (sample {snapshot_end})")
                 pushed.end_hi = min(pushed.end_hi, written // defs.CLK_PER_SAMPLE + 1)
-            aborts = [s for s, a in ctrl if a.data >> regs.ACTRL_ABORT & 1 and pushed.start <= s <= pushed.end_hi]
+            abort_writes = [a for s, a in ctrl
+                            if a.data >> regs.ACTRL_ABORT & 1 and pushed.start <= s <= pushed.end_hi]
+            aborts = [a.sample for a in abort_writes]
             # cache lookup at the start, insert at the end of the transform
             if cache.known:
                 pushed.cached = cache.lookup(request)
@@ -301,6 +318,7 @@ class AcqReplay:
                 if not aborts:
                     self.problems.append(f"request {pushed.seq}: aborted, but no abort was written while it ran")
                 pushed.aborted_at = aborts[0] if aborts else None
+                pushed.abort_line = abort_writes[0].line if abort_writes else None
                 pushed.status = defs.ACQ_ABORTED
                 pushed.end_lo = min(pushed.end_lo, aborts[0]) if aborts else pushed.start
                 pushed.end_hi = min(pushed.end_hi, (aborts[0] if aborts else pushed.end_hi)
@@ -340,6 +358,57 @@ class AcqReplay:
             self._apply_cache_events(cache, mcode, ctrl, pushed.start, self._next_start(pushed))
             previous_end = (pushed.end_lo, pushed.end_hi)
         self.cache = cache
+
+    def _removed(self, pushed, flush, earliest, latest, fields, busy_line=None):
+        """Whether a flush removed the request from the FIFO before it started.
+
+        It did when the flush came before the request could start, or no later than an abort of the
+        request before it (that request was then still in progress, and a flush written with the abort
+        removes the waiting requests). It did not when the request had to start before the flush. In
+        between the specification lets either happen, and the record tells which.
+        """
+        seen = fields is not None and fields["status"] == defs.ACQ_ABORTED and fields["stamp"] == 0
+        sure = flush is not None and (flush.sample + ACCESS_SLACK < earliest
+                                      or (busy_line is not None and flush.line <= busy_line))
+        possible = flush is not None and flush.sample <= latest + ACCESS_SLACK
+        if seen and not possible:
+            if flush is None:
+                self.problems.append(f"request {pushed.seq}: aborted with stamp 0, but no flush followed its push")
+            else:
+                self.problems.append(f"request {pushed.seq}: aborted with stamp 0, but it had to start by sample "
+                                     f"{latest}, before the flush at sample {flush.sample}")
+            return True
+        if sure and fields is not None and not seen:
+            self.problems.append(f"request {pushed.seq}: the flush at sample {flush.sample} came before it could "
+                                 f"start (sample {earliest}), so its record must be aborted with stamp 0, but it "
+                                 f"has status {fields['status']} and stamp {fields['stamp']}")
+            return True
+        if seen and not sure:
+            self.notes.append(f"request {pushed.seq}: it could start as the flush at sample {flush.sample} was "
+                              "written, and its record says the flush removed it, which the specification allows")
+        return seen or (sure and fields is None)
+
+    def _flushed(self, pushed, flush, earliest, previous_end, entry):
+        """A request that a flush removed: its record is due from the flush until it is written.
+
+        Flushed records follow the record of the request in progress, so none is written before that
+        request can end. Returns the window in which this record is written, which bounds the start of
+        the next request.
+        """
+        removed_at = flush.sample if flush is not None else earliest
+        pushed.flushed_at = removed_at
+        pushed.flush_line = flush.line if flush is not None else None
+        pushed.leave_lo = pushed.leave_hi = removed_at
+        pushed.status = defs.ACQ_ABORTED
+        pushed.expected = acq.expected_record(pushed.request, pushed.seq, defs.ACQ_ABORTED)
+        pushed.end_lo = max(removed_at, previous_end[0])
+        written = self.record_cycles.get(entry[0]) if entry else None
+        if written is not None:
+            pushed.written = written
+            pushed.end_hi = written // defs.CLK_PER_SAMPLE + 1
+        else:
+            pushed.end_hi = max(removed_at, previous_end[1]) + FLUSHED_RECORD_SAMPLES
+        return (pushed.end_lo, pushed.end_hi)
 
     def _next_start(self, pushed):
         for other in self.pushed:
@@ -480,10 +549,11 @@ class AcqReplay:
         compared = 0
         figures = []
         missing = []
+        self._check_order(drops_allowed)
         for pushed in self.pushed:
             if pushed.record is None:
-                end = pushed.flushed_at if pushed.flushed_at is not None else pushed.end_hi
-                if end is None or end + RECORD_SLACK_CYCLES // 8 < end_sample:
+                # a reset drops the record of the request in progress and those of flushed requests still due
+                if pushed.end_hi is None or pushed.end_hi + RECORD_SLACK_CYCLES // 8 < end_sample:
                     missing.append(pushed)
                 continue
             if pushed.expected is None:
@@ -510,18 +580,34 @@ class AcqReplay:
                 self.problems.append(f"request {pushed.seq} (host_log line {pushed.line}) has no record in memory")
         return compared, figures
 
+    def _check_order(self, drops_allowed):
+        """Records in the ring in sequence order, and with nothing dropped, exactly the first ones pushed.
+
+        Requests start in FIFO order, the records of flushed requests follow the record of the request
+        in progress in FIFO order (those of a later flush after those of an earlier one), and a request
+        pushed after a flush starts after them. A reset drops the records still due.
+        """
+        order = [acq.unpack_record(words)["sequence"] for _, words in self.records
+                 if acq.unpack_record(words)["type"] == defs.REC_TYPE_ACQ]
+        if drops_allowed == 0:
+            expected = [pushed.seq & 0xFFFF for pushed in self.pushed[:len(order)]]
+            if order != expected:
+                self.problems.append(f"records in ring order carry sequence numbers {order}, the model expects "
+                                     f"{expected}, the first accepted pushes in order")
+            return
+        position = {pushed.seq & 0xFFFF: index for index, pushed in enumerate(self.pushed)}
+        places = [position.get(seq, -1) for seq in order]
+        if any(b <= a for a, b in zip(places, places[1:])) or -1 in places:
+            self.problems.append(f"records in ring order carry sequence numbers {order}, which are not in push "
+                                 "order with some dropped")
+
     def check_reads(self):
         """Status and counter reads of the acquisition window, where the timing leaves one answer."""
         accepted = refused = 0
-        pushes = {id(p.request): p for p in self.pushed}
-        del pushes
-        order = []
-        for event in self.events:
-            if event[0] == "push":
-                order.append(event[2])
+        pushes = {id(event[2]) for event in self.events if event[0] == "push"}
         for access in self.accesses:
             offset = offset_of(access.addr)
-            if access in order:
+            if id(access) in pushes:
                 if access.resp == "OKAY":
                     accepted += 1
                 elif access.resp == "SLVERR":
@@ -535,22 +621,15 @@ class AcqReplay:
             elif offset == regs.ACQ_REFUSED_COUNT:
                 self._expect(access, refused)
             elif offset == regs.ACQ_DONE_COUNT:
-                done_lo, done_hi = self._done_between(sample)
+                done_lo, done_hi = self._done_between(access)
                 if not done_lo <= access.data <= done_hi:
                     self.problems.append(f"host_log line {access.line}: ACQ_DONE_COUNT {access.data} at sample "
                                          f"{sample}, model expects {done_lo}" + (f" to {done_hi}" if done_hi != done_lo else ""))
-            elif offset in (regs.ACQ_STATUS, regs.ACQ_TRANSFORM_COUNT, regs.ACQ_CACHE):
-                started = [p for p in self.pushed if p.sample < sample]
-                quiet = all(self._ended_by(p, sample) for p in started)
-                if not quiet:
-                    continue
-                if offset == regs.ACQ_STATUS:
-                    # the last request's number is checked only when it was searched, since the
-                    # specification leaves open whether an invalid or flushed one counts
-                    searched = bool(started) and started[-1].stamp is not None
-                    value = (started[-1].seq << regs.ASTAT_SEQ_LSB) if searched else 0
-                    mask = 0x7F | (0xFFFF << regs.ASTAT_SEQ_LSB if searched else 0)
-                    self._expect(access, value, mask)
+            elif offset == regs.ACQ_STATUS:
+                self._check_status(access)
+            elif offset in (regs.ACQ_TRANSFORM_COUNT, regs.ACQ_CACHE):
+                if any(self._maybe_active(p, sample) or p.leave_lo is None
+                       for p in self.pushed if p.line < access.line):
                     continue
                 view = self.cache_at(sample)
                 if view is None:
@@ -561,46 +640,127 @@ class AcqReplay:
                 elif offset == regs.ACQ_CACHE and register is not None:
                     self._expect(access, register, 0x1FFFF)
 
+    def _check_status(self, access):
+        """ACQ_STATUS: the requests waiting, and busy, stage and sequence number where they are sure."""
+        sample = access.sample
+        value = mask = 0
+        (waiting_lo, waiting_hi), _ = self._levels(access)
+        if waiting_lo == waiting_hi:
+            value |= waiting_lo << regs.ASTAT_LEVEL_LSB
+            mask |= ((1 << defs.ACQ_FIFO_LEVEL_W) - 1) << regs.ASTAT_LEVEL_LSB
+        earlier = [p for p in self.pushed if p.line < access.line]
+        running = [p for p in earlier if p.flushed_at is None and self._surely_running(p, sample)]
+        stage_mask = ((1 << defs.ACQ_STAGE_W) - 1) << regs.ASTAT_STAGE_LSB
+        seq_mask = 0xFFFF << regs.ASTAT_SEQ_LSB
+        if running:
+            pushed = running[0]
+            value |= (1 << regs.ASTAT_BUSY) | ((pushed.seq & 0xFFFF) << regs.ASTAT_SEQ_LSB)
+            mask |= (1 << regs.ASTAT_BUSY) | seq_mask
+            if self._surely_in_snapshot(pushed, sample):
+                value |= defs.ACQ_STAGE_SNAPSHOT << regs.ASTAT_STAGE_LSB
+                mask |= stage_mask
+        elif not any(self._maybe_active(p, sample) or p.leave_lo is None for p in earlier):
+            mask |= (1 << regs.ASTAT_BUSY) | stage_mask
+            # the last request's number is checked only when it was searched, since the
+            # specification leaves open whether an invalid or flushed one counts
+            if earlier and earlier[-1].stamp is not None:
+                value |= (earlier[-1].seq & 0xFFFF) << regs.ASTAT_SEQ_LSB
+                mask |= seq_mask
+        if mask:
+            self._expect(access, value, mask)
+
     def _expect(self, access, value, mask=0xFFFFFFFF):
         if (access.data ^ value) & mask:
             self.problems.append(f"host_log line {access.line}: acquisition register "
                                  f"{offset_of(access.addr):#04x} read {access.data:08x} at sample {access.sample}, "
                                  f"model expects {value:08x} under mask {mask:08x}")
 
-    def _ended_by(self, pushed, sample):
-        if pushed.flushed_at is not None:
-            return pushed.flushed_at < sample - 2
-        if pushed.end_hi is None:
-            return False
-        return pushed.end_hi < sample - 1
+    # Timing of one request: it leaves the FIFO in leave_lo to leave_hi (its start, or the flush that
+    # removed it), and its record is pushed in end_lo to end_hi.
+    def _surely_running(self, pushed, sample):
+        return (pushed.leave_hi is not None and pushed.leave_hi + ACCESS_SLACK < sample
+                and pushed.end_lo is not None and sample < pushed.end_lo - ACCESS_SLACK)
 
-    def _done_between(self, sample):
+    def _surely_in_snapshot(self, pushed, sample):
+        if pushed.stamp is not None:
+            stamp_lo = stamp_hi = pushed.stamp
+        else:
+            stamp_lo, stamp_hi = pushed.leave_lo + defs.ACQ_START_LEAD, pushed.leave_hi + defs.ACQ_START_LEAD
+        last = stamp_lo + pushed.request.snapshot_samples() - 1
+        aborted = pushed.aborted_at is not None and pushed.aborted_at <= sample + ACCESS_SLACK
+        return stamp_hi + ACCESS_SLACK < sample < last - ACCESS_SLACK and not aborted
+
+    def _maybe_active(self, pushed, sample):
+        """The request may be in progress, or its record may be being pushed, at the sample."""
+        if pushed.end_hi is None or pushed.end_lo is None:
+            return True
+        begin = pushed.end_lo if pushed.flushed_at is not None else pushed.leave_lo
+        return begin - ACCESS_SLACK <= sample <= pushed.end_hi + ACCESS_SLACK
+
+    def _done_between(self, access):
         sure = possible = 0
         for pushed in self.pushed:
-            if pushed.sample >= sample:
+            if pushed.line >= access.line:
                 continue
-            if self._ended_by(pushed, sample):
+            if pushed.end_hi is not None and pushed.end_hi < access.sample - 1:
                 sure += 1
                 possible += 1
-            elif pushed.end_lo is None or pushed.end_lo <= sample + 1 or pushed.flushed_at is not None:
+            elif pushed.end_lo is None or pushed.end_lo <= access.sample + 1:
                 possible += 1
         return sure, possible
 
-    def check_fifo(self):
-        """Pushes refused for a full FIFO, and accepted ones, against the requests waiting at the push."""
-        def waiting(sample, slack):
-            count = 0
-            for pushed in self.pushed:
-                if pushed.sample >= sample:
-                    continue
-                start = pushed.start if pushed.start is not None else pushed.flushed_at
-                if start is None or start > sample + slack:
-                    count += 1
-            return count
-        for access, reason in self.refused:
-            if reason == "FIFO full" and waiting(access.sample, -3) < defs.ACQ_FIFO_DEPTH:
-                self.problems.append(f"host_log line {access.line}: push refused, but at most "
-                                     f"{waiting(access.sample, -3)} requests wait in the FIFO")
+    def _levels(self, access):
+        """Bounds on the requests waiting in the FIFO, and on those plus the flushed requests whose records
+        are still due, when a host access is answered: ((waiting_lo, waiting_hi), (held_lo, held_hi))."""
+        waiting = [0, 0]
+        held = [0, 0]
+        sample = access.sample
         for pushed in self.pushed:
-            if waiting(pushed.sample, 3) >= defs.ACQ_FIFO_DEPTH:
-                self.problems.append(f"host_log line {pushed.line}: push accepted with four requests waiting")
+            if pushed.line >= access.line:
+                continue
+            # before an abort of the request ahead of it, a request is surely still held
+            behind = pushed.behind_line is not None and access.line < pushed.behind_line
+            if pushed.flushed_at is not None and pushed.flush_line is not None:
+                if pushed.flush_line > access.line:
+                    sure_waiting = maybe_waiting = sure_held = maybe_held = True
+                else:
+                    sure_waiting = maybe_waiting = False
+                    sure_held = pushed.end_lo > sample + ACCESS_SLACK or behind
+                    maybe_held = pushed.end_hi >= sample - ACCESS_SLACK
+            elif pushed.leave_lo is None:
+                sure_waiting = sure_held = False
+                maybe_waiting = maybe_held = True
+            else:
+                sure_waiting = sure_held = pushed.leave_lo > sample + ACCESS_SLACK or behind
+                maybe_waiting = maybe_held = pushed.leave_hi >= sample - ACCESS_SLACK
+            waiting[0] += sure_waiting
+            waiting[1] += maybe_waiting
+            held[0] += sure_held
+            held[1] += maybe_held
+        return tuple(waiting), tuple(held)
+
+    def check_fifo(self):
+        """Every push's answer against the requests held when it was written (interface.rst, Requests).
+
+        A push is refused with four requests waiting, or with eight held between the FIFO and the
+        flushed requests still due a record. Refusals for a field are judged when the pushes are read.
+        """
+        for event in self.events:
+            if event[0] != "push":
+                continue
+            access, request = event[2], event[3]
+            if access.resp not in ("OKAY", "SLVERR") or request.refusal(0, self.log2n_max) is not None:
+                continue
+            (waiting_lo, waiting_hi), (held_lo, held_hi) = self._levels(access)
+            if access.resp == "SLVERR":
+                if waiting_hi < defs.ACQ_FIFO_DEPTH and held_hi < HELD_LIMIT:
+                    self.problems.append(f"host_log line {access.line}: push refused, but at most {waiting_hi} "
+                                         f"requests wait in the FIFO and at most {held_hi} are held with the "
+                                         "flushed ones still due a record")
+            elif waiting_lo >= defs.ACQ_FIFO_DEPTH:
+                self.problems.append(f"host_log line {access.line}: push accepted with {waiting_lo} requests "
+                                     "waiting")
+            elif held_lo >= HELD_LIMIT:
+                self.problems.append(f"host_log line {access.line}: push accepted with {held_lo} requests held "
+                                     f"between the FIFO ({waiting_lo} waiting) and the flushed ones still due a "
+                                     f"record, at the limit of {HELD_LIMIT}")
