@@ -331,9 +331,13 @@ seconds together, about 5 minutes of wall time two at a time.
      - largest snapshot, sums past 32 bits
      - 147 s
    * - ``top_acq_flush_waiting``
-     - A flush during a search with three requests waiting: ``ACQ_STATUS`` shows none waiting, four pushes fit and a fifth is refused, and the records come in order (fails, see ``dv/known_issues.txt``)
+     - A flush during a search with three requests waiting: ``ACQ_STATUS`` shows none waiting, four pushes fit and a fifth is refused, and the records come in order
      - flush with a search in progress
-     - 36 s
+     - 23 s
+   * - ``top_acq_flush_twice``
+     - Two flushes during one search: three flushed, four pushed and a fifth refused for a full FIFO, then seven flushed, one push taken and the next refused with one waiting (eight held). An abort written with a third flush gives the aborted record and then the eight flushed ones. An abort right after a flush gives the aborted record, the two flushed ones and then an invalid request pushed after them. A reset with seven flushed records due and one request waiting, the window read in the first cycle after it, and a search with four waiting requests after it. ``ACQ_STATUS``, every push's answer and every record (status, sequence number, word 0 fields, order) against the model
+     - second flush, eight held, abort with and after a flush, reset with flushed records due
+     - 31 s
    * - ``top_acq_queue_priority``
      - Eight acquisition records and a measurement set held with both queues stopped, under 200-cycle latency and 30% stalls, then both queues enabled, the measurement queue first and, after a reset, last: no acquisition burst starts between the set's first and last bursts, and records are left after the set, against the model
      - acquisition bursts before and after a set
@@ -434,6 +438,10 @@ and the model follow the choice below.
   enabled by its parameter but not built reads 0.
 * A write to a plain RW register with ``wstrb`` of 0 answers OKAY and changes nothing.
 * A read offered in the same cycle as a write answers no earlier than the write.
+* The specification gives no time for the record of a flushed acquisition
+  request. The model allows each one 200 cycles after the record before it, so a
+  flushed record missing from memory at the end of a reset period is a fault
+  only when the request in progress could have ended well before.
 
 Planned tests for units not built yet
 -------------------------------------
@@ -1362,6 +1370,9 @@ alone, two at a time on a busy machine.
    * - ``acq_unit_rotate``
      - pass
      - 12.2
+   * - ``acq_unit_flush``
+     - pass
+     - 19
    * - ``acq_unit_16k``
      - pass
      - 26.3
@@ -1471,8 +1482,11 @@ alone, two at a time on a busy machine.
      - pass
      - 146.5
    * - ``top_acq_flush_waiting``
-     - fail (known issue)
-     - 35.5
+     - pass
+     - 23.3
+   * - ``top_acq_flush_twice``
+     - pass
+     - 31.1
    * - ``top_acq_queue_priority``
      - pass
      - 23.5
@@ -1488,4 +1502,9 @@ alone, two at a time on a busy machine.
 
 The six rows from ``top_acq_ho_absent_channel`` to ``top_acq_queue_priority``
 come from a later run of ``make test FILTER='^top_acq' JOBS=2``, in which the
-18 acquisition cases took 13 minutes 39 seconds of wall time.
+18 acquisition cases took 13 minutes 39 seconds of wall time. The rows of
+``top_acq_flush_waiting`` and ``top_acq_flush_twice`` come from a still later
+run of the same command on a busy machine, in which all 19 acquisition cases
+passed in 10 minutes 18 seconds. The time of ``acq_unit_flush`` is the one given
+in ``doc/units/acq.rst``, from a run of the list two at a time, and the bench
+passed again when run alone.
