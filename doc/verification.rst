@@ -2,7 +2,8 @@ Jundiai-GNSS verification
 =========================
 
 We verify the block at two levels. The hardest units (code generator, engine,
-loop, DMA) have benches of their own under ``dv/bench``. The whole block runs
+loop, host and DMA, the front-end units, FFT, acquisition engine and codeless
+monitor) have benches of their own under ``dv/bench``. The whole block runs
 in one directed SystemVerilog testbench, ``dv/tb/tb_top.sv``, which plays
 front-end sample files through a behavioral front end, answers the AXI4 master
 with a memory model and drives the AXI4-Lite slave from a host program. After
@@ -11,7 +12,9 @@ the run, two checkers read what the testbench logged: our own case checks
 and the interface specification, and the comparison with the Python NumPy
 reference model (``python3 -m jndmodel.check``), which replays the same
 stimulus and host log and compares every record in memory field by field.
-Neither checker reads a value from the design to decide what is right.
+Cases that name the ``dumps`` check also compare every dump that the loop
+received with the model, bit for bit. Neither checker reads a value from the
+design to decide what is right.
 
 Top-level testbench
 -------------------
@@ -108,9 +111,9 @@ The model uses the same files. All are plain text with one item a line.
    * - ``sim.json``
      - ``build`` (the file list ``rtl/jnd_<build>.f``, default ``default``), ``engines`` (a smaller ``NUM_ENGINES`` for a long run), ``two_state`` (random initial state) and ``seed``
    * - ``host.txt``
-     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``END``, all numbers but samples and cycles in hex
+     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``POLL addr expected mask sample`` (read until the value under the mask is the one given, failing at the sample given), ``END``, all numbers but samples and cycles in hex
    * - ``host_log.txt``
-     - ``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, and a ``WR`` as a ``W`` line and an ``R`` line. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0
+     - ``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, a ``WR`` as a ``W`` line and an ``R`` line, and every read of a ``POLL`` as an ``RP`` line, which the model does not judge. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0
    * - ``axi_writes.txt``
      - ``awaddr bresp beat...`` per burst in response order
    * - ``axi_times.txt``
@@ -180,12 +183,16 @@ values are now logged by a flag.
 Tests
 -----
 
-The tests below run in the default simulator with ``dv/tb/run_case.sh`` on the
-shipped file lists, with the bound checkers. The run times are wall-clock
-times of one run of the whole list, two tests at a time, on a machine that was
-busy with other jobs (load about 22 on 8 cores), so they are upper figures.
-The 39 runs took 606 seconds together, about 5 minutes of wall time two at a
-time.
+The tests below run in the default simulator with ``dv/tb/run_case.sh`` on
+the shipped file lists, with the bound checkers. The run times are wall-clock times, so they are upper
+figures. The rows down to ``top_codeless_absent_build`` come from one run of
+those cases, two tests at a time, on a machine that was busy with other jobs
+(load about 22 on 8 cores), in which the 39 runs took 606 seconds together.
+The rows from ``top_codeless_smoke`` to ``top_acq_handoff`` come from the full
+run under "Run times of every test", eight tests at a time. The last nine
+rows come from one run of every top-level case (``make test FILTER='^top_'
+JOBS=2``) under a load of 60 to 85 from other jobs, and
+``top_template_unwritten`` from its own run.
 
 .. list-table::
    :header-rows: 1
@@ -367,6 +374,166 @@ time.
      - ``top_e5b_track`` on the build without the monitor: CAPS without it, every access to 0x0900 SLVERR with reads of 0, tracking and records against the model
      - 
      - 19 s
+   * - ``top_acq_ho_absent_channel``
+     - On the one-engine build, a found satellite handed to channels 7, 8 and 63: channel 7 starts (active, generation 1), the two that the build lacks give status refused with the start sample computed, and neither counts in ``REFUSED_COUNT`` or sets ``CMD_REFUSED``, against the model
+     - handoff to the first missing channel and to channel 63
+     - 62 s
+   * - ``top_acq_mcode_write_transform``
+     - A memory-code write while a request's code transform runs (``ACQ_CACHE`` bit 16 set before and after it): the satellite is still found, the entry is not kept and the same request transforms again, this time keeping it. A write during the snapshot of a request that hit the cache: the search uses its transform, the entry goes and the next request transforms. Records, counts and ``ACQ_CACHE`` against the model
+     - both memory-code collision rows
+     - 47 s
+   * - ``top_acq_abort_after_load``
+     - An abort written once the handoff channel's ``STATE`` shows the load (bit 4): ``ACQ_STATUS`` read with it still shows the handoff stage, the record is found and the channel armed with the handed words, against the model
+     - abort after the load request
+     - 36 s
+   * - ``top_acq_max_segments``
+     - 63 segments at N = 4,096, which fill the 131,072-point snapshot, on a signal strong enough that the sum passes 2^32: found at the satellite's lag with a value shift, peaks against the model, search within its bound (the figure is printed). At N = 8,192 to 32,768 the largest segment count is accepted and one more is refused, and the accepted requests are flushed
+     - largest snapshot, sums past 32 bits
+     - 147 s
+   * - ``top_acq_flush_waiting``
+     - A flush during a search with three requests waiting: ``ACQ_STATUS`` shows none waiting, four pushes fit and a fifth is refused, and the records come in order
+     - flush with a search in progress
+     - 23 s
+   * - ``top_acq_flush_twice``
+     - Two flushes during one search: three flushed, four pushed and a fifth refused for a full FIFO, then seven flushed, one push taken and the next refused with one waiting (eight held). An abort written with a third flush gives the aborted record and then the eight flushed ones. An abort right after a flush gives the aborted record, the two flushed ones and then an invalid request pushed after them. A reset with seven flushed records due and one request waiting, the window read in the first cycle after it, and a search with four waiting requests after it. ``ACQ_STATUS``, every push's answer and every record (status, sequence number, word 0 fields, order) against the model
+     - second flush, eight held, abort with and after a flush, reset with flushed records due
+     - 31 s
+   * - ``top_acq_queue_priority``
+     - Eight acquisition records and a measurement set held with both queues stopped, under 200-cycle latency and 30% stalls, then both queues enabled, the measurement queue first and, after a reset, last: no acquisition burst starts between the set's first and last bursts, and records are left after the set, against the model
+     - acquisition bursts before and after a set
+     - 24 s
+   * - ``top_codeless_smoke``
+     - The monitor aided by a tracked channel whose pilot it squares away: the window, the framing of every record entry in the symbol ring, the record cadence and the shape peaking at the prompt
+     - 
+     - 33 s
+   * - ``top_commit_locked_long``
+     - New tap offsets committed on a channel locked in the long stage while its pilot integration runs: phases continue and lock holds, against the model (DR-1)
+     - commit in the long stage
+     - 90 s
+   * - ``top_symbols_e5b``
+     - Warm starts in the locked stage with 20-epoch pilot and 4-epoch data integration at secondary positions off a boundary: symbol cadence, symbols and records against the model
+     - shortened first integrations
+     - 80 s
+   * - ``top_symbols_l5``
+     - As ``top_symbols_e5b`` with 20-epoch pilot and 10-epoch data integration
+     - 
+     - 76 s
+   * - ``top_blank_dump_straddle``
+     - Bursts centred on a channel's first dump on every input, with different guards: the blanked counts split between the two integrations as the model says
+     - blanking window across a dump
+     - 48 s
+   * - ``top_blank_invariant``
+     - Pulse trains at 10% duty on all inputs, strobe faults and settings rewritten in the run, channels in both stages: every dump bit for bit, so every sample is in each accumulator once or counted blanked
+     - blanking on every input
+     - 97 s
+   * - ``top_blank_recover_reset``
+     - Blankers enabled from reset with no floor written: blanking stops by itself through the excess count
+     - recovery from an estimate of 0
+     - 59 s
+   * - ``top_blank_recover_step``
+     - A 12 dB noise step and a ``FLOOR_SHIFT`` change without a floor write: the blankers recover by themselves
+     - recovery after a step
+     - 74 s
+   * - ``top_blank_reset_pulse``
+     - Reset inside a blanked burst, the blanker registers read as reset in the first cycle after it, and the rest of the burst blanked in the new period
+     - first access to the blanker window after reset
+     - 55 s
+   * - ``top_blank_write_pulse``
+     - Guard, enable, threshold and floor writes while a pulse is blanked, and the saturation event of ``BLANK_COUNT``
+     - write while blanking, count saturation
+     - 53 s
+   * - ``top_dme_snr``
+     - Prompt SNR under DME pulse pairs 20 dB above the noise at 3% duty over 10 ms against the model's floating-point blanker, and two tones in a notch (a stated target)
+     - 
+     - 368 s
+   * - ``top_notch_track``
+     - One tone, a swept tone, a tone between blanked pulses, and eight satellites under a tone: convergence from the frequency registers, suppression and the SNR gain against the model
+     - notch sweep, notch behind the blanker
+     - 145 s
+   * - ``top_notch_build_e5b``
+     - ``top_e5b_track`` on the build without notches: ``CAPS``, the notch window unmapped, ``FE_DELAY`` unchanged
+     - 
+     - 41 s
+   * - ``top_notch_build_cond``
+     - ``top_cond_track`` on the build without notches
+     - 
+     - 45 s
+   * - ``top_acq_invalid``
+     - Acquisition window access rules, refused pushes, and requests whose coarse range leaves the bins
+     - every refusal rule
+     - 44 s
+   * - ``top_acq_random_init``
+     - ``top_acq_invalid`` from a random initial state, cache and snapshot included
+     - 
+     - 25 s
+   * - ``top_acq_queue_full``
+     - A full result FIFO drops records and a full request FIFO refuses the push
+     - both FIFOs full
+     - 30 s
+   * - ``top_acq_abort``
+     - An abort in mid-search, an abort with a flush during the next snapshot, and a search after both
+     - abort and flush
+     - 45 s
+   * - ``top_acq_reset``
+     - Reset in mid-search: no record, every acquisition register cleared, a clean search after it
+     - first access to the acquisition window after reset
+     - 48 s
+   * - ``top_acq_resampler``
+     - BOC(1,1) on a conditioned input at 0.75 points per sample over three segments
+     - 
+     - 44 s
+   * - ``top_acq_surface_16k``
+     - A search at N = 16,384 over three cells, its surface against NumPy's FFT
+     - 
+     - 54 s
+   * - ``top_acq_dr10``
+     - The winning cell is the first one searched, and its second peak comes from its rerun (DR-10)
+     - 
+     - 46 s
+   * - ``top_acq_dr12``
+     - A memory-code write between two requests for one code forces a new transform (DR-12)
+     - 
+     - 62 s
+   * - ``top_acq_dr15_32k``
+     - L5-I with its 10-chip secondary code at N = 32,768, the snapshot starting halfway through chip 5 (DR-15), and the search time (a stated figure)
+     - 
+     - 71 s
+   * - ``top_acq_dr5``
+     - Handoffs to an armed and to an active channel answered busy, and one inside the lead refused (DR-5)
+     - 
+     - 83 s
+   * - ``top_acq_handoff``
+     - A satellite found at N = 4,096, handed to a channel and tracked on the signal's code phase
+     - handoff without a gap
+     - 62 s
+   * - ``top_random_units_s1`` .. ``s3``
+     - 320 random accesses twice per seed to the unit windows 0x0600 to 0x0BFF, with a register file kept from the register map: read-back, partial writes and read-only and unlisted offsets answered SLVERR, state registers judged by the model, a bounded push and two refused ones, every dump of two open-loop channels behind the random blanker and notch settings against the model
+     - every unit register, random blanker and notch settings under traffic
+     - 61, 93 and 77 s
+   * - ``top_units_reset``
+     - Two resets with the blanker, both notch sections, an acquisition request (in the search, then in the snapshot) and the monitor all busy and master bursts in flight: a notch read and an acquisition write cut, each unit's window as the first access after a release, then everything set up again; records, monitor and acquisition records and dumps of all three periods against the model
+     - all units busy at a reset
+     - 123 s
+   * - ``top_units_random_init``
+     - Every unit at work from a random initial state: blanker, notches, acquisition, monitor, tracking and measurements against the model
+     - random start with every unit
+     - 48 s
+   * - ``top_trunc_two_chip``
+     - Five truncated LFSR codes (with and without register-A short cycles, 5 to 25 stages) at 1.5 to 2.0 chips per sample, open loop on signals made from the case's own LFSRs: every dump against the model, each prompt far above the noise, and the epoch ends and A reloads met inside two-chip advances counted
+     - truncation and A reload inside a two-chip advance
+     - 77 s
+   * - ``top_doppler_wrap``
+     - Seven channels whose carrier phase wraps on the dump sample where a restart changes the rate's sign (or to 0, or between the largest rates): phase, cycles and rate on the epoch sample as the specification's NCO gives them, and the model
+     - sign change at a wrap, both directions
+     - 86 s
+   * - ``top_sec128_sync``
+     - Four channels warm-started in phase lock on pilots with a 128-chip secondary code, with the sync job launched at positions 127, 0, 126 and 99, two with bit sync: every dump against the model, locked on the signal's secondary position, symbols on bit edges with the bits sent, one spacing break per channel in ``SPACING_COUNT``
+     - 128-chip wrap during sync
+     - 72 s
+   * - ``top_template_unwritten``
+     - A read of a template word never written answers OKAY and moves the address on, and a word written then reads back. Fails (known issue): the host's checker stops on the unknown read data.
+     - 
+     - 22 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -624,7 +791,7 @@ Design review coverage
    * - ID
      - Top-level coverage
    * - DR-1
-     - ``top_commit_locked`` on channels in phase lock. The short top-level runs do not reach the locked stage with long integration, which stays with the engine bench.
+     - ``top_commit_locked`` on channels in phase lock, and ``top_commit_locked_long`` on a channel locked in the long stage, committed while its pilot integration runs
    * - DR-2
      - ``top_reset_restart``, ``top_track_random_init``
    * - DR-3
@@ -632,23 +799,27 @@ Design review coverage
    * - DR-4
      - ``top_symbols_warm`` with warm starts in the locked stage and a data integration shorter than the pilot one
    * - DR-5
-     - ``top_channel_commands`` for the host side. Handoff is not covered here.
+     - ``top_channel_commands`` for the host side, and ``top_acq_dr5`` for handoffs to an armed and an active channel and one inside the lead. A host access to a channel while a handoff loads it is checked on the host bench (``host_regs_e8_s1`` and the other ``host_regs`` runs), not at the top level.
    * - DR-6
      - ``top_strobe_phase_reset``
    * - DR-7
      - ``top_channel_commands`` (start inside the lead refused, start on a new code after a stop)
    * - DR-8
-     - The run times in this document
+     - ``top_sec128_sync`` (secondary and bit sync reached by the loop itself over a 128-chip code), ``top_symbols_e5b`` and ``top_symbols_l5`` with warm starts, and the run times in this document
    * - DR-9
      - ``top_mcode_128``
    * - DR-10
-     - Not at the top level (acquisition)
+     - ``top_acq_dr10``
    * - DR-11
      - Not at the top level (loop bench)
    * - DR-12
-     - Not at the top level (acquisition)
+     - ``top_acq_dr12``
    * - DR-13
      - ``top_channel_commands``
+   * - DR-14
+     - ``engine_warm_sec3`` on the engine bench. At the top level ``top_symbols_e5b`` warm-starts two channels at secondary positions 88 and 53 of 100 with 20-epoch pilot integration, so their first integrations are shortened and the rest line up, and its symbol cadence check follows that.
+   * - DR-15
+     - ``top_acq_dr15_32k``
 
 Decisions taken in the testbench
 --------------------------------
@@ -668,43 +839,111 @@ and the model follow the choice below.
   enabled by its parameter but not built reads 0.
 * A write to a plain RW register with ``wstrb`` of 0 answers OKAY and changes nothing.
 * A read offered in the same cycle as a write answers no earlier than the write.
+* The specification gives no time for the record of a flushed acquisition
+  request. The model allows each one 200 cycles after the record before it, so a
+  flushed record missing from memory at the end of a reset period is a fault
+  only when the request in progress could have ended well before.
 
-Planned tests for units not built yet
--------------------------------------
+Top-level coverage
+------------------
 
-These cases are fixed now so that the units are built against them. The
-acquisition engine is built and has a bench of its own (``doc/units/acq.rst``,
-Verification), which covers DR-10 and DR-12 at the unit and reports a busy or
-refused handoff target. The top-level cases below still wait for the engine
-in the top.
+The table sets each point that the top-level environment must cover against
+the tests that check it. A point counts as covered only where a test checks
+it, and the last column says what is still open. The unit benches named in
+the table cover the same point below the top level.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 26 44 30
 
-   * - Finding
-     - Test
-   * - DR-10
-     - An acquisition whose winning cell is an early one: peak, index and second peak against NumPy's FFT within 0.5 dB.
-   * - DR-12
-     - Rewrite a memory code and repeat the request: the new surface matches NumPy, so the code-FFT cache was invalidated.
-   * - DR-15
-     - L5-I with N = 32,768 and a snapshot that starts halfway through secondary chip 5, so every one-period segment would hold a reversal at its midpoint: the peak is at the true Doppler and code phase, and the handoff starts within the FLL's pull-in range.
-   * - DR-5
-     - Two handoffs to one channel, and a host commit inside the arm window: the second handoff reports the channel busy and the host access answers SLVERR.
+   * - Point
+     - Tests that check it
+     - Open
+   * - One NumPy model, sample-based and bit-exact at dumps and measurements: conditioning, codes, correlation, loop, update and apply timing, measurement and symbol records
+     - The ``model`` check of every tracking case compares each record in memory field by field. The ``dumps`` check compares every dump the loop received, bit for bit, in the blanker, notch, ``top_units_*``, ``top_random_units``, ``top_trunc_two_chip`` and ``top_sec128_sync`` cases. ``model_selftest`` checks the model's own parts.
+     - 
+   * - Acquisition, blanker, notch and codeless monitor in the model and compared at the top level
+     - Acquisition records in ``top_acq_*`` (surfaces against NumPy's FFT within 0.5 dB), blankers in ``top_blank_*`` and ``top_dme_snr``, notches in ``top_notch_*``, monitor records in ``top_codeless_*``. All four busy together in ``top_units_reset`` and ``top_units_random_init``.
+     - Blankers and notches write no record, so they are compared through the dumps and their register reads.
+   * - Signal generator: codes from the documents' polynomials, secondary codes, Doppler, signal level, four inputs with their own strobe phases
+     - ``dv/tb/tbcase.py`` builds E5b-register Gold codes, memory codes, secondary codes and data bits, BOC, tones and DME pulse pairs for every case. L5-style timing in ``top_symbols_l5`` and ``top_acq_dr15_32k``.
+     - The cases' generator has no Doppler rate, and sets the signal level as an amplitude against the noise rather than a C/N0. ``jndmodel/siggen.py`` has both but only the model's own tests use it.
+   * - Front end with four inputs, strobe phases, missing and double strobes
+     - ``top_strobe_errors``, ``top_strobe_faults_track``, ``top_strobe_phase_reset``, ``top_blank_invariant``, distinct phases in every case
+     - 
+   * - Memory model with 200-cycle latency, random AW, W and B stalls and error responses
+     - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, ``top_axi_error``
+     - Error responses reach only the measurement queue. Symbol and acquisition queue halts are checked on the DMA bench.
+   * - Every record in memory compared with the model
+     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records
+     - A record due within the last 9,000 cycles of a run may be missing without failing.
+   * - Default simulator and Verilator, assertions on, fixed seeds
+     - Every case in the default simulator with the bound checkers. ``top_reg_smoke_verilator``, ``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator`` under Verilator.
+     - Only three top-level cases run under Verilator in ``make test``. The others run under Verilator in ``make coverage``.
+   * - Random initial state for the smoke test
+     - ``top_smoke_random_init`` (registers), ``top_track_random_init``, ``top_acq_random_init``, and ``top_units_random_init`` with every unit at work
+     - 
+   * - E5b channels tracked from a programmed start to memory, measurements and symbols against the model
+     - ``top_e5b_track``, ``top_cond_track``, ``top_boc_taps``, ``top_memory_code``, ``top_symbols_warm``, ``top_symbols_e5b``, ``top_symbols_l5``
+     - 
+   * - 64 channels active
+     - ``top_64ch_epoch``, ``top_64ch_stress``, ``top_mcode_128``, ``top_dump_nco``, ``top_dump_nco_before``, ``top_epoch_64_dump``
+     - 
+   * - Reset in mid-traffic and restart
+     - ``top_reset_traffic``, ``top_reset_restart``, ``top_blank_reset_pulse``, ``top_codeless_reset``, ``top_acq_reset``, and ``top_units_reset`` with the blanker, notch, acquisition engine and monitor all busy and master bursts and a host access cut
+     - 
+   * - No port takes a transfer in reset, and an access in the first cycle after each reset
+     - The bench's protocol checks in every case. A unit window as the first access: blanker (``top_blank_reset_pulse``), monitor (``top_codeless_reset``), acquisition (``top_acq_reset``, and a write in ``top_units_reset``), notch (``top_units_reset``).
+     - ``rst_n`` is the block's only reset, so there is no reset of one domain alone to test.
+   * - Random host programming on fixed seeds
+     - ``top_random_host_s1`` to ``s3`` (global, time base, conditioning, code RAM address, loop debug address, profiles, shadows), ``top_random_commands_s1`` to ``s3`` (channel commands), ``top_random_units_s1`` to ``s3`` (0x0600 to 0x0BFF against a register file kept from the register map)
+     - ``top_random_units`` makes one acquisition push of bounded size per seed instead of random pushes, names only idle channels in ``MON_AID``, writes ``ACQ_CTRL`` only to empty the cache, and reads only template words it has written, because a read of an unwritten one fails the host's read-data checker (``top_template_unwritten``, a known issue).
+   * - Cycle watchdog in every test, a time-out fails
+     - ``tb_top.sv`` in every case
+     - 
+   * - Every sample enters each active accumulator once or is flagged blanked
+     - ``top_blank_invariant``, and the ``dumps`` check wherever it runs
+     - 
+   * - Code phase continuous through NCO wraps and handoff
+     - ``top_acq_handoff`` (the handed channel on the signal's code phase at two epochs), ``top_trunc_two_chip`` (code NCO), ``top_doppler_wrap`` (carrier NCO)
+     - 
+   * - All channels of one epoch on one sample
+     - ``top_epoch_64_dump``, ``top_64ch_epoch``, the header sample of every record set
+     - 
+   * - Corner: LFSR truncation with a two-chip advance
+     - ``top_trunc_two_chip``, ``codegen_trunc_two_chip_s1`` and ``s2``
+     - 
+   * - Corner: a blanking window straddling a dump
+     - ``top_blank_dump_straddle``
+     - 
+   * - Corner: Doppler sign change at an NCO wrap
+     - ``top_doppler_wrap``, ``engine_doppler_wrap``
+     - The sign changes come from restarts. A sign change by the loop itself is not placed on a wrap.
+   * - Corner: a channel reprogrammed with a dump pending
+     - ``top_commit_locked`` (commit with the dump in the mailbox), ``top_collisions`` (restart pending at the dump, stop on the dump sample, stop with the update held), ``engine_commit_pending_dump``
+     - A stop followed by a new start while the old dump still waits in the mailbox is not tested. ``engine_stop_zero_rate`` stops a channel with a dump in its mailbox, without a new start.
+   * - Corner: a 128-chip secondary-code wrap during bit sync
+     - ``top_sec128_sync``, ``loop_sync``
+     - 
+   * - Stated targets
+     - ``make figures``: ``top_64ch_epoch``, ``top_64ch_stress``, ``top_dump_nco``, ``top_dme_snr``, ``loop_jitter``
+     - 
 
 Known issues
 ------------
 
 The known-issues list of the block is kept in ``README.rst``, and the failing
-tests that it names are listed in ``dv/known_issues.txt``. Two points concern
-the testbench alone. Under Verilator the four FFT bench reset cases fail and
-``top_dme_snr`` ran past its time limit with coverage on (see Line and branch
-coverage), so these runs add nothing to the coverage figures. Not covered
-at the top level are acquisition and handoff, the blanker and the notch (not
-built), secondary and bit sync reached by the loop itself (covered on the loop
-bench), accumulator saturation (covered on the engine bench), the loop debug
-window, a full symbol FIFO, and epochs closer than 4,096 samples.
+tests that it names are listed in ``dv/known_issues.txt``. The longest
+case, ``top_dme_snr``, took 368 s in the full run and reached its 900 s limit
+under a load of about 80, so on a busy machine it can fail by time alone. Not
+covered at the top level are accumulator saturation (covered on the engine
+bench), the loop debug data word, a full symbol FIFO, error responses on the
+symbol and acquisition queues (covered on the DMA bench), epochs closer than
+4,096 samples, and a host access to a channel during its handoff load
+(covered on the host bench). The open points of the table above apply as
+well. Under Verilator the four FFT bench reset cases fail and ``top_dme_snr``
+ran past its time limit with coverage on (see Line and branch coverage), so
+these runs add nothing to the coverage figures.
 
 Mutants
 -------
@@ -1084,8 +1323,19 @@ Run times of every test
 The times below are wall-clock seconds of each test in one run of ``make test``
 in a fresh clone, with ``JOBS`` equal to the 8 cores of the machine, so tests
 shared the cores with seven others. The 193 tests took 4719 seconds together,
-added up. The three top-level cases under Verilator failed in that run and are
-now listed as known issues.
+added up. The three top-level cases under Verilator failed in that run at the
+front-end checker, whose property Verilator evaluated differently, and were
+timed again after that was changed (rows marked below). The eight register-window cases of the blanker and
+the notch (``front_blanker_window_i0`` to ``_i3`` and ``front_notch_window_i0``
+to ``_i3``) came later and were timed in a run of the front-end unit tests
+alone, two at a time on a busy machine. The six acquisition rows from
+``top_acq_ho_absent_channel`` to ``top_acq_queue_priority`` come from a run of
+``make test FILTER='^top_acq' JOBS=2``, in which the 18 acquisition cases took
+13 minutes 39 seconds of wall time. The last nine rows were added later, from the run
+of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
+81 top-level tests took 61 minutes of wall time. ``top_dme_snr`` reached its
+900 s limit in that run and so failed, and the other top-level cases took
+1.0 to 3.3 times their time below, 1.8 times at the median.
 
 .. list-table::
    :header-rows: 1
@@ -1220,6 +1470,30 @@ now listed as known issues.
    * - ``front_notch_verilator``
      - pass
      - 29.9
+   * - ``front_blanker_window_i0``
+     - pass
+     - 6.3
+   * - ``front_blanker_window_i1``
+     - pass
+     - 4.7
+   * - ``front_blanker_window_i2``
+     - pass
+     - 4.9
+   * - ``front_blanker_window_i3``
+     - pass
+     - 4.0
+   * - ``front_notch_window_i0``
+     - pass
+     - 3.5
+   * - ``front_notch_window_i1``
+     - pass
+     - 3.5
+   * - ``front_notch_window_i2``
+     - pass
+     - 3.4
+   * - ``front_notch_window_i3``
+     - pass
+     - 3.8
    * - ``engine_basic``
      - pass
      - 4.9
@@ -1568,6 +1842,9 @@ now listed as known issues.
    * - ``acq_unit_rotate``
      - pass
      - 12.2
+   * - ``acq_unit_flush``
+     - pass
+     - 19
    * - ``acq_unit_16k``
      - pass
      - 26.3
@@ -1664,12 +1941,66 @@ now listed as known issues.
    * - ``top_acq_random_init``
      - pass
      - 25.4
+   * - ``top_acq_ho_absent_channel``
+     - pass
+     - 61.7
+   * - ``top_acq_mcode_write_transform``
+     - pass
+     - 47.2
+   * - ``top_acq_abort_after_load``
+     - pass
+     - 35.8
+   * - ``top_acq_max_segments``
+     - pass
+     - 146.5
+   * - ``top_acq_flush_waiting``
+     - pass
+     - 23.3
+   * - ``top_acq_flush_twice``
+     - pass
+     - 31.1
+   * - ``top_acq_queue_priority``
+     - pass
+     - 23.5
    * - ``top_reg_smoke_verilator``
-     - fail
-     - 111.3
+     - pass (timed again, with the build, three at a time under a load of about 70)
+     - 409
    * - ``top_e5b_track_verilator``
-     - fail
-     - 94.0
+     - pass (timed again, as above)
+     - 385
    * - ``top_64ch_epoch_verilator``
-     - fail
-     - 84.1
+     - pass (timed again, as above)
+     - 397
+   * - ``top_random_units_s1``
+     - pass
+     - 60.5
+   * - ``top_random_units_s2``
+     - pass
+     - 93.1
+   * - ``top_random_units_s3``
+     - pass
+     - 77.1
+   * - ``top_units_random_init``
+     - pass
+     - 47.5
+   * - ``top_units_reset``
+     - pass
+     - 123.1
+   * - ``top_trunc_two_chip``
+     - pass
+     - 76.6
+   * - ``top_doppler_wrap``
+     - pass
+     - 86.0
+   * - ``top_sec128_sync``
+     - pass
+     - 71.6
+   * - ``top_template_unwritten``
+     - fail (known issue)
+     - 22
+
+The rows of ``top_acq_flush_waiting`` and ``top_acq_flush_twice`` come from a
+later run of ``make test FILTER='^top_acq' JOBS=2`` on a busy machine, in which
+all 19 acquisition cases passed in 10 minutes 18 seconds. The time of
+``acq_unit_flush`` is the one given in ``doc/units/acq.rst``, from a run of the
+list two at a time, and the bench passed again when run alone.

@@ -119,6 +119,7 @@ module tb_axil_host (
     int     b_seen;
     longint aw_cycle;
     longint w_cycle;
+    longint seen_resets;
     bit     first;
     first = first_after_reset;
     first_after_reset = 1'b0;
@@ -163,7 +164,10 @@ module tb_axil_host (
         end
         if (bready) begin
           resp = resp_name(bresp);
+          seen_resets = resets;
           @(negedge clk);
+          // A reset that falls before the handshake edge takes the response with it
+          if (resets != seen_resets) resp = "LOST";
           idle_write();
           return;
         end
@@ -185,6 +189,7 @@ module tb_axil_host (
     int     step;
     int     r_seen;
     longint ar_cycle;
+    longint seen_resets;
     bit     first;
     first = first_after_reset;
     first_after_reset = 1'b0;
@@ -222,7 +227,9 @@ module tb_axil_host (
         if (rready) begin
           resp = resp_name(rresp);
           data = rdata;
+          seen_resets = resets;
           @(negedge clk);
+          if (resets != seen_resets) resp = "LOST";
           idle_read();
           return;
         end
@@ -372,6 +379,32 @@ module tb_axil_host (
                          limit));
         end
         first_after_reset = 1'b0;
+      end
+      "POLL": begin
+        // Reads until the masked value matches, failing at the sample given. Every read
+        // is logged as RP, which the model leaves alone, so the case judges the values.
+        longint limit;
+        bit     polling;
+        if (tokens.size() < 5 || $sscanf(tokens[4], "%d", limit) != 1) begin
+          $fatal(1, "host.txt line %0d: %s", line_number, line);
+        end
+        addr = parse_hex(tokens[1]);
+        expected = parse_hex(tokens[2]);
+        mask = parse_hex(tokens[3]);
+        polling = 1'b1;
+        while (polling) begin
+          do_read(addr, resp, data, resp_cycle);
+          accesses++;
+          log_access("RP", addr, data, resp, resp_cycle, 4'hF);
+          polling = 1'b0;
+          if (resp == "OKAY" && (data & mask) !== (expected & mask)) begin
+            if (cycle / 8 < limit) polling = 1'b1;
+            else fail($sformatf("host.txt line %0d: %h never read %h mask %h by sample %0d",
+                                line_number, addr, expected, mask, limit));
+          end else if (resp != "OKAY" && resp != "LOST") begin
+            fail($sformatf("host.txt line %0d: poll of %h answered %s", line_number, addr, resp));
+          end
+        end
       end
       "RESET": begin
         longint low_cycles;
