@@ -178,7 +178,7 @@ values are now logged by a flag.
    * - With them, before the fix of the front-end checker
      - Every case stopped in cycle 1,058, where the front-end checker's ``a_sample_on_tick`` failed, while the same runs passed in the default simulator. The property took ``$stable`` of nets that the checker assigned itself, and Verilator saw them change in the cycle after each tick. The property now names the port slices.
    * - With them, after that fix
-     - In the run of ``make coverage`` below, with coverage on, 72 of the 73 top-level runs passed. ``top_dme_snr`` reached its limit of 900 s on a machine loaded by other jobs. The others took 10.7 to 818 s each besides the build.
+     - In the run of ``make coverage`` below, with coverage on, 88 of the 89 top-level runs passed. ``top_dme_snr`` reached its limit of 900 s on a machine loaded by other jobs. The others took 5.6 to 439 s each besides the build.
 
 Tests
 -----
@@ -705,20 +705,14 @@ Verilator, ``fft_checker_probe``, which breaks the FFT's port rules on
 purpose, and ``front_cond_first_window``. Its 2^27 cycles took 124 s of
 simulation under Verilator without coverage, over the test's limit of 120 s.
 
-The figures below come from one run of ``make coverage JOBS=8`` on the tree
-with every unit. The run took 4,558 s of wall time while other jobs kept the
-machine at a load of 40 to 85 on its 8 cores. The build pass took 3,414 s and
-the test pass 1,123 s. The run used 213 minutes of processor time, so on 8
-cores of its own it needs at least 27 minutes. The engine, code generator, acquisition, FFT and loop
-benches name their case's files in defines, so they compile a bench of their
-own for every case, and the build pass made over 70 builds. The top-level
-cases share three. In the build pass ``loop_jitter`` hung as described
-above and was stopped by hand when the other builds were done. The summary was
-then run again on the same merged data with the counting of parameter sets
-above. The summary had counted every parameter set of a module apart until
-then, which gave 94.9% of lines and 91.3% of branches, with the host at 74.6%
-of lines, because a point that the default build hit still counted as missed
-in the one-engine build or in another queue shape.
+The figures below come from one run of ``make coverage JOBS=8`` on the
+current tree. The run took 3,102 s of wall time while other jobs kept the
+machine at a load of 30 to 50 on its 8 cores. The build pass took 2,078 s and
+the test pass 1,000 s. The run used 218 minutes of processor time, so on 8
+cores of its own it needs at least 27 minutes. The engine, code generator,
+acquisition, FFT and loop benches name their case's files in defines, so they
+compile a bench of their own for every case, and the build pass makes over 70
+builds. The top-level cases share three.
 
 .. list-table::
    :header-rows: 1
@@ -728,8 +722,8 @@ in the one-engine build or in another queue shape.
      - Line
      - Branch
    * - acquisition (``acq``)
-     - 99.6% (2,384/2,393)
-     - 98.9% (522/528)
+     - 99.7% (2,387/2,395)
+     - 99.6% (536/538)
    * - blanker
      - 100.0% (36/36)
      - 100.0% (82/82)
@@ -740,7 +734,7 @@ in the one-engine build or in another queue shape.
      - 99.6% (222/223)
      - 96.9% (281/290)
    * - conditioning (``cond``)
-     - 98.6% (68/69)
+     - 100.0% (69/69)
      - 100.0% (68/68)
    * - engine
      - 99.4% (163/164)
@@ -752,13 +746,13 @@ in the one-engine build or in another queue shape.
      - 100.0% (7/7)
      - 100.0% (16/16)
    * - loop
-     - 92.3% (180/195)
+     - 92.8% (181/195)
      - 98.0% (492/502)
    * - measurement (``meas``)
      - 100.0% (8/8)
      - 100.0% (40/40)
    * - notch
-     - 94.7% (36/38)
+     - 100.0% (35/35)
      - 100.0% (52/52)
    * - timebase
      - 100.0% (11/11)
@@ -767,19 +761,29 @@ in the one-engine build or in another queue shape.
      - 100.0% (10/10)
      - 100.0% (8/8)
    * - total
-     - 99.1% (3,391/3,423)
-     - 98.5% (2,310/2,344)
+     - 99.2% (3,395/3,422)
+     - 98.7% (2,324/2,354)
 
 Both totals pass, and no unit is below 90%. The loop is lowest in lines,
-because 14 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` and a
+because 13 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` and a
 few states of the sync engine were never reached. All 30 cover points of the
-checkers were hit. Of the 181 runs, 176 passed. The four FFT bench reset
-cases failed under Verilator only, as in the README's known issues, and
+checkers were hit. Of the 206 runs, 201 passed. The four FFT bench reset cases
+failed under Verilator only, as in the README's known issues, and
 ``top_dme_snr`` reached its 900 s limit. All five are listed in
-``dv/known_issues.txt``. The longest runs were ``top_notch_track`` (818 s),
-``top_acq_dr15_32k`` (397 s) and ``top_codeless_jitter`` (395 s). The test
-plan's cover points in the tables above are checked by each case's own checks,
-not counted by this target.
+``dv/known_issues.txt``, so the target passed with 235 checks and five known
+failures. The longest runs that passed were ``top_notch_track`` (439 s),
+``top_acq_max_segments`` (345 s) and ``loop_jitter`` (255 s). The test plan's
+cover points in the tables above are checked by each case's own checks, not
+counted by this target.
+
+An earlier run, before the latest acquisition and top-level cases were
+merged, had its summary counting every parameter set of a module apart. That
+gave 94.9% of lines and 91.3% of branches, with the host at 74.6% of lines,
+because a point that the default build hit still counted as missed in the
+one-engine build or in another queue shape. The summary now counts each source
+point once, as described above. In that run ``loop_jitter`` hung in the build
+pass until it was stopped by hand, which is why it now builds within its own
+run.
 
 Design review coverage
 ----------------------
