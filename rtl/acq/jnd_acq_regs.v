@@ -71,6 +71,7 @@ module jnd_acq_regs #(
   localparam integer SHORT_W = ACQ_SEQ_W + 1 + CHANNEL_W + INPUT_SEL_W + ACQ_LOG2N_W + ACQ_SEGMENTS_W;
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
   localparam [1:0] WINDOW_SEL = 2'd0;
+  localparam integer TPL_DEPTH = ACQ_TPL_COUNT * ACQ_TPL_WORDS;
 
   // Named fields of each staging word
   function [31:0] word_mask;
@@ -298,19 +299,43 @@ module jnd_acq_regs #(
   // Template RAM, host first
   reg  [ACQ_TPL_ADDR_W-1:0] tpl_addr;
   wire                      tpl_host = rq_valid_s1 && rq_tpl_data;
-  wire [              31:0] tpl_rdata;
+  wire                      tpl_write = tpl_host && rq_write_s1;
+  wire                      tpl_read = tpl_host ? !rq_write_s1 : ho_tpl_rd_valid;
+  wire [ACQ_TPL_ADDR_W-1:0] tpl_ram_addr = tpl_host ? tpl_addr : ho_tpl_rd_addr;
+  wire [              31:0] tpl_ram_rdata;
 
   jnd_ram_sp #(
       .WIDTH(32),
-      .DEPTH(ACQ_TPL_COUNT * ACQ_TPL_WORDS)
+      .DEPTH(TPL_DEPTH)
   ) u_templates (
       .clk      (clk),
       .ram_en   (tpl_host || ho_tpl_rd_valid),
-      .ram_we   (tpl_host && rq_write_s1),
-      .ram_addr (tpl_host ? tpl_addr : ho_tpl_rd_addr),
+      .ram_we   (tpl_write),
+      .ram_addr (tpl_ram_addr),
       .ram_wdata(rq_wdata_s1),
-      .ram_rdata(tpl_rdata)
+      .ram_rdata(tpl_ram_rdata)
   );
+
+  // The template RAM has no reset, so a flag per word, cleared by reset and
+  // set by the host's write, turns a word not yet written into 0 for both
+  // readers. The flag is taken with the read and holds with the read data.
+  reg  [TPL_DEPTH-1:0] tpl_written;
+  reg                  tpl_written_s2;
+  wire [         31:0] tpl_rdata = tpl_ram_rdata & {32{tpl_written_s2}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_written    <= {TPL_DEPTH{1'b0}};
+      tpl_written_s2 <= 1'b0;
+    end else begin
+      if (tpl_write) begin
+        tpl_written[tpl_addr] <= 1'b1;
+      end
+      if (tpl_read) begin
+        tpl_written_s2 <= tpl_written[tpl_ram_addr];
+      end
+    end
+  end
 
   assign regs_tpl_rd_ready = !tpl_host;
   assign regs_tpl_rd_data  = tpl_rdata;

@@ -8,6 +8,8 @@ module jnd_acq_chk (
     input logic         unit_req_valid,
     input logic [  1:0] unit_req_sel,
     input logic         acq_rsp_valid,
+    input logic         acq_rsp_err,
+    input logic [ 31:0] acq_rsp_rdata,
     // Request FIFO
     input logic [  2:0] regs_fifo_level,
     input logic         fifo_write,
@@ -172,6 +174,11 @@ module jnd_acq_chk (
   assert property (waiting <= RSP_MAX)
   else $error("acq %m: no answer within %0d cycles", RSP_MAX);
 
+  // Template words never written since reset read as 0, so every answer is known
+  a_rsp_known :
+  assert property (acq_rsp_valid |-> !$isunknown({acq_rsp_err, acq_rsp_rdata}))
+  else $error("acq %m: answer with unknown bits");
+
   // Memory-code port: the request holds until granted, one fetch at a time
   a_mc_hold :
   assert property (acq_mc_req_valid && !acq_mc_req_ready |=> acq_mc_req_valid &&
@@ -205,6 +212,10 @@ module jnd_acq_chk (
   a_ho_released :
   assert property (host_ho_done |=> !acq_ho_valid)
   else $error("acq %m: handoff request held after its decision");
+
+  a_ho_known :
+  assert property (acq_ho_valid |-> !$isunknown({acq_ho_ch, acq_ho_words}))
+  else $error("acq %m: handoff request with unknown bits");
 
   // Result push: one-cycle records of the acquisition type and a known status
   a_rec_pulse :

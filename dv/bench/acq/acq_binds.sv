@@ -7,6 +7,8 @@ bind jnd_acq jnd_acq_chk u_acq_chk (
     .unit_req_valid  (unit_req_valid),
     .unit_req_sel    (unit_req_sel),
     .acq_rsp_valid   (acq_rsp_valid),
+    .acq_rsp_err     (acq_rsp_err),
+    .acq_rsp_rdata   (acq_rsp_rdata),
     .regs_fifo_level (regs_fifo_level),
     .fifo_write      (u_regs.fifo_write),
     .ctl_fifo_pop    (ctl_fifo_pop),
