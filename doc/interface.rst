@@ -1687,7 +1687,9 @@ Offsets are from 0x0600. Partial writes to the window are refused by the host
 
 ``ACQ_PUSH`` and ``ACQ_CTRL`` read as 0. Counters are 32 bits and saturate.
 Sequence numbers count accepted pushes from 0 after reset, modulo 2^16. The
-four handoff templates (64 words) are storage without reset.
+four handoff templates (64 words) are storage without reset. A template word
+that has not been written since reset reads as 0 through ``ACQ_TPL_DATA``, and
+a handoff copies it as 0.
 
 Requests
 ^^^^^^^^
@@ -1747,8 +1749,8 @@ of the removed requests.
 ``rst_n`` empties the FIFO and the cache and ends the request in progress
 without a record, drops the records still due to flushed requests and a held
 handoff load request (the host is reset with it), and clears the staging
-registers, counters and sequence numbers. The template words keep no defined
-value.
+registers, counters and sequence numbers. Every template word then reads as
+0, and is copied as 0, until the host writes it again.
 
 Snapshot and resampler
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1868,8 +1870,8 @@ All arithmetic below is on integers, two's complement where signed, and
    more than one chip after the epoch keeps only the fraction.
 
 The handoff load request carries the channel and its shadow words: words 0 to
-15 from the template named in ``ACQ_HO_CTRL`` as they stand when the request
-is raised, word 16 ``CARR_RATE[31:0]``, word 17 ``CARR_RATE[47:32]`` in
+15 from the template named in ``ACQ_HO_CTRL`` as they stand just before the
+request is raised, word 16 ``CARR_RATE[31:0]``, word 17 ``CARR_RATE[47:32]`` in
 [15:0], word 18 ``CODE_RATE``, word 19 ``START_FRAC``, word 20 (``START_PHASE``)
 0, words 21 and 22 ``START_SAMPLE``, and word 23 (``WARM``) 0. The search keeps
 no carrier phase, so the channel starts at phase 0 and its PLL pulls in. The
@@ -2375,7 +2377,7 @@ Collisions
    * - host memory-code write and a search that found its transform in the cache
      - the search uses the transform it found, and the entry is removed
    * - handoff template write and a handoff request
-     - order free per word; the request copies the template when it is raised
+     - order free per word. The words are copied one at a time just before the request is raised, and each is the word before the write (0 if it was not written since reset) or the one after it
    * - acquisition abort and a handoff request already raised
      - the abort is ignored, and the record gives the handoff's outcome
    * - loop symbol and monitor entry in one cycle
