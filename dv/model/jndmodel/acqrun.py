@@ -135,7 +135,8 @@ class AcqReplay:
         self.problems = []
         self.notes = []
         self.attempts = []
-        self.templates = [None] * (defs.ACQ_TPL_COUNT * defs.ACQ_TPL_WORDS)
+        # A template word reads 0, and a handoff copies 0, until it is written after reset
+        self.templates = [0] * (defs.ACQ_TPL_COUNT * defs.ACQ_TPL_WORDS)
         self.by_seq = {}
         for offset, words in records:
             fields = acq.unpack_record(words)
@@ -183,9 +184,9 @@ class AcqReplay:
                 events.append(("ctrl", access.sample, access))
             elif access.cmd in ("R", "RV") and ok and offset == regs.ACQ_TPL_DATA:
                 expected = self.templates[template_addr]
-                if expected is not None and access.data != expected:
+                if access.data != expected:
                     self.problems.append(f"host_log line {access.line}: ACQ_TPL_DATA word {template_addr} read "
-                                         f"{access.data:08x}, written {expected:08x}")
+                                         f"{access.data:08x}, model expects {expected:08x}")
                 template_addr = (template_addr + 1) % len(self.templates)
             elif access.cmd in ("R", "RV") and ok and offset in acq.STAGING_OFFSETS:
                 expected = staging.get(offset, 0)
@@ -421,10 +422,7 @@ class AcqReplay:
                 ho = acq.handoff(request, pushed.stamp, result.fine, result.shift, result.lag)
                 base = defs.ACQ_TPL_WORDS * request.template
                 template = self.templates[base:base + defs.ACQ_TPL_WORDS]
-                if any(word is None for word in template):
-                    self.notes.append(f"request {pushed.seq}: template {request.template} not fully written, "
-                                      "unwritten words taken as 0")
-                words = acq.handoff_words([w or 0 for w in template], ho)
+                words = acq.handoff_words(template, ho)
                 pushed.attempt = Attempt(pushed, request.ho_channel, pushed.end_lo, pushed.end_hi, words,
                                          ho.start_sample)
                 self.attempts.append(pushed.attempt)
