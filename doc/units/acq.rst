@@ -35,7 +35,7 @@ Structure
      - 603
      - Top of the unit: request fields, instances and wiring
    * - ``jnd_acq_regs``
-     - 431
+     - 456
      - Register decode, staging registers, push checks, request FIFO, flushed requests, templates, counters
    * - ``jnd_acq_ctl``
      - 373
@@ -263,6 +263,15 @@ only the signs of ``t0 - MT`` and ``t0 - PER - MT``. The 16 template words
 are then read from the template RAM, where host accesses go first, and the
 load request is held until the host decides.
 
+The template RAM (64 x 32 bits, in flops) has no reset, so a word that the
+host has not written since reset would read as unknown data. We keep a
+written flag per word beside it, cleared by reset and set by the host's
+write of that word. The flag of the word read is registered with the read,
+and the read data is forced to 0 when it is clear, so the host and the
+handoff copy both see 0. A host write and a handoff read never share the
+port, since the host goes first, so the flag a read picks up always matches
+the RAM word it reads.
+
 Abort and reset
 ---------------
 
@@ -271,9 +280,10 @@ their frames with zero points (a partial frame would leave the FFT framing
 out of step), discards every output, and drains both pipelines with flush
 steps. An entry being built in the cache is dropped. The record follows the
 drain, within ``3N + 200`` cycles. Reset clears all control state, the FIFO
-pointers, the flushed count and the cache tags' valid bits. The RAMs keep
-their contents, but nothing reads a RAM word that was not written after the
-reset.
+pointers, the flushed count, the cache tags' valid bits and the template
+words' written flags. The RAMs keep their contents. Nothing reads a RAM word
+that was not written after the reset, except the host and the handoff reading
+a template word, which get 0 through its written flag.
 
 A flush empties the FIFO in one cycle. It moves the read pointer to the write
 pointer, sets the level to 0 and adds the requests it removed to a flushed
@@ -406,6 +416,15 @@ start sample and handoff words bit for bit. The checker
        and a reset with flushed requests held. Every record is checked for its
        own request's fields in sequence order
      - 19 s
+   * - ``acq_unit_templates``
+     - Template words never written read 0, and seven handoffs copy them as 0.
+       In six of them the host rewrites the first word every six cycles,
+       started one cycle later each time, so one write meets the copy's read
+       of that word in the same cycle (seen by a bench monitor) and the copy
+       must give the new word. The last copies under a stream of writes and
+       reads over the whole template. Every copied word must be one that word
+       held. After a reset the written words read 0 until one is rewritten
+     - 16 s
    * - ``acq_unit_16k``, ``acq_unit_32k``
      - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
        those sizes, with the specification's E5b constants and the handoff

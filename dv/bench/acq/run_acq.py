@@ -138,6 +138,7 @@ def run(scenario, work, seed, two_state=None):
                os.path.join(rtl, "checkers", "jnd_acq_chk.sv"),
                os.path.join(ROOT, "dv", "bench", "fft", "fft_binds.sv"),
                os.path.join(HERE, "acq_binds.sv"),
+               os.path.join(HERE, "acq_tpl_meet.sv"),
                os.path.join(HERE, "tb_acq.sv"),
                "+define+ACQ_LOG2N_MAX=%d" % scenario.log2n_max,
                "+define+ACQ_MAX_CYCLES=%d" % scenario.max_cycles,
@@ -910,6 +911,160 @@ def scenario_rotate(args):
     check(high_fields["coarse"] == 2040, "near +N/2: coarse %d" % high_fields["coarse"])
 
 
+def scenario_templates(args):
+    """Template words not written since reset: host reads give 0 and every
+    handoff copies them as 0, and after a reset written words read 0 again.
+    Six handoffs copy the template while the host keeps rewriting its first
+    word, started one cycle later each time, so that one write meets the
+    copy's read of the same word in the same cycle. A last handoff copies
+    under a stream of template writes and reads over the whole template.
+    Every copied word must be a value that word held, and a word whose write
+    met its read must be the value written, since the host goes first."""
+    log2n = 12
+    s = Scenario("templates", 12, args.seed, 120000)
+    s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    template = 3
+    base = 16 * template
+    request = gold_request(log2n, 1, RATE=1 << 31, HO_CTRL=9 | (1 << 8) | (template << 12), HO_MARGIN=30000)
+    request.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(request, 1023 / 2048 * 2).items()})
+
+    # Host view of the template RAM: None for a word not written since reset
+    memory = [None] * 64
+    held = [set() for _ in range(64)]
+    pointer = [0]
+    reads = []           # (label, offset, expected data)
+    copies = []          # per handoff: the words that each template word may be copied as
+
+    def set_address(address):
+        s.write(TPL_ADDR, address)
+        pointer[0] = address
+
+    def write_word(value):
+        s.write(TPL_DATA, value)
+        memory[pointer[0]] = value
+        held[pointer[0]].add(value)
+        pointer[0] = (pointer[0] + 1) % 64
+
+    def read_word(label):
+        s.read(TPL_DATA)
+        reads.append(("%s, word %d" % (label, pointer[0]), TPL_DATA, memory[pointer[0]] or 0))
+        pointer[0] = (pointer[0] + 1) % 64
+
+    def read_address(label):
+        s.read(TPL_ADDR)
+        reads.append((label, TPL_ADDR, pointer[0]))
+
+    def handoff_start():
+        for word in range(16):
+            held[base + word] = {memory[base + word] or 0}
+        s.add("HO 0 4")
+        s.push(request)
+        s.add("WAITSTAGE 4")
+
+    def handoff_end():
+        copies.append([set(held[base + word]) for word in range(16)])
+        s.add("WAITREC %d" % len(copies))
+
+    # Never written since the first reset
+    set_address(base)
+    for _ in range(16):
+        read_word("unwritten")
+    read_address("template address after 16 reads")
+
+    # Half the template written
+    set_address(base)
+    for word in range(8):
+        write_word(0xA5000000 | (word << 4) | template)
+
+    # Writes of word 0 every six cycles, from one cycle later in each handoff
+    sweep = 6
+    for delay in range(sweep):
+        handoff_start()
+        s.add("WAIT %d" % delay)
+        for index in range(300):
+            set_address(base)
+            write_word(0xD0000000 | (delay << 16) | index)
+        handoff_end()
+
+    # Reads take a cycle longer than writes, so the host's use of the port
+    # drifts across the copy's read cycles
+    handoff_start()
+    for index in range(48):
+        set_address(base + index % 2)
+        for pair in range(8):
+            write_word(0xB0000000 | (index << 8) | (2 * pair + index % 2))
+            read_word("stream pass %d" % index)
+    handoff_end()
+    set_address(base)
+    for _ in range(16):
+        read_word("after the stream")
+
+    # Reset: every word reads 0 until it is written again
+    s.add("RESET 6")
+    memory = [None] * 64
+    pointer[0] = 0
+    read_address("template address after reset")
+    set_address(base)
+    for _ in range(16):
+        read_word("after reset")
+    set_address(base + 5)
+    write_word(0xC0DE0000 | template)
+    set_address(base + 4)
+    for _ in range(3):
+        read_word("one written after reset")
+    s.max_cycles = 4_000_000
+
+    log = run(s, args.work, args.seed, args.two_state)
+    read_log = [a for a in log["access"] if not a["write"]]
+    if check(len(read_log) == len(reads), "%d reads logged, %d scripted" % (len(read_log), len(reads))):
+        for (label, offset, value), got in zip(reads, read_log):
+            check(got["addr"] == offset and got["data"] == value and got["err"] == 0,
+                  "%s: read %02x gave %08x err %d, expected %08x" % (label, offset, got["data"], got["err"], value))
+    check(all(a["err"] == 0 for a in log["access"]), "an access answered SLVERR")
+    pushes = push_answers(log)
+    count = len(copies)
+    if not check(len(log["rec"]) == count and len(log["ho"]) == count and len(pushes) == count,
+                 "%d records, %d handoffs, %d pushes, expected %d of each"
+                 % (len(log["rec"]), len(log["ho"]), len(pushes), count)):
+        return
+
+    # Port meets, from the bench monitor: copy number, host write or read,
+    # host word, handoff word, host write data
+    meets = []
+    with open(os.path.join(args.work, "sim.log")) as handle:
+        for line in handle:
+            if line.startswith("TEMPLATE MEET"):
+                fields = line.split()
+                meets.append((int(fields[2]), fields[3], int(fields[4]), int(fields[5]), int(fields[6], 16)))
+    same_word = [m for m in meets if m[1] == "W" and m[2] == m[3]]
+    print("template port meets: %d in all, %d of a write and a copy of the same word (copies %s)"
+          % (len(meets), len(same_word), sorted({m[0] for m in same_word})))
+    check(len(same_word) >= 1, "no write met the copy of the same word, so the collision rule went untested")
+
+    for index in range(count):
+        label = "handoff %d" % index
+        _, result = check_search_record(s, log, log["rec"][index], request, pushes[index], label,
+                                        expect_cached=int(index > 0), handoff_result=0)
+        if not check(result is not None, "%s: no handoff to check" % label):
+            continue
+        words = log["ho"][index]["words"]
+        computed = acq_ref.handoff_words(request, [0] * 16, result)[16:]
+        check(log["ho"][index]["ch"] == 9 and words[16:] == computed,
+              "%s: channel %d, computed words %s, expected %s" % (label, log["ho"][index]["ch"], words[16:], computed))
+        for word in range(16):
+            check(words[word] in copies[index][word], "%s: word %d copied as %08x, which the word never held"
+                  % (label, word, words[word]))
+            if index < sweep and word >= 8:
+                check(words[word] == 0, "%s: unwritten word %d copied as %08x" % (label, word, words[word]))
+        for copy, kind, host_word, copy_word, data in same_word:
+            if copy == index + 1 and host_word - base in range(16):
+                check(words[host_word - base] == data, "%s: word %d met a write of %08x but was copied as %08x"
+                      % (label, host_word - base, data, words[host_word - base]))
+
+
+E5B_A = 0x2811
+
+
 E5B_A = 0x2811
 E5B_B = 0x1325
 
@@ -975,7 +1130,8 @@ def check_search_time(record, request, fields, push):
 
 
 SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenario_regs,
-             "rotate": scenario_rotate, "large": scenario_large, "flush": scenario_flush}
+             "rotate": scenario_rotate, "large": scenario_large, "flush": scenario_flush,
+             "templates": scenario_templates}
 
 
 def main():
