@@ -475,9 +475,9 @@ JOBS=2``) under a load of 60 to 85 from other jobs, and
      - 128-chip wrap during sync
      - 72 s
    * - ``top_template_unwritten``
-     - A read of a template word never written answers OKAY and moves the address on, and a word written then reads back. Fails (known issue): the host's checker stops on the unknown read data.
+     - A read of a template word never written answers OKAY with 0 and moves the address on, and a word written then reads back.
      - 
-     - 22 s
+     - 26 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -632,7 +632,7 @@ the table cover the same point below the top level.
      - ``rst_n`` is the block's only reset, so there is no reset of one domain alone to test.
    * - Random host programming on fixed seeds
      - ``top_random_host_s1`` to ``s3`` (global, time base, conditioning, code RAM address, loop debug address, profiles, shadows), ``top_random_commands_s1`` to ``s3`` (channel commands), ``top_random_units_s1`` to ``s3`` (0x0600 to 0x0BFF against a register file kept from the register map)
-     - ``top_random_units`` makes one acquisition push of bounded size per seed instead of random pushes, names only idle channels in ``MON_AID``, writes ``ACQ_CTRL`` only to empty the cache, and reads only template words it has written, because a read of an unwritten one fails the host's read-data checker (``top_template_unwritten``, a known issue).
+     - ``top_random_units`` makes one acquisition push of bounded size per seed instead of random pushes, names only idle channels in ``MON_AID``, writes ``ACQ_CTRL`` only to empty the cache, and reads only template words it has written.
    * - Cycle watchdog in every test, a time-out fails
      - ``tb_top.sv`` in every case
      - 
@@ -1723,5 +1723,5 @@ of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
      - pass
      - 71.6
    * - ``top_template_unwritten``
-     - fail (known issue)
-     - 22
+     - pass
+     - 25.8

@@ -424,7 +424,7 @@ start sample and handoff words bit for bit. The checker
        must give the new word. The last copies under a stream of writes and
        reads over the whole template. Every copied word must be one that word
        held. After a reset the written words read 0 until one is rewritten
-     - 16 s
+     - 13 s
    * - ``acq_unit_16k``, ``acq_unit_32k``
      - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
        those sizes, with the specification's E5b constants and the handoff
