@@ -1744,4 +1744,6 @@ The rows of ``top_acq_flush_waiting`` and ``top_acq_flush_twice`` come from a
 later run of ``make test FILTER='^top_acq' JOBS=2`` on a busy machine, in which
 all 19 acquisition cases passed in 10 minutes 18 seconds. The time of
 ``acq_unit_flush`` is the one given in ``doc/units/acq.rst``, from a run of the
-list two at a time, and the bench passed again when run alone.
+list two at a time, and the bench passed again when run alone. The time of
+``top_template_unwritten`` comes from a run of that case alone, with its build,
+after unwritten template words were given the value 0.
