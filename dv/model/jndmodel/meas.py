@@ -157,3 +157,73 @@ def ring_image(base, size, start, records):
             image[base + offset] = byte
             offset = (offset + 1) % size
     return image
+
+
+SYMBOL_FIFO_RECORDS = 64
+# A symbol reaches the FIFO within the 700-cycle update bound of its dump, so within 88 samples
+SYMBOL_PUSH_SAMPLES = 88
+# A symbol pushed this close before a queue stop may still wait in the FIFO when the stop lands
+SYMBOL_DRAIN_SAMPLES = 200
+
+
+@dataclass
+class SymbolFifo:
+    """Symbols that the symbol FIFO drops while its queue is stopped.
+
+    While the queue is enabled the DMA keeps the FIFO near empty, so nothing is dropped. While it is
+    stopped, symbols collect until the FIFO holds SYMBOL_FIFO_RECORDS, and every later one is dropped
+    until the queue is enabled again. A symbol whose place depends on timing the model does not follow
+    is listed in `ambiguous`, and the case must keep such symbols apart. Monitor entries share the
+    FIFO but are not followed here, so a case that stops the queue keeps the monitor off.
+    """
+
+    dropped: list = field(default_factory=list)
+    ambiguous: list = field(default_factory=list)
+
+    @classmethod
+    def replay(cls, symbols, switches):
+        fifo = cls()
+        ordered = sorted(symbols, key=lambda s: (s["sample"], s["channel"]))
+        stops = [sample for sample, enable in switches if not enable]
+        held = 0
+        previous = None
+        for symbol in ordered:
+            sample = symbol["sample"]
+            state = _queue_state(switches, sample)
+            state_late = _queue_state(switches, sample + SYMBOL_PUSH_SAMPLES + 1)
+            near_stop = any(stop - SYMBOL_DRAIN_SAMPLES <= sample <= stop for stop in stops)
+            if state != state_late or near_stop:
+                fifo.ambiguous.append((symbol, "pushed while the queue is switched"))
+            if state:
+                held = 0
+                previous = None
+                continue
+            if held < SYMBOL_FIFO_RECORDS:
+                held += 1
+                if held == SYMBOL_FIFO_RECORDS:
+                    previous = symbol
+                continue
+            if previous is not None and sample - previous["sample"] <= SYMBOL_PUSH_SAMPLES \
+                    and symbol["channel"] != previous["channel"]:
+                fifo.ambiguous.append((symbol, f"pushed within {SYMBOL_PUSH_SAMPLES} samples of the symbol "
+                                               "that fills the FIFO"))
+            previous = None
+            fifo.dropped.append(symbol)
+        return fifo
+
+    def keys(self):
+        return {(s["sample"], s["channel"]) for s in self.dropped}
+
+    def count_at(self, sample):
+        """Drops known by `sample`, or None where a drop may or may not have been counted yet."""
+        if any(s["sample"] <= sample <= s["sample"] + SYMBOL_PUSH_SAMPLES + 1 for s in self.dropped):
+            return None
+        return sum(1 for s in self.dropped if s["sample"] < sample)
+
+
+def _queue_state(switches, sample):
+    enabled = False
+    for when, enable in switches:
+        if when <= sample:
+            enabled = enable
+    return enabled

@@ -19,7 +19,7 @@ from .blanker import BlankerWrite
 from .cond import CondSamples, CondSetting, FeInput, condition, front_chain, read_fe
 from .engine import ChannelSim, Command, TapRecord
 from .hostreads import ReadModel
-from .meas import RecordSet, RingStream
+from .meas import SYMBOL_PUSH_SAMPLES, RecordSet, RingStream, SymbolFifo
 from .notch import NotchWrite
 
 COND_APPLY_DELAY = 2
@@ -96,6 +96,7 @@ class QueueConfig:
     enabled: bool = False
     start: int = None
     enabled_at: int = None
+    switches: list = field(default_factory=list)
 
 
 @dataclass
@@ -116,6 +117,7 @@ class SegmentResult:
     acq: object = None
     acq_compared: int = 0
     acq_figures: list = field(default_factory=list)
+    symbol_fifo: object = None
 
 
 @dataclass
@@ -241,6 +243,8 @@ class HostState:
                 if enable and not queue.enabled:
                     queue.start = queue.read_idx
                     queue.enabled_at = m
+                if enable != queue.enabled:
+                    queue.switches.append((m, enable))
                 queue.enabled = enable
 
 
@@ -452,7 +456,12 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
                     f"model expects {expect}, seen {access.resp}")
         for symbol in channel_result.symbols:
             result.symbols.append(symbol)
+        loading = [(a.lo - 1, a.latest + 1) for a in (acquisition.attempts if acquisition is not None else [])
+                   if a.channel == ch]
         for refused_channel, access in host.shadow_refusals:
+            # a handoff load to the channel refuses shadow writes as well
+            if any(lo <= access.sample <= hi for lo, hi in loading):
+                continue
             if refused_channel == ch and sim.exists and sim.pending_at(access.sample) is False:
                 result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered SLVERR, "
                                        f"but the model has no commit or restart pending at sample {access.sample}")
@@ -461,6 +470,7 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
                 result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered OKAY "
                                        f"while the model has a commit or restart pending at sample {access.sample}")
 
+    _check_symbol_fifo(segment, host.queues[defs.Q_SYM], result)
     _check_shadow_reads(shadow_reads, acquisition, sims, result)
     if acquisition is not None:
         acquisition.finish()
@@ -507,6 +517,25 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
         caps = [captures[ch][epoch] for ch in range(defs.NUM_CHANNELS)]
         result.record_sets.append(RecordSet(seq, epoch, record_phases, bool(taken), taken[-1] if taken else 0, caps))
     return result
+
+
+def _check_symbol_fifo(segment, queue, result):
+    """Symbols dropped by a stopped symbol queue, and the queue's DROP_COUNT reads."""
+    fifo = SymbolFifo.replay(result.symbols, queue.switches)
+    result.symbol_fifo = fifo
+    if queue.switches:
+        first = queue.switches[0][0]
+        for symbol, why in fifo.ambiguous:
+            if symbol["sample"] >= first:
+                result.problems.append(f"symbol of channel {symbol['channel']} at sample {symbol['sample']} {why}; "
+                                       "the case must keep such symbols apart")
+    address = regs.queue(defs.Q_SYM, regs.Q_DROP_COUNT)
+    for access in segment.accesses:
+        if access.cmd in ("R", "RV") and access.resp == "OKAY" and access.addr == address:
+            expected = fifo.count_at(access.sample)
+            if expected is not None and access.data != expected:
+                result.problems.append(f"host_log line {access.line}: symbol queue DROP_COUNT read {access.data} at "
+                                       f"sample {access.sample}, model expects {expected}")
 
 
 def _check_shadow_reads(shadow_reads, acquisition, sims, result):
@@ -735,6 +764,9 @@ def _interrupt_events(segment, sims, loops, seg_fes, marks, traces):
 def _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result):
     """INT_STATUS bits of events on the sample grid, where no event or clear lies close to the read."""
     events = _interrupt_events(segment, sims, loops, seg_fes, marks, traces)
+    # the acquisition queue raises the same event, so it is followed only without acquisition records
+    if result.symbol_fifo is not None and result.acq is None:
+        events[regs.INT_QUEUE_FULL] = ([s["sample"] for s in result.symbol_fifo.dropped], SYMBOL_PUSH_SAMPLES + 1)
     cleared = {bit: -10 for bit in events}
     for access in segment.accesses:
         if access.resp != "OKAY" or access.addr != regs.REG_INT_STATUS:
