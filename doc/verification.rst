@@ -140,7 +140,10 @@ The rows from ``top_codeless_smoke`` to ``top_acq_handoff`` come from the full
 run under "Run times of every test", eight tests at a time. The last nine
 rows come from one run of every top-level case (``make test FILTER='^top_'
 JOBS=2``) under a load of 60 to 85 from other jobs, and
-``top_template_unwritten`` from its own run.
+``top_template_unwritten`` from its own run. The five rows from
+``top_sym_fifo_full`` on come from one run of ``make test
+FILTER='^top_(reg|e5b|sym|dma|ho|stop|lock_loss|acq_queue_full|sec128)'
+JOBS=2`` under a load that fell from about 60 to 8 from other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -478,6 +481,26 @@ JOBS=2``) under a load of 60 to 85 from other jobs, and
      - A read of a template word never written answers OKAY and moves the address on, and a word written then reads back. Fails (known issue): the host's checker stops on the unknown read data.
      - 
      - 22 s
+   * - ``top_sym_fifo_full``
+     - Five channels warm-started in the locked stage while the symbol queue is stopped: the FIFO keeps 64 symbols and drops the rest, with ``DROP_COUNT``, ``QUEUE_FULL`` and ``irq[3]`` judged by the model, and once the queue is enabled again the 64 held symbols come first in the ring, followed by the new ones, every record against the model
+     - full symbol FIFO, queue stopped and enabled again
+     - 19 s
+   * - ``top_dma_error_symbols``
+     - An error response on the third symbol record halts the symbol queue with ``WRITE_IDX`` on that record's start, ``Q_STATUS``, ``AXI_ERROR`` and ``irq[3]``. Clearing the halt rewrites the record from its start, and a second clear without a halt changes nothing. Symbols against the model
+     - error response on queue 1, clear without a halt
+     - 15 s
+   * - ``top_dma_error_acq``
+     - The same on the acquisition queue: six records, the third answered with SLVERR, the rest waiting in the FIFO without a drop, all six in order after the clear, and the failed record written again after the error
+     - error response on queue 2
+     - 6 s
+   * - ``top_ho_host_access``
+     - Shadow writes, ``COMMIT`` commands and ``STATE`` reads to a channel from the handoff stage on, with reads of another channel between them: ``STATE`` bit 4 reads 1 over one run of reads, writes inside it answer SLVERR and writes outside OKAY, reads of the other channel answer OKAY, every refused command counted, and the shadow and the acquisition record against the model
+     - host access during a handoff load
+     - 18 s
+   * - ``top_stop_start_mailbox``
+     - 64 open-loop channels dump on one sample, and one of them is stopped and started on a new code while its dump still waits for the loop (the loop reads it after the ``START`` is answered): one stale update, the new generation, every dump and both record sets against the model
+     - stop and start with a dump in the mailbox
+     - 22 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -538,7 +561,7 @@ Design review coverage
    * - DR-4
      - ``top_symbols_warm`` with warm starts in the locked stage and a data integration shorter than the pilot one
    * - DR-5
-     - ``top_channel_commands`` for the host side, and ``top_acq_dr5`` for handoffs to an armed and an active channel and one inside the lead. A host access to a channel while a handoff loads it is checked on the host bench (``host_regs_e8_s1`` and the other ``host_regs`` runs), not at the top level.
+     - ``top_channel_commands`` for the host side, and ``top_acq_dr5`` for handoffs to an armed and an active channel and one inside the lead. ``top_ho_host_access`` makes host shadow writes, commands and reads to a channel while a handoff loads it, and the host bench checks the same (``host_regs_e8_s1`` and the other ``host_regs`` runs).
    * - DR-6
      - ``top_strobe_phase_reset``
    * - DR-7
@@ -578,6 +601,10 @@ and the model follow the choice below.
   enabled by its parameter but not built reads 0.
 * A write to a plain RW register with ``wstrb`` of 0 answers OKAY and changes nothing.
 * A read offered in the same cycle as a write answers no earlier than the write.
+* Whether the ``bresp`` kept in ``Q_STATUS`` [2:1] clears with the halt is left
+  open, so after a clear the tests judge only the halted bit.
+* A queue that was never enabled collects records in its FIFO as a stopped
+  one does, so the model drops symbols past the 64th there too.
 
 Top-level coverage
 ------------------
@@ -607,11 +634,11 @@ the table cover the same point below the top level.
      - ``top_strobe_errors``, ``top_strobe_faults_track``, ``top_strobe_phase_reset``, ``top_blank_invariant``, distinct phases in every case
      - 
    * - Memory model with 200-cycle latency, random AW, W and B stalls and error responses
-     - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, ``top_axi_error``
-     - Error responses reach only the measurement queue. Symbol and acquisition queue halts are checked on the DMA bench.
+     - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, error responses on each queue in ``top_axi_error``, ``top_dma_error_symbols`` and ``top_dma_error_acq``
+     - The memory model answers SLVERR only, so DECERR is not tested.
    * - Every record in memory compared with the model
-     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records
-     - A record due within the last 9,000 cycles of a run may be missing without failing.
+     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records. The model drops the symbols that a stopped symbol queue cannot hold, and judges that queue's ``DROP_COUNT`` and the ``QUEUE_FULL`` event (``top_sym_fifo_full``).
+     - A record due within the last 9,000 cycles of a run may be missing without failing. The model follows symbol drops only while the symbol queue is stopped, not a FIFO that fills behind a stalled memory, and not monitor entries in a stopped queue.
    * - Default simulator and Verilator, assertions on, fixed seeds
      - Every case in the default simulator with the bound checkers. ``top_reg_smoke_verilator``, ``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator`` under Verilator.
      - Only three top-level cases run under Verilator in ``make test``. The others run under Verilator in ``make coverage``.
@@ -655,8 +682,8 @@ the table cover the same point below the top level.
      - ``top_doppler_wrap``, ``engine_doppler_wrap``
      - The sign changes come from restarts. A sign change by the loop itself is not placed on a wrap.
    * - Corner: a channel reprogrammed with a dump pending
-     - ``top_commit_locked`` (commit with the dump in the mailbox), ``top_collisions`` (restart pending at the dump, stop on the dump sample, stop with the update held), ``engine_commit_pending_dump``
-     - A stop followed by a new start while the old dump still waits in the mailbox is not tested. ``engine_stop_zero_rate`` stops a channel with a dump in its mailbox, without a new start.
+     - ``top_commit_locked`` (commit with the dump in the mailbox), ``top_collisions`` (restart pending at the dump, stop on the dump sample, stop with the update held), ``top_stop_start_mailbox`` (stop and a new start while the old dump waits behind 63 others), ``engine_commit_pending_dump``
+     - 
    * - Corner: a 128-chip secondary-code wrap during bit sync
      - ``top_sec128_sync``, ``loop_sync``
      - 
@@ -672,11 +699,9 @@ tests that it names are listed in ``dv/known_issues.txt``. The longest
 case, ``top_dme_snr``, took 368 s in the full run and reached its 900 s limit
 under a load of about 80, so on a busy machine it can fail by time alone. Not
 covered at the top level are accumulator saturation (covered on the engine
-bench), the loop debug data word, a full symbol FIFO, error responses on the
-symbol and acquisition queues (covered on the DMA bench), epochs closer than
-4,096 samples, and a host access to a channel during its handoff load
-(covered on the host bench). The open points of the table above apply as
-well.
+bench), the loop debug data word, a symbol FIFO filled behind a stalled memory
+rather than a stopped queue, DECERR responses, and epochs closer than 4,096
+samples. The open points of the table above apply as well.
 
 Mutants
 -------
@@ -1068,7 +1093,9 @@ alone, two at a time on a busy machine. The six acquisition rows from
 of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
 81 top-level tests took 61 minutes of wall time. ``top_dme_snr`` reached its
 900 s limit in that run and so failed, and the other top-level cases took
-1.0 to 3.3 times their time below, 1.8 times at the median.
+1.0 to 3.3 times their time below, 1.8 times at the median. The last five
+rows come from the run named with them in the "Tests" table, in which the 16
+tests chosen passed.
 
 .. list-table::
    :header-rows: 1
@@ -1725,3 +1752,18 @@ of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
    * - ``top_template_unwritten``
      - fail (known issue)
      - 22
+   * - ``top_sym_fifo_full``
+     - pass
+     - 18.7
+   * - ``top_dma_error_symbols``
+     - pass
+     - 14.5
+   * - ``top_dma_error_acq``
+     - pass
+     - 6.3
+   * - ``top_ho_host_access``
+     - pass
+     - 17.6
+   * - ``top_stop_start_mailbox``
+     - pass
+     - 22.2
