@@ -223,14 +223,17 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
                            + " ".join(f"{w:016x}" for w in expected_symbols[key]) + " seen "
                            + " ".join(f"{w:016x}" for w in words))
             dropped = segment.symbol_fifo.keys() if segment.symbol_fifo is not None else set()
+            waiting = ({(s["sample"], s["channel"]) for s in segment.symbol_fifo.waiting}
+                       if segment.symbol_fifo is not None else set())
             for key in sorted(seen_symbols & dropped):
                 report(f"segment {number}: symbol of channel {key[1]} at sample {key[0]} is in memory, but the "
                        "model drops it at a full FIFO")
             for key in expected_symbols:
-                if key not in seen_symbols and key not in dropped and key[0] <= segment.end_sample - margin:
+                if key not in seen_symbols and key not in dropped | waiting and key[0] <= segment.end_sample - margin:
                     report(f"segment {number}: symbol of channel {key[1]} at sample {key[0]} not in memory")
-            if dropped:
-                out(f"note: segment {number}: {len(dropped)} symbols dropped at a full FIFO by the model")
+            if dropped or waiting:
+                out(f"note: segment {number}: {len(dropped)} symbols dropped at a full FIFO and {len(waiting)} "
+                    "still waiting in it at the end, by the model")
             compared += compare_monitor(number, segment, entries, margin, report)
 
         compared += segment.acq_compared

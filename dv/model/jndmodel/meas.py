@@ -168,39 +168,68 @@ SYMBOL_DRAIN_SAMPLES = 200
 
 @dataclass
 class SymbolFifo:
-    """Symbols that the symbol FIFO drops while its queue is stopped.
+    """Symbols that the symbol FIFO drops while its queue is stopped or waits for ring space.
 
-    While the queue is enabled the DMA keeps the FIFO near empty, so nothing is dropped. While it is
-    stopped, symbols collect until the FIFO holds SYMBOL_FIFO_RECORDS, and every later one is dropped
-    until the queue is enabled again. A symbol whose place depends on timing the model does not follow
-    is listed in `ambiguous`, and the case must keep such symbols apart. Monitor entries share the
-    FIFO but are not followed here, so a case that stops the queue keeps the monitor off.
+    An enabled queue writes a symbol at once when it fits the ring (the space from READ_IDX to the end
+    of the last record started, plus the record, is less than RING_SIZE). Otherwise, or while the queue
+    is stopped, symbols collect in the FIFO until it holds SYMBOL_FIFO_RECORDS, and every later one is
+    dropped. Waiting symbols go out as soon as the queue is enabled or READ_IDX frees space. A symbol
+    whose place depends on timing the model does not follow is listed in `ambiguous`, and the case
+    must keep such symbols apart. `waiting` holds the symbols still in the FIFO at the end. Monitor entries share the FIFO and the ring but are not followed
+    here, so a case that fills the FIFO keeps the monitor off.
     """
 
     dropped: list = field(default_factory=list)
     ambiguous: list = field(default_factory=list)
+    waiting: list = field(default_factory=list)
 
     @classmethod
-    def replay(cls, symbols, switches):
+    def replay(cls, symbols, switches, size=0, read_writes=()):
         fifo = cls()
-        ordered = sorted(symbols, key=lambda s: (s["sample"], s["channel"]))
+        host = sorted([(sample, 0, "enable", value) for sample, value in switches]
+                      + [(sample, 0, "read", value) for sample, value in read_writes])
         stops = [sample for sample, enable in switches if not enable]
-        held = 0
+        events = sorted(host + [(s["sample"], 1, "symbol", s) for s in symbols],
+                        key=lambda e: (e[0], e[1], e[3]["channel"] if e[2] == "symbol" else 0))
+        enabled = False
+        held = fifo.waiting
+        write_end = 0
+        read_idx = 0
         previous = None
-        for symbol in ordered:
-            sample = symbol["sample"]
-            state = _queue_state(switches, sample)
-            state_late = _queue_state(switches, sample + SYMBOL_PUSH_SAMPLES + 1)
-            near_stop = any(stop - SYMBOL_DRAIN_SAMPLES <= sample <= stop for stop in stops)
-            if state != state_late or near_stop:
-                fifo.ambiguous.append((symbol, "pushed while the queue is switched"))
-            if state:
-                held = 0
+
+        def fits():
+            return not size or (write_end - read_idx) % size + SYMBOL_BYTES < size
+
+        def drain():
+            nonlocal write_end, previous
+            while enabled and held and fits():
+                write_end = (write_end + SYMBOL_BYTES) % size if size else write_end
+                held.pop(0)
                 previous = None
+
+        for sample, _, kind, value in events:
+            if kind == "enable":
+                if value and not enabled:
+                    write_end = read_idx
+                enabled = bool(value)
+                drain()
                 continue
-            if held < SYMBOL_FIFO_RECORDS:
-                held += 1
-                if held == SYMBOL_FIFO_RECORDS:
+            if kind == "read":
+                read_idx = value
+                drain()
+                continue
+            symbol = value
+            near_host = any(when - 1 <= sample <= when + SYMBOL_PUSH_SAMPLES + 1 for when, _, _, _ in host)
+            near_stop = any(stop - SYMBOL_DRAIN_SAMPLES <= sample <= stop for stop in stops)
+            straight = enabled and not held and fits()
+            if (near_host and not straight) or near_stop:
+                fifo.ambiguous.append((symbol, "pushed close to a queue setting"))
+            if straight:
+                write_end = (write_end + SYMBOL_BYTES) % size if size else write_end
+                continue
+            if len(held) < SYMBOL_FIFO_RECORDS:
+                held.append(symbol)
+                if len(held) == SYMBOL_FIFO_RECORDS:
                     previous = symbol
                 continue
             if previous is not None and sample - previous["sample"] <= SYMBOL_PUSH_SAMPLES \
@@ -220,10 +249,3 @@ class SymbolFifo:
             return None
         return sum(1 for s in self.dropped if s["sample"] < sample)
 
-
-def _queue_state(switches, sample):
-    enabled = False
-    for when, enable in switches:
-        if when <= sample:
-            enabled = enable
-    return enabled

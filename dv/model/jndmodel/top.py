@@ -97,6 +97,7 @@ class QueueConfig:
     start: int = None
     enabled_at: int = None
     switches: list = field(default_factory=list)
+    read_writes: list = field(default_factory=list)
 
 
 @dataclass
@@ -238,6 +239,7 @@ class HostState:
                 queue.size = _merge(queue.size, data, access.strb)
             elif addr == regs.queue(q, regs.Q_READ_IDX):
                 queue.read_idx = _merge(queue.read_idx, data, access.strb)
+                queue.read_writes.append((m, queue.read_idx))
             elif addr == regs.queue(q, regs.Q_CTRL):
                 enable = bool(data & 1)
                 if enable and not queue.enabled:
@@ -520,8 +522,8 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
 
 
 def _check_symbol_fifo(segment, queue, result):
-    """Symbols dropped by a stopped symbol queue, and the queue's DROP_COUNT reads."""
-    fifo = SymbolFifo.replay(result.symbols, queue.switches)
+    """Symbols dropped by a stopped or waiting symbol queue, and the queue's DROP_COUNT reads."""
+    fifo = SymbolFifo.replay(result.symbols, queue.switches, queue.size, queue.read_writes)
     result.symbol_fifo = fifo
     if queue.switches:
         first = queue.switches[0][0]

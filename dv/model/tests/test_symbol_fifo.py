@@ -31,3 +31,12 @@ def test_close_symbols_at_the_fill_point_are_ambiguous():
     stream[SYMBOL_FIFO_RECORDS]["sample"] = stream[SYMBOL_FIFO_RECORDS - 1]["sample"] + 20
     fifo = SymbolFifo.replay(stream, [(100, True), (200, False)])
     assert fifo.ambiguous
+
+
+def test_full_ring_waits_and_the_fifo_fills_behind_it():
+    # 15 records fit a 256-byte ring, 64 more wait, the rest are dropped until READ_IDX frees space
+    stream = symbols(1000, 90, 140)
+    free = 1000 + 140 * 85 + 30
+    fifo = SymbolFifo.replay(stream, [(100, True)], size=256, read_writes=[(50, 0), (free, 240)])
+    assert [s["sample"] for s in fifo.dropped] == [1000 + 140 * k for k in range(15 + SYMBOL_FIFO_RECORDS, 86)]
+    assert not fifo.ambiguous
