@@ -18,14 +18,14 @@ RESTART = 12500
 DROP_READ = 12300
 
 
-def satellites():
+def satellites(count=5, spacing=SPACING):
     inits = [((0x0123, 0x3ABC), (0x02F0, 0x1111)), ((0x1F00, 0x00F1), (0x3003, 0x0ACE)),
              ((0x0A5A, 0x1234), (0x0F0F, 0x2222)), ((0x3333, 0x0101), (0x1C1C, 0x0707)),
              ((0x2468, 0x1357), (0x0246, 0x3579))]
     dopplers = [1200.0, -900.0, 300.0, -1500.0, 700.0]
-    return {channel: Satellite(channel % 4, pilot, data, CODE_LEN, dopplers[channel], FIRST_EPOCH + SPACING * channel,
+    return {channel: Satellite(channel % 4, pilot, data, CODE_LEN, dopplers[channel], FIRST_EPOCH + spacing * channel,
                                phase=0.4 * channel)
-            for channel, (pilot, data) in enumerate(inits)}
+            for channel, (pilot, data) in enumerate(inits[:count])}
 
 
 def gap_after(sats, sample):
