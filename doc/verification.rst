@@ -140,10 +140,12 @@ The rows from ``top_codeless_smoke`` to ``top_acq_handoff`` come from the full
 run under "Run times of every test", eight tests at a time. The last nine
 rows come from one run of every top-level case (``make test FILTER='^top_'
 JOBS=2``) under a load of 60 to 85 from other jobs, and
-``top_template_unwritten`` from its own run. The five rows from
+``top_template_unwritten`` from its own run. The six rows from
 ``top_sym_fifo_full`` on come from one run of ``make test
 FILTER='^top_(reg|e5b|sym|dma|ho|stop|lock_loss|acq_queue_full|sec128)'
-JOBS=2`` under a load that fell from about 60 to 8 from other jobs.
+JOBS=2`` under a load of 30 to 60 from other jobs. In an earlier run of the
+same list under a lighter load the five cases before ``top_sym_ring_full``
+took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
 
 .. list-table::
    :header-rows: 1
@@ -484,23 +486,27 @@ JOBS=2`` under a load that fell from about 60 to 8 from other jobs.
    * - ``top_sym_fifo_full``
      - Five channels warm-started in the locked stage while the symbol queue is stopped: the FIFO keeps 64 symbols and drops the rest, with ``DROP_COUNT``, ``QUEUE_FULL`` and ``irq[3]`` judged by the model, and once the queue is enabled again the 64 held symbols come first in the ring, followed by the new ones, every record against the model
      - full symbol FIFO, queue stopped and enabled again
-     - 19 s
+     - 209 s
+   * - ``top_sym_ring_full``
+     - Three locked channels and a 256-byte symbol ring that holds 15 records: the queue waits with ``WRITE_IDX`` at 240 and no halt, the FIFO fills behind it and drops, with ``DROP_COUNT``, ``QUEUE_FULL`` and ``irq[3]`` judged by the model, and two ``READ_IDX`` writes let 15 records out each, none started before its room, every record against the model
+     - ring full with the FIFO full behind it
+     - 43 s
    * - ``top_dma_error_symbols``
      - An error response on the third symbol record halts the symbol queue with ``WRITE_IDX`` on that record's start, ``Q_STATUS``, ``AXI_ERROR`` and ``irq[3]``. Clearing the halt rewrites the record from its start, and a second clear without a halt changes nothing. Symbols against the model
      - error response on queue 1, clear without a halt
-     - 15 s
+     - 38 s
    * - ``top_dma_error_acq``
      - The same on the acquisition queue: six records, the third answered with SLVERR, the rest waiting in the FIFO without a drop, all six in order after the clear, and the failed record written again after the error
      - error response on queue 2
-     - 6 s
+     - 17 s
    * - ``top_ho_host_access``
      - Shadow writes, ``COMMIT`` commands and ``STATE`` reads to a channel from the handoff stage on, with reads of another channel between them: ``STATE`` bit 4 reads 1 over one run of reads, writes inside it answer SLVERR and writes outside OKAY, reads of the other channel answer OKAY, every refused command counted, and the shadow and the acquisition record against the model
      - host access during a handoff load
-     - 18 s
+     - 39 s
    * - ``top_stop_start_mailbox``
      - 64 open-loop channels dump on one sample, and one of them is stopped and started on a new code while its dump still waits for the loop (the loop reads it after the ``START`` is answered): one stale update, the new generation, every dump and both record sets against the model
      - stop and start with a dump in the mailbox
-     - 22 s
+     - 59 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,8 +643,8 @@ the table cover the same point below the top level.
      - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, error responses on each queue in ``top_axi_error``, ``top_dma_error_symbols`` and ``top_dma_error_acq``
      - The memory model answers SLVERR only, so DECERR is not tested.
    * - Every record in memory compared with the model
-     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records. The model drops the symbols that a stopped symbol queue cannot hold, and judges that queue's ``DROP_COUNT`` and the ``QUEUE_FULL`` event (``top_sym_fifo_full``).
-     - A record due within the last 9,000 cycles of a run may be missing without failing. The model follows symbol drops only while the symbol queue is stopped, not a FIFO that fills behind a stalled memory, and not monitor entries in a stopped queue.
+     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records. The model drops the symbols that the FIFO cannot hold while the symbol queue is stopped or waits for ring space, and judges that queue's ``DROP_COUNT`` and the ``QUEUE_FULL`` event (``top_sym_fifo_full``, ``top_sym_ring_full``).
+     - A record due within the last 9,000 cycles of a run may be missing without failing. The model follows symbol drops only while the symbol queue is stopped or waits for ring space, not a FIFO that fills behind memory stalls alone, and it counts no monitor entries in that FIFO or ring.
    * - Default simulator and Verilator, assertions on, fixed seeds
      - Every case in the default simulator with the bound checkers. ``top_reg_smoke_verilator``, ``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator`` under Verilator.
      - Only three top-level cases run under Verilator in ``make test``. The others run under Verilator in ``make coverage``.
@@ -699,9 +705,8 @@ tests that it names are listed in ``dv/known_issues.txt``. The longest
 case, ``top_dme_snr``, took 368 s in the full run and reached its 900 s limit
 under a load of about 80, so on a busy machine it can fail by time alone. Not
 covered at the top level are accumulator saturation (covered on the engine
-bench), the loop debug data word, a symbol FIFO filled behind a stalled memory
-rather than a stopped queue, DECERR responses, and epochs closer than 4,096
-samples. The open points of the table above apply as well.
+bench), the loop debug data word, a symbol FIFO filled by memory stalls alone,
+DECERR responses, and epochs closer than 4,096 samples. The open points of the table above apply as well.
 
 Mutants
 -------
@@ -1093,8 +1098,8 @@ alone, two at a time on a busy machine. The six acquisition rows from
 of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
 81 top-level tests took 61 minutes of wall time. ``top_dme_snr`` reached its
 900 s limit in that run and so failed, and the other top-level cases took
-1.0 to 3.3 times their time below, 1.8 times at the median. The last five
-rows come from the run named with them in the "Tests" table, in which the 16
+1.0 to 3.3 times their time below, 1.8 times at the median. The last six
+rows come from the run named with them in the "Tests" table, in which the 17
 tests chosen passed.
 
 .. list-table::
@@ -1754,16 +1759,19 @@ tests chosen passed.
      - 22
    * - ``top_sym_fifo_full``
      - pass
-     - 18.7
+     - 208.6
+   * - ``top_sym_ring_full``
+     - pass
+     - 42.5
    * - ``top_dma_error_symbols``
      - pass
-     - 14.5
+     - 38.0
    * - ``top_dma_error_acq``
      - pass
-     - 6.3
+     - 16.8
    * - ``top_ho_host_access``
      - pass
-     - 17.6
+     - 38.7
    * - ``top_stop_start_mailbox``
      - pass
-     - 22.2
+     - 58.8
