@@ -157,3 +157,95 @@ def ring_image(base, size, start, records):
             image[base + offset] = byte
             offset = (offset + 1) % size
     return image
+
+
+SYMBOL_FIFO_RECORDS = 64
+# A symbol reaches the FIFO within the 700-cycle update bound of its dump, so within 88 samples
+SYMBOL_PUSH_SAMPLES = 88
+# A symbol pushed this close before a queue stop may still wait in the FIFO when the stop lands
+SYMBOL_DRAIN_SAMPLES = 200
+
+
+@dataclass
+class SymbolFifo:
+    """Symbols that the symbol FIFO drops while its queue is stopped or waits for ring space.
+
+    An enabled queue writes a symbol at once when it fits the ring (the space from READ_IDX to the end
+    of the last record started, plus the record, is less than RING_SIZE). Otherwise, or while the queue
+    is stopped, symbols collect in the FIFO until it holds SYMBOL_FIFO_RECORDS, and every later one is
+    dropped. Waiting symbols go out as soon as the queue is enabled or READ_IDX frees space. A symbol
+    whose place depends on timing the model does not follow is listed in `ambiguous`, and the case
+    must keep such symbols apart. `waiting` holds the symbols still in the FIFO at the end. Monitor entries share the FIFO and the ring but are not followed
+    here, so a case that fills the FIFO keeps the monitor off.
+    """
+
+    dropped: list = field(default_factory=list)
+    ambiguous: list = field(default_factory=list)
+    waiting: list = field(default_factory=list)
+
+    @classmethod
+    def replay(cls, symbols, switches, size=0, read_writes=()):
+        fifo = cls()
+        host = sorted([(sample, 0, "enable", value) for sample, value in switches]
+                      + [(sample, 0, "read", value) for sample, value in read_writes])
+        stops = [sample for sample, enable in switches if not enable]
+        events = sorted(host + [(s["sample"], 1, "symbol", s) for s in symbols],
+                        key=lambda e: (e[0], e[1], e[3]["channel"] if e[2] == "symbol" else 0))
+        enabled = False
+        held = fifo.waiting
+        write_end = 0
+        read_idx = 0
+        previous = None
+
+        def fits():
+            return not size or (write_end - read_idx) % size + SYMBOL_BYTES < size
+
+        def drain():
+            nonlocal write_end, previous
+            while enabled and held and fits():
+                write_end = (write_end + SYMBOL_BYTES) % size if size else write_end
+                held.pop(0)
+                previous = None
+
+        for sample, _, kind, value in events:
+            if kind == "enable":
+                if value and not enabled:
+                    write_end = read_idx
+                enabled = bool(value)
+                drain()
+                continue
+            if kind == "read":
+                read_idx = value
+                drain()
+                continue
+            symbol = value
+            near_host = any(when - 1 <= sample <= when + SYMBOL_PUSH_SAMPLES + 1 for when, _, _, _ in host)
+            near_stop = any(stop - SYMBOL_DRAIN_SAMPLES <= sample <= stop for stop in stops)
+            straight = enabled and not held and fits()
+            if (near_host and not straight) or near_stop:
+                fifo.ambiguous.append((symbol, "pushed close to a queue setting"))
+            if straight:
+                write_end = (write_end + SYMBOL_BYTES) % size if size else write_end
+                continue
+            if len(held) < SYMBOL_FIFO_RECORDS:
+                held.append(symbol)
+                if len(held) == SYMBOL_FIFO_RECORDS:
+                    previous = symbol
+                continue
+            if previous is not None and sample - previous["sample"] <= SYMBOL_PUSH_SAMPLES \
+                    and symbol["channel"] != previous["channel"]:
+                fifo.ambiguous.append((symbol, f"pushed within {SYMBOL_PUSH_SAMPLES} samples of the symbol "
+                                               "that fills the FIFO"))
+            previous = None
+            fifo.dropped.append(symbol)
+        return fifo
+
+    def keys(self):
+        return {(s["sample"], s["channel"]) for s in self.dropped}
+
+    def count_at(self, sample):
+        """Drops known by `sample`, or None where a drop may or may not have been counted yet."""
+        if any(s["sample"] <= sample <= s["sample"] + SYMBOL_PUSH_SAMPLES + 1 for s in self.dropped):
+            return None
+        return sum(1 for s in self.dropped if s["sample"] < sample)
+
