@@ -1507,7 +1507,8 @@ stall of a full ring. Enabling a stopped queue loads its base and size and sets
 both indices to ``READ_IDX``. Disabling it finishes the record in progress and
 stops at the record boundary, while records keep collecting in its FIFO.
 After a non-OKAY response later responses of the queue are ignored, and
-``Q_STATUS`` keeps the first. Clearing a halt resumes the queue with the record
+``Q_STATUS`` keeps the first. Its ``bresp`` field holds that response until
+the next halt or a reset, so it still reads the response after a clear. Clearing a halt resumes the queue with the record
 that failed, written again from its start, once its outstanding bursts have
 been answered. A clear without a halt is ignored. The measurement queue's
 ``DROP_COUNT`` stays 0, because dropped epochs are counted by

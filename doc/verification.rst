@@ -615,8 +615,6 @@ and the model follow the choice below.
   request. The model allows each one 200 cycles after the record before it, so a
   flushed record missing from memory at the end of a reset period is a fault
   only when the request in progress could have ended well before.
-* Whether the ``bresp`` kept in ``Q_STATUS`` [2:1] clears with the halt is left
-  open, so after a clear the tests judge only the halted bit.
 * A queue that was never enabled collects records in its FIFO as a stopped
   one does, so the model drops symbols past the 64th there too.
 

@@ -48,7 +48,7 @@ def build(case):
 
     case.w(queue(reg.Q_CTRL), 0x3)
     case.wait(800)
-    case.r(queue(reg.Q_STATUS), 0, 1 << reg.QSTAT_HALTED)
+    case.r(queue(reg.Q_STATUS), defs.RESP_SLVERR << reg.QSTAT_BRESP_LSB, 0x7)
     case.r(queue(reg.Q_WRITE_IDX), REQUESTS * RECORD_BYTES)
     case.r(queue(reg.Q_DROP_COUNT), 0)
 

@@ -49,13 +49,13 @@ def build(case):
     case.wait(CLEAR)
     case.w(case.queue_reg(1, reg.Q_CTRL), 0x3)
     case.r(case.queue_reg(1, reg.Q_CTRL), 1, 0x3)
-    # The specification does not say whether the kept bresp clears with the halt, so only [0] is judged
+    # The kept bresp stays after the clear
     case.wait(CLEAR + 200)
-    case.r(status, 0, 1 << reg.QSTAT_HALTED)
+    case.r(status, defs.RESP_SLVERR << reg.QSTAT_BRESP_LSB, 0x7)
     case.w(case.queue_reg(1, reg.Q_CTRL), 0x3)
-    case.r(status, 0, 1 << reg.QSTAT_HALTED)
+    case.r(status, defs.RESP_SLVERR << reg.QSTAT_BRESP_LSB, 0x7)
     case.wait(SAMPLES - 150)
-    case.r(status, 0, 1 << reg.QSTAT_HALTED)
+    case.r(status, defs.RESP_SLVERR << reg.QSTAT_BRESP_LSB, 0x7)
     case.r(case.queue_reg(1, reg.Q_DROP_COUNT), 0)
     case.r(reg.REG_INT_STATUS, 0, 1 << reg.INT_AXI_ERROR)
     case.rv(case.queue_reg(1, reg.Q_WRITE_IDX))
