@@ -4,6 +4,7 @@
 front/jnd_timebase.v
 front/jnd_cond.v
 front/jnd_blanker.v
+front/jnd_front.v
 code/jnd_code_rr.v
 code/jnd_code_fetch.v
 code/jnd_code_defs.v

@@ -65,7 +65,6 @@ module jnd_top #(
   `include "jnd_regs.vh"
 
   localparam integer NUM_CH = SLOTS_PER_ENGINE * NUM_ENGINES;
-  localparam [SAMPLE_PHASE_W-1:0] SAMPLE_LAST_PHASE = {SAMPLE_PHASE_W{1'b1}};
 
   // Reset
   wire rst_sync_n;
@@ -124,14 +123,11 @@ module jnd_top #(
       .host_pps_enable  (host_pps_enable)
   );
 
-  // Conditioning, one per input
+  // Front-end chain: conditioning, blanker and notch of each input
   wire [            NUM_INPUTS*32-1:0] host_cond_ctrl;
   wire [               NUM_INPUTS-1:0] host_cond_ctrl_wr;
   wire [            NUM_INPUTS*32-1:0] host_nco_rate;
   wire [             NUM_INPUTS*5-1:0] host_hist_addr;
-  wire [          NUM_INPUTS*CS_W-1:0] cond_i;
-  wire [          NUM_INPUTS*CS_W-1:0] cond_q;
-  wire [               NUM_INPUTS-1:0] cond_blank;
   wire [             NUM_INPUTS*3-1:0] cond_strobe_phase;
   wire [               NUM_INPUTS-1:0] cond_strobe_seen;
   wire [NUM_INPUTS*STROBE_COUNT_W-1:0] cond_miss_count;
@@ -145,6 +141,13 @@ module jnd_top #(
   wire [               NUM_INPUTS-1:0] cond_ev_phase;
   wire [               NUM_INPUTS-1:0] cond_ev_miss;
   wire [               NUM_INPUTS-1:0] cond_ev_double;
+  wire [               NUM_INPUTS-1:0] blank_ev_sat;
+  wire [          NUM_INPUTS*CS_W-1:0] blank_out_i;
+  wire [          NUM_INPUTS*CS_W-1:0] blank_out_q;
+  wire [               NUM_INPUTS-1:0] blank_out_flag;
+  wire [          NUM_INPUTS*CS_W-1:0] front_i;
+  wire [          NUM_INPUTS*CS_W-1:0] front_q;
+  wire [               NUM_INPUTS-1:0] front_blank;
 
   // Unit register bus from the host, and the units' answers OR-ed back
   wire                                 unit_req_valid;
@@ -152,9 +155,12 @@ module jnd_top #(
   wire                                 unit_req_write;
   wire [                          7:0] unit_req_addr;
   wire [                         31:0] unit_req_wdata;
-  reg                                  unit_rsp_valid;
-  reg                                  unit_rsp_err;
-  reg  [                         31:0] unit_rsp_rdata;
+  wire                                 unit_rsp_valid;
+  wire                                 unit_rsp_err;
+  wire [                         31:0] unit_rsp_rdata;
+  wire                                 front_rsp_valid;
+  wire                                 front_rsp_err;
+  wire [                         31:0] front_rsp_rdata;
   wire                                 mon_rsp_valid;
   wire                                 mon_rsp_err;
   wire [                         31:0] mon_rsp_rdata;
@@ -166,154 +172,54 @@ module jnd_top #(
   wire [                        767:0] acq_ho_words;
   wire                                 acq_valid;
   wire [                        255:0] acq_data;
-  wire [               NUM_INPUTS-1:0] blank_ev_sat;
 
-  // Front-end chain of each input: conditioning, blanker, notch
-  wire [          NUM_INPUTS*CS_W-1:0] blank_out_i;
-  wire [          NUM_INPUTS*CS_W-1:0] blank_out_q;
-  wire [               NUM_INPUTS-1:0] blank_out_flag;
-  wire [          NUM_INPUTS*CS_W-1:0] front_i;
-  wire [          NUM_INPUTS*CS_W-1:0] front_q;
-  wire [               NUM_INPUTS-1:0] front_blank;
-  wire [               NUM_INPUTS-1:0] blank_rsp_valid;
-  wire [               NUM_INPUTS-1:0] blank_rsp_err;
-  wire [            NUM_INPUTS*32-1:0] blank_rsp_rdata;
-  wire [               NUM_INPUTS-1:0] notch_rsp_valid;
-  wire [               NUM_INPUTS-1:0] notch_rsp_err;
-  wire [            NUM_INPUTS*32-1:0] notch_rsp_rdata;
+  jnd_front #(
+      .NOTCH_EN(NOTCH_EN)
+  ) u_front (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .tb_tick          (tb_tick),
+      .tb_phase         (tb_phase),
+      .fe_strobe        (fe_strobe),
+      .fe_i             (fe_i),
+      .fe_q             (fe_q),
+      .host_cond_ctrl   (host_cond_ctrl),
+      .host_cond_ctrl_wr(host_cond_ctrl_wr),
+      .host_nco_rate    (host_nco_rate),
+      .host_hist_addr   (host_hist_addr),
+      .cond_strobe_phase(cond_strobe_phase),
+      .cond_strobe_seen (cond_strobe_seen),
+      .cond_miss_count  (cond_miss_count),
+      .cond_double_count(cond_double_count),
+      .cond_dc_i        (cond_dc_i),
+      .cond_dc_q        (cond_dc_q),
+      .cond_agc_sum_i   (cond_agc_sum_i),
+      .cond_agc_sum_q   (cond_agc_sum_q),
+      .cond_agc_seq     (cond_agc_seq),
+      .cond_hist_data   (cond_hist_data),
+      .cond_ev_phase    (cond_ev_phase),
+      .cond_ev_miss     (cond_ev_miss),
+      .cond_ev_double   (cond_ev_double),
+      .unit_req_valid   (unit_req_valid),
+      .unit_req_sel     (unit_req_sel),
+      .unit_req_write   (unit_req_write),
+      .unit_req_addr    (unit_req_addr),
+      .unit_req_wdata   (unit_req_wdata),
+      .front_rsp_valid  (front_rsp_valid),
+      .front_rsp_err    (front_rsp_err),
+      .front_rsp_rdata  (front_rsp_rdata),
+      .blank_ev_sat     (blank_ev_sat),
+      .blank_out_i      (blank_out_i),
+      .blank_out_q      (blank_out_q),
+      .blank_out_flag   (blank_out_flag),
+      .front_i          (front_i),
+      .front_q          (front_q),
+      .front_blank      (front_blank)
+  );
 
-  genvar gi;
-  generate
-    for (gi = 0; gi < NUM_INPUTS; gi = gi + 1) begin : g_input
-      jnd_cond #(
-          .OUT_DELAY(COND_DELAY)
-      ) u_cond (
-          .clk              (clk),
-          .rst_n            (rst_sync_n),
-          .tb_tick          (tb_tick),
-          .tb_phase         (tb_phase),
-          .fe_strobe        (fe_strobe[gi]),
-          .fe_i             (fe_i[FE_W*gi+:FE_W]),
-          .fe_q             (fe_q[FE_W*gi+:FE_W]),
-          .host_cond_ctrl   (host_cond_ctrl[32*gi+:32]),
-          .host_cond_ctrl_wr(host_cond_ctrl_wr[gi]),
-          .host_nco_rate    (host_nco_rate[32*gi+:32]),
-          .host_hist_addr   (host_hist_addr[5*gi+:5]),
-          .cond_i           (cond_i[CS_W*gi+:CS_W]),
-          .cond_q           (cond_q[CS_W*gi+:CS_W]),
-          .cond_blank       (cond_blank[gi]),
-          .cond_strobe_phase(cond_strobe_phase[3*gi+:3]),
-          .cond_strobe_seen (cond_strobe_seen[gi]),
-          .cond_miss_count  (cond_miss_count[STROBE_COUNT_W*gi+:STROBE_COUNT_W]),
-          .cond_double_count(cond_double_count[STROBE_COUNT_W*gi+:STROBE_COUNT_W]),
-          .cond_dc_i        (cond_dc_i[DC_ACC_W*gi+:DC_ACC_W]),
-          .cond_dc_q        (cond_dc_q[DC_ACC_W*gi+:DC_ACC_W]),
-          .cond_agc_sum_i   (cond_agc_sum_i[32*gi+:32]),
-          .cond_agc_sum_q   (cond_agc_sum_q[32*gi+:32]),
-          .cond_agc_seq     (cond_agc_seq[32*gi+:32]),
-          .cond_hist_data   (cond_hist_data[32*gi+:32]),
-          .cond_ev_phase    (cond_ev_phase[gi]),
-          .cond_ev_miss     (cond_ev_miss[gi]),
-          .cond_ev_double   (cond_ev_double[gi])
-      );
-
-      jnd_blanker #(
-          .INPUT(gi)
-      ) u_blanker (
-          .clk            (clk),
-          .rst_n          (rst_sync_n),
-          .tb_tick        (tb_tick),
-          .cond_i         (cond_i[CS_W*gi+:CS_W]),
-          .cond_q         (cond_q[CS_W*gi+:CS_W]),
-          .cond_blank     (cond_blank[gi]),
-          .unit_req_valid (unit_req_valid),
-          .unit_req_sel   (unit_req_sel),
-          .unit_req_write (unit_req_write),
-          .unit_req_addr  (unit_req_addr),
-          .unit_req_wdata (unit_req_wdata),
-          .blank_rsp_valid(blank_rsp_valid[gi]),
-          .blank_rsp_err  (blank_rsp_err[gi]),
-          .blank_rsp_rdata(blank_rsp_rdata[32*gi+:32]),
-          .blank_out_i    (blank_out_i[CS_W*gi+:CS_W]),
-          .blank_out_q    (blank_out_q[CS_W*gi+:CS_W]),
-          .blank_out_flag (blank_out_flag[gi]),
-          .blank_ev_sat   (blank_ev_sat[gi])
-      );
-
-      if (NOTCH_EN != 0) begin : g_notch
-        jnd_notch #(
-            .INPUT(gi)
-        ) u_notch (
-            .clk            (clk),
-            .rst_n          (rst_sync_n),
-            .tb_tick        (tb_tick),
-            .blank_out_i    (blank_out_i[CS_W*gi+:CS_W]),
-            .blank_out_q    (blank_out_q[CS_W*gi+:CS_W]),
-            .blank_out_flag (blank_out_flag[gi]),
-            .unit_req_valid (unit_req_valid),
-            .unit_req_sel   (unit_req_sel),
-            .unit_req_write (unit_req_write),
-            .unit_req_addr  (unit_req_addr),
-            .unit_req_wdata (unit_req_wdata),
-            .notch_rsp_valid(notch_rsp_valid[gi]),
-            .notch_rsp_err  (notch_rsp_err[gi]),
-            .notch_rsp_rdata(notch_rsp_rdata[32*gi+:32]),
-            .notch_out_i    (front_i[CS_W*gi+:CS_W]),
-            .notch_out_q    (front_q[CS_W*gi+:CS_W]),
-            .notch_out_flag (front_blank[gi])
-        );
-      end else begin : g_notch_delay
-        // Same latency as the two notch sections, one sample each, loaded
-        // in the last phase so that the output changes on the tick
-        reg     [2*CS_W:0] delay_q[0:NOTCH_DELAY-1];
-        integer            stage;
-
-        always @(posedge clk or negedge rst_sync_n) begin
-          if (!rst_sync_n) begin
-            for (stage = 0; stage < NOTCH_DELAY; stage = stage + 1) begin
-              delay_q[stage] <= {1'b1, {(2 * CS_W) {1'b0}}};
-            end
-          end else if (tb_phase == SAMPLE_LAST_PHASE) begin
-            delay_q[0] <= {
-              blank_out_flag[gi], blank_out_i[CS_W*gi+:CS_W], blank_out_q[CS_W*gi+:CS_W]
-            };
-            for (stage = 1; stage < NOTCH_DELAY; stage = stage + 1) begin
-              delay_q[stage] <= delay_q[stage-1];
-            end
-          end
-        end
-
-        assign {front_blank[gi], front_i[CS_W*gi+:CS_W], front_q[CS_W*gi+:CS_W]} = delay_q[NOTCH_DELAY-1];
-        assign notch_rsp_valid[gi] = 1'b0;
-        assign notch_rsp_err[gi] = 1'b0;
-        assign notch_rsp_rdata[32*gi+:32] = 32'd0;
-      end
-    end
-  endgenerate
-
-  // Offsets 0x80 to 0xFF of the blanker and notch windows belong to no input
-  reg     unit_spare_q;
-  integer unit;
-
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      unit_spare_q <= 1'b0;
-    end else begin
-      unit_spare_q <= unit_req_valid && unit_req_addr[UNIT_ADDR_W-1] &&
-          (unit_req_sel == UNIT_SEL_BLANKER || (unit_req_sel == UNIT_SEL_NOTCH && NOTCH_EN != 0));
-    end
-  end
-
-  always @(*) begin
-    unit_rsp_valid = unit_spare_q | mon_rsp_valid | acq_rsp_valid;
-    unit_rsp_err   = unit_spare_q | mon_rsp_err | acq_rsp_err;
-    unit_rsp_rdata = mon_rsp_rdata | acq_rsp_rdata;
-    for (unit = 0; unit < NUM_INPUTS; unit = unit + 1) begin
-      unit_rsp_valid = unit_rsp_valid | blank_rsp_valid[unit] | notch_rsp_valid[unit];
-      unit_rsp_err = unit_rsp_err | blank_rsp_err[unit] | notch_rsp_err[unit];
-      unit_rsp_rdata = unit_rsp_rdata | blank_rsp_rdata[32*unit+:32] | notch_rsp_rdata[32*unit+:32];
-    end
-  end
+  assign unit_rsp_valid = front_rsp_valid | mon_rsp_valid | acq_rsp_valid;
+  assign unit_rsp_err   = front_rsp_err | mon_rsp_err | acq_rsp_err;
+  assign unit_rsp_rdata = front_rsp_rdata | mon_rsp_rdata | acq_rsp_rdata;
 
   // Host-side buses to the engines
   wire                                ctx_wr_valid;
@@ -699,13 +605,13 @@ module jnd_top #(
 
 
   // Codeless monitor
-  wire                     mon_sym_valid;
-  wire [            127:0] mon_sym_data;
+  wire         mon_sym_valid;
+  wire [127:0] mon_sym_data;
   // Read only by the monitor, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     mon_sym_ready;
+  wire         mon_sym_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                     mon_ev_alarm;
+  wire         mon_ev_alarm;
 
   generate
     if (CODELESS_EN != 0) begin : g_codeless
