@@ -1,5 +1,6 @@
 // Codeless monitor, in every build that has it
 codeless/jnd_codeless_regs.v
+codeless/jnd_codeless_phase.v
 codeless/jnd_codeless_front.v
 codeless/jnd_codeless_lane.v
 codeless/jnd_codeless_bank.v
