@@ -425,16 +425,55 @@ settings or on the build. Between the units a sample is ``CS_W``-bit I and Q
 and a blanked flag, changing on the tick. The blanker also passes its own
 blanked flag on, so the engines count every sample that any unit blanked.
 
+The chains of all four inputs sit in one module, ``jnd_front`` (parameter
+``NOTCH_EN``), which ``jnd_top`` instantiates once. We chose one instance for
+the four inputs rather than one per input because the blanker and notch
+register windows belong to the front end as a whole: the four inputs share
+them in slices of 0x20 bytes, and offsets 0x80 to 0xFF of both windows belong
+to no input. ``jnd_front`` answers those offsets itself with SLVERR and ORs the
+answers of its eight units (four when the build has no notches) into one
+response, so ``jnd_top`` sees the front end as one unit on the register bus.
+The conditioning ports are those of ``jnd_cond`` above, four wide, with input
+``k`` at ``[W*k +: W]``. The others are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``tb_tick``, ``tb_phase[2:0]``
+     - in
+     - sample grid
+   * - ``unit_req_*``
+     - in
+     - unit register bus; the blankers answer window 1 and the notches window 2
+   * - ``front_rsp_valid``, ``front_rsp_err``, ``front_rsp_rdata[31:0]``
+     - out
+     - OR of the blanker and notch answers and of the answer to the unused upper half of both windows
+   * - ``blank_ev_sat[3:0]``
+     - out
+     - blanker saturation events, one per input
+   * - ``blank_out_i[23:0]``, ``blank_out_q[23:0]``, ``blank_out_flag[3:0]``
+     - out
+     - the blankers' outputs, read outside the chain only by ``jnd_front_chk``
+   * - ``front_i[23:0]``, ``front_q[23:0]``, ``front_blank[3:0]``
+     - out
+     - the chain's output to the engines, the acquisition engine and the codeless monitor, ``FE_DELAY`` samples after capture
+
 Unit register bus and handoff
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The host forwards every access in the windows 0x0600 to 0x09FF to the unit
 that owns it over the unit register bus, and each unit decodes its own
-registers. The responses of all units are OR-ed in ``jnd_top``, since only the
-addressed unit answers. The blankers and notches share their windows by input,
-in slices of 0x20 bytes. The acquisition engine hands a found satellite to an
-idle channel through the host's handoff port, so a handoff and host traffic can
-never interleave words of one channel. Both are listed with the host above.
+registers. The responses of all units are OR-ed, since only the addressed
+unit answers: the blankers' and notches' in ``jnd_front``, and the front end's,
+the acquisition engine's and the codeless monitor's in ``jnd_top``. The
+blankers and notches share their windows by input, in slices of 0x20 bytes.
+The acquisition engine hands a found satellite to an idle channel through the
+host's handoff port, so a handoff and host traffic can never interleave words
+of one channel. Both are listed with the host above.
 
 Acquisition ports
 ~~~~~~~~~~~~~~~~~
@@ -518,7 +557,7 @@ will change that unit:
    * - File
      - Units
    * - ``doc/units/front.rst``
-     - time base, conditioning, measurement
+     - time base, front-end chain (conditioning, blanker, notch), measurement
    * - ``doc/units/code.rst``
      - code generator and code RAMs, with the fetch-wait bound
    * - ``doc/units/engine.rst``

@@ -15,9 +15,10 @@ Structure
 .. code-block:: text
 
    eng_tap_* ──> jnd_codeless_front ──sample──> jnd_codeless_bank ──dump──> jnd_codeless_loop ──> jnd_codeless_rec ──> mon_sym_*
-   cond_*    ──┘  run control, F, PHI,           3 x jnd_codeless_lane        sequential CORDIC        26 entries,
-                  wipe-off, pending update <──── (7 delays each)              (jnd_codeless_cordic),   alarm
-                                            update (tau, rate, step) ──────── filters, flags
+   cond_*    ──┘  run control,                   3 x jnd_codeless_lane        sequential CORDIC        26 entries,
+                  pending update <────────┐      (7 delays each)              (jnd_codeless_cordic),   alarm
+                  jnd_codeless_phase:     └─ update (tau, rate, step) ──────── filters, flags
+                  F, PHI, wipe-off
    unit_req_* ──> jnd_codeless_regs ──> settings, mon_rsp_*
 
 Every part works on the sample window of eight cycles. The front end spends
@@ -38,7 +39,12 @@ the engines do) into a two-deep history, and the snapshot takes the entry of
 the same sample. A fresh bit tells whether a tap came in since the last
 snapshot, so a channel with no tap reads as idle.
 
-The rest of the window is a fixed schedule of steps after the snapshot:
+The rest of the window is a fixed schedule of steps after the snapshot. The
+decisions stay in ``jnd_codeless_front``, and the products, the phase adds and
+the wipe-off are in ``jnd_codeless_phase``, which it instantiates. The phase
+unit takes the snapshot registers, the decisions of step 2 and the settings
+in force, and returns ``PP``, the wiped-off sample and the next sample's
+``PHI``:
 
 .. list-table::
    :header-rows: 1

@@ -6,7 +6,9 @@ in cycles. Each input then passes a chain of three units: the conditioning
 (``jnd_cond``) turns the raw 4-bit samples into 6-bit samples, the pulse
 blanker (``jnd_blanker``) zeroes the samples around pulses, and the adaptive
 notch (``jnd_notch``) removes up to two CW interferers. The chain's output is
-what the correlators see. The measurement unit (``jnd_meas``) turns each
+what the correlators see. The chains of the four inputs are instantiated
+together in ``jnd_front``, which also answers for the blanker and notch
+register windows as one unit. The measurement unit (``jnd_meas``) turns each
 epoch's channel captures into a record set for the DMA. All of them work on
 the grid of eight cycles per sample, so most of their arithmetic is spread
 over the phases of a sample and no path holds more than one 32-bit add or one
@@ -283,7 +285,7 @@ it. The load also drops the two steps still in flight. The quarter-wave table
 of 64 cosines is ``rtl/include/jnd_notch_table.vh``, written by
 ``rtl/include/jnd_notch_table.py``.
 
-In a build without notches ``jnd_top`` puts a two-stage register in place of
+In a build without notches ``jnd_front`` puts a two-stage register in place of
 each notch, loaded in phase 7 like the sections' output registers, and leaves
 ``jnd_notch.v`` and ``jnd_notch_section.v`` out of the file list.
 
