@@ -763,8 +763,8 @@ bit against the fixed-point reference, and so are its index order, framing
 and the cycle of every output point. The two copies of the repeated frame
 must match. Further tests reset in the middle of a frame from a random
 initial state, change the size while idle and in the first cycle after the
-reset, run builds with ``LOG2N_MAX`` of 12, 13 and 14, run one size in
-Verilator, and break the port rules to see the checker
+reset, run builds with ``LOG2N_MAX`` of 12, 13 and 14, run one size and
+two of the reset cases in Verilator, and break the port rules to see the checker
 (``rtl/checkers/jnd_acq_fft_chk.sv``) fire. The checker watches the size
 rules, flush placement, output framing and the index sequence.
 

@@ -266,6 +266,9 @@ def build_dir(name):
     base = os.environ.get("BUILD", "build")
     if not os.path.isabs(base):
         base = os.path.join(ROOT, base)
+    # A run with SIM set gets a folder of its own, so that it can run beside the default one
+    if os.environ.get("SIM"):
+        name += "_" + os.environ["SIM"]
     path = os.path.join(base, "fft_bench", name)
     os.makedirs(path, exist_ok=True)
     return path

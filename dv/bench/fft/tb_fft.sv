@@ -108,11 +108,13 @@ module tb_fft;
     busy_seen <= rst_n && fft_busy;
   end
 
-  // Stimulus
+  // Stimulus, driven and sampled at the falling edge. The loop reads fft_busy
+  // and the cycle count there, because right after a rising edge a simulator
+  // may give either their old or their new value.
   task automatic drive_idle;
     begin
-      fft_in_valid <= 1'b0;
-      fft_flush <= 1'b0;
+      fft_in_valid = 1'b0;
+      fft_flush = 1'b0;
     end
   endtask
 
@@ -129,9 +131,9 @@ module tb_fft;
       $fatal(1, "tb_fft: cannot open the stimulus or the log");
     end
 
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
 
     forever begin
       scanned = $fscanf(stim_fd, "%s", command);
@@ -140,42 +142,41 @@ module tb_fft;
       end
       if (command == "P") begin
         scanned = $fscanf(stim_fd, "%d %d", re, im);
-        fft_in_valid <= 1'b1;
-        fft_flush <= 1'b0;
-        fft_in_re <= re[IN_W-1:0];
-        fft_in_im <= im[IN_W-1:0];
-        @(posedge clk);
+        fft_in_valid = 1'b1;
+        fft_flush = 1'b0;
+        fft_in_re = re[IN_W-1:0];
+        fft_in_im = im[IN_W-1:0];
+        @(negedge clk);
       end else if (command == "F") begin
-        fft_in_valid <= 1'b0;
-        fft_flush <= 1'b1;
-        @(posedge clk);
+        fft_in_valid = 1'b0;
+        fft_flush = 1'b1;
+        @(negedge clk);
       end else if (command == "I") begin
         drive_idle();
-        @(posedge clk);
-      end else if (command == "L") begin
-        scanned = $fscanf(stim_fd, "%d", value);
-        fft_log2n <= value[3:0];
-      end else if (command == "R") begin
-        drive_idle();
         @(negedge clk);
-        rst_n <= 1'b0;
+      end else if (command == "L") begin
+        scanned   = $fscanf(stim_fd, "%d", value);
+        fft_log2n = value[3:0];
+      end else if (command == "R") begin
+        // The point or flush of the next line is taken at the first rising edge after reset
+        drive_idle();
+        rst_n = 1'b0;
         $fwrite(log_fd, "X %0d\n", cycle);
         @(negedge clk);
-        rst_n <= 1'b1;
-        @(posedge clk);
+        rst_n = 1'b1;
       end else if (command == "D") begin
         drain_start = cycle;
-        fft_in_valid <= 1'b0;
-        fft_flush <= 1'b1;
-        @(posedge clk);
+        fft_in_valid = 1'b0;
+        fft_flush = 1'b1;
+        @(negedge clk);
         while (fft_busy) begin
-          @(posedge clk);
+          @(negedge clk);
         end
         drive_idle();
         $fwrite(log_fd, "D %0d %0d\n", drain_start, cycle);
       end else if (command == "E") begin
         drive_idle();
-        repeat (20) @(posedge clk);
+        repeat (20) @(negedge clk);
         $fwrite(log_fd, "E %0d\n", cycle);
         $fclose(log_fd);
         $display("tb_fft: stimulus done at cycle %0d", cycle);
