@@ -7,7 +7,8 @@ frames: six frames of 2^N points back to back, the second with gaps (one of
   them long), the fifth overloaded so that it saturates and the sixth a copy
   of the second, then a flush until idle.
 reset:  a frame, then a reset halfway through the next one, then frames of
-  8,192 and 4,096 points with size changes while idle. Needs LOG2N_MAX >= 13.
+  8,192 points (the last overloaded) and 4,096 points with size changes
+  while idle, one of them below the range. Needs LOG2N_MAX >= 13.
 probe:  breaks the port rules (a size change while busy, a flush inside a
   frame) in two runs, each of which must end in the checker's assertion.
 
@@ -216,6 +217,14 @@ def random_gaps(rng, size, count, longest):
     return {int(p): int(rng.integers(1, longest + 1)) for p in points}
 
 
+def idle_size_below_range(stim, log2n):
+    """A size below 4,096 points while idle, which the pipeline clamps, then
+    the given size again for the frames that follow."""
+    stim.size(11)
+    stim.lines.extend(["I"] * 4)
+    stim.size(log2n)
+
+
 def scenario_frames(direction, log2n, rng):
     kinds = {"fwd": ("full", "mixed", "code", "tone"), "inv": ("full", "corr", "full", "impulse")}[direction]
     size = 1 << log2n
@@ -231,6 +240,7 @@ def scenario_frames(direction, log2n, rng):
     stim.frame(Frame(direction, "overload", log2n, rng, "E"))
     stim.frame(second.copy("B again"))
     stim.drain()
+    idle_size_below_range(stim, log2n)
     return stim
 
 
@@ -245,8 +255,9 @@ def scenario_reset(direction, log2n_max, rng):
     stim.reset()
     stim.frame(Frame(direction, kinds[1], 13, rng, "C"))
     stim.frame(Frame(direction, kinds[2], 13, rng, "D"), random_gaps(rng, 8192, 8, 3))
+    stim.frame(Frame(direction, "overload", 13, rng, "D overload"))
     stim.drain()
-    stim.size(12)
+    idle_size_below_range(stim, 12)
     stim.frame(Frame(direction, kinds[0], 12, rng, "E"))
     stim.drain()
     if log2n_max < 13:
