@@ -236,15 +236,20 @@ def peaks(surface_map, request):
             if best is None or value > best[0]:
                 best = (value, lag, fine_index, coarse_index)
     value, lag, fine_index, coarse_index = best
-    surface = surface_map[(fine_index, coarse_index)]
-    half = surface.size
-    distance = np.abs(np.arange(half) - lag)
-    distance = np.minimum(distance, half - distance)
-    outside = surface[distance > request.zone]
-    second = float(outside.max()) if outside.size else 0.0
+    second = second_peak(surface_map[(fine_index, coarse_index)], lag, request.zone)
     return {"peak": value, "lag": lag, "fine": fine_index, "coarse": coarse_index,
             "shift": request.coarse(coarse_index), "freq": request.fine(fine_index),
             "second": second}
+
+
+def second_peak(surface, lag, zone):
+    """Largest value over the lags whose circular distance from lag is more
+    than zone, or 0 when there is none."""
+    half = surface.size
+    distance = np.abs(np.arange(half) - lag)
+    distance = np.minimum(distance, half - distance)
+    outside = surface[distance > zone]
+    return float(outside.max()) if outside.size else 0.0
 
 
 def found(peak, second, threshold):

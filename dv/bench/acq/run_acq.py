@@ -222,9 +222,12 @@ def push_answers(log):
 
 
 def check_search_record(scenario, log, record, request, push, label, expect_cached,
-                        handoff_result=None):
+                        handoff_result=None, flat_peak=False):
     """A full record against the model: fields, stamp bounds, peak and second
-    within 0.5 dB at the same cell and lag, and the handoff words."""
+    within 0.5 dB at the same cell and lag, and the handoff words. With
+    flat_peak, for a replica whose correlation has no single sharp peak, the
+    record's lag may be any lag where the model's surface is within 0.5 dB of
+    its peak, and the second peak is taken around that lag."""
     fields = decode(record)
     check(fields["type"] == 0x41, "%s: type %02x" % (label, fields["type"]))
     check(fields["reserved0"] == 0 and fields["reserved3"] == 0, "%s: reserved bits set" % label)
@@ -244,7 +247,16 @@ def check_search_record(scenario, log, record, request, push, label, expect_cach
     points_i, points_q = acq_ref.resample(scenario.samples_i[release:, inp], scenario.samples_q[release:, inp],
                                           scenario.blank[release:, inp], stamp, request)
     v = acq_ref.replica(request, scenario.mc_image_at_transform.get(fields["seq"], scenario.mc_image))
-    model = acq_ref.peaks(acq_ref.surfaces(points_i, points_q, request, v), request)
+    surface_map = acq_ref.surfaces(points_i, points_q, request, v)
+    model = acq_ref.peaks(surface_map, request)
+    if flat_peak and fields["lag"] != model["lag"] and fields["lag"] < (1 << (request.log2n - 1)):
+        surface = surface_map[(model["fine"], model["coarse"])]
+        at_lag = surface[fields["lag"]]
+        check(abs(db(at_lag, model["peak"])) <= TOLERANCE_DB,
+              "%s: model surface at lag %d is %.2f dB from its peak" % (label, fields["lag"],
+                                                                     db(at_lag, model["peak"])))
+        model["lag"] = fields["lag"]
+        model["second"] = acq_ref.second_peak(surface, fields["lag"], request.zone)
     shift = acq_ref.value_shift(int(model["peak"]))
     print("%s: model peak %.0f at lag %d cell (%d, %d), second %.0f; record peak %d<<%d lag %d fine %d coarse %d second %d"
           % (label, model["peak"], model["lag"], model["fine"], model["coarse"], model["second"],
@@ -404,7 +416,8 @@ def scenario_cache(args):
     cache, a code-RAM write between two requests for the same code forcing a
     new transform whose surface matches the new code (DR-12), eviction by
     the replacement pointer and by a larger transform, a write while a
-    memory-code transform runs, and a clear."""
+    memory-code transform runs, a Gold code over two segments and two coarse
+    cells, and a clear."""
     log2n = 12
     s = Scenario("cache", 13, args.seed, 200000)
     base = 1000
@@ -446,6 +459,11 @@ def scenario_cache(args):
     s.read(CACHE)
     s.read(TRANSFORM_COUNT)
     request(mem_a, 0, new_image, "memory code after the spoiled transform")
+    # Two segments and two coarse cells of a Gold code on input 1, no lag outside the zone
+    s.signal(1, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=333.3, phase=0.6)
+    request(gold_request(log2n, 2, CFG=1 | (1 << 4) | (log2n << 8) | (2 << 16), RATE=1 << 31,
+                         COARSE=(-1 & 0xFFFF) | (1 << 16), CELLS=1 | (2 << 16), PEAK=(2 << 12) | (0x3FFF << 16)),
+            0, new_image, "Gold code, two segments and two coarse cells")
     s.write(CTRL, 4)
     s.read(CACHE)
     s.max_cycles = 4_000_000
@@ -454,8 +472,8 @@ def scenario_cache(args):
     if not check(len(log["rec"]) == len(plan), "%d records for %d requests" % (len(log["rec"]), len(plan))):
         return
     reads = [a["data"] for a in log["access"] if not a["write"]]
-    expected_cache = [0x0101, 0x0101, 0x0202, 0x0203, 0x0203, 0x0003, 0x0101, 0x0000, 0x0101]
-    expected_transforms = [1, 1, 2, 3, 3, 4, 5, 6, 7]
+    expected_cache = [0x0101, 0x0101, 0x0202, 0x0203, 0x0203, 0x0003, 0x0101, 0x0000, 0x0101, 0x0103]
+    expected_transforms = [1, 1, 2, 3, 3, 4, 5, 6, 7, 8]
     for index, (req, cached, image, label, surface) in enumerate(plan):
         record = log["rec"][index]
         fields = decode(record)
@@ -731,9 +749,9 @@ E5B_B = 0x1325
 def scenario_large(args):
     """One search at N = 16,384 or 32,768 on an E5b-like 10,230-chip code at
     the specification's example rates, with the handoff arithmetic checked
-    on the E5b constants."""
+    on the E5b constants, then the register tour and the small requests."""
     log2n = args.log2n
-    s = Scenario("large", log2n, args.seed, 150000 if log2n == 15 else 90000)
+    s = Scenario("large", log2n, args.seed, 200000 if log2n == 15 else 240000)
     half = 1 << (log2n - 1)
     chip_rate = 10.23 / 56.25
     code = acq_ref.Code(a_taps=E5B_A, b_taps=E5B_B, a_init=0x3FFF, b_init=0x1234, a_stages=14, b_stages=14)
@@ -756,12 +774,19 @@ def scenario_large(args):
     s.add("HO 0 2")
     s.push(request)
     s.add("WAITREC 1")
-    s.max_cycles = 6_000_000
+    regions = 1 << (log2n - 12)
+    tour = register_tour(s, dict(seq=0, next_seq=1, done=1, refused=0, transforms=1, cache=(1 << regions) - 1),
+                         (5, template[5]))
+    plan, reads = small_requests(s)
+    s.max_cycles = 8_000_000
     log = run(s, args.work, args.seed, args.two_state)
-    pushes = push_answers(log)
-    if not check(len(log["rec"]) == 1 and len(log["ho"]) == 1, "%d records, %d handoffs"
+    pushes = [p for p in push_answers(log) if not p["err"]]
+    if not check(len(log["rec"]) >= 1 and len(log["ho"]) == 1, "%d records, %d handoffs"
                  % (len(log["rec"]), len(log["ho"]))):
         return
+    check_tour(log, tour)
+    plan.check(log)
+    check_reads(log, reads)
     fields, result = check_search_record(s, log, log["rec"][0], request, pushes[0], "N = %d" % (1 << log2n),
                                          0, handoff_result=0)
     check(fields["coarse"] == 3, "coarse shift %d, the signal is at 3 bins" % fields["coarse"])
@@ -771,6 +796,35 @@ def scenario_large(args):
         print("handoff: start sample %d, %d periods after the epoch found, code rate %08x"
               % (result["start"], result["k"], result["code_rate"]))
     check_search_time(log["rec"][0], request, fields, pushes[0])
+
+
+def small_requests(s):
+    """Requests of 4,096 points after the large one on a larger build, each
+    waited for: one over the larger cache entry, the same from the cache, a
+    cache clear during the next code transform, and an abort in the search.
+    Input 1 gets a Gold code and input 2 the same with another start of
+    register B."""
+    gold_rate = 1023 / 2048
+    s.signal(1, gold_chips(), gold_rate, 0.0, 3.0, 2.0, start_chip=611.4, phase=-0.3)
+    other_b = GOLD_B_INIT ^ 0x0F0
+    other = acq_ref.Code(a_taps=GOLD_A, b_taps=GOLD_B, a_init=0x3FF, b_init=other_b, a_stages=10, b_stages=10)
+    s.signal(2, np.array(acq_ref.lfsr_epoch(other, 1023, 1023)), gold_rate, 0.0, 3.0, 2.0, start_chip=40.9,
+             phase=1.3)
+    small = gold_request(12, 1, CFG=1 | (1 << 4) | (12 << 8) | (1 << 16), RATE=1 << 31,
+                         PEAK=(2 << 12) | (0x3FFF << 16))
+    plan = Plan(s, first_seq=1, first_record=1, first_handoff=1)
+    reads = []
+    plan.add(small, "4,096 points over the larger entry, no lag outside the zone")
+    plan.add(small, "4,096 points from the cache", cached=1)
+    plan.add(gold_request(12, 1, CFG=2 | (1 << 4) | (12 << 8) | (1 << 16), RATE=1 << 31, B_INIT=other_b,
+                          PEAK=(2 << 12) | (20 << 16)),
+             "cache clear during the code transform", after_push=("WAIT 100", ctrl(4)))
+    expect_read(s, reads, CACHE, "ACQ_CACHE after a clear during the transform", 0)
+    plan.add(small, "abort in the search", aborted=True, after_push=("WAITSTAGE 2", "WAIT 300", ctrl(1)))
+    # The slots went to regions 0, 1 and 2 in turn, and the clear left the last one
+    expect_read(s, reads, CACHE, "ACQ_CACHE at the end", 0x04)
+    expect_read(s, reads, TRANSFORM_COUNT, "ACQ_TRANSFORM_COUNT at the end", 4)
+    return plan, reads
 
 
 def check_search_time(record, request, fields, push):
@@ -788,8 +842,250 @@ def check_search_time(record, request, fields, push):
     check(search <= bound, "search took %d cycles, more than the bound %d" % (search, bound))
 
 
+# Register tour and request plans of the corner cases -----------------------------------------
+
+def access_count(s):
+    return sum(1 for line in s.lines if line.startswith(("W ", "R ")))
+
+
+def register_tour(s, state, template_word):
+    """Every read-only register, a template read, an unmapped read, a write to
+    a read-only register and a refused push for each size of the push check,
+    with their answers from the specification. state holds the expected
+    sequence field of ACQ_STATUS and the counters; template_word is
+    (address, value) of a word the script wrote."""
+    start = access_count(s)
+    expect = []
+
+    def read(offset, label, value, err=0):
+        s.read(offset)
+        expect.append((label, False, offset, value, err))
+
+    def write(offset, value, label, err):
+        s.write(offset, value)
+        expect.append((label, True, offset, value & 0xFFFFFFFF, err))
+
+    read(STATUS, "ACQ_STATUS while idle", state["seq"] << 16)
+    read(NEXT_SEQ, "ACQ_NEXT_SEQ", state["next_seq"])
+    read(DONE_COUNT, "ACQ_DONE_COUNT", state["done"])
+    read(REFUSED_COUNT, "ACQ_REFUSED_COUNT", state["refused"])
+    read(TRANSFORM_COUNT, "ACQ_TRANSFORM_COUNT", state["transforms"])
+    read(CACHE, "ACQ_CACHE", state["cache"])
+    address, value = template_word
+    write(TPL_ADDR, address, "template address", 0)
+    read(TPL_DATA, "template word %d" % address, value)
+    read(TPL_ADDR, "template address after a data read", (address + 1) % 64)
+    read(0x90, "unmapped offset", 0, 1)
+    write(DONE_COUNT, 5, "write to a read-only counter", 1)
+    # Too many segments at 8,192 and 16,384 points, and none at 4,096
+    for cfg in ((13 << 8) | (32 << 16), (14 << 8) | (16 << 16), 12 << 8):
+        write(OFFSETS["CFG"], cfg | (1 << 4), "staging ACQ_CFG", 0)
+        read(OFFSETS["CFG"], "staging ACQ_CFG read back", cfg | (1 << 4))
+        write(PUSH, 0, "refused push", 1)
+    read(REFUSED_COUNT, "ACQ_REFUSED_COUNT after three refusals", state["refused"] + 3)
+    read(NEXT_SEQ, "ACQ_NEXT_SEQ after the refusals", state["next_seq"])
+    return start, expect
+
+
+def check_tour(log, tour):
+    start, expect = tour
+    got = log["access"][start:start + len(expect)]
+    if not check(len(got) == len(expect), "register tour: %d answers, expected %d" % (len(got), len(expect))):
+        return
+    for (label, write, offset, value, err), access in zip(expect, got):
+        check(access["write"] == write and access["addr"] == offset and access["err"] == err
+              and access["data"] == value,
+              "%s: %s %02x gave %08x err %d, expected %08x err %d"
+              % (label, "write" if write else "read", offset, access["data"], access["err"], value, err))
+
+
+class Plan:
+    """Requests of a script in order and what the record of each must show:
+    a search record against the model, or an aborted record with its stamp.
+    Every request is pushed to an idle engine and waited for."""
+
+    def __init__(self, s, first_seq=0, first_record=0, first_handoff=0):
+        self.s = s
+        self.first_seq = first_seq
+        self.first_record = first_record
+        self.first_handoff = first_handoff
+        self.items = []
+
+    def add(self, request, label, cached=0, handoff=None, template=None, aborted=False, flat_peak=False,
+            after_push=()):
+        """handoff is the host's result (0 to 2) when the load request is
+        raised; template the 16 words it must carry."""
+        self.items.append(dict(request=request, label=label, cached=cached, handoff=handoff,
+                               template=template, aborted=aborted, flat_peak=flat_peak))
+        if handoff is not None:
+            self.s.add("HO %d 4" % handoff)
+        self.s.push(request)
+        for line in after_push:
+            self.s.add(line)
+        self.s.add("WAITREC %d" % (self.first_record + len(self.items)))
+
+    def check(self, log):
+        accepted = [p for p in push_answers(log) if not p["err"]]
+        if not check(len(log["rec"]) == self.first_record + len(self.items),
+                     "%d records, expected %d" % (len(log["rec"]), self.first_record + len(self.items))):
+            return
+        handoffs = log["ho"]
+        next_handoff = self.first_handoff
+        for index, item in enumerate(self.items):
+            number = self.first_record + index
+            record = log["rec"][number]
+            push = accepted[number]
+            seq = self.first_seq + index
+            label = "%s (sequence %d)" % (item["label"], seq)
+            if item["aborted"]:
+                stamp = decode(record)["stamp"]
+                check(push["sample"] + 2 <= stamp <= push["sample"] + 3,
+                      "%s: stamp %d for a push at sample %d" % (label, stamp, push["sample"]))
+                expect_short_record(record, item["request"], seq, ABORTED, label, stamp)
+                continue
+            fields, result = check_search_record(self.s, log, record, item["request"], push, label,
+                                                 item["cached"], handoff_result=item["handoff"],
+                                                 flat_peak=item["flat_peak"])
+            check(fields["seq"] == seq, "%s: sequence %d" % (label, fields["seq"]))
+            if item["handoff"] is not None and result is not None:
+                if check(next_handoff < len(handoffs), "%s: no handoff load request" % label):
+                    ho = handoffs[next_handoff]
+                    expected = acq_ref.handoff_words(item["request"], item["template"], result)
+                    check(ho["ch"] == item["request"].ho_channel and ho["words"] == expected,
+                          "%s: handoff words %s, expected %s" % (label, ho["words"], expected))
+                    check(ho["cycle"] < record["cycle"], "%s: handoff after the record" % label)
+                next_handoff += 1
+        check(next_handoff == len(handoffs), "%d handoff load requests, expected %d"
+              % (len(handoffs) - self.first_handoff, next_handoff - self.first_handoff))
+
+
+def ctrl(value):
+    """Script line of an ACQ_CTRL write."""
+    return "W %02x %08x" % (CTRL, value)
+
+
+def expect_read(s, reads, offset, label, value):
+    reads.append((access_count(s), label, offset, value))
+    s.read(offset)
+
+
+def check_reads(log, reads):
+    for index, label, offset, value in reads:
+        if check(index < len(log["access"]), "%s: no answer" % label):
+            got = log["access"][index]
+            check(got["addr"] == offset and not got["write"] and got["err"] == 0 and got["data"] == value,
+                  "%s: read %02x gave %08x err %d, expected %08x" % (label, got["addr"], got["data"], got["err"],
+                                                                    value))
+
+
+def scenario_corners(args):
+    """Corner cases of one build of 4,096 points, one request at a time: the
+    register tour, a snapshot without rounding and with blanked samples, a
+    winning cell with no lag outside the zone, a handoff whose margin is
+    behind the epoch found, aborts in both steps of the template copy and in
+    the search, a cache clear during a code transform, register A shortened,
+    and a code rate of 2.0."""
+    log2n = 12
+    s = Scenario("corners", 12, args.seed, 100000)
+    template = [0xC0DE0000 + 7 * k for k in range(16)]
+    s.template(3, template)
+    tour = register_tour(s, dict(seq=0, next_seq=0, done=0, refused=0, transforms=0, cache=0),
+                         (16 * 3 + 5, template[5]))
+    reads = []
+
+    # Signals: input 1 the Gold code, input 2 the Gold code with another
+    # start of register B, input 3 register A shortened, input 0 a 14-stage
+    # code at two chips per point
+    gold_rate = 1023 / 2048
+    s.signal(1, gold_chips(), gold_rate, 0.0, 3.0, 2.0, start_chip=211.7, phase=0.4)
+    other_b = GOLD_B_INIT ^ 0x0F0
+    other = acq_ref.Code(a_taps=GOLD_A, b_taps=GOLD_B, a_init=0x3FF, b_init=other_b, a_stages=10, b_stages=10)
+    s.signal(2, np.array(acq_ref.lfsr_epoch(other, 1023, 1023)), gold_rate, 0.0, 3.0, 2.0, start_chip=77.2,
+             phase=2.0)
+    short_a = acq_ref.Code(a_taps=GOLD_A, b_taps=GOLD_B, a_init=0x3FF, b_init=GOLD_B_INIT, a_stages=10,
+                           b_stages=10, a_short=700)
+    s.signal(3, np.array(acq_ref.lfsr_epoch(short_a, 1023, 1023)), gold_rate, 0.0, 3.0, 2.0, start_chip=500.4,
+             phase=-1.0)
+    e5b = acq_ref.Code(a_taps=E5B_A, b_taps=E5B_B, a_init=0x3FFF, b_init=0x1234, a_stages=14, b_stages=14)
+    clamped_rate = 4 * 0x7FFFFFFF / 2 ** 32
+    s.signal(0, np.array(acq_ref.lfsr_epoch(e5b, 4096, 4096)), clamped_rate, 0.0, 3.0, 2.0, start_chip=101.3,
+             phase=0.2)
+
+    def gold(input_index, **extra):
+        words = dict(CFG=input_index | (1 << 4) | (log2n << 8) | (1 << 16), RATE=1 << 31,
+                     PEAK=(2 << 12) | (20 << 16))
+        words.update(extra)
+        return gold_request(log2n, 1, **words)
+
+    wide_zone = (2 << 12) | (0x3FFF << 16)
+    plan = Plan(s)
+    s.blank[3000:3300, 1] = 1
+    s.blank[3400:3600:3, 1] = 1
+    plan.add(gold(1, CFG=1 | (log2n << 8) | (1 << 16), PEAK=wide_zone),
+             "no rounding, blanked samples, no lag outside the zone")
+    handoff = gold(1, HO_CTRL=7 | (1 << 8) | (3 << 12), HO_MARGIN=0)
+    handoff.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(handoff, gold_rate).items()})
+    plan.add(handoff, "handoff with the margin behind the epoch", cached=1, handoff=0, template=template)
+    plan.add(handoff, "abort in the template read", aborted=True, after_push=("WAITHOSTATE 3", ctrl(1)))
+    plan.add(handoff, "abort in the template word", aborted=True, after_push=("WAITHOSTATE 4", ctrl(1)))
+    plan.add(gold(2, B_INIT=other_b), "cache clear during the code transform",
+             after_push=("WAIT 100", ctrl(4)))
+    expect_read(s, reads, CACHE, "ACQ_CACHE after a clear during the transform", 0)
+    plan.add(gold(1), "abort in the search", aborted=True, after_push=("WAITSTAGE 2", "WAIT 300", ctrl(1)))
+    plan.add(gold(3, CODE_GEN=GOLD_GEN | (700 << 16)), "register A shortened to 700 chips")
+    plan.add(Request(CFG=(1 << 4) | (log2n << 8) | (1 << 16), RATE=1 << 31, CODE_LEN=4096, A_TAPS=E5B_A,
+                     B_TAPS=E5B_B, A_INIT=0x3FFF, B_INIT=0x1234, CODE_GEN=14 | (14 << 8), CODE_RATE=1 << 31,
+                     CELLS=1 | (1 << 16), PEAK=(2 << 12) | (20 << 16)), "code rate of 2.0 chips per point")
+    expect_read(s, reads, TRANSFORM_COUNT, "ACQ_TRANSFORM_COUNT at the end", 5)
+    expect_read(s, reads, CACHE, "ACQ_CACHE at the end", 0x0001)
+    s.max_cycles = 3_000_000
+
+    log = run(s, args.work, args.seed, args.two_state)
+    check_tour(log, tour)
+    plan.check(log)
+    check_reads(log, reads)
+
+
+def scenario_two_chips(args):
+    """CODE_LEN of 1, which acts as 2: the Gold code's first two chips at 512
+    points a chip, against a signal of the same two chips. Its flat peak may
+    fall on any lag within 0.5 dB of the model's."""
+    log2n = 12
+    s = Scenario("two_chips", 12, args.seed, 20000)
+    two_chips = np.array(acq_ref.lfsr_epoch(acq_ref.Code(a_taps=GOLD_A, b_taps=GOLD_B, a_init=0x3FF,
+                                                         b_init=GOLD_B_INIT, a_stages=10, b_stages=10), 2, 2))
+    if two_chips[0] == two_chips[1]:
+        raise SystemExit("run_acq.py: the two-chip code needs two different chips")
+    s.signal(3, two_chips, 1 / 512, 0.0, 3.0, 2.0, start_chip=0.3, phase=0.9)
+    plan = Plan(s)
+    plan.add(gold_request(log2n, 1, CFG=3 | (1 << 4) | (log2n << 8) | (1 << 16), RATE=1 << 31, CODE_LEN=1,
+                          CODE_RATE=1 << 21, PEAK=(2 << 12) | (0x3FFF << 16)), "code length 1", flat_peak=True)
+    log = run(s, args.work, args.seed, args.two_state)
+    plan.check(log)
+
+
+def scenario_strong(args):
+    """Signals strong enough that the 4-bit points clip, over 4 and 8
+    segments by default, so that the peak needs a value shift of 1 and 2 in
+    the record."""
+    log2n = 12
+    s = Scenario("strong", 12, args.seed, 70000)
+    s.signal(2, gold_chips(), 1023 / 2048, 0.0, 31.0, 0.5, start_chip=17.25, phase=0.785)
+    plan = Plan(s)
+    for segments in args.segments:
+        plan.add(gold_request(log2n, segments, CFG=2 | (log2n << 8) | (segments << 16), RATE=1 << 31,
+                              PEAK=(2 << 12) | (20 << 16)), "%d segments of a strong signal" % segments,
+                 cached=int(segments != args.segments[0]))
+    s.max_cycles = 4_000_000
+    log = run(s, args.work, args.seed, args.two_state)
+    plan.check(log)
+    shifts = [decode(record)["shift"] for record in log["rec"]]
+    print("value shifts of the records: %s" % shifts)
+
+
 SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenario_regs,
-             "rotate": scenario_rotate, "large": scenario_large}
+             "rotate": scenario_rotate, "large": scenario_large, "corners": scenario_corners,
+             "strong": scenario_strong, "two_chips": scenario_two_chips}
 
 
 def main():
@@ -798,6 +1094,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--log2n", type=int, default=15)
     parser.add_argument("--two-state", type=int, default=None)
+    parser.add_argument("--segments", type=int, nargs="+", default=[4, 8])
     parser.add_argument("--work", default=None)
     args = parser.parse_args()
     build = os.environ.get("BUILD", "build")

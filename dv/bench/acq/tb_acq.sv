@@ -324,6 +324,15 @@ module tb_acq;
       end else if (command == "WAITSTAGE") begin
         count = $fscanf(script_fd, "%d", value_a);
         while (u_dut.ctl_stage != value_a[2:0]) @(posedge clk);
+      end else if (command == "WAITHOSTATE") begin
+        // Handoff sequence state, read after the edge, so that an abort can be aimed at one step
+        count = $fscanf(script_fd, "%d", value_a);
+        @(posedge clk);
+        #0.1;
+        while (u_dut.u_handoff.state != value_a[3:0]) begin
+          @(posedge clk);
+          #0.1;
+        end
       end else if (command == "WAITHO") begin
         count = $fscanf(script_fd, "%d", value_a);
         while (ho_count < value_a) @(posedge clk);
