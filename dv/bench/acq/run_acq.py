@@ -801,7 +801,8 @@ def scenario_large(args):
 def small_requests(s):
     """Requests of 4,096 points after the large one on a larger build, each
     waited for: one over the larger cache entry, the same from the cache, a
-    cache clear during the next code transform, and an abort in the search.
+    cache clear during the next code transform (two segments), and an abort
+    in the search.
     Input 1 gets a Gold code and input 2 the same with another start of
     register B."""
     gold_rate = 1023 / 2048
@@ -816,9 +817,9 @@ def small_requests(s):
     reads = []
     plan.add(small, "4,096 points over the larger entry, no lag outside the zone")
     plan.add(small, "4,096 points from the cache", cached=1)
-    plan.add(gold_request(12, 1, CFG=2 | (1 << 4) | (12 << 8) | (1 << 16), RATE=1 << 31, B_INIT=other_b,
+    plan.add(gold_request(12, 2, CFG=2 | (1 << 4) | (12 << 8) | (2 << 16), RATE=1 << 31, B_INIT=other_b,
                           PEAK=(2 << 12) | (20 << 16)),
-             "cache clear during the code transform", after_push=("WAIT 100", ctrl(4)))
+             "cache clear during the code transform, two segments", after_push=("WAIT 100", ctrl(4)))
     expect_read(s, reads, CACHE, "ACQ_CACHE after a clear during the transform", 0)
     plan.add(small, "abort in the search", aborted=True, after_push=("WAITSTAGE 2", "WAIT 300", ctrl(1)))
     # The slots went to regions 0, 1 and 2 in turn, and the clear left the last one
