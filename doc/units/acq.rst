@@ -350,38 +350,116 @@ start sample and handoff words bit for bit. The checker
      - A Gold code at N = 4,096, two segments, 2 x 7 cells, the winner an
        early cell (DR-10), the handoff started and its words, then the same
        request from the cache, the counters and the search time bound
-     - 20 s
+     - 16 s
    * - ``acq_unit_search_random_init``
      - The same from a random initial state of the unit
-     - 13 s
+     - 11 s
    * - ``acq_unit_cache``
      - On a two-region build: a memory code across the end of the code RAM
        found again in the cache, a code-RAM write between two requests for it
        forcing a new transform whose surface matches the new code (DR-12),
        eviction by the pointer and by an 8,192-point transform, a write while
-       a memory code is transformed, a clear, and ``ACQ_CACHE`` after each
-     - 23 s
+       a memory code is transformed, a Gold code over two segments and two
+       coarse cells with no lag outside the zone, a clear, and ``ACQ_CACHE``
+       after each
+     - 17 s
    * - ``acq_unit_regs``
      - Staging masks, each push refusal, read-only and unmapped addresses,
        the template window, a full FIFO, abort with flush, an abort in each
        stage and one after the handoff request, both invalid coarse ranges,
        target busy and refused outcomes, a failed ratio test, a reset in
        mid-search and the registers after it
-     - 18 s
+     - 20 s
    * - ``acq_unit_rotate``
      - A BOC(1,1) signal at coarse shifts near -N/2 and +N/2, so the cache
        is read across its wrap
      - 12 s
    * - ``acq_unit_16k``, ``acq_unit_32k``
      - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
-       those sizes, with the specification's E5b constants and the handoff
-     - 31 s each
+       those sizes, with the specification's E5b constants and the handoff.
+       Then the register tour (below) and requests of 4,096 points: one that
+       evicts the larger entry, the same from the cache, a cache clear during
+       a code transform, and an abort in the search
+     - 24 s, 26 s
+   * - ``acq_unit_corners``
+     - On a 4,096-point build: the register tour, a snapshot without
+       rounding and with blanked samples, a cell with no lag outside the zone
+       (second peak 0), a handoff whose margin lies behind the epoch found,
+       aborts in the two steps of the template copy and in the search, a
+       cache clear during a code transform, register A shortened to 700
+       chips, and a code rate of 2.0 chips per point, which acts as
+       ``0x7FFFFFFF``
+     - 14 s
+   * - ``acq_unit_strong``
+     - A signal that clips the 4-bit points, over 4 and 8 segments, so that
+       the records carry value shifts of 1 and 2
+     - 10 s
+   * - ``acq_unit_two_chips``
+     - ``CODE_LEN`` of 1, which acts as 2, against a signal of the same two
+       chips. It fails (below)
+     - 4 s
 
-Run times are from one run of the list, two at a time. ``acq_unit_search``
-also passed once under Verilator (630 s with its build, on a busy machine), so
-the bench can give line coverage, but coverage has not been measured and the
-Verilator run is not in the test list. The bench also checks that every output toward the block is
-low and known while the unit is in reset.
+The register tour reads every read-only register, a template word, an
+unmapped offset and a counter written, and makes a refused push at each
+size of the segment check, all against the values of the specification. The
+corner requests are aimed with the script's waits. An abort in the template
+copy, for example, waits for the handoff's state in the bench, because the
+host cannot see that step. Run times are from one run of ``make test
+FILTER='^(fft_|acq_)' JOBS=2``. The bench also checks that every output toward
+the block is low and known while the unit is in reset.
+
+``acq_unit_two_chips`` fails, and is listed in ``dv/known_issues.txt``. A code
+of two chips has a line spectrum, and its few strong bins times the signal's
+exceed the 12-bit inverse input, so the product clips them. The record's peak
+is 12.9 dB below the model's. It equals bit for bit the fixed-point
+arithmetic of this section, chained from the FFT bench's reference by a
+script that is not kept in the repository, so the design does what it
+describes. The product shift suits spread codes only, and the surface of the
+specification is not met for such a code.
+
+Line and branch coverage of the unit comes from the FFT and acquisition
+benches under Verilator, with ``make coverage
+COVERAGE_FILTER='^(fft_|acq_)(?!checker_probe)'``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Count
+     - Lines
+     - Branches
+   * - With the exclusions of ``dv/coverage/exclusions.txt``
+     - 99.8% (5,276 of 5,285)
+     - 98.9% (4,377 of 4,426)
+   * - Without the unit's exclusions
+     - 98.3% (5,351 of 5,446)
+     - 90.6% (5,577 of 6,158)
+
+The summary counts a point once for each parameter set of its module, so an
+FFT stage or delay line is counted once per stage, direction and
+``LOG2N_MAX``. A selection on a parameter (forward or inverse, growth or
+halving, odd or even stage) then has a side that its build can never take,
+and so has the bypass of a stage that every size from 4,096 points uses. We
+left those lines out with their reasons, together with the record's value
+shifts of 7 and 8, the product's guard against -32,768 and the default arms
+of two state cases, which no stimulus can reach in any build. Of the 1,732
+branch points left out, 1,200 are reached (mostly the side of a selection
+that the build does take) and 532 are not. These points are not reached:
+
+* saturation in 41 stage builds of the FFT. A growth stage saturates only
+  near full scale at its input, and a halving stage only on a sum of
+  2^16 - 1, that is +32,767 against -32,768,
+* value shifts 3 to 6 of the record, which need 16 to 63 segments of a
+  clipping signal, so snapshots of 34,816 to 131,072 samples,
+* the product shift of 16,384 points on the 32,768-point build,
+* sides that the build's size rules out: the surface scale above 8,192
+  points on the 4,096 and 8,192 builds, regions other than the first on the
+  one-region cache, the frame size clamp of the 4,096-point pipeline and the
+  product shifts of sizes above the build's.
+
+Verilator also counts what it evaluates before the first reset, from random
+register values, so a few sides that no stimulus reaches after reset show as
+reached in some builds.
 
 ``dv/formal/acq_snap_sums.sby`` proves by PDR, with the snapshot macros cut
 out, that the resampler adds a sample to its point sums only after a start
@@ -762,8 +840,9 @@ Every output frame is checked against NumPy (the floors above) and bit for
 bit against the fixed-point reference, and so are its index order, framing
 and the cycle of every output point. The two copies of the repeated frame
 must match. Further tests reset in the middle of a frame from a random
-initial state, change the size while idle and in the first cycle after the
-reset, run builds with ``LOG2N_MAX`` of 12, 13 and 14, run one size and
+initial state, change the size while idle (once to a size below the range,
+which is clamped) and in the first cycle after the reset, overload a frame of
+8,192 points, run builds with ``LOG2N_MAX`` of 12, 13 and 14, run one size and
 two of the reset cases in Verilator, and break the port rules to see the checker
 (``rtl/checkers/jnd_acq_fft_chk.sv``) fire. The checker watches the size
 rules, flush placement, output framing and the index sequence.
