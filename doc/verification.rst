@@ -119,7 +119,7 @@ The model uses the same files. All are plain text with one item a line.
    * - ``axi_times.txt``
      - ``awaddr awlen bresp aw_cycle last_beat_cycle b_cycle`` per burst in the same order, ``# reset`` at every reset (the first one included) and ``# reset drops ...`` when a reset cut bursts in flight
    * - ``irq_log.txt``, ``pps_log.txt``
-     - ``cycle value`` at every change
+     - ``cycle value`` in cycle 0 after each reset and at every change
    * - ``run_end.txt``
      - the front-end cycle at which the run ended, which the model takes as the end of the stimulus
 
@@ -128,11 +128,63 @@ host program goes on, so a reset can hit an access in flight. ``WAIT s``
 directly followed by ``RESET n`` always puts the new cycle 0 at front-end cycle
 ``8s + 3 + n``, which cases use to align a restart with the signal.
 
+Simulators
+----------
+
+Every test runs in the default simulator unless ``SIM=verilator`` is set, in
+which case the same benches run under Verilator through ``tools/sim.sh``
+(``tools/README.rst`` names the default simulator). ``make test`` runs
+three top-level cases under Verilator as well (``top_reg_smoke_verilator``,
+``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator``), beside the unit
+bench copies that end in ``_verilator``. Before the blanker and notch were
+merged, the three and ``engine_basic_verilator`` passed in 176 s of wall time
+with their builds, two at a time with one compile job each.
+
+The whole block's C++ takes too long to optimize at Verilator's default level,
+so ``run_case.sh`` asks for a large build. It splits the C++ into small
+functions and compiles it at ``-O0``, except for the code that runs every
+cycle, which gets ``-O1``. That adds about a minute and a half to the build and
+makes the runs about four times faster (``top_e5b_track`` ran in 10 s against
+42 s at ``-O0``). The default build then took 2.5 to 4.5 minutes on 3 cores
+while the machine carried a load of 25 to 45 from other jobs (56 s at ``-O0``
+under a load of 6). All cases of one build variant share one build in
+``$BUILD/sim_top``, named by a hash of its options and sources. Verilator skips
+the build when no source has changed, and runs that share a build wait for it
+under a lock. ``SIM_JOBS`` sets the compile jobs of one build (all cores by
+default).
+
+Verilator is two-state. It starts every flop, memory and testbench variable
+from random values drawn from the run's seed, so a case's ``two_state`` makes
+no difference there, and the checks for unknown values (``$isunknown``) can
+fail only in the default simulator, which is four-state. A ``$error`` stops a
+Verilator run at once, while the default simulator counts the errors and fails
+the run at its end.
+
+Two faults of the testbench showed up under Verilator only and were fixed in
+the bench. The first was the reset edge described above. The second was in
+the interrupt and PPS logs, which found the first value after a reset by
+comparing it with an X. A two-state simulator has no X, so the first PPS
+value was missing from the log and ``top_time_mark_pps`` failed. The first
+values are now logged by a flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tree
+     - Top-level cases under Verilator
+   * - Before the blanker, notch, codeless monitor and acquisition engine were merged
+     - All 42 runs passed but ``top_caps_units``, which failed as it did in the default simulator because those units were missing. At ``-O0``, two at a time under a load of 15 to 55, a case took 4 to 294 s besides the build. At ``-O1`` with coverage on, two at a time, a case took 2.6 to 120 s, and all 42 runs 1,697 s with the build.
+   * - With them, before the fix of the front-end checker
+     - Every case stopped in cycle 1,058, where the front-end checker's ``a_sample_on_tick`` failed, while the same runs passed in the default simulator. The property took ``$stable`` of nets that the checker assigned itself, and Verilator saw them change in the cycle after each tick. The property now names the port slices.
+   * - With them, after that fix
+     - In the run of ``make coverage`` below, with coverage on, 72 of the 73 top-level runs passed. ``top_dme_snr`` reached its limit of 900 s on a machine loaded by other jobs. The others took 10.7 to 818 s each besides the build.
+
 Tests
 -----
 
-The tests below run with ``dv/tb/run_case.sh`` on the shipped file lists,
-with the bound checkers. The run times are wall-clock times, so they are upper
+The tests below run in the default simulator with ``dv/tb/run_case.sh`` on
+the shipped file lists, with the bound checkers. The run times are wall-clock times, so they are upper
 figures. The rows down to ``top_codeless_absent_build`` come from one run of
 those cases, two tests at a time, on a machine that was busy with other jobs
 (load about 22 on 8 cores), in which the 39 runs took 606 seconds together.
@@ -553,6 +605,211 @@ simulation on seed 1 matched the model's records bit for bit.
      - at most 679 cycles (no late update, all applied on dump + 84)
      - ``top_dump_nco``
 
+Proofs
+------
+
+``make formal`` runs the SymbiYosys jobs of ``dv/formal`` side by side. A job
+passes only when SymbiYosys ends with PASS, and one still running after
+``FORMAL_TIMEOUT`` seconds (1,800 by default) is stopped and fails. Each job
+takes one unit at a small size, with the parts it does not need cut out and
+their outputs left free. The proof tools read immediate assertions only, so a
+harness keeps its bookkeeping (served flags, wait counts, expected ring
+offsets) in plain logic beside the unit. Every property is written again as
+concurrent assertions in a bound checker, at the size of the block, and those
+run in the default simulator in the test named in the table and in every
+top-level case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 12 30 16
+
+   * - Property
+     - Job
+     - Depth
+     - Concurrent assertions
+     - Test
+   * - The scheduler serves each dumping channel exactly once within the bound
+     - ``loop_scheduler``, 4 channels, bound 48 cycles
+     - unbounded
+     - ``jnd_loop_chk``: ``a_served_sva`` (bound 528 cycles at 64 channels), ``a_issue_once_sva``, ``a_issue_full``, ``a_issue_interval``
+     - ``loop_sched``
+   * - Context swaps lose or duplicate no sample
+     - ``engine_context``, one engine
+     - unbounded
+     - ``jnd_corr_engine_chk``: ``a_slot_each_sample``, ``a_once``, ``a_no_extra``
+     - ``engine_basic``
+   * - Shadow contexts apply only at dump boundaries
+     - ``engine_context``
+     - unbounded
+     - ``jnd_corr_engine_chk``: ``a_apply_at_dump``
+     - ``engine_commit_pending_dump``
+   * - The queues lose nothing under AXI backpressure
+     - ``dma_queues``, 4-word measurement and 2-record symbol FIFOs, two bursts outstanding
+     - 21 cycles
+     - ``jnd_dma_chk``: ``a_write_position``, ``a_commit_position``, ``a_ready_space``, ``a_drop_full``, ``a_take_in_order``, ``a_read_in_order``, ``a_burst_place``, ``a_write_index``, ``a_commit_once``, ``a_commit_read``
+     - ``host_dma_s1``, ``top_queue_backpressure``
+   * - The resampler adds to its point sums only after a start since reset (mutant M045)
+     - ``acq_snap_sums``
+     - unbounded
+     - ``jnd_acq_chk``: ``a_sums_after_start``
+     - ``acq_unit_search``
+
+The unbounded jobs use ABC's PDR and the queue job ABC's bounded model check.
+The proofs and their twins do not watch quite the same signals. The shadow
+proof ties an apply to the pilot dump record that the channel posted to its
+mailbox, while ``a_apply_at_dump`` ties it to the dump flag of the slot's
+stage 0. ``jnd_dma_chk`` compares against its own counts of words accepted,
+sent, read and committed, where the queue harness numbers the data words. The
+queue proof stops at 21 cycles, because a run to 24 cycles had spent over
+three minutes on cycle 22 alone. A cover run of its harness writes a record again after a cleared halt in cycle
+19 but commits it only in cycle 25, so that commit is checked by the DMA bench
+and ``jnd_dma_chk`` alone.
+
+``a_slot_each_sample``, ``a_issue_once_sva`` and ``a_sums_after_start`` were
+added as twins of the proofs. To see that they can fail, we ran each once
+against a fault on a copy of the RTL. With the engine's sample phase made to
+skip phase 6, ``engine_basic`` stopped at ``a_slot_each_sample``. With the
+resampler's add flag set in reset, ``acq_unit_search`` stopped at
+``a_sums_after_start``. For the scheduler, a fault that samples the mailboxes
+one cycle after an issue and no longer holds the last channel out stopped
+``loop_sched`` at the bench's own check for a read of an empty mailbox, and
+``top_64ch_epoch`` passed with it. So ``a_issue_once_sva`` was only seen to
+fire on a small harness that drives the checker alone with a second issue to a
+channel whose mailbox stayed full.
+
+The four jobs took 11 minutes of wall time in one run of ``make formal``,
+with the machine under a load of 65 to 77 from other jobs: ``engine_context``
+660 s, ``dma_queues`` 460 s, ``loop_scheduler`` 200 s and ``acq_snap_sums``
+10 s. In an earlier run of the same jobs one after the other, under a load of
+about 30, they needed 432, 89, 96 and 1 s of wall time and 257, 81, 45 and 1 s
+of processor time, so on an idle machine the target ends in about the time of
+``engine_context`` alone.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` measures line and branch coverage under Verilator over every
+top-level case and the unit benches picked by ``COVERAGE_FILTER`` in the
+``Makefile``. It goes through that list twice. The first pass only builds,
+with ``--coverage-line --coverage-user``, and each bench stops right after its
+build. Every distinct build is made once and shared by the runs that use it.
+The second pass runs the tests, so a test's wall-clock limit covers its run
+and not a build that can take several minutes. Each run writes its data into a
+folder of its own under ``$BUILD/coverage/data``. The target then merges the
+data with ``verilator_coverage``, writes annotated sources to
+``$BUILD/coverage/annotated`` and the missed points to
+``$BUILD/coverage/missed.txt``, and prints the summary of
+``dv/coverage/coverage_summary.py``. ``loop_jitter`` builds within its own run
+instead, because it feeds the simulation through named pipes and would wait
+forever on a simulation that stops after its build.
+
+The summary judges named checks, and the target fails when any of them fails:
+
+* every run, named after its test with ``_coverage`` added, which fails when
+  the test fails or when it passed without writing data,
+* ``coverage_line_total`` and ``coverage_branch_total``, which fail below 90%,
+* every cover point of the bound checkers (``cover property``), named
+  ``cover.MODULE.LABEL``, which fails when no run hit it,
+* every line of ``dv/coverage/exclusions.txt``, which fails when it matches no
+  point.
+
+A failing check that is named in ``dv/known_issues.txt`` is reported as XFAIL
+and counted neither as passed nor as failed, as ``make test`` does with tests.
+The target ends with the line of passed and failed counts that CI reads.
+
+A line point of Verilator is a block of statements, so every arm of an ``if``
+or a ``case`` is one point. Its branch points are the two sides of each
+conditional operator and the implied ``else`` of an ``if`` that has none. A
+continuous assignment has no line point, so a file of instances and
+assignments has no point at all, and the summary names such files. A point
+counts once, as hit when any run hit it, in any instance, parameter set or
+bench. Only the Verilog files under ``rtl/`` count, one unit per folder, with
+the front end's modules (timebase, conditioning, blanker, notch) counted
+apart. ``dv/coverage/exclusions.txt`` lists what is left out, with the reason.
+Today that is only the simulation models of the RAM macros. The units are
+judged by the totals, and the summary names every unit below 90% as well.
+
+Left out of the coverage runs are the copies of tests that already run under
+Verilator, ``fft_checker_probe``, which breaks the FFT's port rules on
+purpose, and ``front_cond_first_window``. Its 2^27 cycles took 124 s of
+simulation under Verilator without coverage, over the test's limit of 120 s.
+
+The figures below come from one run of ``make coverage JOBS=8`` on the tree
+with every unit. The run took 4,558 s of wall time while other jobs kept the
+machine at a load of 40 to 85 on its 8 cores. The build pass took 3,414 s and
+the test pass 1,123 s. The run used 213 minutes of processor time, so on 8
+cores of its own it needs at least 27 minutes. The engine, code generator, acquisition, FFT and loop
+benches name their case's files in defines, so they compile a bench of their
+own for every case, and the build pass made over 70 builds. The top-level
+cases share three. In the build pass ``loop_jitter`` hung as described
+above and was stopped by hand when the other builds were done. The summary was
+then run again on the same merged data with the counting of parameter sets
+above. The summary had counted every parameter set of a module apart until
+then, which gave 94.9% of lines and 91.3% of branches, with the host at 74.6%
+of lines, because a point that the default build hit still counted as missed
+in the one-engine build or in another queue shape.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Line
+     - Branch
+   * - acquisition (``acq``)
+     - 99.6% (2,384/2,393)
+     - 98.9% (522/528)
+   * - blanker
+     - 100.0% (36/36)
+     - 100.0% (82/82)
+   * - code generator (``code``)
+     - 100.0% (68/68)
+     - 99.4% (165/166)
+   * - codeless monitor
+     - 99.6% (222/223)
+     - 96.9% (281/290)
+   * - conditioning (``cond``)
+     - 98.6% (68/69)
+     - 100.0% (68/68)
+   * - engine
+     - 99.4% (163/164)
+     - 98.9% (259/262)
+   * - host and DMA (``host``)
+     - 98.5% (198/201)
+     - 98.7% (229/232)
+   * - wrappers (``lib``)
+     - 100.0% (7/7)
+     - 100.0% (16/16)
+   * - loop
+     - 92.3% (180/195)
+     - 98.0% (492/502)
+   * - measurement (``meas``)
+     - 100.0% (8/8)
+     - 100.0% (40/40)
+   * - notch
+     - 94.7% (36/38)
+     - 100.0% (52/52)
+   * - timebase
+     - 100.0% (11/11)
+     - 98.0% (96/98)
+   * - top
+     - 100.0% (10/10)
+     - 100.0% (8/8)
+   * - total
+     - 99.1% (3,391/3,423)
+     - 98.5% (2,310/2,344)
+
+Both totals pass, and no unit is below 90%. The loop is lowest in lines,
+because 14 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` and a
+few states of the sync engine were never reached. All 30 cover points of the
+checkers were hit. Of the 181 runs, 176 passed. The four FFT bench reset
+cases failed under Verilator only (the bench has since been changed to drive
+and sample at the falling edge, and they pass), and ``top_dme_snr`` reached
+its 900 s limit, which is listed in ``dv/known_issues.txt``. The longest runs were ``top_notch_track`` (818 s),
+``top_acq_dr15_32k`` (397 s) and ``top_codeless_jitter`` (395 s). The test
+plan's cover points in the tables above are checked by each case's own checks,
+not counted by this target.
+
 Design review coverage
 ----------------------
 
@@ -712,7 +969,10 @@ case, ``top_dme_snr``, took 368 s in the full run and reached its 900 s limit
 under a load of about 80, so on a busy machine it can fail by time alone. Not
 covered at the top level are accumulator saturation (covered on the engine
 bench), the loop debug data word, a symbol FIFO filled by memory stalls alone,
-DECERR responses, and epochs closer than 4,096 samples. The open points of the table above apply as well.
+DECERR responses, and epochs closer than 4,096 samples. The open points of the
+table above apply as well. Under Verilator with coverage on, ``top_dme_snr``
+ran past its time limit (see Line and branch coverage), so that run adds
+nothing to the coverage figures.
 
 Mutants
 -------
