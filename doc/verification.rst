@@ -192,7 +192,12 @@ The rows from ``top_codeless_smoke`` to ``top_acq_handoff`` come from the full
 run under "Run times of every test", eight tests at a time. The last nine
 rows come from one run of every top-level case (``make test FILTER='^top_'
 JOBS=2``) under a load of 60 to 85 from other jobs, and
-``top_template_unwritten`` from its own run.
+``top_template_unwritten`` from its own run. The six rows from
+``top_sym_fifo_full`` on come from one run of ``make test
+FILTER='^top_(reg|e5b|sym|dma|ho|stop|lock_loss|acq_queue_full|sec128)'
+JOBS=2`` under a load of 30 to 60 from other jobs. In an earlier run of the
+same list under a lighter load the five cases before ``top_sym_ring_full``
+took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
 
 .. list-table::
    :header-rows: 1
@@ -531,9 +536,33 @@ JOBS=2``) under a load of 60 to 85 from other jobs, and
      - 128-chip wrap during sync
      - 72 s
    * - ``top_template_unwritten``
-     - A read of a template word never written answers OKAY and moves the address on, and a word written then reads back. Fails (known issue): the host's checker stops on the unknown read data.
+     - A read of a template word never written answers OKAY with 0 and moves the address on, and a word written then reads back.
      - 
-     - 22 s
+     - 26 s
+   * - ``top_sym_fifo_full``
+     - Five channels warm-started in the locked stage while the symbol queue is stopped: the FIFO keeps 64 symbols and drops the rest, with ``DROP_COUNT``, ``QUEUE_FULL`` and ``irq[3]`` judged by the model, and once the queue is enabled again the 64 held symbols come first in the ring, followed by the new ones, every record against the model
+     - full symbol FIFO, queue stopped and enabled again
+     - 209 s
+   * - ``top_sym_ring_full``
+     - Three locked channels and a 256-byte symbol ring that holds 15 records: the queue waits with ``WRITE_IDX`` at 240 and no halt, the FIFO fills behind it and drops, with ``DROP_COUNT``, ``QUEUE_FULL`` and ``irq[3]`` judged by the model, and two ``READ_IDX`` writes let 15 records out each, none started before its room, every record against the model
+     - ring full with the FIFO full behind it
+     - 43 s
+   * - ``top_dma_error_symbols``
+     - An error response on the third symbol record halts the symbol queue with ``WRITE_IDX`` on that record's start, ``Q_STATUS``, ``AXI_ERROR`` and ``irq[3]``. Clearing the halt rewrites the record from its start, and a second clear without a halt changes nothing. Symbols against the model
+     - error response on queue 1, clear without a halt
+     - 38 s
+   * - ``top_dma_error_acq``
+     - The same on the acquisition queue: six records, the third answered with SLVERR, the rest waiting in the FIFO without a drop, all six in order after the clear, and the failed record written again after the error
+     - error response on queue 2
+     - 17 s
+   * - ``top_ho_host_access``
+     - Shadow writes, ``COMMIT`` commands and ``STATE`` reads to a channel from the handoff stage on, with reads of another channel between them: ``STATE`` bit 4 reads 1 over one run of reads, writes inside it answer SLVERR and writes outside OKAY, reads of the other channel answer OKAY, every refused command counted, and the shadow and the acquisition record against the model
+     - host access during a handoff load
+     - 39 s
+   * - ``top_stop_start_mailbox``
+     - 64 open-loop channels dump on one sample, and one of them is stopped and started on a new code while its dump still waits for the loop (the loop reads it after the ``START`` is answered): one stale update, the new generation, every dump and both record sets against the model
+     - stop and start with a dump in the mailbox
+     - 59 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -705,11 +734,13 @@ Verilator, ``fft_checker_probe``, which breaks the FFT's port rules on
 purpose, and ``front_cond_first_window``. Its 2^27 cycles took 124 s of
 simulation under Verilator without coverage, over the test's limit of 120 s.
 
-The figures below come from one run of ``make coverage JOBS=8`` on the
-current tree. The run took 3,102 s of wall time while other jobs kept the
-machine at a load of 30 to 50 on its 8 cores. The build pass took 2,078 s and
-the test pass 1,000 s. The run used 218 minutes of processor time, so on 8
-cores of its own it needs at least 27 minutes. The engine, code generator,
+The figures below come from one run of ``make coverage JOBS=8`` on the tree
+before the FFT bench fix, the new acquisition bench cases and the split of the
+front end into ``jnd_front`` were merged, so they do not cover those changes.
+The run took 3,102 s of wall time while other jobs kept the machine at a load
+of 30 to 50 on its 8 cores. The build pass took 2,078 s and the test pass
+1,000 s. The run used 218 minutes of processor time, so on 8 cores of its own
+it needs at least 27 minutes. The engine, code generator,
 acquisition, FFT and loop benches name their case's files in defines, so they
 compile a bench of their own for every case, and the build pass makes over 70
 builds. The top-level cases share three.
@@ -767,14 +798,13 @@ builds. The top-level cases share three.
 Both totals pass, and no unit is below 90%. The loop is lowest in lines,
 because 13 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` and a
 few states of the sync engine were never reached. All 30 cover points of the
-checkers were hit. Of the 206 runs, 201 passed. The four FFT bench reset cases
-failed under Verilator only, as in the README's known issues, and
-``top_dme_snr`` reached its 900 s limit. All five are listed in
-``dv/known_issues.txt``, so the target passed with 235 checks and five known
-failures. The longest runs that passed were ``top_notch_track`` (439 s),
-``top_acq_max_segments`` (345 s) and ``loop_jitter`` (255 s). The test plan's
-cover points in the tables above are checked by each case's own checks, not
-counted by this target.
+checkers were hit. Of the 206 runs, 201 passed. The four FFT bench reset
+cases failed under Verilator only (the bench has since been changed to drive
+and sample at the falling edge, and they pass), and ``top_dme_snr`` reached
+its 900 s limit, which is listed in ``dv/known_issues.txt``. The longest runs
+that passed were ``top_notch_track`` (439 s), ``top_acq_max_segments`` (345 s)
+and ``loop_jitter`` (255 s). The test plan's cover points in the tables above
+are checked by each case's own checks, not counted by this target.
 
 An earlier run, before the latest acquisition and top-level cases were
 merged, had its summary counting every parameter set of a module apart. That
@@ -803,7 +833,7 @@ Design review coverage
    * - DR-4
      - ``top_symbols_warm`` with warm starts in the locked stage and a data integration shorter than the pilot one
    * - DR-5
-     - ``top_channel_commands`` for the host side, and ``top_acq_dr5`` for handoffs to an armed and an active channel and one inside the lead. A host access to a channel while a handoff loads it is checked on the host bench (``host_regs_e8_s1`` and the other ``host_regs`` runs), not at the top level.
+     - ``top_channel_commands`` for the host side, and ``top_acq_dr5`` for handoffs to an armed and an active channel and one inside the lead. ``top_ho_host_access`` makes host shadow writes, commands and reads to a channel while a handoff loads it, and the host bench checks the same (``host_regs_e8_s1`` and the other ``host_regs`` runs).
    * - DR-6
      - ``top_strobe_phase_reset``
    * - DR-7
@@ -847,6 +877,8 @@ and the model follow the choice below.
   request. The model allows each one 200 cycles after the record before it, so a
   flushed record missing from memory at the end of a reset period is a fault
   only when the request in progress could have ended well before.
+* A queue that was never enabled collects records in its FIFO as a stopped
+  one does, so the model drops symbols past the 64th there too.
 
 Top-level coverage
 ------------------
@@ -876,11 +908,11 @@ the table cover the same point below the top level.
      - ``top_strobe_errors``, ``top_strobe_faults_track``, ``top_strobe_phase_reset``, ``top_blank_invariant``, distinct phases in every case
      - 
    * - Memory model with 200-cycle latency, random AW, W and B stalls and error responses
-     - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, ``top_axi_error``
-     - Error responses reach only the measurement queue. Symbol and acquisition queue halts are checked on the DMA bench.
+     - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, error responses on each queue in ``top_axi_error``, ``top_dma_error_symbols`` and ``top_dma_error_acq``
+     - The memory model answers SLVERR only, so DECERR is not tested.
    * - Every record in memory compared with the model
-     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records
-     - A record due within the last 9,000 cycles of a run may be missing without failing.
+     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records. The model drops the symbols that the FIFO cannot hold while the symbol queue is stopped or waits for ring space, and judges that queue's ``DROP_COUNT`` and the ``QUEUE_FULL`` event (``top_sym_fifo_full``, ``top_sym_ring_full``).
+     - A record due within the last 9,000 cycles of a run may be missing without failing. The model follows symbol drops only while the symbol queue is stopped or waits for ring space, not a FIFO that fills behind memory stalls alone, and it counts no monitor entries in that FIFO or ring.
    * - Default simulator and Verilator, assertions on, fixed seeds
      - Every case in the default simulator with the bound checkers. ``top_reg_smoke_verilator``, ``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator`` under Verilator.
      - Only three top-level cases run under Verilator in ``make test``. The others run under Verilator in ``make coverage``.
@@ -901,7 +933,7 @@ the table cover the same point below the top level.
      - ``rst_n`` is the block's only reset, so there is no reset of one domain alone to test.
    * - Random host programming on fixed seeds
      - ``top_random_host_s1`` to ``s3`` (global, time base, conditioning, code RAM address, loop debug address, profiles, shadows), ``top_random_commands_s1`` to ``s3`` (channel commands), ``top_random_units_s1`` to ``s3`` (0x0600 to 0x0BFF against a register file kept from the register map)
-     - ``top_random_units`` makes one acquisition push of bounded size per seed instead of random pushes, names only idle channels in ``MON_AID``, writes ``ACQ_CTRL`` only to empty the cache, and reads only template words it has written, because a read of an unwritten one fails the host's read-data checker (``top_template_unwritten``, a known issue).
+     - ``top_random_units`` makes one acquisition push of bounded size per seed instead of random pushes, names only idle channels in ``MON_AID``, writes ``ACQ_CTRL`` only to empty the cache, and reads only template words it has written.
    * - Cycle watchdog in every test, a time-out fails
      - ``tb_top.sv`` in every case
      - 
@@ -924,8 +956,8 @@ the table cover the same point below the top level.
      - ``top_doppler_wrap``, ``engine_doppler_wrap``
      - The sign changes come from restarts. A sign change by the loop itself is not placed on a wrap.
    * - Corner: a channel reprogrammed with a dump pending
-     - ``top_commit_locked`` (commit with the dump in the mailbox), ``top_collisions`` (restart pending at the dump, stop on the dump sample, stop with the update held), ``engine_commit_pending_dump``
-     - A stop followed by a new start while the old dump still waits in the mailbox is not tested. ``engine_stop_zero_rate`` stops a channel with a dump in its mailbox, without a new start.
+     - ``top_commit_locked`` (commit with the dump in the mailbox), ``top_collisions`` (restart pending at the dump, stop on the dump sample, stop with the update held), ``top_stop_start_mailbox`` (stop and a new start while the old dump waits behind 63 others), ``engine_commit_pending_dump``
+     - 
    * - Corner: a 128-chip secondary-code wrap during bit sync
      - ``top_sec128_sync``, ``loop_sync``
      - 
@@ -941,13 +973,11 @@ tests that it names are listed in ``dv/known_issues.txt``. The longest
 case, ``top_dme_snr``, took 368 s in the full run and reached its 900 s limit
 under a load of about 80, so on a busy machine it can fail by time alone. Not
 covered at the top level are accumulator saturation (covered on the engine
-bench), the loop debug data word, a full symbol FIFO, error responses on the
-symbol and acquisition queues (covered on the DMA bench), epochs closer than
-4,096 samples, and a host access to a channel during its handoff load
-(covered on the host bench). The open points of the table above apply as
-well. Under Verilator the four FFT bench reset cases fail and ``top_dme_snr``
-ran past its time limit with coverage on (see Line and branch coverage), so
-these runs add nothing to the coverage figures.
+bench), the loop debug data word, a symbol FIFO filled by memory stalls alone,
+DECERR responses, and epochs closer than 4,096 samples. The open points of the
+table above apply as well. Under Verilator with coverage on, ``top_dme_snr``
+ran past its time limit (see Line and branch coverage), so that run adds
+nothing to the coverage figures.
 
 Mutants
 -------
@@ -1339,7 +1369,9 @@ alone, two at a time on a busy machine. The six acquisition rows from
 of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
 81 top-level tests took 61 minutes of wall time. ``top_dme_snr`` reached its
 900 s limit in that run and so failed, and the other top-level cases took
-1.0 to 3.3 times their time below, 1.8 times at the median.
+1.0 to 3.3 times their time below, 1.8 times at the median. The last six
+rows come from the run named with them in the "Tests" table, in which the 17
+tests chosen passed.
 
 .. list-table::
    :header-rows: 1
@@ -2000,11 +2032,34 @@ of every top-level case with ``JOBS=2`` under a load of 60 to 85, in which the
      - pass
      - 71.6
    * - ``top_template_unwritten``
-     - fail (known issue)
-     - 22
+     - pass
+     - 25.8
+   * - ``top_sym_fifo_full``
+     - pass
+     - 208.6
+   * - ``top_sym_ring_full``
+     - pass
+     - 42.5
+   * - ``top_dma_error_symbols``
+     - pass
+     - 38.0
+   * - ``top_dma_error_acq``
+     - pass
+     - 16.8
+   * - ``top_ho_host_access``
+     - pass
+     - 38.7
+   * - ``top_stop_start_mailbox``
+     - pass
+     - 58.8
 
 The rows of ``top_acq_flush_waiting`` and ``top_acq_flush_twice`` come from a
 later run of ``make test FILTER='^top_acq' JOBS=2`` on a busy machine, in which
 all 19 acquisition cases passed in 10 minutes 18 seconds. The time of
 ``acq_unit_flush`` is the one given in ``doc/units/acq.rst``, from a run of the
-list two at a time, and the bench passed again when run alone.
+list two at a time, and the bench passed again when run alone. The time of
+``top_template_unwritten`` comes from a run of that case alone, with its build,
+after unwritten template words were given the value 0.
+The six rows from ``top_sym_fifo_full`` to ``top_stop_start_mailbox`` come
+from a run of the symbol, DMA and handoff cases with ``JOBS=2`` under a load
+of 30 to 60.
