@@ -563,6 +563,10 @@ took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
      - 64 open-loop channels dump on one sample, and one of them is stopped and started on a new code while its dump still waits for the loop (the loop reads it after the ``START`` is answered): one stale update, the new generation, every dump and both record sets against the model
      - stop and start with a dump in the mailbox
      - 59 s
+   * - ``top_e5b_doppler_rate``
+     - Two E5b-like satellites from the model's signal generator at 62 and 58 dB-Hz, whose Doppler ramps at +600 and -600 kHz/s over 2.5 ms, tracked from a programmed start by a 2 kHz third-order PLL. After 20 updates every record must show phase lock with the PLL lock indicator set, and no loss of lock is counted. Each carrier rate is judged against the ramp less the lag that a floating-point copy of the specification's carrier filter gives, then the rates' slope and the carrier phase against the signal, every bound five standard deviations of that filter's noise response. Records against the model
+     - Doppler rate, signal level as a C/N0
+     - 163 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -897,8 +901,8 @@ the table cover the same point below the top level.
      - Acquisition records in ``top_acq_*`` (surfaces against NumPy's FFT within 0.5 dB), blankers in ``top_blank_*`` and ``top_dme_snr``, notches in ``top_notch_*``, monitor records in ``top_codeless_*``. All four busy together in ``top_units_reset`` and ``top_units_random_init``.
      - Blankers and notches write no record, so they are compared through the dumps and their register reads.
    * - Signal generator: codes from the documents' polynomials, secondary codes, Doppler, signal level, four inputs with their own strobe phases
-     - ``dv/tb/tbcase.py`` builds E5b-register Gold codes, memory codes, secondary codes and data bits, BOC, tones and DME pulse pairs for every case. L5-style timing in ``top_symbols_l5`` and ``top_acq_dr15_32k``.
-     - The cases' generator has no Doppler rate, and sets the signal level as an amplitude against the noise rather than a C/N0. ``jndmodel/siggen.py`` has both but only the model's own tests use it.
+     - ``dv/tb/tbcase.py`` builds E5b-register Gold codes, memory codes, secondary codes and data bits, BOC, tones and DME pulse pairs for every case. L5-style timing in ``top_symbols_l5`` and ``top_acq_dr15_32k``. A Doppler ramp and a C/N0 in ``top_e5b_doppler_rate``.
+     - Only ``top_e5b_doppler_rate`` takes its signals from ``jndmodel/siggen.py``, with a Doppler rate and a C/N0. Its levels are 60 and 56 dB-Hz, because a 255-chip epoch integrates 24.9 µs, and a PLL at 45 dB-Hz needs integrations of a millisecond or more, more than a top-level run of 2.5 ms of signal can hold. Every other case sets its level as an amplitude against the noise, with a constant Doppler.
    * - Front end with four inputs, strobe phases, missing and double strobes
      - ``top_strobe_errors``, ``top_strobe_faults_track``, ``top_strobe_phase_reset``, ``top_blank_invariant``, distinct phases in every case
      - 
@@ -915,7 +919,7 @@ the table cover the same point below the top level.
      - ``top_smoke_random_init`` (registers), ``top_track_random_init``, ``top_acq_random_init``, and ``top_units_random_init`` with every unit at work
      - 
    * - E5b channels tracked from a programmed start to memory, measurements and symbols against the model
-     - ``top_e5b_track``, ``top_cond_track``, ``top_boc_taps``, ``top_memory_code``, ``top_symbols_warm``, ``top_symbols_e5b``, ``top_symbols_l5``
+     - ``top_e5b_track``, ``top_cond_track``, ``top_boc_taps``, ``top_memory_code``, ``top_symbols_warm``, ``top_symbols_e5b``, ``top_symbols_l5``, ``top_e5b_doppler_rate``
      - 
    * - 64 channels active
      - ``top_64ch_epoch``, ``top_64ch_stress``, ``top_mcode_128``, ``top_dump_nco``, ``top_dump_nco_before``, ``top_epoch_64_dump``
@@ -2047,6 +2051,9 @@ tests chosen passed.
    * - ``top_stop_start_mailbox``
      - pass
      - 58.8
+   * - ``top_e5b_doppler_rate``
+     - pass
+     - 163.1
 
 The rows of ``top_acq_flush_waiting`` and ``top_acq_flush_twice`` come from a
 later run of ``make test FILTER='^top_acq' JOBS=2`` on a busy machine, in which
@@ -2057,4 +2064,6 @@ list two at a time, and the bench passed again when run alone. The time of
 after unwritten template words were given the value 0.
 The six rows from ``top_sym_fifo_full`` to ``top_stop_start_mailbox`` come
 from a run of the symbol, DMA and handoff cases with ``JOBS=2`` under a load
-of 30 to 60.
+of 30 to 60. The time of ``top_e5b_doppler_rate`` comes from a run of
+that case alone under a load of about 50, beside a Verilator build, and the
+simulator used 49 s of processor time in it.

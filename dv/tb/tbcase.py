@@ -3,6 +3,7 @@
 import json
 import os
 import re
+import sys
 from pathlib import Path
 from types import SimpleNamespace
 
@@ -142,6 +143,19 @@ class Case:
         total = entry["signal"] + entry["noise"] + entry.get("interference", 0)
         entry["i"] = np.clip(np.round(total.real), -8, 7).astype(np.int64)
         entry["q"] = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
+
+    def add_generated(self, fe_input, signals, sigma=2.0):
+        """Replaces an input by the model generator's signals (jndmodel.siggen.Signal) in its own noise.
+
+        The generator's sample n is the processed sample, so a Signal's chip0 is its code phase on
+        processed sample FE_DELAY and its Doppler, Doppler rate and C/N0 count from processed sample 0.
+        """
+        sys.path.insert(0, str(REPO / "dv" / "model"))
+        from jndmodel import siggen
+        values = siggen.render(signals, self.fe_periods, noise_sigma=sigma, seed=self.seed * 16 + fe_input,
+                               start=self.defs.FE_DELAY)
+        entry = self.fe[fe_input]
+        entry["i"], entry["q"] = siggen.quantize(values)
 
     def add_interference(self, fe_input, values):
         """Adds complex interference (DME pulses, tones) to an input's signal and noise, and requantizes it."""
