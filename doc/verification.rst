@@ -2066,4 +2066,6 @@ The six rows from ``top_sym_fifo_full`` to ``top_stop_start_mailbox`` come
 from a run of the symbol, DMA and handoff cases with ``JOBS=2`` under a load
 of 30 to 60. The time of ``top_e5b_doppler_rate`` comes from a run of
 that case alone under a load of about 50, beside a Verilator build, and the
-simulator used 49 s of processor time in it.
+simulator used 49 s of processor time in it. Under Verilator, with its build
+already made, the same case passed in 178 s (158 s of processor time) under a
+load of 10 to 30.

@@ -150,7 +150,9 @@ class Case:
         The generator's sample n is the processed sample, so a Signal's chip0 is its code phase on
         processed sample FE_DELAY and its Doppler, Doppler rate and C/N0 count from processed sample 0.
         """
-        sys.path.insert(0, str(REPO / "dv" / "model"))
+        model = str(REPO / "dv" / "model")
+        if model not in sys.path:
+            sys.path.insert(0, model)
         from jndmodel import siggen
         values = siggen.render(signals, self.fe_periods, noise_sigma=sigma, seed=self.seed * 16 + fe_input,
                                start=self.defs.FE_DELAY)
