@@ -566,7 +566,7 @@ took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
    * - ``top_e5b_doppler_rate``
      - Two E5b-like satellites from the model's signal generator at 62 and 58 dB-Hz, whose Doppler ramps at +600 and -600 kHz/s over 2.5 ms, tracked from a programmed start by a 2 kHz third-order PLL. After 20 updates every record must show phase lock with the PLL lock indicator set, and no loss of lock is counted. Each carrier rate is judged against the ramp less the lag that a floating-point copy of the specification's carrier filter gives, then the rates' slope and the carrier phase against the signal, every bound five standard deviations of that filter's noise response. Records against the model
      - Doppler rate, signal level as a C/N0
-     - 163 s
+     - 35 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2053,7 +2053,7 @@ tests chosen passed.
      - 58.8
    * - ``top_e5b_doppler_rate``
      - pass
-     - 163.1
+     - 35.3
 
 The rows of ``top_acq_flush_waiting`` and ``top_acq_flush_twice`` come from a
 later run of ``make test FILTER='^top_acq' JOBS=2`` on a busy machine, in which
@@ -2064,8 +2064,9 @@ list two at a time, and the bench passed again when run alone. The time of
 after unwritten template words were given the value 0.
 The six rows from ``top_sym_fifo_full`` to ``top_stop_start_mailbox`` come
 from a run of the symbol, DMA and handoff cases with ``JOBS=2`` under a load
-of 30 to 60. The time of ``top_e5b_doppler_rate`` comes from a run of
-that case alone under a load of about 50, beside a Verilator build, and the
-simulator used 49 s of processor time in it. Under Verilator, with its build
+of 30 to 60. The time of ``top_e5b_doppler_rate`` comes from ``make test
+FILTER='^top_e5b_doppler_rate$' JOBS=2`` under a load of about 10. An earlier
+run of the case alone under a load of about 50, beside a Verilator build, took
+163 s. Under Verilator, with its build
 already made, the same case passed in 178 s (158 s of processor time) under a
 load of 10 to 30.
