@@ -738,16 +738,14 @@ Verilator, ``fft_checker_probe``, which breaks the FFT's port rules on
 purpose, and ``front_cond_first_window``. Its 2^27 cycles took 124 s of
 simulation under Verilator without coverage, over the test's limit of 120 s.
 
-The figures below come from one run of ``make coverage JOBS=8`` on the tree
-before the FFT bench fix, the new acquisition bench cases and the split of the
-front end into ``jnd_front`` were merged, so they do not cover those changes.
-The run took 3,102 s of wall time while other jobs kept the machine at a load
-of 30 to 50 on its 8 cores. The build pass took 2,078 s and the test pass
-1,000 s. The run used 218 minutes of processor time, so on 8 cores of its own
-it needs at least 27 minutes. The engine, code generator,
-acquisition, FFT and loop benches name their case's files in defines, so they
-compile a bench of their own for every case, and the build pass makes over 70
-builds. The top-level cases share three.
+The figures below come from the run of ``make coverage`` in one run of
+``.ci/run`` in a fresh clone with an empty ``HOME``, on the tree of this
+document but for the later case ``top_e5b_doppler_rate``. With ``JOBS`` equal to the 8 cores and nothing else
+running, the target took 2,222 s of wall time, 1,210 s of it in the build
+pass. The engine, code generator, acquisition, FFT and loop benches name
+their case's files in defines, so they compile a bench of their own for every
+case, and the build pass makes over 70 builds. The top-level cases share
+three.
 
 .. list-table::
    :header-rows: 1
@@ -757,8 +755,8 @@ builds. The top-level cases share three.
      - Line
      - Branch
    * - acquisition (``acq``)
-     - 99.7% (2,387/2,395)
-     - 99.6% (536/538)
+     - 99.9% (2,390/2,393)
+     - 100.0% (546/546)
    * - blanker
      - 100.0% (36/36)
      - 100.0% (82/82)
@@ -774,6 +772,9 @@ builds. The top-level cases share three.
    * - engine
      - 99.4% (163/164)
      - 98.9% (259/262)
+   * - front-end chain (``jnd_front``)
+     - 100.0% (7/7)
+     - 100.0% (4/4)
    * - host and DMA (``host``)
      - 98.5% (198/201)
      - 98.7% (229/232)
@@ -793,22 +794,20 @@ builds. The top-level cases share three.
      - 100.0% (11/11)
      - 98.0% (96/98)
    * - top
-     - 100.0% (10/10)
-     - 100.0% (8/8)
+     - 100.0% (3/3)
+     - 100.0% (4/4)
    * - total
-     - 99.2% (3,395/3,422)
-     - 98.7% (2,324/2,354)
+     - 99.4% (3,398/3,420)
+     - 98.8% (2,334/2,362)
 
 Both totals pass, and no unit is below 90%. The loop is lowest in lines,
 because 13 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` and a
-few states of the sync engine were never reached. All 30 cover points of the
-checkers were hit. Of the 206 runs, 201 passed. The four FFT bench reset
-cases failed under Verilator only (the bench has since been changed to drive
-and sample at the falling edge, and they pass), and ``top_dme_snr`` reached
-its 900 s limit, which is listed in ``dv/known_issues.txt``. The longest runs
-that passed were ``top_notch_track`` (439 s), ``top_acq_max_segments`` (345 s)
-and ``loop_jitter`` (255 s). The test plan's cover points in the tables above
-are checked by each case's own checks, not counted by this target.
+few states of the sync engine were never reached. All cover points of the
+checkers were hit, and the target passed 251 checks with none failed. Two
+runs failed as listed in ``dv/known_issues.txt``: ``acq_unit_two_chips``,
+which fails in the default simulator too, and ``top_dme_snr``, which reached
+its 900 s limit with coverage on. The test plan's cover points in the tables
+above are checked by each case's own checks, not counted by this target.
 
 An earlier run, before the latest acquisition and top-level cases were
 merged, had its summary counting every parameter set of a module apart. That
