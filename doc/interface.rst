@@ -1652,7 +1652,7 @@ Offsets are from 0x0600. Partial writes to the window are refused by the host
    * - 0x64
      - ``ACQ_CTRL``
      - WO
-     - [0] abort the request in progress, [1] flush the FIFO, [2] empty the code-FFT cache
+     - [0] abort the request being taken from the FIFO or in progress, [1] flush the FIFO, [2] empty the code-FFT cache
    * - 0x68
      - ``ACQ_TPL_ADDR``
      - RW
@@ -1660,7 +1660,7 @@ Offsets are from 0x0600. Partial writes to the window are refused by the host
    * - 0x6C
      - ``ACQ_TPL_DATA``
      - RW
-     - a write stores the value at ``ACQ_TPL_ADDR``, a read returns the word there, and both increment ``ACQ_TPL_ADDR`` modulo 64
+     - a write stores the value at ``ACQ_TPL_ADDR``, a read returns the word there, and both increment ``ACQ_TPL_ADDR`` modulo 64 (a write to a guarded template is refused, see below)
    * - 0x70
      - ``ACQ_STATUS``
      - RO
@@ -1692,6 +1692,19 @@ four handoff templates (64 words) are storage without reset. A template word
 that has not been written since reset reads as 0 through ``ACQ_TPL_DATA``, and
 a handoff copies it as 0.
 
+A template is guarded while a request that names it in ``ACQ_HO_CTRL`` [13:12]
+with ``HO_EN`` set waits in the FIFO, and while such a request is in progress
+until its record has been pushed. A write to ``ACQ_TPL_DATA`` whose word
+(``ACQ_TPL_ADDR`` [5:4] is the template) lies in a guarded template answers
+SLVERR and changes nothing: the word, its written state and ``ACQ_TPL_ADDR``
+keep their values. Reads of a guarded template and writes to the other
+templates go ahead as usual. A request therefore hands off with the template
+words that stood when it was pushed. The guard ends with the record of the
+request, whatever its status, and a flush ends it at once for the requests it
+removes. For example, with a request for template 2 and ``HO_EN`` set waiting
+behind a search, software can rewrite templates 0, 1 and 3 but must wait for
+that request's record before it rewrites template 2.
+
 Requests
 ^^^^^^^^
 
@@ -1715,27 +1728,62 @@ first or last coarse shift lies outside ``-N/2`` to ``N/2 - 1`` is invalid: it
 is not searched and gives a record with status invalid when it reaches the
 head of the FIFO.
 
-A request starts when it is at the head of the FIFO and no other request is
-in progress, that is, after the previous request's record has been pushed.
-Its snapshot starts two samples after the sample count of the cycle in which it
-starts. A request pushed to an idle engine with an empty FIFO therefore has
-its stamp ``T0`` in ``m + 1`` to ``m + 3``, where ``m`` is the sample count
-when the push's write response is given. The record gives ``T0`` exactly.
+The control takes the request at the head of the FIFO (the pop) when no other
+request is in progress and no flushed request waits for its record, that is,
+after the previous record has been pushed. It reads the request in the next
+cycle, checks its coarse range, and starts it six cycles after the pop. Its
+snapshot starts two samples after the sample count of the cycle in which it
+starts, and that sample is its stamp ``T0``. A request pushed to an idle engine
+with an empty FIFO therefore has its stamp ``T0`` in ``m + 1`` to ``m + 3``,
+where ``m`` is the sample count when the push's write response is given. The
+record gives ``T0`` exactly.
 
 Abort and reset
 ^^^^^^^^^^^^^^^
 
-Writing ``ACQ_CTRL`` with bit 0 set stops the request in progress, unless its
-handoff load request has already been raised, in which case the abort is
-ignored and the record gives the handoff's outcome. An aborted request writes a
-record with status aborted and its stamp, and all later fields 0, within
-``3N + 200`` cycles of the write (the FFT pipelines are drained first). Bit 1
-removes every request waiting in the FIFO at once, so ``ACQ_STATUS`` [2:0]
-reads 0 after the write and the FIFO takes four new pushes. Each removed
-request gets a record with status aborted and stamp 0, in FIFO order, after
-the record of the request in progress and before the record of any request
-pushed after the flush. Bit 2 empties the code-FFT cache. With no request in
-progress, bit 0 does nothing. The write always answers OKAY.
+Writing ``ACQ_CTRL`` with bit 0 set aborts the request that the control is
+taking from the FIFO as well as the request in progress. An aborted request
+writes one record with status aborted within ``3N + 200`` cycles of the write
+(the FFT pipelines are drained first). Bit 1 removes every request waiting in
+the FIFO at once, so ``ACQ_STATUS`` [2:0] reads 0 after the write and the FIFO
+takes four new pushes. Each removed request gets a record with status aborted
+and stamp 0, in FIFO order, after the record of the request in progress and
+before the record of any request pushed after the flush. Bit 2 empties the
+code-FFT cache. The write always answers OKAY.
+
+The engine sees the abort in the cycle in which it answers the write. Counted
+from the pop of a request (cycle 0), the abort acts as the table gives. An
+abort in the pop cycle or the next, while the control reads the request, is
+held and acts in cycle 2, so no abort is lost. The stamp is fixed when the
+request starts (cycle 6), so a request aborted before then has no stamp.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Abort seen
+     - Record of the request
+   * - no request taken or in progress (before cycle 0, or while the records
+       of flushed requests are written)
+     - none, the abort does nothing
+   * - cycle 0 or 1
+     - held until cycle 2, then as for cycle 2
+   * - cycle 2 to 5
+     - status aborted, stamp 0
+   * - cycle 6 until the outcome is decided
+     - status aborted, stamp ``T0``
+   * - after the outcome was decided
+     - none, the abort is ignored and the record gives the outcome
+
+The outcome is decided in cycle 4 for an invalid request, so an abort seen up
+to cycle 4 gives status aborted and one seen from cycle 5 on leaves the record
+invalid. For a valid request the ratio test decides the outcome when it fails
+or when ``HO_EN`` is clear, and the handoff load request decides it otherwise.
+An abort seen up to the cycle of the test's result, or before the load request
+is raised, aborts the request. One seen later is ignored, and the record gives
+the search's or the handoff's outcome. An aborted record carries the request's own fields
+of word 0 and, for an abort seen from cycle 6 on, its stamp. All later fields
+are 0 (Result record).
 
 A second flush while the records of an earlier one are still due removes the
 requests waiting at that time too, and their records follow the earlier
@@ -1744,14 +1792,16 @@ eight under Requests, so after a second flush during one request a push can
 be refused with fewer than four requests waiting. A request that starts just as
 the flush is written either runs as the request in progress or is removed with
 the others, and its record tells which. With bits 0 and 1 set together, the
-request in progress is aborted and its record comes first, followed by those
-of the removed requests.
+request in progress, or the one being taken, is aborted and its record comes
+first, followed by those of the removed requests. A flush never ends a held
+abort, which still acts on the request that was popped.
 
 ``rst_n`` empties the FIFO and the cache and ends the request in progress
-without a record, drops the records still due to flushed requests and a held
-handoff load request (the host is reset with it), and clears the staging
-registers, counters and sequence numbers. Every template word then reads as
-0, and is copied as 0, until the host writes it again.
+without a record, drops a held abort, the records still due to flushed
+requests and a held handoff load request (the host is reset with it), ends
+every template guard, and clears the staging registers, counters and sequence
+numbers. Every template word then reads as 0, and is copied as 0, until the
+host writes it again.
 
 Snapshot and resampler
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1871,8 +1921,8 @@ All arithmetic below is on integers, two's complement where signed, and
    more than one chip after the epoch keeps only the fraction.
 
 The handoff load request carries the channel and its shadow words: words 0 to
-15 from the template named in ``ACQ_HO_CTRL`` as they stand just before the
-request is raised, word 16 ``CARR_RATE[31:0]``, word 17 ``CARR_RATE[47:32]`` in
+15 from the template named in ``ACQ_HO_CTRL`` (which the template guard keeps
+as they stood at the push), word 16 ``CARR_RATE[31:0]``, word 17 ``CARR_RATE[47:32]`` in
 [15:0], word 18 ``CODE_RATE``, word 19 ``START_FRAC``, word 20 (``START_PHASE``)
 0, words 21 and 22 ``START_SAMPLE``, and word 23 (``WARM``) 0. The search keeps
 no carrier phase, so the channel starts at phase 0 and its PLL pulls in. The
@@ -1948,8 +1998,8 @@ Other bits are 0.
 peak, second peak, value shift and cache bit are given for statuses 0 to 3.
 An aborted or invalid record carries only the request's own fields of word 0
 (``HO_EN``, input, sequence number, handoff channel, ``LOG2N`` and
-``SEGMENTS``) and, for an abort after the request started, its stamp in
-word 1. All its other bits are 0.
+``SEGMENTS``) and, for an abort seen from the request's start on (Abort and
+reset), its stamp in word 1. All its other bits are 0.
 
 Blankers (0x0700 + 0x20·k)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2329,6 +2379,8 @@ Error cases
      - sticky flag in the dump, ``SATURATION``
    * - acquisition push with the request FIFO full or a field out of range
      - SLVERR, nothing queued, ``ACQ_REFUSED_COUNT`` + 1
+   * - handoff template write to a template named, with ``HO_EN`` set, by a request waiting in the FIFO or by the request in progress before its record
+     - SLVERR, nothing changes (``ACQ_TPL_ADDR`` included)
    * - acquisition request with a coarse shift outside the bins
      - record with status invalid
    * - acquisition record with the queue 2 FIFO full
@@ -2377,8 +2429,10 @@ Collisions
      - the transform uses the words as it reads them, and its cache entry is not kept
    * - host memory-code write and a search that found its transform in the cache
      - the search uses the transform it found, and the entry is removed
-   * - handoff template write and a handoff request
-     - order free per word. The words are copied one at a time just before the request is raised, and each is the word before the write (0 if it was not written since reset) or the one after it
+   * - handoff template write and a request that names the template with ``HO_EN`` set
+     - from the push of the request to its record the write answers SLVERR and changes nothing, so the handoff copies the words that stood at the push. A write to another template goes ahead and can meet the copy on the template storage, where the host goes first and the copy waits a cycle
+   * - acquisition abort and the pop of a request
+     - the abort is held and aborts the popped request in cycle 2 after the pop, with status aborted and stamp 0
    * - acquisition abort and a handoff request already raised
      - the abort is ignored, and the record gives the handoff's outcome
    * - loop symbol and monitor entry in one cycle

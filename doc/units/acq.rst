@@ -85,8 +85,8 @@ Sequence of a request
      - Work
    * - Start
      - Pop and read the entry, then check the coarse range (one 8 x 16
-       multiply). The snapshot is started and the cache looked up in the
-       same cycle, two cycles later.
+       multiply, in cycles 2 to 4 after the pop). The snapshot is started
+       and the cache looked up in the same cycle, cycle 6.
    * - Snapshot
      - ``STATUS`` stage 1. On a cache miss the replica frame goes through the
        forward FFT into the cache meanwhile, and the pipeline is drained by
@@ -272,6 +272,17 @@ handoff copy both see 0. A host write and a handoff read never share the
 port, since the host goes first, so the flag a read picks up always matches
 the RAM word it reads.
 
+Writes to a template that a request still needs are refused in the register
+block. Beside the FIFO RAM, every slot keeps the ``HO_EN`` bit and template
+number of its entry in flops, written with the entry. The request in progress
+keeps its own copy, taken at the pop and cleared when its record is pushed. A
+template is guarded when a slot between the read and write pointers or the
+copy names it with ``HO_EN`` set, and a push that waits a cycle behind a pop
+counts too. The copy is taken while the popped slot still counts in the FIFO,
+so the guard has no gap at the pop, and a flush frees the removed slots at
+once because it moves the read pointer. A refused write answers SLVERR and
+leaves the word, its written flag and ``ACQ_TPL_ADDR`` alone.
+
 Abort and reset
 ---------------
 
@@ -284,6 +295,14 @@ pointers, the flushed count, the cache tags' valid bits and the template
 words' written flags. The RAMs keep their contents. Nothing reads a RAM word
 that was not written after the reset, except the host and the handoff reading
 a template word, which get 0 through its written flag.
+
+The control can act on an abort from the check cycle on (cycle 2 after the
+pop). An abort that comes in the pop cycle or the read cycle sets a held flag
+instead, because the request's sequence number and fields are not in the
+read register yet, and the flag acts in the check cycle like a fresh abort.
+Only that action or reset clears it, so a flush in between leaves it alone.
+An abort in the check cycles leaves no stamp, because the snapshot has not
+been started, and from cycle 6 on the record carries the stamp.
 
 A flush empties the FIFO in one cycle. It moves the read pointer to the write
 pointer, sets the level to 0 and adds the requests it removed to a flushed
