@@ -35,10 +35,10 @@ Structure
      - 603
      - Top of the unit: request fields, instances and wiring
    * - ``jnd_acq_regs``
-     - 456
+     - 509
      - Register decode, staging registers, push checks, request FIFO, flushed requests, templates, counters
    * - ``jnd_acq_ctl``
-     - 373
+     - 389
      - Request sequencing, drains, abort and flush
    * - ``jnd_acq_snap``
      - 307
@@ -277,8 +277,7 @@ block. Beside the FIFO RAM, every slot keeps the ``HO_EN`` bit and template
 number of its entry in flops, written with the entry. The request in progress
 keeps its own copy, taken at the pop and cleared when its record is pushed. A
 template is guarded when a slot between the read and write pointers or the
-copy names it with ``HO_EN`` set, and a push that waits a cycle behind a pop
-counts too. The copy is taken while the popped slot still counts in the FIFO,
+copy names it with ``HO_EN`` set. The copy is taken while the popped slot still counts in the FIFO,
 so the guard has no gap at the pop, and a flush frees the removed slots at
 once because it moves the read pointer. A refused write answers SLVERR and
 leaves the word, its written flag and ``ACQ_TPL_ADDR`` alone.
@@ -440,11 +439,12 @@ start sample and handoff words bit for bit. The checker
    * - ``acq_unit_templates``
      - Template words never written read 0, and seven handoffs copy them as 0.
        In six of them the host rewrites the first word every six cycles,
-       started one cycle later each time, so one write meets the copy's read
-       of that word in the same cycle (seen by a bench monitor) and the copy
-       must give the new word. The last copies under a stream of writes and
-       reads over the whole template. Every copied word must be one that word
-       held. After a reset the written words read 0 until one is rewritten
+       started one cycle later each time, so one refused write meets the
+       copy's read of that word in the same cycle (seen by a bench monitor).
+       The last copies under a stream of writes and reads over the whole
+       template. Every answer follows the template guard, replayed over the
+       log, and every copy must give the words of its push. After a reset
+       the written words read 0 until one is rewritten
      - 13 s
    * - ``acq_unit_16k``, ``acq_unit_32k``
      - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
@@ -470,6 +470,21 @@ start sample and handoff words bit for bit. The checker
      - ``CODE_LEN`` of 1, which acts as 2, against a signal of the same two
        chips. It fails (below)
      - 4 s
+   * - ``acq_unit_abort_sweep``
+     - An abort swept over every cycle from the one before a pop to past the
+       first snapshot sample (-1 to 32), behind an invalid request whose pop
+       the script waits for, plus aborts at cycles 3 to 5 of the invalid
+       request. Each of the 112 requests gives one record, whose status and
+       stamp follow the abort table of the specification
+     - 24 s
+   * - ``acq_unit_template_guard``
+     - Writes to every template while a request runs with template 2, one
+       waits with template 3 and ``HO_EN``, and one waits with template 0
+       without it, then under the template copy, after the records, and
+       around a flush of a waiting request. Every answer, ``ACQ_TPL_ADDR``
+       and word follows the guard, and the handoff gives the words of its
+       push
+     - 26 s
 
 The register tour reads every read-only register, a template word, an
 unmapped offset and a counter written, and makes a refused push at each

@@ -3,7 +3,8 @@
 // The search streams every cell and segment through both FFTs, the pipelines
 // are drained once, the winning cell is searched again for the second peak,
 // and the handoff unit decides and hands off. An abort lets the feed finish
-// its frame with zeros and drains the pipelines before the record. Requests
+// its frame with zeros and drains the pipelines before the record, and one
+// that comes while a request is popped and read is held until the check. Requests
 // removed by a flush get their records whenever the control is idle, ahead
 // of the next pop.
 module jnd_acq_ctl (
@@ -145,9 +146,24 @@ module jnd_acq_ctl (
   wire drained = !feed_busy && !dif_busy && !prod_busy && !dit_busy && !accum_busy &&
       !ctl_feed_search && !ctl_feed_rerun;
 
-  wire abort_now = regs_abort && (state != ST_IDLE) && (state != ST_DECIDE) &&
+  // Abort. Before the read the request has no sequence number or fields in
+  // the read register, so an abort in the pop or read cycle waits for the
+  // check, which always follows.
+  reg  abort_held;
+  wire taking = ((state == ST_POP) && !ctl_rec_flushed) || (state == ST_READ);
+  wire abort_now = (regs_abort || abort_held) && (state != ST_IDLE) && (state != ST_DECIDE) &&
       (state != ST_ABORT) && (state != ST_RECORD) && (state != ST_FLUSH_READ) &&
       (state != ST_POP) && (state != ST_READ);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_held <= 1'b0;
+    end else if (regs_abort && taking) begin
+      abort_held <= 1'b1;
+    end else if (abort_now) begin
+      abort_held <= 1'b0;
+    end
+  end
   assign ctl_ho_abort = regs_abort && (state == ST_DECIDE);
   assign ctl_busy = (state != ST_IDLE) || ctl_rec_push;
 

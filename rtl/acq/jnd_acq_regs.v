@@ -5,7 +5,8 @@
 // request's record. A flush empties the FIFO at once and leaves the flushed
 // requests' record fields in a small RAM by sequence number, where the control
 // takes them one by one. The handoff templates sit in a small RAM that the host
-// reaches through an address and data pair.
+// reaches through an address and data pair, and a host write to a template that
+// a waiting or running request hands off with is refused.
 module jnd_acq_regs #(
     parameter integer LOG2N_MAX = 15
 ) (
@@ -72,6 +73,7 @@ module jnd_acq_regs #(
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
   localparam [1:0] WINDOW_SEL = 2'd0;
   localparam integer TPL_DEPTH = ACQ_TPL_COUNT * ACQ_TPL_WORDS;
+  localparam integer TPL_SEL_W = ACQ_TPL_ADDR_W - 4;
 
   // Named fields of each staging word
   function [31:0] word_mask;
@@ -296,10 +298,61 @@ module jnd_acq_regs #(
   assign {regs_flushed_seq, regs_flushed_ho_en, regs_flushed_channel, regs_flushed_input,
           regs_flushed_log2n, regs_flushed_segments} = short_rdata;
 
+  // Template guard: the handoff template of every FIFO slot, and of the
+  // request in progress from its pop to its record
+  reg  [ ACQ_FIFO_DEPTH-1:0] slot_ho_en;
+  reg  [      TPL_SEL_W-1:0] slot_template    [0:ACQ_FIFO_DEPTH-1];
+  reg                        running_ho_en;
+  reg  [      TPL_SEL_W-1:0] running_template;
+  reg  [  ACQ_TPL_COUNT-1:0] tpl_guarded;
+  reg  [                1:0] slot_offset;
+  integer                    slot_index;
+  integer                    guard_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ho_en       <= {ACQ_FIFO_DEPTH{1'b0}};
+      running_ho_en    <= 1'b0;
+      running_template <= {TPL_SEL_W{1'b0}};
+      for (slot_index = 0; slot_index < ACQ_FIFO_DEPTH; slot_index = slot_index + 1) begin
+        slot_template[slot_index] <= {TPL_SEL_W{1'b0}};
+      end
+    end else begin
+      if (fifo_write) begin
+        slot_ho_en[fifo_wr_ptr]    <= stage_ho_ctrl[AHO_EN];
+        slot_template[fifo_wr_ptr] <= stage_ho_ctrl[AHO_TEMPLATE_LSB+:TPL_SEL_W];
+      end
+      if (ctl_fifo_pop) begin
+        running_ho_en    <= slot_ho_en[fifo_rd_ptr];
+        running_template <= slot_template[fifo_rd_ptr];
+      end else if (rec_push) begin
+        running_ho_en <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (guard_index = 0; guard_index < ACQ_TPL_COUNT; guard_index = guard_index + 1) begin
+      tpl_guarded[guard_index] = running_ho_en && (running_template == guard_index[TPL_SEL_W-1:0]);
+    end
+    for (slot_index = 0; slot_index < ACQ_FIFO_DEPTH; slot_index = slot_index + 1) begin
+      slot_offset = slot_index[1:0] - fifo_rd_ptr;
+      if (({1'b0, slot_offset} < regs_fifo_level) && slot_ho_en[slot_index]) begin
+        for (guard_index = 0; guard_index < ACQ_TPL_COUNT; guard_index = guard_index + 1) begin
+          if (slot_template[slot_index] == guard_index[TPL_SEL_W-1:0]) begin
+            tpl_guarded[guard_index] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Template RAM, host first
   reg  [ACQ_TPL_ADDR_W-1:0] tpl_addr;
   wire                      tpl_host = rq_valid_s1 && rq_tpl_data;
-  wire                      tpl_write = tpl_host && rq_write_s1;
+  wire                      tpl_refused = tpl_host && rq_write_s1 &&
+      tpl_guarded[tpl_addr[ACQ_TPL_ADDR_W-1-:TPL_SEL_W]];
+  wire                      tpl_write = tpl_host && rq_write_s1 && !tpl_refused;
   wire                      tpl_read = tpl_host ? !rq_write_s1 : ho_tpl_rd_valid;
   wire [ACQ_TPL_ADDR_W-1:0] tpl_ram_addr = tpl_host ? tpl_addr : ho_tpl_rd_addr;
   wire [              31:0] tpl_ram_rdata;
@@ -309,7 +362,7 @@ module jnd_acq_regs #(
       .DEPTH(TPL_DEPTH)
   ) u_templates (
       .clk      (clk),
-      .ram_en   (tpl_host || ho_tpl_rd_valid),
+      .ram_en   (tpl_read || tpl_write),
       .ram_we   (tpl_write),
       .ram_addr (tpl_ram_addr),
       .ram_wdata(rq_wdata_s1),
@@ -345,7 +398,7 @@ module jnd_acq_regs #(
       tpl_addr <= {ACQ_TPL_ADDR_W{1'b0}};
     end else if (rq_valid_s1 && rq_tpl_addr && rq_write_s1) begin
       tpl_addr <= rq_wdata_s1[ACQ_TPL_ADDR_W-1:0];
-    end else if (tpl_host) begin
+    end else if (tpl_host && !tpl_refused) begin
       tpl_addr <= tpl_addr + 1'b1;
     end
   end
@@ -444,7 +497,7 @@ module jnd_acq_regs #(
         acq_rsp_err   <= !rq_push_ok;
       end else if (rq_valid_s1 && !(rq_push || (rq_tpl_data && !rq_write_s1))) begin
         acq_rsp_valid <= 1'b1;
-        if (!rq_mapped || (rq_write_s1 && rq_readable_ro)) begin
+        if (!rq_mapped || (rq_write_s1 && rq_readable_ro) || tpl_refused) begin
           acq_rsp_err <= 1'b1;
         end else if (!rq_write_s1) begin
           acq_rsp_rdata <= rq_rdata;

@@ -15,6 +15,15 @@ module jnd_acq_chk (
     input logic         fifo_write,
     input logic         ctl_fifo_pop,
     input logic         ctl_busy,
+    input logic [ 31:0] push_ho_ctrl,
+    // Abort
+    input logic         ctl_abort_held,
+    input logic         ctl_abort_now,
+    input logic         ctl_rec_push,
+    // Template writes
+    input logic         tpl_host_write,
+    input logic         tpl_write,
+    input logic [  5:0] tpl_addr,
     // Flushed requests
     input logic         regs_flush,
     input logic [  3:0] flushed_count,
@@ -151,6 +160,85 @@ module jnd_acq_chk (
   else
     $error("acq %m: record with sequence number %0d, expected %0d",
            acq_data[AREC_SEQ_LSB+:ACQ_SEQ_W], record_seq);
+
+  // A held abort acts in the next cycle at the latest and is never dropped
+  a_abort_held_acts :
+  assert property (ctl_abort_held && !ctl_abort_now |=> ctl_abort_held && ctl_abort_now)
+  else $error("acq %m: held abort dropped or still waiting");
+
+  // The request that an abort acts on gives an aborted record, its only one
+  logic abort_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_due <= 1'b0;
+    end else if (ctl_abort_now) begin
+      abort_due <= 1'b1;
+    end else if (acq_valid) begin
+      abort_due <= 1'b0;
+    end
+  end
+
+  a_abort_record :
+  assert property (acq_valid && abort_due |->
+                   acq_data[AREC_STATUS_LSB+:ACQ_STATUS_W] == ACQ_ABORTED)
+  else
+    $error("acq %m: aborted request recorded with status %0d",
+           acq_data[AREC_STATUS_LSB+:ACQ_STATUS_W]);
+
+  a_abort_once :
+  assert property (ctl_abort_now |-> !abort_due)
+  else $error("acq %m: a second abort acted before the record of the first");
+
+  // Template guard, kept apart from the register block: the handoff template
+  // of every waiting request and of the request in progress until its record
+  logic [2:0] guard_entry [ACQ_FIFO_DEPTH];
+  logic [1:0] guard_rd;
+  logic [1:0] guard_wr;
+  logic [2:0] guard_running;
+  logic [3:0] tpl_guarded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_rd      <= '0;
+      guard_wr      <= '0;
+      guard_running <= '0;
+    end else begin
+      if (fifo_write) begin
+        guard_entry[guard_wr] <= {push_ho_ctrl[AHO_EN], push_ho_ctrl[AHO_TEMPLATE_LSB+:2]};
+        guard_wr <= guard_wr + 2'd1;
+      end
+      if (regs_flush) begin
+        guard_rd <= guard_wr;
+      end else if (ctl_fifo_pop) begin
+        guard_rd <= guard_rd + 2'd1;
+      end
+      if (ctl_fifo_pop) begin
+        guard_running <= guard_entry[guard_rd];
+      end else if (ctl_rec_push) begin
+        guard_running <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    tpl_guarded = '0;
+    if (guard_running[2]) tpl_guarded[guard_running[1:0]] = 1'b1;
+    for (int slot = 0; slot < ACQ_FIFO_DEPTH; slot++) begin
+      if (slot < int'(regs_fifo_level) && guard_entry[2'(guard_rd+slot)][2]) begin
+        tpl_guarded[guard_entry[2'(guard_rd+slot)][1:0]] = 1'b1;
+      end
+    end
+  end
+
+  a_tpl_guard_refused :
+  assert property (tpl_host_write && tpl_guarded[tpl_addr[5:4]] |->
+                   !tpl_write ##1 acq_rsp_valid && acq_rsp_err && $stable(tpl_addr))
+  else $error("acq %m: write to guarded template %0d not refused cleanly", tpl_addr[5:4]);
+
+  a_tpl_free_written :
+  assert property (tpl_host_write && !tpl_guarded[tpl_addr[5:4]] |-> tpl_write)
+  else $error("acq %m: write to template %0d refused with no request naming it", tpl_addr[5:4]);
 
   // Unit bus: one answer per request, within the bus bound
   localparam int RSP_MAX = 16;

@@ -301,3 +301,119 @@ def value_shift(peak):
     while (peak >> shift) >= 1 << 32:
         shift += 1
     return shift
+
+
+# Abort timing, in cycles after the pop of the request (Abort and reset)
+ABORT_ACTS = 2
+REQUEST_START = 6
+INVALID_DECIDED = 4
+ABORTED, INVALID = 4, 5
+
+
+def abort_record(delay, invalid):
+    """Status of the record, and whether it carries the stamp, for a request
+    whose first abort is seen `delay` cycles after its pop (0 or more). A
+    valid request is taken to be still before its outcome."""
+    if invalid:
+        return (ABORTED if delay <= INVALID_DECIDED else INVALID), False
+    return ABORTED, max(delay, ABORT_ACTS) >= REQUEST_START
+
+
+def start_stamp(pop_sample, pop_phase):
+    """Stamp of a request popped in a cycle with this sample count and grid
+    phase (0 in the cycle of the tick): the count in the cycle in which the
+    request starts, plus two."""
+    return pop_sample + (1 if pop_phase + REQUEST_START >= 8 else 0) + 2
+
+
+class TemplateWindow:
+    """The template words and ACQ_TPL_ADDR as the host sees them, with the
+    guard: a write is refused while a request that names its template with
+    HO_EN set waits in the FIFO or is in progress before its record. Fed the
+    bench's events in order, it gives the answer every template access must
+    have and, in push order, the words that each request hands off with
+    (those at its push)."""
+
+    PUSH, CTRL, TPL_ADDR, TPL_DATA, HO_CTRL = 0x60, 0x64, 0x68, 0x6C, 0x38
+
+    def __init__(self):
+        self.pushed = []
+        self.reset()
+
+    def reset(self):
+        self.words = [0] * 64
+        self.address = 0
+        self.ho_ctrl = 0
+        self.next_seq = 0
+        self.waiting = []
+        self.running = {}
+
+    def guarded(self, template):
+        named = list(self.waiting) + list(self.running.values())
+        return any(ho_en and tpl == template for _, ho_en, tpl in named)
+
+    def pop(self):
+        if self.waiting:
+            entry = self.waiting.pop(0)
+            self.running[entry[0]] = entry
+
+    def record(self, seq):
+        self.running.pop(seq, None)
+
+    def access(self, write, offset, data, pushed=True):
+        """Expected (err, read data) of one access, or None for an access
+        that the template window does not judge."""
+        if write and offset == self.HO_CTRL:
+            self.ho_ctrl = data & 0x313F
+        elif write and offset == self.PUSH and pushed:
+            entry = (self.next_seq, (self.ho_ctrl >> 8) & 1, (self.ho_ctrl >> 12) & 3)
+            self.waiting.append(entry)
+            self.pushed.append(list(self.words))
+            self.next_seq = (self.next_seq + 1) & 0xFFFF
+        elif write and offset == self.CTRL and data & 2:
+            self.waiting = []
+        elif offset == self.TPL_ADDR:
+            if write:
+                self.address = data & 63
+                return 0, None
+            return 0, self.address
+        elif offset == self.TPL_DATA:
+            if write and self.guarded(self.address >> 4):
+                return 1, None
+            value = self.words[self.address]
+            if write:
+                self.words[self.address] = data
+            self.address = (self.address + 1) % 64
+            return 0, None if write else value
+        return None
+
+
+def template_replay(accesses, pops, records, resets):
+    """Runs TemplateWindow over a bench log. A write is judged in the cycle
+    before its answer, so a record pushed in that cycle or later still
+    guards it, while a pop is taken up to the answer's own cycle, ahead of a
+    flush answered in that cycle. Gives the expected answers by access index
+    and the window."""
+    window = TemplateWindow()
+    events = ([(p["cycle"], 0, "pop", None) for p in pops]
+              + [(r["cycle"], 1, "record", (r["words"][0] >> 16) & 0xFFFF) for r in records]
+              + [(c, 2, "reset", None) for c in resets])
+    events.sort()
+    expected = {}
+    for index, access in enumerate(accesses):
+        answer = access["cycle"]
+        while events:
+            cycle, _, kind, value = events[0]
+            if kind == "pop" and cycle > answer or kind != "pop" and cycle >= answer:
+                break
+            events.pop(0)
+            if kind == "pop":
+                window.pop()
+            elif kind == "record":
+                window.record(value)
+            else:
+                window.reset()
+        outcome = window.access(access["write"], access["addr"], access["data"], access["err"] == 0)
+        if outcome is not None:
+            expected[index] = outcome
+    return expected, window

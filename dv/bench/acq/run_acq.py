@@ -172,7 +172,7 @@ def run(scenario, work, seed, two_state=None):
 
 def parse(path):
     log = {"access": [], "rec": [], "ho": [], "release": [], "mcw": [], "reset": [], "flushpop": [],
-           "end": None}
+           "pop": [], "end": None}
     if not os.path.exists(path):
         check(False, "no log")
         return log
@@ -199,6 +199,8 @@ def parse(path):
                 log["mcw"].append(int(fields[1]))
             elif tag == "RESET":
                 log["reset"].append(int(fields[1]))
+            elif tag == "POP":
+                log["pop"].append({"cycle": int(fields[1]), "sample": int(fields[2]), "phase": int(fields[3])})
             elif tag == "FLUSHPOP":
                 log["flushpop"].append(int(fields[1]))
             elif tag == "END":
@@ -936,8 +938,8 @@ def scenario_templates(args):
     word, started one cycle later each time, so that one write meets the
     copy's read of the same word in the same cycle. A last handoff copies
     under a stream of template writes and reads over the whole template.
-    Every copied word must be a value that word held, and a word whose write
-    met its read must be the value written, since the host goes first."""
+    Writes before the record are refused, so every copy must give the words
+    of its push, the refused write that met the copy included."""
     log2n = 12
     s = Scenario("templates", 12, args.seed, 120000)
     s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
@@ -945,49 +947,31 @@ def scenario_templates(args):
     base = 16 * template
     request = gold_request(log2n, 1, RATE=1 << 31, HO_CTRL=9 | (1 << 8) | (template << 12), HO_MARGIN=30000)
     request.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(request, 1023 / 2048 * 2).items()})
-
-    # Host view of the template RAM: None for a word not written since reset
-    memory = [None] * 64
-    held = [set() for _ in range(64)]
-    pointer = [0]
-    reads = []           # (label, offset, expected data)
-    copies = []          # per handoff: the words that each template word may be copied as
+    copies = [0]
 
     def set_address(address):
         s.write(TPL_ADDR, address)
-        pointer[0] = address
 
     def write_word(value):
         s.write(TPL_DATA, value)
-        memory[pointer[0]] = value
-        held[pointer[0]].add(value)
-        pointer[0] = (pointer[0] + 1) % 64
 
-    def read_word(label):
+    def read_word():
         s.read(TPL_DATA)
-        reads.append(("%s, word %d" % (label, pointer[0]), TPL_DATA, memory[pointer[0]] or 0))
-        pointer[0] = (pointer[0] + 1) % 64
-
-    def read_address(label):
-        s.read(TPL_ADDR)
-        reads.append((label, TPL_ADDR, pointer[0]))
 
     def handoff_start():
-        for word in range(16):
-            held[base + word] = {memory[base + word] or 0}
         s.add("HO 0 4")
         s.push(request)
         s.add("WAITSTAGE 4")
 
     def handoff_end():
-        copies.append([set(held[base + word]) for word in range(16)])
-        s.add("WAITREC %d" % len(copies))
+        copies[0] += 1
+        s.add("WAITREC %d" % copies[0])
 
     # Never written since the first reset
     set_address(base)
     for _ in range(16):
-        read_word("unwritten")
-    read_address("template address after 16 reads")
+        read_word()
+    s.read(TPL_ADDR)
 
     # Half the template written
     set_address(base)
@@ -1011,37 +995,36 @@ def scenario_templates(args):
         set_address(base + index % 2)
         for pair in range(8):
             write_word(0xB0000000 | (index << 8) | (2 * pair + index % 2))
-            read_word("stream pass %d" % index)
+            read_word()
     handoff_end()
     set_address(base)
     for _ in range(16):
-        read_word("after the stream")
+        read_word()
 
     # Reset: every word reads 0 until it is written again
     s.add("RESET 6")
-    memory = [None] * 64
-    pointer[0] = 0
-    read_address("template address after reset")
+    s.read(TPL_ADDR)
     set_address(base)
     for _ in range(16):
-        read_word("after reset")
+        read_word()
     set_address(base + 5)
     write_word(0xC0DE0000 | template)
     set_address(base + 4)
     for _ in range(3):
-        read_word("one written after reset")
+        read_word()
     s.max_cycles = 4_000_000
 
     log = run(s, args.work, args.seed, args.two_state)
-    read_log = [a for a in log["access"] if not a["write"]]
-    if check(len(read_log) == len(reads), "%d reads logged, %d scripted" % (len(read_log), len(reads))):
-        for (label, offset, value), got in zip(reads, read_log):
-            check(got["addr"] == offset and got["data"] == value and got["err"] == 0,
-                  "%s: read %02x gave %08x err %d, expected %08x" % (label, offset, got["data"], got["err"], value))
-    check(all(a["err"] == 0 for a in log["access"]), "an access answered SLVERR")
+    expected, window, refused = check_template_window(log, "templates")
+    for index, access in enumerate(log["access"]):
+        if index not in expected:
+            check(access["err"] == 0, "access %d to %02x answered SLVERR" % (index, access["addr"]))
+    print("template writes refused under a request: %d" % refused)
+    check(refused > 0, "no template write was refused")
     pushes = push_answers(log)
-    count = len(copies)
-    if not check(len(log["rec"]) == count and len(log["ho"]) == count and len(pushes) == count,
+    count = copies[0]
+    if not check(len(log["rec"]) == count and len(log["ho"]) == count and len(pushes) == count
+                 and len(window.pushed) == count,
                  "%d records, %d handoffs, %d pushes, expected %d of each"
                  % (len(log["rec"]), len(log["ho"]), len(pushes), count)):
         return
@@ -1066,18 +1049,15 @@ def scenario_templates(args):
         if not check(result is not None, "%s: no handoff to check" % label):
             continue
         words = log["ho"][index]["words"]
-        computed = acq_ref.handoff_words(request, [0] * 16, result)[16:]
-        check(log["ho"][index]["ch"] == 9 and words[16:] == computed,
-              "%s: channel %d, computed words %s, expected %s" % (label, log["ho"][index]["ch"], words[16:], computed))
-        for word in range(16):
-            check(words[word] in copies[index][word], "%s: word %d copied as %08x, which the word never held"
-                  % (label, word, words[word]))
-            if index < sweep and word >= 8:
-                check(words[word] == 0, "%s: unwritten word %d copied as %08x" % (label, word, words[word]))
+        expected_words = acq_ref.handoff_words(request, window.pushed[index][base:base + 16], result)
+        check(log["ho"][index]["ch"] == 9 and words == expected_words,
+              "%s: channel %d, words %s, expected %s" % (label, log["ho"][index]["ch"], words, expected_words))
+        if index < sweep:
+            check(words[8:16] == [0] * 8, "%s: unwritten words copied as %s" % (label, words[8:16]))
         for copy, kind, host_word, copy_word, data in same_word:
             if copy == index + 1 and host_word - base in range(16):
-                check(words[host_word - base] == data, "%s: word %d met a write of %08x but was copied as %08x"
-                      % (label, host_word - base, data, words[host_word - base]))
+                check(words[host_word - base] != data, "%s: word %d took the refused write of %08x that met it"
+                      % (label, host_word - base, data))
 
 
 E5B_A = 0x2811
@@ -1425,10 +1405,249 @@ def scenario_strong(args):
     print("value shifts of the records: %s" % shifts)
 
 
+def scenario_abort_sweep(args):
+    """An abort swept over every cycle from the one before a pop to past the
+    first snapshot sample. A queued valid request is popped seven cycles
+    after an invalid one, so the abort can be aimed at the cycle of the
+    invalid one's pop. Each step queues the pair behind a request that is
+    aborted in its snapshot, and a request that the swept abort misses is
+    aborted later in its snapshot. Every record is judged by the abort table
+    of the specification against the pops in the log."""
+    log2n = 12
+    s = Scenario("abort_sweep", 12, args.seed, 40000)
+    s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    request = gold_request(log2n, 1, RATE=1 << 31)
+    invalid = Request(**dict(request.words, COARSE=(1 << (log2n - 1)) & 0xFFFF))
+    valid_coarse = request["COARSE"]
+
+    # A whole search first, which leaves the code in the cache, so the
+    # aborted requests after it drain at once
+    s.push(request)
+    s.add("WAITREC 1")
+    plan = [("search", request)]
+    waits = list(range(0, 37))
+    for wait in waits:
+        s.push(request)
+        s.write("COARSE", invalid["COARSE"])
+        s.write(PUSH, 0)
+        s.write("COARSE", valid_coarse)
+        s.write(PUSH, 0)
+        s.add(ctrl(1))
+        s.add("WAITPOP")
+        s.add("WAIT %d" % wait)
+        s.add(ctrl(1))
+        s.add("WAIT 400")
+        s.add(ctrl(1))
+        plan += [("ahead of wait %d" % wait, request), ("invalid, wait %d" % wait, invalid),
+                 ("swept, wait %d" % wait, request)]
+        s.add("WAITREC %d" % len(plan))
+
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    check(all(p["err"] == 0 for p in pushes), "a push was refused")
+    aborts = [a["cycle"] for a in log["access"] if a["write"] and a["addr"] == CTRL]
+    pops = log["pop"]
+    if not check(len(log["rec"]) == len(plan) and len(pops) == len(plan) and len(pushes) == len(plan),
+                 "%d records, %d pops and %d pushes for %d requests"
+                 % (len(log["rec"]), len(pops), len(pushes), len(plan))):
+        return
+    check(not log["ho"], "handoff load request without HO_EN")
+
+    fields, _ = check_search_record(s, log, log["rec"][0], request, pushes[0], "search", expect_cached=0)
+    check(fields["seq"] == 0, "search: sequence %d" % fields["seq"])
+
+    swept = {}
+    for index in range(1, len(plan)):
+        label, item = plan[index]
+        record = log["rec"][index]
+        pop = pops[index]
+        is_invalid = item is invalid
+        later = [cycle - pop["cycle"] for cycle in aborts if pop["cycle"] <= cycle <= record["cycle"]]
+        if is_invalid and not later:
+            expect_short_record(record, item, index, INVALID, label)
+            continue
+        if not check(later, "%s: no abort from its pop to its record" % label):
+            continue
+        delay = later[0]
+        status, stamped = acq_ref.abort_record(delay, is_invalid)
+        stamp = acq_ref.start_stamp(pop["sample"], pop["phase"]) if stamped else None
+        expect_short_record(record, item, index, status, "%s (abort %d cycles after the pop)" % (label, delay),
+                            stamp)
+        if label.startswith("swept"):
+            swept[delay] = label
+        if index % 3 == 1:
+            # Pushed to an idle engine: the stamp bound of the specification
+            push = pushes[index]
+            check(stamp is not None and push["sample"] + 1 <= stamp <= push["sample"] + 3,
+                  "%s: stamp %s for a push answered at sample %d" % (label, stamp, push["sample"]))
+        # The abort one cycle before the pop must leave the request alone
+        before = [cycle for cycle in aborts if cycle == pop["cycle"] - 1]
+        if before:
+            swept[-1] = label
+            check(delay > 1, "%s: an abort before the pop acted on it" % label)
+
+    # Every cycle from the one before the pop to the first snapshot sample,
+    # which is latched two cycles after the tick of the stamp's sample
+    first_samples = []
+    for index in range(3, len(plan), 3):
+        pop = pops[index]
+        stamp = acq_ref.start_stamp(pop["sample"], pop["phase"])
+        to_tick = (8 - pop["phase"]) % 8 + 8 * (stamp - pop["sample"] - (1 if pop["phase"] else 0))
+        first_samples.append(to_tick + 2)
+    reach = max(first_samples)
+    missing = [delay for delay in range(-1, reach + 1) if delay not in swept]
+    check(not missing, "the swept abort never landed %s cycles after a pop (first sample %d cycles after)"
+          % (missing, reach))
+    print("abort sweep: every delay from -1 to %d cycles after the pop, first snapshot sample at most %d after it"
+          % (max(d for d in range(-1, reach + 40) if all(e in swept for e in range(-1, d + 1))), reach))
+
+
+def check_template_window(log, label):
+    """Every template access against the guard of the specification, replayed
+    over the log's pushes, pops, flushes and records. Other accesses must
+    answer OKAY unless the caller judges them."""
+    expected, window = acq_ref.template_replay(log["access"], log["pop"], log["rec"], log["reset"])
+    refused = 0
+    for index, (err, value) in expected.items():
+        access = log["access"][index]
+        refused += err
+        check(access["err"] == err and (value is None or access["data"] == value),
+              "%s: access %d (%s %02x at cycle %d) gave %08x err %d, expected %s err %d"
+              % (label, index, "write" if access["write"] else "read", access["addr"], access["cycle"],
+                 access["data"], access["err"], "-" if value is None else "%08x" % value, err))
+    return expected, window, refused
+
+
+def scenario_template_guard(args):
+    """Writes to a template named with HO_EN by a queued request or by the
+    request in progress are refused and change nothing, while writes to the
+    other templates, and to a template named without HO_EN, go ahead. The
+    handoff copies the words of its push. After the record, and at once
+    after a flush for the requests it removed, the template takes writes
+    again."""
+    log2n = 12
+    s = Scenario("template_guard", 12, args.seed, 60000)
+    s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    ho_ctrl = {t: 9 | (1 << 8) | (t << 12) for t in range(4)}
+    request = gold_request(log2n, 1, RATE=1 << 31, HO_CTRL=ho_ctrl[2], HO_MARGIN=30000)
+    request.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(request, 1023 / 2048 * 2).items()})
+    out_of_bins = (1 << (log2n - 1)) & 0xFFFF
+
+    def tpl_write(address, value):
+        s.write(TPL_ADDR, address)
+        s.write(TPL_DATA, value)
+
+    def tpl_touch(tag):
+        """One write to every template, then a read of the next word."""
+        for template in range(4):
+            tpl_write(16 * template + 5, 0xE0000000 | (tag << 8) | template)
+            s.read(TPL_ADDR)
+            s.read(TPL_DATA)
+
+    for template in range(4):
+        s.template(template, [0x10000000 | (template << 8) | word for word in range(16)])
+
+    # A runs and hands off with template 2, B waits with template 3 and HO_EN,
+    # C waits with template 0 and no handoff, and both are invalid
+    s.add("HO 0 4")
+    s.push(request)
+    s.write("HO_CTRL", ho_ctrl[3])
+    s.write("COARSE", out_of_bins)
+    s.write(PUSH, 0)
+    s.write("HO_CTRL", 9 | (0 << 12))
+    s.write(PUSH, 0)
+    tpl_touch(1)
+    s.add("WAITSTAGE 2")
+    tpl_touch(2)
+
+    # Across the template copy, the named template and another one in turn
+    # A refused write leaves the address alone, so three in a row land on one
+    # word, and the copy of 16 words cannot slip between the host's accesses
+    s.add("WAITSTAGE 4")
+    for index in range(150):
+        s.write(TPL_ADDR, 32 + index % 16)
+        for repeat in range(3):
+            s.write(TPL_DATA, 0xD0000000 | (index << 8) | (repeat << 4) | 2)
+        tpl_write(16 + index % 16, 0xD0000000 | (index << 8) | 1)
+    s.add("WAITREC 3")
+    tpl_touch(3)
+
+    # D runs with template 1, E waits with template 2 until a flush removes
+    # it, then D is aborted
+    s.write("COARSE", request["COARSE"])
+    s.write("HO_CTRL", ho_ctrl[1])
+    s.write(PUSH, 0)
+    s.write("HO_CTRL", ho_ctrl[2])
+    s.write(PUSH, 0)
+    tpl_touch(4)
+    s.add(ctrl(2))
+    tpl_touch(5)
+    s.add(ctrl(1))
+    s.add("WAITREC 5")
+    tpl_touch(6)
+    s.write(TPL_ADDR, 0)
+    for _ in range(64):
+        s.read(TPL_DATA)
+
+    log = run(s, args.work, args.seed, args.two_state)
+    expected, window, refused = check_template_window(log, "template guard")
+    judged = set(expected)
+    for index, access in enumerate(log["access"]):
+        if index not in judged:
+            check(access["err"] == 0, "access %d to %02x answered SLVERR" % (index, access["addr"]))
+    pushes = push_answers(log)
+    if not check(len(log["rec"]) == 5 and len(pushes) == 5 and len(log["ho"]) == 1,
+                 "%d records, %d pushes, %d handoffs, expected 5, 5 and 1"
+                 % (len(log["rec"]), len(pushes), len(log["ho"]))):
+        return
+
+    # The writes of each touch, by template, as the specification's guard
+    # gives them for the requests of that moment (1 for SLVERR)
+    touches = {1: [0, 0, 1, 1], 2: [0, 0, 1, 1], 3: [0, 0, 0, 0], 4: [0, 1, 1, 0], 5: [0, 1, 0, 0],
+               6: [0, 0, 0, 0]}
+    seen = {}
+    for access in log["access"]:
+        if access["write"] and access["addr"] == TPL_DATA and access["data"] >> 28 == 0xE:
+            seen.setdefault((access["data"] >> 8) & 0xFF, [None] * 4)[access["data"] & 3] = access["err"]
+    for tag, answers in touches.items():
+        check(seen.get(tag) == answers, "touch %d: template writes answered %s, expected %s"
+              % (tag, seen.get(tag), answers))
+    print("template writes refused: %d" % refused)
+
+    # The copy met refused writes of its own template on the port
+    meets = []
+    with open(os.path.join(args.work, "sim.log")) as handle:
+        for line in handle:
+            if line.startswith("TEMPLATE MEET"):
+                fields = line.split()
+                meets.append((fields[3], int(fields[4])))
+    named = [m for m in meets if m[0] == "W" and m[1] // 16 == 2]
+    print("template port meets: %d, %d of them writes to the template being copied" % (len(meets), len(named)))
+    check(named, "no write to the template being copied met the copy")
+
+    fields, result = check_search_record(s, log, log["rec"][0], request, pushes[0], "request A",
+                                         expect_cached=0, handoff_result=0)
+    if check(result is not None, "request A: no handoff"):
+        template_words = window.pushed[0][32:48]
+        want = acq_ref.handoff_words(request, template_words, result)
+        check(log["ho"][0]["ch"] == 9 and log["ho"][0]["words"] == want,
+              "request A: handoff words %s, expected %s" % (log["ho"][0]["words"], want))
+    b_request = Request(**dict(request.words, HO_CTRL=ho_ctrl[3], COARSE=out_of_bins))
+    c_request = Request(**dict(request.words, HO_CTRL=9, COARSE=out_of_bins))
+    expect_short_record(log["rec"][1], b_request, 1, INVALID, "request B")
+    expect_short_record(log["rec"][2], c_request, 2, INVALID, "request C")
+    d_request = Request(**dict(request.words, HO_CTRL=ho_ctrl[1]))
+    d_fields = expect_short_record(log["rec"][3], d_request, 3, ABORTED, "request D", decode(log["rec"][3])["stamp"])
+    check(pushes[3]["sample"] + 1 <= d_fields["stamp"] <= pushes[3]["sample"] + 3,
+          "request D: stamp %d for a push at sample %d" % (d_fields["stamp"], pushes[3]["sample"]))
+    expect_short_record(log["rec"][4], request, 4, ABORTED, "request E (flushed)")
+
+
 SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenario_regs,
              "rotate": scenario_rotate, "large": scenario_large, "flush": scenario_flush,
              "templates": scenario_templates, "corners": scenario_corners, "strong": scenario_strong,
-             "two_chips": scenario_two_chips}
+             "two_chips": scenario_two_chips, "abort_sweep": scenario_abort_sweep,
+             "template_guard": scenario_template_guard}
 
 
 def main():

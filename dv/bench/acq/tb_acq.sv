@@ -199,6 +199,13 @@ module tb_acq;
     end
   end
 
+  // Pops of the request FIFO, with the sample count and phase of their cycle
+  always @(posedge clk) begin
+    if (rst_n && u_dut.ctl_fifo_pop) begin
+      $fdisplay(log_fd, "POP %0d %0d %0d", cycle, tb_sample_count, phase);
+    end
+  end
+
   // Flushes that meet a pop of the request FIFO
   always @(posedge clk) begin
     if (rst_n && u_dut.regs_flush && u_dut.ctl_fifo_pop) begin
@@ -337,6 +344,14 @@ module tb_acq;
         @(posedge clk);
         #0.1;
         while (u_dut.u_handoff.state != value_a[3:0]) begin
+          @(posedge clk);
+          #0.1;
+        end
+      end else if (command == "WAITPOP") begin
+        // Returns in the cycle of the next pop, read after the edge as above
+        @(posedge clk);
+        #0.1;
+        while (!u_dut.ctl_fifo_pop) begin
           @(posedge clk);
           #0.1;
         end
