@@ -476,7 +476,7 @@ start sample and handoff words bit for bit. The checker
        the script waits for, plus aborts at cycles 3 to 5 of the invalid
        request. Each of the 112 requests gives one record, whose status and
        stamp follow the abort table of the specification
-     - 24 s
+     - 14 s
    * - ``acq_unit_template_guard``
      - Writes to every template while a request runs with template 2, one
        waits with template 3 and ``HO_EN``, and one waits with template 0
@@ -484,7 +484,7 @@ start sample and handoff words bit for bit. The checker
        around a flush of a waiting request. Every answer, ``ACQ_TPL_ADDR``
        and word follows the guard, and the handoff gives the words of its
        push
-     - 26 s
+     - 16 s
 
 The register tour reads every read-only register, a template word, an
 unmapped offset and a counter written, and makes a refused push at each

@@ -4,9 +4,9 @@
 // are drained once, the winning cell is searched again for the second peak,
 // and the handoff unit decides and hands off. An abort lets the feed finish
 // its frame with zeros and drains the pipelines before the record, and one
-// that comes while a request is popped and read is held until the check. Requests
-// removed by a flush get their records whenever the control is idle, ahead
-// of the next pop.
+// that comes while a request is popped and read is held until the check.
+// Requests removed by a flush get their records whenever the control is idle,
+// ahead of the next pop.
 module jnd_acq_ctl (
     input wire clk,
     input wire rst_n,
@@ -164,6 +164,7 @@ module jnd_acq_ctl (
       abort_held <= 1'b0;
     end
   end
+
   assign ctl_ho_abort = regs_abort && (state == ST_DECIDE);
   assign ctl_busy = (state != ST_IDLE) || ctl_rec_push;
 
