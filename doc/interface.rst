@@ -1820,7 +1820,7 @@ one period of lags is
 ``y[tau] = sum over n = 0 .. N/2-1 of w[n + tau] * v[n] * exp(-j*2*pi*s_j*n/N)``
 
 for ``tau = 0 .. N/2-1``, which the engine computes as
-``N * ifft(fft(w) * conj(fft(v))[(k - s_j) mod N])``, the rotation of the
+``ifft(fft(w) * conj(fft(v))[(k - s_j) mod N])``, the rotation of the
 cached transform giving the coarse shift. The surface of a cell is
 ``V[tau] = (sum over segments of |y[tau]|^2) / 2^(2*LOG2N - 19)``, computed to
 within the rounding of the FFT pipelines (the SQNR floors are in

@@ -184,14 +184,14 @@ drain with flush steps only when nothing else comes.
      - Cache read at ``(k - s) mod N`` and its register, a copy of the
        operands for each real product, 8 x 8 byte products, cross terms, the
        four real products, their sums with the rounding half in two halves,
-       the shift, and the clip to 12 bits
+       a register, and the saturation to 20 bits
    * - Inverse FFT
      - N - 1 steps + 80
-     - 12-bit input, 16-bit output, ``N ifft(X) * 2^-(log2 N - 4)``
+     - 20-bit input, 29-bit output, ``N ifft(X) * 2^-(log2 N - 9)``
    * - Magnitude
      - 6
-     - Magnitudes of the rails, squares from 8-bit halves, their sum in two
-       halves, then the scale of the surface
+     - Magnitudes of the rails, limited to 16 bits with a flag, squares from
+       8-bit halves, their sum in two halves, then the scale of the surface
    * - Sums
      - 4
      - Read, add, write of the surface buffer, and the pair's peak
@@ -204,28 +204,35 @@ Scaling
 ~~~~~~~
 
 The replica enters the forward pipeline as plus or minus 256, so a bin of
-the code transform keeps about 6 bits at N = 32,768 and its largest value
-stays below 2^14. The product of the two 16-bit spectra is shifted right by
-``P`` = 7, 6, 4 and 3 bits at N = 4,096 to 32,768, rounded half up and clipped
-to the 12 bits of the inverse input. Noise-like products then sit at about
-1/32 of full scale up to 8,192 points and 1/16 above. We chose the shifts
-from the fixed-point reference of the pipelines: with 1/8 of full scale, as
-the FFT bench tests, a strong signal's coherent products (whose largest bins
-reach ten times the rms) were clipped often enough to lower the noise floor of
-the surface by 0.6 to 0.8 dB, while one more bit of shift at the larger sizes
-left too few levels of noise in the inverse output. A wider inverse pipeline
-(20 bits in, 24 out) avoided both, but its twiddle multipliers missed the
-clock by 345 ps.
+the code transform keeps about 6 bits at N = 32,768 and its magnitude stays
+below 2^13 at every size. A mixed point is below 170 in magnitude, so a bin
+of a snapshot frame stays below 64 x 170 = 10,880. The product of the two
+16-bit spectra is formed exactly, 33 bits per rail, with the cache word as
+stored (its imaginary part already negated, with -32,768 saturated to
+32,767). Each rail is then shifted right by 8 bits with round half up,
+``floor((p + 128) / 256)``, and saturated to the 20 bits of the inverse input
+(-2^19 to 2^19 - 1). The shift is 8 at every size. After it a product stays
+below 2^18.5 in magnitude, so nothing that the feed and the cache can give
+is clipped, and the saturation only guards that bound. Noise-like products
+of 4-bit snapshots sit at some 20 to 40 levels rms per rail at 4,096 points
+and 3 to 5 at 32,768, because each spectrum loses half a bit per doubling of
+N to the forward scaling.
 
-The inverse output is then ``y * 2^(24 - 2 log2 N - P)``, where ``y`` is the
-correlation of the specification, with a noise rms of about 14 levels at every
-size. The surface term ``|y|^2 / 2^(2 log2 N - 19)`` is the sum of the squared
-rails shifted left by 9 bits up to 8,192 points and by 7 above. A term is
-clipped to 32 bits and the sums are 40 bits, which 63 segments cannot
-overflow. Checked against NumPy through the fixed-point reference of the
-pipelines, peaks and second peaks of strong, medium and weak signals stay
-within 0.1 dB at all sizes, except that a signal at the noise level can take
-its peak on another lag.
+The inverse pipeline keeps every bit in its first 9 stages and halves in the
+rest, so its output is ``y * 2^(21 - 2 log2 N)``, where ``y`` is the
+correlation of the specification. Noise then sits at about 300 levels at
+4,096 points and 15 at 32,768, and the strongest peak there can be (every
+mixed point at 170) is ``170 * 2^(20 - log2 N)``, which is 43,520 at 4,096
+points. The surface term ``|y|^2 / 2^(2 log2 N - 19)`` is the sum of the
+squared rails shifted left by ``2 log2 N - 23`` bits, that is 1, 3, 5 and 7
+bits at N = 4,096 to 32,768, clipped to 2^32 - 1. A rail of magnitude 2^16 or
+more always gives a clipped term, so the magnitude stage limits each rail to
+16 bits and sets the term to 2^32 - 1 when either rail was limited. The sums
+are 40 bits, which 63 segments cannot overflow.
+
+As an example, a code of two chips has a line spectrum, and a strong signal
+of it gives bins of both spectra near their bounds. Their product is about
+2^26, which the shift brings to 2^18 and the inverse input takes whole.
 
 Surface buffer
 ~~~~~~~~~~~~~~
@@ -555,10 +562,10 @@ Both pipelines have the same ports.
      - 15
      - Largest frame, 12 to 15. It sets the stages and the RAMs.
    * - ``IN_W``
-     - 10 (forward), 12 (inverse)
+     - 10 (forward), 20 (inverse)
      - Input bits per rail.
    * - ``OUT_W``
-     - 16
+     - 16 (forward), 29 (inverse)
      - Output bits per rail, and the width of the whole datapath. The twiddle
        products are ``OUT_W`` by 16 bits. ``OUT_W - IN_W`` must lie between
        0 and 12.
@@ -643,13 +650,13 @@ Arithmetic
 ~~~~~~~~~~
 
 The input is sign-extended to ``OUT_W`` bits, and every stage keeps that
-width. The first ``OUT_W - IN_W`` stages (6 forward, 4 inverse at the
+width. The first ``OUT_W - IN_W`` stages (6 forward, 9 inverse at the
 defaults) keep every bit and saturate their sums. Each later stage halves its
 sums and differences with round half to even and saturates the one sum,
 2^OUT_W - 1, that rounds past the largest value. So the outputs are
 
 * forward: ``numpy.fft.fft(x) * 2^-SF``, with SF = log2 N - (``OUT_W`` - ``IN_W``), 6 to 9 at the defaults,
-* inverse: ``N * numpy.fft.ifft(X) * 2^-SI``, with SI = log2 N - (``OUT_W`` - ``IN_W``), 8 to 11 at the defaults,
+* inverse: ``N * numpy.fft.ifft(X) * 2^-SI``, with SI = log2 N - (``OUT_W`` - ``IN_W``), 3 to 6 at the defaults,
 
 up to rounding. Saturation needs an input whose complex magnitude comes close
 to 2^(IN_W-1), because no stage more than doubles a magnitude and a twiddle
@@ -683,7 +690,7 @@ inputs are drawn as follows:
 * correlation: the spectrum of a code delayed in noise times the conjugate
   code spectrum, rms 1/8 of full scale per rail,
 * impulse: a linear-phase spectrum of amplitude 2,000, whose transform is one
-  impulse, the largest inverse output.
+  impulse.
 
 .. list-table::
    :header-rows: 1
@@ -744,59 +751,77 @@ register that is loaded one push ahead from the tap of the current L. A
 larger line sits in ``jnd_ram_sp`` with two points per word. Even pushes write
 the last two points, and odd pushes read the word needed three pushes later,
 so one port does both and the read data passes two registers before use.
-This needs L >= 8, which every RAM line meets with L >= 32.
+This needs L >= 8, which every RAM line meets with L >= 32. A point is 32 bits
+in the forward pipeline and 58 bits in the inverse one, so the forward lines
+up to 128 points and the inverse ones up to 64 points are shift registers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 18 28 14
+   :widths: 14 14 18 18 22 14
 
    * - Stage (forward / inverse)
      - Largest delay
-     - Words
+     - Forward words
+     - Inverse words
      - Macro
-     - Macros
+     - Macros (forward / inverse)
    * - 0 / 14
      - 16,384
      - 8,192 x 64
+     - 8,192 x 116
      - ``fakeram7_2048x39``
-     - 8
+     - 8 / 12
    * - 1 / 13
      - 8,192
      - 4,096 x 64
+     - 4,096 x 116
      - ``fakeram7_2048x39``
-     - 4
+     - 4 / 6
    * - 2 / 12
      - 4,096
      - 2,048 x 64
+     - 2,048 x 116
      - ``fakeram7_2048x39``
-     - 2
+     - 2 / 3
    * - 3 / 11
      - 2,048
      - 1,024 x 64
+     - 1,024 x 116
      - ``fakeram_256x64``
-     - 4
+     - 4 / 8
    * - 4 / 10
      - 1,024
      - 512 x 64
+     - 512 x 116
      - ``fakeram_256x64``
-     - 2
+     - 2 / 4
    * - 5 / 9
      - 512
      - 256 x 64
+     - 256 x 116
      - ``fakeram_256x64``
-     - 1
+     - 1 / 2
    * - 6 / 8
      - 256
      - 128 x 64
+     - 128 x 116
      - ``fakeram7_128x64``
-     - 1
-   * - 7 to 14 / 7 to 0
-     - 128 to 1
+     - 1 / 2
+   * - 7 / 7
+     - 128
+     - flops
+     - 64 x 116
+     - ``fakeram7_64x256``
+     - 0 / 1
+   * - 8 to 14 / 6 to 0
+     - 64 to 1
+     - flops
      - flops
      -
      - 0
 
-That is 22 macros in each pipeline at ``LOG2N_MAX`` = 15.
+That is 22 macros in the forward pipeline and 38 in the inverse one at
+``LOG2N_MAX`` = 15.
 
 Twiddle ROM and the multiplier
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -809,7 +834,17 @@ and unfolds the result by octant. A multiplier whose angles are coarser than
 2^15 per turn ties the unused low address bits to zero, so synthesis keeps
 only the entries it can reach.
 
-The multiplier takes nine cycles.
+The multiplier takes nine cycles. It forms each output rail as one sum of
+two products, with the sign of the sine folded into the coefficient, so the
+real part is ``re * cos + im * (-sin)`` and the imaginary part
+``re * sin + im * cos`` (the forward pipeline uses the negated sine
+throughout). A coefficient is cut into eight 2-bit digits, of which the top
+one is signed (-2 to 1), and each digit picks 0, 1, 2 or 3 times the data,
+or the complement of 1 or 2 times it for a negative top digit. The sixteen
+rows of an output rail, a correction row that adds 2^14 for each complemented
+row and the rounding half 2^14, go through carry-save adders to a sum and a
+carry, and a carry-propagate add of those two in three parts gives the
+rounded product.
 
 .. list-table::
    :header-rows: 1
@@ -824,18 +859,19 @@ The multiplier takes nine cycles.
    * - 3
      - ROM read.
    * - 4
-     - Cosine and sine with their signs, and 3 times the data.
+     - Cosine and sine with their signs, the two coefficients of each output
+       rail, its digits decoded, and 3 times the data, with a copy of the
+       data for each product.
    * - 5
-     - Sixteen data-by-nibble products, each the sum of two multiples of the
-       data picked by two coefficient bits.
+     - The 17 rows of each output rail and their carry-save sum.
    * - 6
-     - Byte products.
+     - Low part of the carry-propagate add, kept only for its carry.
    * - 7
-     - Byte sums of the real and imaginary parts.
+     - Middle part.
    * - 8
-     - Whole sums.
+     - High part.
    * - 9
-     - Rounding, saturation, or the exact point.
+     - Saturation, or the exact point.
 
 A butterfly stage takes one cycle. Its block half, turn and frame-start test
 for the next point are registered a point ahead, its delay line output is a
