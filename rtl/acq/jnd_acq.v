@@ -404,13 +404,14 @@ module jnd_acq #(
   wire                 prod_cache_rd_valid;
   wire [LOG2N_MAX-1:0] prod_cache_rd_addr;
   wire [         31:0] cache_rd_data;
-  wire [         11:0] prod_fft_re;
-  wire [         11:0] prod_fft_im;
+  wire [ACQ_INV_IN_W-1:0] prod_fft_re;
+  wire [ACQ_INV_IN_W-1:0] prod_fft_im;
   wire                 prod_desc_valid;
   wire [         63:0] prod_desc;
 
   jnd_acq_prod #(
-      .LOG2N_MAX(LOG2N_MAX)
+      .LOG2N_MAX(LOG2N_MAX),
+      .INV_IN_W (ACQ_INV_IN_W)
   ) u_prod (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -470,8 +471,8 @@ module jnd_acq #(
 
   // Inverse FFT
   wire                 dit_out_valid;
-  wire [         15:0] dit_out_re;
-  wire [         15:0] dit_out_im;
+  wire [ACQ_INV_OUT_W-1:0] dit_out_re;
+  wire [ACQ_INV_OUT_W-1:0] dit_out_im;
   wire [LOG2N_MAX-1:0] dit_out_index;
   wire                 dit_out_first;
 
@@ -498,7 +499,8 @@ module jnd_acq #(
 
   // Noncoherent sums and peaks
   jnd_acq_accum #(
-      .LOG2N_MAX(LOG2N_MAX)
+      .LOG2N_MAX(LOG2N_MAX),
+      .INV_OUT_W(ACQ_INV_OUT_W)
   ) u_accum (
       .clk            (clk),
       .rst_n          (rst_n),

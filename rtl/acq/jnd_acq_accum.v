@@ -6,7 +6,8 @@
 // In the rerun of the winner the lags near its peak are left out, which gives
 // the second peak.
 module jnd_acq_accum #(
-    parameter integer LOG2N_MAX = 15
+    parameter integer LOG2N_MAX = 15,
+    parameter integer INV_OUT_W = 29
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,8 +24,8 @@ module jnd_acq_accum #(
 
     // Inverse FFT output
     input wire                 dit_out_valid,
-    input wire [         15:0] dit_out_re,
-    input wire [         15:0] dit_out_im,
+    input wire [INV_OUT_W-1:0] dit_out_re,
+    input wire [INV_OUT_W-1:0] dit_out_im,
     input wire [LOG2N_MAX-1:0] dit_out_index,
     input wire                 dit_out_first,
 
@@ -40,7 +41,7 @@ module jnd_acq_accum #(
 
   `include "jnd_defs.vh"
 
-  localparam integer Y_W = ACQ_INV_OUT_W;
+  localparam integer Y_W = INV_OUT_W;
   localparam integer M_W = ACQ_MAG_IN_W;
   localparam integer HALF_W = M_W / 2;
   localparam integer SQ_W = 2 * M_W;
@@ -94,18 +95,31 @@ module jnd_acq_accum #(
   wire point_near = point_rerun && (({1'b0, lag_diff} <= {2'b00, ctl_zone}) ||
       ({2'b00, ctl_zone} >= half) || ({1'b0, lag_diff} >= zone_far));
 
-  // Stage 1: magnitudes of both rails
-  // The magnitude of -2^15 is 2^15, which still fits 16 bits unsigned
+  // Stage 1: magnitudes of both rails, limited to M_W bits. A rail of 2^M_W
+  // or more always gives a term past 32 bits, so it only sets a flag that
+  // forces the clipped term.
   function [M_W-1:0] magnitude;
     input [Y_W-1:0] value;
     begin
-      magnitude = value[Y_W-1] ? (~value + 1'b1) : value;
+      magnitude = value[Y_W-1] ? (~value[M_W-1:0] + 1'b1) : value[M_W-1:0];
+    end
+  endfunction
+
+  function beyond;
+    input [Y_W-1:0] value;
+    begin
+      if (value[Y_W-1]) begin
+        beyond = !(&value[Y_W-2:M_W]) || (value[M_W-1:0] == {M_W{1'b0}});
+      end else begin
+        beyond = |value[Y_W-2:M_W];
+      end
     end
   endfunction
 
   reg           use_s1;
   reg [  M_W-1:0] mag_re_s1;
   reg [  M_W-1:0] mag_im_s1;
+  reg           over_s1;
   reg [LAG_W-1:0] lag_s1;
   reg           near_s1;
   reg           first_s1;
@@ -124,6 +138,7 @@ module jnd_acq_accum #(
   always @(posedge clk) begin
     mag_re_s1 <= magnitude(dit_out_re);
     mag_im_s1 <= magnitude(dit_out_im);
+    over_s1   <= beyond(dit_out_re) || beyond(dit_out_im);
     lag_s1    <= point_index[LAG_W-1:0];
     near_s1   <= point_near;
     first_s1  <= point_desc[ADESC_SEG_FIRST];
@@ -153,6 +168,9 @@ module jnd_acq_accum #(
   reg [       4:0] flags_s2;
   reg [       4:0] flags_s3;
   reg [       4:0] flags_s4;
+  reg              over_s2;
+  reg              over_s3;
+  reg              over_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,15 +201,26 @@ module jnd_acq_accum #(
     flags_s2 <= {rerun_s1, main_s1, last_s1, first_s1, near_s1};
     flags_s3 <= flags_s2;
     flags_s4 <= flags_s3;
+    over_s2  <= over_s1;
+    over_s3  <= over_s2;
+    over_s4  <= over_s3;
   end
 
   // Stage 5: the carry of the low half, and the scale to the surface units.
-  // The inverse output is y 2^(24 - 2 log2 N - P), with P the product's
-  // shift, so |y|^2 / 2^(2 log2 N - 19) is the power times 2^9 up to 8,192
-  // points and 2^7 above.
+  // The inverse output is y 2^(21 - 2 log2 N), so |y|^2 / 2^(2 log2 N - 19)
+  // is the power shifted left by 2 log2 N - 23 bits.
   wire [SUM_W-1:0] power_s4 = {power_high_s4 + {{(SUM_W - 17) {1'b0}}, power_low_s4[16]},
                                power_low_s4[15:0]};
-  wire [SUM_W+8:0] power_scaled = (ctl_log2n < 4'd14) ? {power_s4, 9'd0} : {2'b00, power_s4, 7'd0};
+  reg  [SUM_W+6:0] power_scaled;
+
+  always @(*) begin
+    case (ctl_log2n)
+      4'd12:   power_scaled = {6'd0, power_s4, 1'd0};
+      4'd13:   power_scaled = {4'd0, power_s4, 3'd0};
+      4'd14:   power_scaled = {2'd0, power_s4, 5'd0};
+      default: power_scaled = {power_s4, 7'd0};
+    endcase
+  end
 
   reg        mag_valid;
   reg [31:0] mag;
@@ -207,7 +236,7 @@ module jnd_acq_accum #(
   end
 
   always @(posedge clk) begin
-    mag       <= (|power_scaled[SUM_W+8:32]) ? 32'hFFFF_FFFF : power_scaled[31:0];
+    mag       <= (over_s4 || (|power_scaled[SUM_W+6:32])) ? 32'hFFFF_FFFF : power_scaled[31:0];
     mag_lag   <= lag_s4;
     mag_flags <= flags_s4;
   end

@@ -1,8 +1,10 @@
 // Twiddle multiplier between two radix-2^2 pairs, nine cycles long. From the
 // point's position in the frame we form its twiddle exponent, fold the angle
 // into the first eighth of the circle, read cosine and sine from the ROM and
-// unfold them, then multiply, add and round. Points whose exponent is zero,
-// and all points while the pair is not used at this frame size, pass exactly.
+// unfold them. Each output rail is then one carry-save sum of digit rows,
+// rounded by a carry-propagate add in three parts. Points whose exponent is
+// zero, and all points while the pair is not used at this frame size, pass
+// exactly.
 module jnd_acq_fft_tw #(
     parameter integer LOG2N_MAX = 15,
     parameter integer DATA_W = 16,
@@ -31,10 +33,20 @@ module jnd_acq_fft_tw #(
   localparam integer COEF_W = 16;
   localparam integer PROD_W = DATA_W + COEF_W;
   localparam integer MULT_W = DATA_W + 2;
-  localparam integer NIBBLE_W = DATA_W + 4;
-  localparam integer BYTE_W = DATA_W + 8;
-  localparam integer CROSS_W = DATA_W + 9;
   localparam integer ROUND_W = PROD_W - (COEF_W - 1);
+  localparam integer DIGITS = COEF_W / 2;
+  localparam integer ROWS = 2 * DIGITS + 1;
+  localparam integer TREE = 3 * ROWS - 4;
+
+  // Three times the data is made in two halves over stages 2 and 3
+  localparam integer THRICE_LOW = MULT_W / 2;
+
+  // Parts of the carry-propagate add: bits below the rounding point, then two
+  // parts of the result
+  localparam integer ROUND_LSB = COEF_W - 1;
+  localparam integer MIDDLE_W = ROUND_W / 2;
+  localparam integer HIGH_LSB = ROUND_LSB + MIDDLE_W;
+  localparam integer HIGH_W = PROD_W - HIGH_LSB;
 
   // Forward pair k: bit TOP of the position scaled to LOG2N_MAX bits is k1
   localparam integer TOP = LOG2N_MAX - 1 - 2 * PAIR;
@@ -174,6 +186,15 @@ module jnd_acq_fft_tw #(
     tw_im_s2 <= tw_im_s1;
   end
 
+  // Three times the data, low half
+  reg [THRICE_LOW:0] tw_re3_low_s2;
+  reg [THRICE_LOW:0] tw_im3_low_s2;
+
+  always @(posedge clk) begin
+    tw_re3_low_s2 <= {1'b0, tw_re_s1[THRICE_LOW-1:0]} + {1'b0, tw_re_s1[THRICE_LOW-2:0], 1'b0};
+    tw_im3_low_s2 <= {1'b0, tw_im_s1[THRICE_LOW-1:0]} + {1'b0, tw_im_s1[THRICE_LOW-2:0], 1'b0};
+  end
+
   // Stage 3: ROM read
   wire [COEF_W-2:0] tw_rom_cos;
   wire [COEF_W-2:0] tw_rom_sin;
@@ -206,71 +227,65 @@ module jnd_acq_fft_tw #(
     tw_im_s3 <= tw_im_s2;
   end
 
+  // Three times the data, high half
+  localparam integer THRICE_HIGH = MULT_W - THRICE_LOW;
+  wire [THRICE_HIGH:0] tw_re_upper_s2 = {{2{tw_re_s2[DATA_W-1]}}, tw_re_s2[DATA_W-1:THRICE_LOW-1]};
+  wire [THRICE_HIGH:0] tw_im_upper_s2 = {{2{tw_im_s2[DATA_W-1]}}, tw_im_s2[DATA_W-1:THRICE_LOW-1]};
+  reg [MULT_W-1:0] tw_re3_s3;
+  reg [MULT_W-1:0] tw_im3_s3;
+
+  always @(posedge clk) begin
+    tw_re3_s3 <= {tw_re_upper_s2[THRICE_HIGH:1] + tw_re_upper_s2[THRICE_HIGH-1:0] +
+                  {{(THRICE_HIGH - 1) {1'b0}}, tw_re3_low_s2[THRICE_LOW]}, tw_re3_low_s2[THRICE_LOW-1:0]};
+    tw_im3_s3 <= {tw_im_upper_s2[THRICE_HIGH:1] + tw_im_upper_s2[THRICE_HIGH-1:0] +
+                  {{(THRICE_HIGH - 1) {1'b0}}, tw_im3_low_s2[THRICE_LOW]}, tw_im3_low_s2[THRICE_LOW-1:0]};
+  end
+
   // Stage 4: unfold the octant into cos and sin of the whole angle. Octants
   // 1, 2, 5 and 6 swap the two, 2 to 5 negate the cosine and 4 to 7 the sine.
   // The forward transform multiplies by cos - j sin, the inverse by cos + j sin.
+  // The real part takes the sine negated, so that both rails are plain sums.
+  // Each product gets its own copy of data and coefficient, because one
+  // register would drive some 200 mux inputs.
   wire tw_swap = tw_octant_s3[0] ^ tw_octant_s3[1];
   wire tw_cos_negate = tw_octant_s3[1] ^ tw_octant_s3[2];
   wire tw_sin_negate = tw_octant_s3[2] ^ (FORWARD != 0);
   wire signed [COEF_W-1:0] tw_cos_mag = {1'b0, tw_swap ? tw_rom_sin : tw_rom_cos};
   wire signed [COEF_W-1:0] tw_sin_mag = {1'b0, tw_swap ? tw_rom_cos : tw_rom_sin};
-  reg signed [COEF_W-1:0] tw_cos_s4;
-  reg signed [COEF_W-1:0] tw_sin_s4;
+  wire signed [COEF_W-1:0] tw_cos = tw_cos_negate ? -tw_cos_mag : tw_cos_mag;
+  wire signed [COEF_W-1:0] tw_sin = tw_sin_negate ? -tw_sin_mag : tw_sin_mag;
+  wire signed [COEF_W-1:0] tw_sin_neg = tw_sin_negate ? tw_sin_mag : -tw_sin_mag;
+  wire [MULT_W-1:0] tw_re_wide_s3 = {{2{tw_re_s3[DATA_W-1]}}, tw_re_s3};
+  wire [MULT_W-1:0] tw_im_wide_s3 = {{2{tw_im_s3[DATA_W-1]}}, tw_im_s3};
+
+  // Products 0 to 3: re * cos and im * -sin (real), re * sin and im * cos
+  // (imaginary)
+  reg [MULT_W-1:0] tw_once_s4[0:3];
+  reg [MULT_W-1:0] tw_thrice_s4[0:3];
+  reg [COEF_W-1:0] tw_coef_s4[0:3];
   reg tw_unity_s4;
-  reg signed [DATA_W-1:0] tw_re_s4;
-  reg signed [DATA_W-1:0] tw_im_s4;
-  reg [MULT_W-1:0] tw_re3_s4;
-  reg [MULT_W-1:0] tw_im3_s4;
-  wire [MULT_W-1:0] tw_re_wide = {{2{tw_re_s3[DATA_W-1]}}, tw_re_s3};
-  wire [MULT_W-1:0] tw_im_wide = {{2{tw_im_s3[DATA_W-1]}}, tw_im_s3};
+  reg [DATA_W-1:0] tw_re_s4;
+  reg [DATA_W-1:0] tw_im_s4;
 
   always @(posedge clk) begin
-    tw_cos_s4 <= tw_cos_negate ? -tw_cos_mag : tw_cos_mag;
-    tw_sin_s4 <= tw_sin_negate ? -tw_sin_mag : tw_sin_mag;
-    tw_unity_s4 <= tw_unity_s3;
-    tw_re_s4 <= tw_re_s3;
-    tw_im_s4 <= tw_im_s3;
-    tw_re3_s4 <= tw_re_wide + {tw_re_wide[MULT_W-2:0], 1'b0};
-    tw_im3_s4 <= tw_im_wide + {tw_im_wide[MULT_W-2:0], 1'b0};
+    tw_once_s4[0]   <= tw_re_wide_s3;
+    tw_once_s4[1]   <= tw_im_wide_s3;
+    tw_once_s4[2]   <= tw_re_wide_s3;
+    tw_once_s4[3]   <= tw_im_wide_s3;
+    tw_thrice_s4[0] <= tw_re3_s3;
+    tw_thrice_s4[1] <= tw_im3_s3;
+    tw_thrice_s4[2] <= tw_re3_s3;
+    tw_thrice_s4[3] <= tw_im3_s3;
+    tw_coef_s4[0]   <= tw_cos;
+    tw_coef_s4[1]   <= tw_sin_neg;
+    tw_coef_s4[2]   <= tw_sin;
+    tw_coef_s4[3]   <= tw_cos;
+    tw_unity_s4     <= tw_unity_s3;
+    tw_re_s4        <= tw_re_s3;
+    tw_im_s4        <= tw_im_s3;
   end
 
-  // Stages 5 to 8: the four products and their sums. Each coefficient is
-  // split into nibbles, so stage 5 holds sixteen data-by-nibble products,
-  // stage 6 the byte products, stage 7 the byte sums of the real and imaginary
-  // parts and stage 8 the whole sums. A nibble product adds two multiples of
-  // the data picked from 0, 1, 2 and 3 times it by two coefficient bits each,
-  // with 3 times the data made in stage 4. A 16 by 16 product in one cycle, and
-  // a 16 by 4 one built by synthesis, missed the clock at the slow corner. The
-  // products are re*cos, im*sin, re*sin and im*cos, in that order.
-  reg signed [NIBBLE_W-1:0] tw_nibble_s5[0:15];
-  reg signed [BYTE_W-1:0] tw_byte_s6[0:7];
-  reg signed [CROSS_W-1:0] tw_cross_s7[0:3];
-  reg signed [PROD_W-1:0] tw_sum_re_s8;
-  reg signed [PROD_W-1:0] tw_sum_im_s8;
-  reg [DATA_W-1:0] tw_re_q[5:8];
-  reg [DATA_W-1:0] tw_im_q[5:8];
-  reg [8:5] tw_unity_q;
-  integer product;
-  integer nibble;
-
-  wire [MULT_W-1:0] tw_once[0:3];
-  wire [MULT_W-1:0] tw_thrice[0:3];
-  wire [COEF_W-1:0] tw_coef[0:3];
-
-  assign tw_once[0]   = {{2{tw_re_s4[DATA_W-1]}}, tw_re_s4};
-  assign tw_once[1]   = {{2{tw_im_s4[DATA_W-1]}}, tw_im_s4};
-  assign tw_once[2]   = {{2{tw_re_s4[DATA_W-1]}}, tw_re_s4};
-  assign tw_once[3]   = {{2{tw_im_s4[DATA_W-1]}}, tw_im_s4};
-  assign tw_thrice[0] = tw_re3_s4;
-  assign tw_thrice[1] = tw_im3_s4;
-  assign tw_thrice[2] = tw_re3_s4;
-  assign tw_thrice[3] = tw_im3_s4;
-  assign tw_coef[0]   = tw_cos_s4;
-  assign tw_coef[1]   = tw_sin_s4;
-  assign tw_coef[2]   = tw_sin_s4;
-  assign tw_coef[3]   = tw_cos_s4;
-
-  // Data times a two-bit digit
+  // Data times an unsigned digit
   function [MULT_W-1:0] multiple;
     input [MULT_W-1:0] once;
     input [MULT_W-1:0] thrice;
@@ -285,92 +300,125 @@ module jnd_acq_fft_tw #(
     end
   endfunction
 
-  // Data times a nibble; the top nibble of the coefficient is signed, so its
-  // upper digit is -2 or -1 when bit 3 is set, taken as the complement plus
-  // a carry into bit 2
-  function [NIBBLE_W-1:0] nibble_product;
+  // Row of a digit at its place, modulo 2^PROD_W. The top digit is signed
+  // (-2 to 1), and its negative values are taken as the complement of the
+  // multiple, with 2^(2 DIGITS - 2) added in the correction row.
+  function [PROD_W-1:0] row;
     input [MULT_W-1:0] once;
     input [MULT_W-1:0] thrice;
-    input [3:0] bits;
-    input top;
-    reg [MULT_W-1:0] low;
-    reg [MULT_W-1:0] high;
-    reg negate;
-    reg [NIBBLE_W-3:0] upper;
+    input [1:0] digit;
+    input integer digit_place;
+    reg [MULT_W-1:0] value;
+    reg [PROD_W-1:0] wide;
     begin
-      negate = top && bits[3];
-      low = multiple(once, thrice, bits[1:0]);
-      if (top) begin
-        high = multiple(once, thrice, {!bits[2] && bits[3], bits[2]}) ^ {MULT_W{negate}};
+      if (digit_place == DIGITS - 1) begin
+        value = multiple(once, thrice, {digit[1] && !digit[0], digit[0]}) ^ {MULT_W{digit[1]}};
       end else begin
-        high = multiple(once, thrice, bits[3:2]);
+        value = multiple(once, thrice, digit);
       end
-      upper = {{2{low[MULT_W-1]}}, low[MULT_W-1:2]} + high + {{(NIBBLE_W - 3) {1'b0}}, negate};
-      nibble_product = {upper, low[1:0]};
+      wide = {{(PROD_W - MULT_W) {value[MULT_W-1]}}, value};
+      row  = wide << (2 * digit_place);
     end
   endfunction
 
-  // Nibble products
-  always @(posedge clk) begin
-    for (product = 0; product < 4; product = product + 1) begin
-      for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
-        tw_nibble_s5[4*product+nibble] <= nibble_product(
-            tw_once[product], tw_thrice[product], tw_coef[product][4*nibble+:4], nibble == 3);
+  // Stage 5: the rows of each output rail and their carry-save sum. Three
+  // rows at a time become two, taken in order from a queue that the results
+  // join, which gives a tree of about seven adder levels.
+  reg [PROD_W-1:0] tw_tree[0:1][0:TREE-1];
+  reg [1:0] tw_negatives[0:1];
+  integer rail;
+  integer term;
+  integer place;
+  integer step;
+  integer output_rail;
+  integer add_rail;
+  integer part_rail;
+
+  always @(*) begin
+    for (rail = 0; rail < 2; rail = rail + 1) begin
+      tw_negatives[rail] = 2'd0;
+      for (term = 0; term < 2; term = term + 1) begin
+        for (place = 0; place < DIGITS; place = place + 1) begin
+          tw_tree[rail][DIGITS*term+place] = row(
+              tw_once_s4[2*rail+term], tw_thrice_s4[2*rail+term], tw_coef_s4[2*rail+term][2*place+:2], place);
+        end
+        tw_negatives[rail] = tw_negatives[rail] + {1'b0, tw_coef_s4[2*rail+term][COEF_W-1]};
+      end
+      tw_tree[rail][ROWS-1] = ({{(PROD_W - 2) {1'b0}}, tw_negatives[rail]} + {{(PROD_W - 1) {1'b0}}, 1'b1}) <<
+          (COEF_W - 2);
+      for (step = 0; step < ROWS - 2; step = step + 1) begin
+        tw_tree[rail][ROWS+2*step] = tw_tree[rail][3*step] ^ tw_tree[rail][3*step+1] ^ tw_tree[rail][3*step+2];
+        tw_tree[rail][ROWS+2*step+1] = ((tw_tree[rail][3*step] & tw_tree[rail][3*step+1]) |
+            (tw_tree[rail][3*step] & tw_tree[rail][3*step+2]) |
+            (tw_tree[rail][3*step+1] & tw_tree[rail][3*step+2])) << 1;
       end
     end
   end
 
-  // Byte products
+  reg [PROD_W-1:0] tw_sum_s5[0:1];
+  reg [PROD_W-1:0] tw_carry_s5[0:1];
+
   always @(posedge clk) begin
-    for (product = 0; product < 8; product = product + 1) begin
-      tw_byte_s6[product] <= {{4{tw_nibble_s5[2*product][NIBBLE_W-1]}}, tw_nibble_s5[2*product]} +
-          {tw_nibble_s5[2*product+1], 4'd0};
+    for (output_rail = 0; output_rail < 2; output_rail = output_rail + 1) begin
+      tw_sum_s5[output_rail]   <= tw_tree[output_rail][TREE-2];
+      tw_carry_s5[output_rail] <= tw_tree[output_rail][TREE-1];
     end
   end
 
-  // Byte sums: real part re*cos - im*sin, imaginary part re*sin + im*cos
-  always @(posedge clk) begin
-    tw_cross_s7[0] <= {tw_byte_s6[0][BYTE_W-1], tw_byte_s6[0]} - {tw_byte_s6[2][BYTE_W-1], tw_byte_s6[2]};
-    tw_cross_s7[1] <= {tw_byte_s6[1][BYTE_W-1], tw_byte_s6[1]} - {tw_byte_s6[3][BYTE_W-1], tw_byte_s6[3]};
-    tw_cross_s7[2] <= {tw_byte_s6[4][BYTE_W-1], tw_byte_s6[4]} + {tw_byte_s6[6][BYTE_W-1], tw_byte_s6[6]};
-    tw_cross_s7[3] <= {tw_byte_s6[5][BYTE_W-1], tw_byte_s6[5]} + {tw_byte_s6[7][BYTE_W-1], tw_byte_s6[7]};
+  // Stages 6 to 8: the carry-propagate add in three parts. The low part only
+  // gives its carry, since the rounding half is already in the rows.
+  reg [ROUND_LSB:0] tw_low_sum[0:1];
+  reg [MIDDLE_W:0] tw_middle_sum[0:1];
+  reg [HIGH_W-1:0] tw_high_sum[0:1];
+  reg tw_low_carry_s6[0:1];
+  reg [PROD_W-1:ROUND_LSB] tw_sum_s6[0:1];
+  reg [PROD_W-1:ROUND_LSB] tw_carry_s6[0:1];
+  reg tw_middle_carry_s7[0:1];
+  reg [MIDDLE_W-1:0] tw_middle_s7[0:1];
+  reg [PROD_W-1:HIGH_LSB] tw_sum_s7[0:1];
+  reg [PROD_W-1:HIGH_LSB] tw_carry_s7[0:1];
+  reg [ROUND_W-1:0] tw_round_s8[0:1];
+
+  always @(*) begin
+    for (add_rail = 0; add_rail < 2; add_rail = add_rail + 1) begin
+      tw_low_sum[add_rail] = {1'b0, tw_sum_s5[add_rail][ROUND_LSB-1:0]} + {1'b0, tw_carry_s5[add_rail][ROUND_LSB-1:0]};
+      tw_middle_sum[add_rail] = {1'b0, tw_sum_s6[add_rail][HIGH_LSB-1:ROUND_LSB]} +
+          {1'b0, tw_carry_s6[add_rail][HIGH_LSB-1:ROUND_LSB]} + {{MIDDLE_W{1'b0}}, tw_low_carry_s6[add_rail]};
+      tw_high_sum[add_rail] = tw_sum_s7[add_rail] + tw_carry_s7[add_rail] + {{(HIGH_W - 1) {1'b0}}, tw_middle_carry_s7[add_rail]};
+    end
   end
 
-  // Whole sums; the twiddle magnitude is at most one, so they fit PROD_W bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W:0] tw_whole_re = {{(PROD_W + 1 - CROSS_W) {tw_cross_s7[0][CROSS_W-1]}}, tw_cross_s7[0]} +
-      {tw_cross_s7[1], 8'd0};
-  wire [PROD_W:0] tw_whole_im = {{(PROD_W + 1 - CROSS_W) {tw_cross_s7[2][CROSS_W-1]}}, tw_cross_s7[2]} +
-      {tw_cross_s7[3], 8'd0};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @(posedge clk) begin
-    tw_sum_re_s8 <= tw_whole_re[PROD_W-1:0];
-    tw_sum_im_s8 <= tw_whole_im[PROD_W-1:0];
+    for (part_rail = 0; part_rail < 2; part_rail = part_rail + 1) begin
+      tw_low_carry_s6[part_rail]    <= tw_low_sum[part_rail][ROUND_LSB];
+      tw_sum_s6[part_rail]          <= tw_sum_s5[part_rail][PROD_W-1:ROUND_LSB];
+      tw_carry_s6[part_rail]        <= tw_carry_s5[part_rail][PROD_W-1:ROUND_LSB];
+      tw_middle_carry_s7[part_rail] <= tw_middle_sum[part_rail][MIDDLE_W];
+      tw_middle_s7[part_rail]       <= tw_middle_sum[part_rail][MIDDLE_W-1:0];
+      tw_sum_s7[part_rail]          <= tw_sum_s6[part_rail][PROD_W-1:HIGH_LSB];
+      tw_carry_s7[part_rail]        <= tw_carry_s6[part_rail][PROD_W-1:HIGH_LSB];
+      tw_round_s8[part_rail]        <= {tw_high_sum[part_rail], tw_middle_s7[part_rail]};
+    end
   end
 
   // Points that pass exactly
+  reg [DATA_W-1:0] tw_re_q[5:8];
+  reg [DATA_W-1:0] tw_im_q[5:8];
+  reg [8:5] tw_unity_q;
+  integer stage;
+
   always @(posedge clk) begin
     tw_re_q[5] <= tw_re_s4;
     tw_im_q[5] <= tw_im_s4;
     tw_unity_q[5] <= tw_unity_s4;
-    for (product = 6; product <= 8; product = product + 1) begin
-      tw_re_q[product] <= tw_re_q[product-1];
-      tw_im_q[product] <= tw_im_q[product-1];
-      tw_unity_q[product] <= tw_unity_q[product-1];
+    for (stage = 6; stage <= 8; stage = stage + 1) begin
+      tw_re_q[stage] <= tw_re_q[stage-1];
+      tw_im_q[stage] <= tw_im_q[stage-1];
+      tw_unity_q[stage] <= tw_unity_q[stage-1];
     end
   end
 
-  // Stage 9: round half up, saturate
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] tw_sum_re = tw_sum_re_s8;
-  wire [PROD_W-1:0] tw_sum_im = tw_sum_im_s8;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROUND_W-1:0] tw_round_re = tw_sum_re[PROD_W-1:COEF_W-1] +
-      {{(ROUND_W - 1) {1'b0}}, tw_sum_re[COEF_W-2]};
-  wire [ROUND_W-1:0] tw_round_im = tw_sum_im[PROD_W-1:COEF_W-1] +
-      {{(ROUND_W - 1) {1'b0}}, tw_sum_im[COEF_W-2]};
-
+  // Stage 9: saturate, or pass the point
   function [DATA_W-1:0] clamp;
     input [ROUND_W-1:0] value;
     begin
@@ -387,8 +435,8 @@ module jnd_acq_fft_tw #(
       tw_out_re <= tw_re_q[8];
       tw_out_im <= tw_im_q[8];
     end else begin
-      tw_out_re <= clamp(tw_round_re);
-      tw_out_im <= clamp(tw_round_im);
+      tw_out_re <= clamp(tw_round_s8[0]);
+      tw_out_im <= clamp(tw_round_s8[1]);
     end
   end
 

@@ -1,10 +1,11 @@
 // Between the two FFTs. A replica frame leaving the forward FFT is written,
 // conjugated, into its cache slot. A search frame is multiplied point by point
 // with the cached transform read at the bin less the coarse shift, and the
-// products, rounded to the inverse input, go on to the inverse FFT. Frame descriptors wait in a queue until
-// their frame leaves the forward FFT.
+// products, rounded to the inverse input, go on to the inverse FFT. Frame
+// descriptors wait in a queue until their frame leaves the forward FFT.
 module jnd_acq_prod #(
-    parameter integer LOG2N_MAX = 15
+    parameter integer LOG2N_MAX = 15,
+    parameter integer INV_IN_W  = 20
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,8 +39,8 @@ module jnd_acq_prod #(
 
     // Inverse FFT input and the descriptors of its frames
     output reg         prod_fft_valid,
-    output reg  [11:0] prod_fft_re,
-    output reg  [11:0] prod_fft_im,
+    output reg  [INV_IN_W-1:0] prod_fft_re,
+    output reg  [INV_IN_W-1:0] prod_fft_im,
     output reg         prod_desc_valid,
     output reg  [63:0] prod_desc,
     output wire        prod_busy
@@ -48,7 +49,7 @@ module jnd_acq_prod #(
   `include "jnd_defs.vh"
 
   localparam integer IN_W = ACQ_FWD_OUT_W;
-  localparam integer OUT_W = ACQ_INV_IN_W;
+  localparam integer OUT_W = INV_IN_W;
   localparam integer PROD_W = 2 * IN_W + 1;
   localparam integer QUEUE_DEPTH = 4;
   localparam [IN_W-1:0] IN_MAX = {1'b0, {(IN_W - 1) {1'b1}}};
@@ -247,24 +248,12 @@ module jnd_acq_prod #(
   wire signed [2*IN_W-1:0] product_ri_s7 = product_s7[2];
   wire signed [2*IN_W-1:0] product_ir_s7 = product_s7[3];
 
-  // Sums, then rounded down and clipped to the inverse input. The shift
-  // leaves noise-like products at 1/32 (up to 16,384 points) or 1/16 of full
-  // scale, so that the coherent products of a strong signal, whose largest
-  // bins reach about ten times the rms, are rarely clipped, while the inverse
-  // output keeps some 14 levels of noise. The sum and the rounding half are
-  // added in two halves of 16 bits, because a 33-bit add missed the clock.
-  reg [2:0] round_shift;
-
-  always @(*) begin
-    case (ctl_log2n)
-      4'd12:   round_shift = 3'd7;
-      4'd13:   round_shift = 3'd6;
-      4'd14:   round_shift = 3'd4;
-      default: round_shift = 3'd3;
-    endcase
-  end
-
-  wire [15:0] round_half = 16'd1 << (round_shift - 3'd1);
+  // Sums with the rounding half, then the shift and the saturation to the
+  // inverse input. A product of spectra that the feed and the cache can give
+  // stays below 2^26.5, so the saturation never acts on them. The sum and the
+  // rounding half are added in two halves of 16 bits, because a 33-bit add
+  // missed the clock.
+  localparam [15:0] ROUND_HALF = 16'd1 << (ACQ_PROD_SHIFT - 1);
 
   // Low halves with the rounding half, and the subtraction's carry in
   reg [17:0] re_low_s8;
@@ -276,29 +265,33 @@ module jnd_acq_prod #(
 
   always @(posedge clk) begin
     re_low_s8    <= {2'b00, product_rr_s7[15:0]} + {2'b00, ~product_ii_s7[15:0]} +
-        {2'b00, round_half} + 18'd1;
+        {2'b00, ROUND_HALF} + 18'd1;
     im_low_s8    <= {2'b00, product_ri_s7[15:0]} + {2'b00, product_ir_s7[15:0]} +
-        {2'b00, round_half};
+        {2'b00, ROUND_HALF};
     re_a_high_s8 <= {product_rr_s7[2*IN_W-1], product_rr_s7[2*IN_W-1:16]};
     re_b_high_s8 <= ~{product_ii_s7[2*IN_W-1], product_ii_s7[2*IN_W-1:16]};
     im_a_high_s8 <= {product_ri_s7[2*IN_W-1], product_ri_s7[2*IN_W-1:16]};
     im_b_high_s8 <= {product_ir_s7[2*IN_W-1], product_ir_s7[2*IN_W-1:16]};
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
   reg signed [PROD_W-1:0] rounded_re_s9;
   reg signed [PROD_W-1:0] rounded_im_s9;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     rounded_re_s9 <= {re_a_high_s8 + re_b_high_s8 + {15'd0, re_low_s8[17:16]}, re_low_s8[15:0]};
     rounded_im_s9 <= {im_a_high_s8 + im_b_high_s8 + {15'd0, im_low_s8[17:16]}, im_low_s8[15:0]};
   end
 
+  localparam integer SHIFTED_W = PROD_W - ACQ_PROD_SHIFT;
+
   function [OUT_W-1:0] clip;
-    input signed [PROD_W-1:0] value;
+    input signed [SHIFTED_W-1:0] value;
     begin
-      if (value > $signed({{(PROD_W - OUT_W + 1) {1'b0}}, {(OUT_W - 1) {1'b1}}})) begin
+      if (value > $signed({{(SHIFTED_W - OUT_W + 1) {1'b0}}, {(OUT_W - 1) {1'b1}}})) begin
         clip = {1'b0, {(OUT_W - 1) {1'b1}}};
-      end else if (value < $signed({{(PROD_W - OUT_W + 1) {1'b1}}, {(OUT_W - 1) {1'b0}}})) begin
+      end else if (value < $signed({{(SHIFTED_W - OUT_W + 1) {1'b1}}, {(OUT_W - 1) {1'b0}}})) begin
         clip = {1'b1, {(OUT_W - 1) {1'b0}}};
       end else begin
         clip = value[OUT_W-1:0];
@@ -306,14 +299,15 @@ module jnd_acq_prod #(
     end
   endfunction
 
-  reg signed [PROD_W-1:0] shifted_re_s10;
-  reg signed [PROD_W-1:0] shifted_im_s10;
+  // The low bits only carried the rounding
+  reg signed [SHIFTED_W-1:0] shifted_re_s10;
+  reg signed [SHIFTED_W-1:0] shifted_im_s10;
 
   always @(posedge clk) begin
-    shifted_re_s10 <= rounded_re_s9 >>> round_shift;
-    shifted_im_s10 <= rounded_im_s9 >>> round_shift;
-    prod_fft_re   <= clip(shifted_re_s10);
-    prod_fft_im   <= clip(shifted_im_s10);
+    shifted_re_s10 <= rounded_re_s9[PROD_W-1:ACQ_PROD_SHIFT];
+    shifted_im_s10 <= rounded_im_s9[PROD_W-1:ACQ_PROD_SHIFT];
+    prod_fft_re    <= clip(shifted_re_s10);
+    prod_fft_im    <= clip(shifted_im_s10);
   end
 
   assign prod_busy = dif_out_valid || search_s1 || search_s2 || search_s3 || search_s4 || search_s5 ||

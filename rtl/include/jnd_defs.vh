@@ -208,8 +208,9 @@ localparam integer ADESC_W = 64;
 // Acquisition FFT widths and the replica amplitude
 localparam integer ACQ_FWD_IN_W = 10;
 localparam integer ACQ_FWD_OUT_W = 16;
-localparam integer ACQ_INV_IN_W = 12;
-localparam integer ACQ_INV_OUT_W = 16;
+localparam integer ACQ_INV_IN_W = 20;
+localparam integer ACQ_INV_OUT_W = 29;
+localparam integer ACQ_PROD_SHIFT = 8;
 localparam integer ACQ_REPLICA_AMP = 256;
 localparam integer ACQ_CACHE_W = 32;
 localparam integer ACQ_MAG_IN_W = 16;

@@ -32,8 +32,8 @@ sys.path.insert(0, HERE)
 
 import fft_ref  # noqa: E402
 
-IN_W = {"fwd": 10, "inv": 12}
-OUT_W = 16
+IN_W = {"fwd": 10, "inv": 20}
+OUT_W = {"fwd": 16, "inv": 29}
 
 # Pipeline latency in cycles beyond the N - 1 steps: input register, one per
 # stage, nine per twiddle multiplier and the output register
@@ -144,7 +144,8 @@ class Frame:
         self.log2n = log2n
         size = 1 << log2n
         in_w = IN_W[direction]
-        grow = OUT_W - in_w
+        out_w = OUT_W[direction]
+        grow = out_w - in_w
         order = fft_ref.bit_reverse(np.arange(size), log2n)
         if direction == "fwd":
             re, im = {"full": lambda: disc(rng, size, (1 << (in_w - 1)) - 1),
@@ -153,7 +154,7 @@ class Frame:
                       "tone": lambda: tone(rng, size),
                       "overload": lambda: overload(rng, size, in_w, False)}[kind]()
             self.in_re, self.in_im = re, im
-            self.exp_re, self.exp_im = fft_ref.forward(re, im, log2n, in_w, OUT_W)
+            self.exp_re, self.exp_im = fft_ref.forward(re, im, log2n, in_w, out_w)
             self.exp_index = order
             self.numpy = np.fft.fft(re + 1j * im) * 2.0 ** -(log2n - grow)
             self.floor = FLOORS[kind][log2n] if kind in FLOORS else None
@@ -163,7 +164,7 @@ class Frame:
                       "impulse": lambda: impulse(rng, size),
                       "overload": lambda: overload(rng, size, in_w, True)}[kind]()
             self.in_re, self.in_im = re[order], im[order]
-            self.exp_re, self.exp_im = fft_ref.inverse(self.in_re, self.in_im, log2n, in_w, OUT_W)
+            self.exp_re, self.exp_im = fft_ref.inverse(self.in_re, self.in_im, log2n, in_w, out_w)
             self.exp_index = np.arange(size)
             self.numpy = size * np.fft.ifft(re + 1j * im) * 2.0 ** -(log2n - grow)
             self.floor = FLOORS["inv_" + kind][log2n] if "inv_" + kind in FLOORS else None
@@ -302,7 +303,7 @@ def sim_command(direction, log2n_max, work, seed, two_state, max_cycles):
     defines = ["+define+FFT_FORWARD=%d" % (1 if direction == "fwd" else 0),
                "+define+FFT_LOG2N_MAX=%d" % log2n_max,
                "+define+FFT_IN_W=%d" % IN_W[direction],
-               "+define+FFT_OUT_W=%d" % OUT_W,
+               "+define+FFT_OUT_W=%d" % OUT_W[direction],
                '+define+FFT_STIM="%s"' % stim,
                '+define+FFT_LOG="%s"' % log,
                "+define+FFT_MAX_CYCLES=%d" % max_cycles]
