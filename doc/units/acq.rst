@@ -456,8 +456,13 @@ start sample and handoff words bit for bit. The checker
      - 10 s
    * - ``acq_unit_two_chips``
      - ``CODE_LEN`` of 1, which acts as 2, against a signal of the same two
-       chips. It fails (below)
+       chips, whose line spectrum gives the largest products
      - 4 s
+   * - ``acq_unit_strong_sizes``
+     - A strong Gold-code signal at every size from 4,096 to 32,768 points on
+       a full-size build, one input per size. It prints the worst difference
+       of peak and second peak from the model as a figure
+     - 105 s
 
 The register tour reads every read-only register, a template word, an
 unmapped offset and a counter written, and makes a refused push at each
@@ -468,14 +473,9 @@ host cannot see that step. Run times are from one run of ``make test
 FILTER='^(fft_|acq_)' JOBS=2``. The bench also checks that every output toward
 the block is low and known while the unit is in reset.
 
-``acq_unit_two_chips`` fails, and is listed in ``dv/known_issues.txt``. A code
-of two chips has a line spectrum, and its few strong bins times the signal's
-exceed the 12-bit inverse input, so the product clips them. The record's peak
-is 12.9 dB below the model's. It equals bit for bit the fixed-point
-arithmetic of this section, chained from the FFT bench's reference by a
-script that is not kept in the repository, so the design does what it
-describes. The product shift suits spread codes only, and the surface of the
-specification is not met for such a code.
+A strong signal gives peaks and second peaks within 0.05 dB of the model at
+every size (``acq_unit_strong_sizes``), and the two-chip code's peak is
+0.007 dB above the model's.
 
 Line and branch coverage of the unit is measured by ``make coverage`` with
 the rest of the block, and its figures are in ``doc/verification.rst``. The
@@ -690,7 +690,8 @@ inputs are drawn as follows:
 * correlation: the spectrum of a code delayed in noise times the conjugate
   code spectrum, rms 1/8 of full scale per rail,
 * impulse: a linear-phase spectrum of amplitude 2,000, whose transform is one
-  impulse.
+  impulse,
+* product: the spectrum product of the engine, described below the table.
 
 .. list-table::
    :header-rows: 1
@@ -736,12 +737,27 @@ inputs are drawn as follows:
      - 70
      - 70
      - 70
+   * - Inverse, product
+     - 45
+     - 38
+     - 31
+     - 23
 
-Noise-like inputs lose about 3 dB per doubling of N, because the scaling
-leaves room for a tone at every stage. The measured SQNR lies about 2 dB
-above each floor (``make test FILTER='^fft_(fwd|inv)_[0-9]+k$'``), for
-example 30.2 dB for the mixed input and 33.0 dB for the correlation at
-32,768 points. Each bit more of ``OUT_W`` adds about 6 dB.
+Noise-like inputs of the forward pipeline lose about 3 dB per doubling of N,
+because the scaling leaves room for a tone at every stage. The measured SQNR
+of the forward pipeline lies about 2 dB above each floor (``make test
+FILTER='^fft_(fwd|inv)_[0-9]+k$'``), for example 30.2 dB for the mixed input
+at 32,768 points. Each bit more of ``OUT_W`` adds about 6 dB.
+
+The inverse pipeline is far wider than its full-scale, correlation and
+impulse inputs need, and measures 81 to 93 dB on them. The product input
+shows it as the engine uses it: the forward spectra of a 4-bit snapshot
+holding a weak code and of the replica, multiplied and rounded to the 20-bit
+input exactly as in the engine (the Scaling section above). Its rms falls
+from about 30 levels at 4,096 points to 4 at 32,768, and the output noise
+from about 300 levels to 15, so the SQNR falls by 7 dB per doubling, from
+47.4 dB to 25.3 dB. The rounding of the last stages then adds less than
+0.02 dB to the noise of a surface.
 
 Delay lines and RAMs
 ~~~~~~~~~~~~~~~~~~~~
@@ -863,9 +879,10 @@ rounded product.
        rail, its digits decoded, and 3 times the data, with a copy of the
        data for each product.
    * - 5
-     - The 17 rows of each output rail and their carry-save sum.
+     - The 17 rows of each output rail, taken by carry-save adders to four.
    * - 6
-     - Low part of the carry-propagate add, kept only for its carry.
+     - The last two carry-save steps, and the low part of the
+       carry-propagate add, kept only for its carry.
    * - 7
      - Middle part.
    * - 8
@@ -874,9 +891,12 @@ rounded product.
      - Saturation, or the exact point.
 
 A butterfly stage takes one cycle. Its block half, turn and frame-start test
-for the next point are registered a point ahead, its delay line output is a
-register, and its halving rounds with one carry chain, adding a carry of 0 to
-2 made from the two low bits.
+for the next point are registered a point ahead, and its delay line output is
+a register. Its halving adds the upper bits of both operands with a carry of
+0 to 2 made from the two low bits. That add is a carry-select add: the upper
+half is added for each of the three carries and the lower half's carry picks
+one. The upper adds are written as full adders, because synthesis folded a
+choice between written sums back into one carry chain of 30 bits.
 
 The frame size reaches the stages through a register in each of them, a cycle
 after the framing takes it. Only the first point of a frame can meet the old
@@ -890,6 +910,7 @@ The pipelines have their own bench in ``dv/bench/fft`` (tests ``fft_*``).
 For each N it plays six frames back to back, with short gaps in two of them
 and a gap of 300 cycles in one, an overloaded frame that saturates, and a
 repeat of the second frame after a different one, then flushes until idle.
+The inverse run adds the product frame before the overloaded one.
 Every output frame is checked against NumPy (the floors above) and bit for
 bit against the fixed-point reference, and so are its index order, framing
 and the cycle of every output point. The two copies of the repeated frame

@@ -50,30 +50,79 @@ module jnd_acq_fft_bf #(
     end
   endfunction
 
-  // a + b or a - b, saturated in a growth stage, or halved with convergent
+  // Sum of two operands and a carry of 0 to 2, as a carry-select add: the
+  // upper part is added for each carry the lower part can give, and the
+  // lower carry picks one. We write the upper adds out as full adders,
+  // because synthesis folds a choice between written sums back into one
+  // carry chain of SUM_W bits, which missed the clock. The upper add for a
+  // carry of two first takes the two in with one row of half adders.
+  localparam integer SPLIT = SUM_W / 2;
+  localparam integer UPPER_W = SUM_W - SPLIT;
+  localparam [UPPER_W-1:0] UPPER_TWO = 2;
+
+  function [UPPER_W-1:0] ripple;
+    input [UPPER_W-1:0] x;
+    input [UPPER_W-1:0] y;
+    input carry_in;
+    reg carry;
+    integer position;
+    begin
+      carry = carry_in;
+      for (position = 0; position < UPPER_W; position = position + 1) begin
+        ripple[position] = x[position] ^ y[position] ^ carry;
+        carry = (x[position] & y[position]) | (x[position] & carry) | (y[position] & carry);
+      end
+    end
+  endfunction
+
+  function [SUM_W-1:0] add_select;
+    input [SUM_W-1:0] x;
+    input [SUM_W-1:0] y;
+    input [1:0] carry_in;
+    reg [SPLIT+1:0] lower;
+    reg [UPPER_W-1:0] x_upper;
+    reg [UPPER_W-1:0] y_upper;
+    reg [UPPER_W-1:0] upper_zero;
+    reg [UPPER_W-1:0] upper_one;
+    reg [UPPER_W-1:0] upper_two;
+    begin
+      lower = {2'b00, x[SPLIT-1:0]} + {2'b00, y[SPLIT-1:0]} + {{SPLIT{1'b0}}, carry_in};
+      x_upper = x[SUM_W-1:SPLIT];
+      y_upper = y[SUM_W-1:SPLIT];
+      upper_zero = ripple(x_upper, y_upper, 1'b0);
+      upper_one = ripple(x_upper, y_upper, 1'b1);
+      upper_two = ripple(x_upper ^ y_upper ^ UPPER_TWO, ((x_upper & y_upper) | ((x_upper | y_upper) & UPPER_TWO)) << 1,
+                         1'b0);
+      case (lower[SPLIT+1:SPLIT])
+        2'd0: add_select = {upper_zero, lower[SPLIT-1:0]};
+        2'd1: add_select = {upper_one, lower[SPLIT-1:0]};
+        default: add_select = {upper_two, lower[SPLIT-1:0]};
+      endcase
+    end
+  endfunction
+
+  // a + b or a - b, with b given as the operand (b, or b inverted with
+  // subtract set), saturated in a growth stage, or halved with convergent
   // rounding in a halving stage. The halving adds the upper bits with a carry
-  // of up to two, made from the two low bits, so it takes one carry chain. A
-  // sum of 2^DATA_W - 1, reached when the subtrahend is the most negative
-  // value, rounds up past the largest value and saturates.
+  // of up to two, made from the two low bits, so it takes one add. A sum of
+  // 2^DATA_W - 1, reached when the subtrahend is the most negative value,
+  // rounds up past the largest value and saturates.
   function [DATA_W-1:0] butterfly;
     input [DATA_W-1:0] a;
-    input [DATA_W-1:0] b;
+    input [DATA_W-1:0] operand;
     input subtract;
-    reg [DATA_W-1:0] operand;
     reg carry_low;
     reg sum_low;
     reg round_up;
     begin
-      operand = b ^ {DATA_W{subtract}};
       if (SCALE != 0) begin
         carry_low = (a[0] & operand[0]) | (a[0] & subtract) | (operand[0] & subtract);
         sum_low = a[0] ^ operand[0] ^ subtract;
         round_up = sum_low & (a[1] ^ operand[1] ^ carry_low);
-        butterfly = clamp({{2{a[DATA_W-1]}}, a[DATA_W-1:1]} + {{2{operand[DATA_W-1]}}, operand[DATA_W-1:1]} +
-                          {{(SUM_W - 2) {1'b0}}, carry_low & round_up, carry_low ^ round_up});
+        butterfly = clamp(add_select({{2{a[DATA_W-1]}}, a[DATA_W-1:1]}, {{2{operand[DATA_W-1]}}, operand[DATA_W-1:1]},
+                                     {carry_low & round_up, carry_low ^ round_up}));
       end else begin
-        butterfly = clamp({a[DATA_W-1], a} + {operand[DATA_W-1], operand} +
-                          {{(SUM_W - 1) {1'b0}}, subtract});
+        butterfly = clamp(add_select({a[DATA_W-1], a}, {operand[DATA_W-1], operand}, {1'b0, subtract}));
       end
     end
   endfunction
@@ -169,10 +218,10 @@ module jnd_acq_fft_bf #(
   wire bf_sub_re = bf_rotate && (FORWARD == 0);
   wire bf_sub_im = bf_rotate && (FORWARD != 0);
 
-  wire [DATA_W-1:0] bf_sum_re = butterfly(bf_a_re, bf_b_re, bf_sub_re);
-  wire [DATA_W-1:0] bf_sum_im = butterfly(bf_a_im, bf_b_im, bf_sub_im);
-  wire [DATA_W-1:0] bf_diff_re = butterfly(bf_a_re, bf_b_re, !bf_sub_re);
-  wire [DATA_W-1:0] bf_diff_im = butterfly(bf_a_im, bf_b_im, !bf_sub_im);
+  wire [DATA_W-1:0] bf_sum_re = butterfly(bf_a_re, bf_b_re ^ {DATA_W{bf_sub_re}}, bf_sub_re);
+  wire [DATA_W-1:0] bf_sum_im = butterfly(bf_a_im, bf_b_im ^ {DATA_W{bf_sub_im}}, bf_sub_im);
+  wire [DATA_W-1:0] bf_diff_re = butterfly(bf_a_re, bf_b_re ^ {DATA_W{!bf_sub_re}}, !bf_sub_re);
+  wire [DATA_W-1:0] bf_diff_im = butterfly(bf_a_im, bf_b_im ^ {DATA_W{!bf_sub_im}}, !bf_sub_im);
 
   assign bf_store = bf_second ? {bf_diff_im, bf_diff_re} : {bf_in_im, bf_in_re};
 

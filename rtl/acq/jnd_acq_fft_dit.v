@@ -7,8 +7,8 @@
 // every later stage halves its outputs.
 module jnd_acq_fft_dit #(
     parameter integer LOG2N_MAX = 15,
-    parameter integer IN_W = 12,
-    parameter integer OUT_W = 16
+    parameter integer IN_W = 20,
+    parameter integer OUT_W = 29
 ) (
     input  wire                 clk,
     input  wire                 rst_n,

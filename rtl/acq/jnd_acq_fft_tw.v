@@ -36,7 +36,7 @@ module jnd_acq_fft_tw #(
   localparam integer ROUND_W = PROD_W - (COEF_W - 1);
   localparam integer DIGITS = COEF_W / 2;
   localparam integer ROWS = 2 * DIGITS + 1;
-  localparam integer TREE = 3 * ROWS - 4;
+  localparam integer TREE = 3 * ROWS - 8;
 
   // Three times the data is made in two halves over stages 2 and 3
   localparam integer THRICE_LOW = MULT_W / 2;
@@ -321,18 +321,16 @@ module jnd_acq_fft_tw #(
     end
   endfunction
 
-  // Stage 5: the rows of each output rail and their carry-save sum. Three
-  // rows at a time become two, taken in order from a queue that the results
-  // join, which gives a tree of about seven adder levels.
+  // Stages 5 and 6: the rows of each output rail and their carry-save sum.
+  // Three rows at a time become two, taken in order from a queue that the
+  // results join. Stage 5 stops at four rows, and stage 6 takes them to two
+  // and adds the bits below the rounding point, which only give a carry.
   reg [PROD_W-1:0] tw_tree[0:1][0:TREE-1];
   reg [1:0] tw_negatives[0:1];
   integer rail;
   integer term;
   integer place;
   integer step;
-  integer output_rail;
-  integer add_rail;
-  integer part_rail;
 
   always @(*) begin
     for (rail = 0; rail < 2; rail = rail + 1) begin
@@ -346,7 +344,7 @@ module jnd_acq_fft_tw #(
       end
       tw_tree[rail][ROWS-1] = ({{(PROD_W - 2) {1'b0}}, tw_negatives[rail]} + {{(PROD_W - 1) {1'b0}}, 1'b1}) <<
           (COEF_W - 2);
-      for (step = 0; step < ROWS - 2; step = step + 1) begin
+      for (step = 0; step < ROWS - 4; step = step + 1) begin
         tw_tree[rail][ROWS+2*step] = tw_tree[rail][3*step] ^ tw_tree[rail][3*step+1] ^ tw_tree[rail][3*step+2];
         tw_tree[rail][ROWS+2*step+1] = ((tw_tree[rail][3*step] & tw_tree[rail][3*step+1]) |
             (tw_tree[rail][3*step] & tw_tree[rail][3*step+2]) |
@@ -355,18 +353,24 @@ module jnd_acq_fft_tw #(
     end
   end
 
-  reg [PROD_W-1:0] tw_sum_s5[0:1];
-  reg [PROD_W-1:0] tw_carry_s5[0:1];
+  reg [PROD_W-1:0] tw_rows_s5[0:1][0:3];
+  integer output_rail;
+  integer output_row;
 
   always @(posedge clk) begin
     for (output_rail = 0; output_rail < 2; output_rail = output_rail + 1) begin
-      tw_sum_s5[output_rail]   <= tw_tree[output_rail][TREE-2];
-      tw_carry_s5[output_rail] <= tw_tree[output_rail][TREE-1];
+      for (output_row = 0; output_row < 4; output_row = output_row + 1) begin
+        tw_rows_s5[output_rail][output_row] <= tw_tree[output_rail][3*(ROWS-4)+output_row];
+      end
     end
   end
 
-  // Stages 6 to 8: the carry-propagate add in three parts. The low part only
-  // gives its carry, since the rounding half is already in the rows.
+  // Stage 6 to 8: the last two carry-save steps and the low part, then the
+  // middle and high parts of the carry-propagate add
+  reg [PROD_W-1:0] tw_first_sum[0:1];
+  reg [PROD_W-1:0] tw_first_carry[0:1];
+  reg [PROD_W-1:0] tw_sum[0:1];
+  reg [PROD_W-1:0] tw_carry[0:1];
   reg [ROUND_LSB:0] tw_low_sum[0:1];
   reg [MIDDLE_W:0] tw_middle_sum[0:1];
   reg [HIGH_W-1:0] tw_high_sum[0:1];
@@ -378,21 +382,33 @@ module jnd_acq_fft_tw #(
   reg [PROD_W-1:HIGH_LSB] tw_sum_s7[0:1];
   reg [PROD_W-1:HIGH_LSB] tw_carry_s7[0:1];
   reg [ROUND_W-1:0] tw_round_s8[0:1];
+  integer add_rail;
 
   always @(*) begin
     for (add_rail = 0; add_rail < 2; add_rail = add_rail + 1) begin
-      tw_low_sum[add_rail] = {1'b0, tw_sum_s5[add_rail][ROUND_LSB-1:0]} + {1'b0, tw_carry_s5[add_rail][ROUND_LSB-1:0]};
+      tw_first_sum[add_rail] = tw_rows_s5[add_rail][0] ^ tw_rows_s5[add_rail][1] ^ tw_rows_s5[add_rail][2];
+      tw_first_carry[add_rail] = ((tw_rows_s5[add_rail][0] & tw_rows_s5[add_rail][1]) |
+          (tw_rows_s5[add_rail][0] & tw_rows_s5[add_rail][2]) |
+          (tw_rows_s5[add_rail][1] & tw_rows_s5[add_rail][2])) << 1;
+      tw_sum[add_rail] = tw_rows_s5[add_rail][3] ^ tw_first_sum[add_rail] ^ tw_first_carry[add_rail];
+      tw_carry[add_rail] = ((tw_rows_s5[add_rail][3] & tw_first_sum[add_rail]) |
+          (tw_rows_s5[add_rail][3] & tw_first_carry[add_rail]) |
+          (tw_first_sum[add_rail] & tw_first_carry[add_rail])) << 1;
+      tw_low_sum[add_rail] = {1'b0, tw_sum[add_rail][ROUND_LSB-1:0]} + {1'b0, tw_carry[add_rail][ROUND_LSB-1:0]};
       tw_middle_sum[add_rail] = {1'b0, tw_sum_s6[add_rail][HIGH_LSB-1:ROUND_LSB]} +
           {1'b0, tw_carry_s6[add_rail][HIGH_LSB-1:ROUND_LSB]} + {{MIDDLE_W{1'b0}}, tw_low_carry_s6[add_rail]};
-      tw_high_sum[add_rail] = tw_sum_s7[add_rail] + tw_carry_s7[add_rail] + {{(HIGH_W - 1) {1'b0}}, tw_middle_carry_s7[add_rail]};
+      tw_high_sum[add_rail] = tw_sum_s7[add_rail] + tw_carry_s7[add_rail] +
+          {{(HIGH_W - 1) {1'b0}}, tw_middle_carry_s7[add_rail]};
     end
   end
+
+  integer part_rail;
 
   always @(posedge clk) begin
     for (part_rail = 0; part_rail < 2; part_rail = part_rail + 1) begin
       tw_low_carry_s6[part_rail]    <= tw_low_sum[part_rail][ROUND_LSB];
-      tw_sum_s6[part_rail]          <= tw_sum_s5[part_rail][PROD_W-1:ROUND_LSB];
-      tw_carry_s6[part_rail]        <= tw_carry_s5[part_rail][PROD_W-1:ROUND_LSB];
+      tw_sum_s6[part_rail]          <= tw_sum[part_rail][PROD_W-1:ROUND_LSB];
+      tw_carry_s6[part_rail]        <= tw_carry[part_rail][PROD_W-1:ROUND_LSB];
       tw_middle_carry_s7[part_rail] <= tw_middle_sum[part_rail][MIDDLE_W];
       tw_middle_s7[part_rail]       <= tw_middle_sum[part_rail][MIDDLE_W-1:0];
       tw_sum_s7[part_rail]          <= tw_sum_s6[part_rail][PROD_W-1:HIGH_LSB];

@@ -1425,10 +1425,51 @@ def scenario_strong(args):
     print("value shifts of the records: %s" % shifts)
 
 
+def scenario_strong_sizes(args):
+    """A strong Gold-code signal at every size from 4,096 to 32,768 points on
+    a full-size build, one input per size, each searched over one segment.
+    Peaks and second peaks must lie within 0.5 dB of the model's NumPy
+    surfaces, and the worst difference is printed as a figure."""
+    s = Scenario("strong_sizes", 15, args.seed, 150000)
+    sizes = [12, 13, 14, 15]
+    plan = Plan(s)
+    requests = []
+    for index, log2n in enumerate(sizes):
+        half = 1 << (log2n - 1)
+        s.signal(index, gold_chips(), 1023 / half, 0.0, 6.0, 1.5, start_chip=100.4 + 37 * index,
+                 phase=0.3 + index)
+        request = gold_request(log2n, 1, CFG=index | (log2n << 8) | (1 << 16), RATE=1 << 31,
+                               CODE_RATE=round(1023 / half * (1 << 30)), PEAK=(2 << 12) | (3 << 16))
+        requests.append(request)
+        plan.add(request, "strong signal at N = %d" % (1 << log2n))
+    s.max_cycles = 6_000_000
+    log = run(s, args.work, args.seed, args.two_state)
+    plan.check(log)
+    if len(log["rec"]) != len(sizes):
+        return
+    accepted = [p for p in push_answers(log) if not p["err"]]
+    worst = 0.0
+    for record, request, push in zip(log["rec"], requests, accepted):
+        fields = decode(record)
+        release = [r["line"] for r in log["release"] if r["cycle"] <= push["cycle"]][-1]
+        inp = request.input
+        points_i, points_q = acq_ref.resample(s.samples_i[release:, inp], s.samples_q[release:, inp],
+                                              s.blank[release:, inp], fields["stamp"], request)
+        surface_map = acq_ref.surfaces(points_i, points_q, request, acq_ref.replica(request, s.mc_image))
+        model = acq_ref.peaks(surface_map, request)
+        peak_db = db(fields["peak"] << fields["shift"], model["peak"])
+        second_db = db(fields["second"] << fields["shift"], model["second"])
+        worst = max(worst, abs(peak_db), abs(second_db))
+        print("N = %d: peak %+.3f dB, second peak %+.3f dB from the model" % (1 << request.log2n, peak_db,
+                                                                             second_db))
+    print("FIGURE acquisition strong signal at N = 4,096 to 32,768: peak and second peak within %.3f dB "
+          "of numpy.fft (limit %.1f dB)" % (worst, TOLERANCE_DB))
+
+
 SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenario_regs,
              "rotate": scenario_rotate, "large": scenario_large, "flush": scenario_flush,
              "templates": scenario_templates, "corners": scenario_corners, "strong": scenario_strong,
-             "two_chips": scenario_two_chips}
+             "two_chips": scenario_two_chips, "strong_sizes": scenario_strong_sizes}
 
 
 def main():

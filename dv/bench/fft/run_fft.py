@@ -5,7 +5,8 @@ Usage: run_fft.py {fwd,inv} {frames,reset} [--log2n N] [--log2n-max M] [--seed S
 
 frames: six frames of 2^N points back to back, the second with gaps (one of
   them long), the fifth overloaded so that it saturates and the sixth a copy
-  of the second, then a flush until idle.
+  of the second, then a flush until idle. The inverse run adds a spectrum
+  product as the engine makes it before the overloaded frame.
 reset:  a frame, then a reset halfway through the next one, then frames of
   8,192 points (the last overloaded) and 4,096 points with size changes
   while idle, one of them below the range. Needs LOG2N_MAX >= 13.
@@ -50,6 +51,7 @@ FLOORS = {
     "inv_full": {12: 52.0, 13: 49.0, 14: 46.0, 15: 43.0},
     "inv_corr": {12: 40.0, 13: 37.0, 14: 34.0, 15: 31.0},
     "inv_impulse": {12: 70.0, 13: 70.0, 14: 70.0, 15: 70.0},
+    "inv_product": {12: 45.0, 13: 38.0, 14: 31.0, 15: 23.0},
 }
 
 FAILURES = []
@@ -134,6 +136,34 @@ def correlation(rng, size, in_w):
     return re, im
 
 
+def product(rng, size, log2n):
+    """The inverse input as the engine makes it: the forward spectra of a
+    mixed 4-bit snapshot holding a weak code and of the code replica, their
+    exact product with the conjugated code, rounded by 8 bits and saturated
+    to 20 bits, in natural order."""
+    chips = rng.choice([-1, 1], size // 2)
+    lag = int(rng.integers(0, size // 2))
+    signal = 0.5 * np.roll(np.concatenate([chips, chips]), lag) + rng.normal(0, 3, size) + 1j * rng.normal(0, 3, size)
+    i = np.clip(np.round(signal.real), -8, 7).astype(np.int64)
+    q = np.clip(np.round(signal.imag), -8, 7).astype(np.int64)
+    phase = (rng.integers(0, 32) + np.arange(size) * rng.integers(1, 32)) % 32
+    lo_c = np.round(15 * np.cos(2 * np.pi * phase / 32)).astype(np.int64)
+    lo_s = np.round(15 * np.sin(2 * np.pi * phase / 32)).astype(np.int64)
+    order = fft_ref.bit_reverse(np.arange(size), log2n)
+    w_re, w_im = fft_ref.forward(i * lo_c + q * lo_s, q * lo_c - i * lo_s, log2n, 10, 16)
+    replica = np.concatenate([chips * 256, np.zeros(size // 2, np.int64)])
+    c_re, c_im = fft_ref.forward(replica, np.zeros(size, np.int64), log2n, 10, 16)
+    c_im = np.minimum(-c_im, (1 << 15) - 1)
+    limit = 1 << 19
+    p_re = np.clip((w_re * c_re - w_im * c_im + 128) >> 8, -limit, limit - 1)
+    p_im = np.clip((w_re * c_im + w_im * c_re + 128) >> 8, -limit, limit - 1)
+    re = np.zeros(size, np.int64)
+    im = np.zeros(size, np.int64)
+    re[order] = p_re
+    im[order] = p_im
+    return re, im
+
+
 class Frame:
     """One input frame: natural-order content, pipeline-order input, expected
     outputs in pipeline order and the scaled NumPy transform by natural index."""
@@ -161,6 +191,7 @@ class Frame:
         else:
             re, im = {"full": lambda: disc(rng, size, (1 << (in_w - 1)) - 1),
                       "corr": lambda: correlation(rng, size, in_w),
+                      "product": lambda: product(rng, size, log2n),
                       "impulse": lambda: impulse(rng, size),
                       "overload": lambda: overload(rng, size, in_w, True)}[kind]()
             self.in_re, self.in_im = re[order], im[order]
@@ -238,6 +269,8 @@ def scenario_frames(direction, log2n, rng):
     stim.frame(second, gaps)
     stim.frame(Frame(direction, kinds[2], log2n, rng, "C"))
     stim.frame(Frame(direction, kinds[3], log2n, rng, "D"))
+    if direction == "inv":
+        stim.frame(Frame(direction, "product", log2n, rng, "P"))
     stim.frame(Frame(direction, "overload", log2n, rng, "E"))
     stim.frame(second.copy("B again"))
     stim.drain()
