@@ -67,7 +67,8 @@ module jnd_acq_fft_bf #(
     reg carry;
     integer position;
     begin
-      carry = carry_in;
+      ripple = {UPPER_W{1'b0}};
+      carry  = carry_in;
       for (position = 0; position < UPPER_W; position = position + 1) begin
         ripple[position] = x[position] ^ y[position] ^ carry;
         carry = (x[position] & y[position]) | (x[position] & carry) | (y[position] & carry);
@@ -161,7 +162,10 @@ module jnd_acq_fft_bf #(
   wire [POS_W-1:0] bf_pos_next = bf_pos + POS_ONE;
   wire [POS_W-1:0] bf_quarter_bit = (FORWARD != 0) ? bf_delay << 1 : bf_delay >> 1;
   wire bf_second = !bf_in_start && bf_second_q;
+  // Even stages turn nothing
+  /* verilator lint_off UNUSEDSIGNAL */
   wire bf_rotate = (ROTATE != 0) && !bf_in_start && bf_quarter_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The output frame starts L points after the input frame
   wire bf_start_out = bf_bypass ? bf_in_start : (bf_pending_q && !bf_in_start && bf_at_delay_q);
@@ -173,24 +177,85 @@ module jnd_acq_fft_bf #(
       bf_quarter_q  <= 1'b0;
       bf_at_delay_q <= 1'b0;
       bf_pending_q  <= 1'b0;
-      bf_out_valid  <= 1'b0;
-      bf_out_start  <= 1'b0;
-    end else begin
-      if (bf_in_valid) begin
-        bf_pos_q      <= bf_pos_next;
-        bf_second_q   <= |(bf_pos_next & bf_delay);
-        bf_quarter_q  <= |(bf_pos_next & bf_quarter_bit);
-        bf_at_delay_q <= (bf_pos_next == bf_delay);
-        if (bf_in_start && !bf_bypass) begin
-          bf_pending_q <= 1'b1;
-        end else if (bf_start_out) begin
-          bf_pending_q <= 1'b0;
-        end
+    end else if (bf_in_valid) begin
+      bf_pos_q      <= bf_pos_next;
+      bf_second_q   <= |(bf_pos_next & bf_delay);
+      bf_quarter_q  <= |(bf_pos_next & bf_quarter_bit);
+      bf_at_delay_q <= (bf_pos_next == bf_delay);
+      if (bf_in_start && !bf_bypass) begin
+        bf_pending_q <= 1'b1;
+      end else if (bf_start_out) begin
+        bf_pending_q <= 1'b0;
       end
-      bf_out_valid <= bf_in_valid;
-      bf_out_start <= bf_in_valid && bf_start_out;
     end
   end
+
+  // Input register of an odd stage. The point is turned here, and its rail
+  // inverted when it is subtracted in the sum, so that the butterfly cycle
+  // holds only the add, the saturation and the choice of outputs. A turn,
+  // a 29-bit butterfly and its control in one cycle missed the clock. The
+  // turn only acts in the second half, so a stored or bypassed point passes
+  // unchanged. An even stage turns nothing and needs no such register.
+  wire bf_valid_p;
+  wire bf_start_p;
+  wire bf_second_p;
+  wire bf_sub_re_p;
+  wire bf_sub_im_p;
+  wire [DATA_W-1:0] bf_operand_re_p;
+  wire [DATA_W-1:0] bf_operand_im_p;
+
+  generate
+    if (ROTATE != 0) begin : g_input_register
+      wire turn = bf_second && bf_rotate;
+      wire sub_re = turn && (FORWARD == 0);
+      wire sub_im = turn && (FORWARD != 0);
+      wire [DATA_W-1:0] turned_re = turn ? bf_in_im : bf_in_re;
+      wire [DATA_W-1:0] turned_im = turn ? bf_in_re : bf_in_im;
+      reg valid_q;
+      reg start_q;
+      reg second_q;
+      reg sub_re_q;
+      reg sub_im_q;
+      reg [DATA_W-1:0] operand_re_q;
+      reg [DATA_W-1:0] operand_im_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q <= 1'b0;
+          start_q <= 1'b0;
+        end else begin
+          valid_q <= bf_in_valid;
+          start_q <= bf_in_valid && bf_start_out;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (bf_in_valid) begin
+          second_q     <= bf_second;
+          sub_re_q     <= sub_re;
+          sub_im_q     <= sub_im;
+          operand_re_q <= turned_re ^ {DATA_W{sub_re}};
+          operand_im_q <= turned_im ^ {DATA_W{sub_im}};
+        end
+      end
+
+      assign bf_valid_p      = valid_q;
+      assign bf_start_p      = start_q;
+      assign bf_second_p     = second_q;
+      assign bf_sub_re_p     = sub_re_q;
+      assign bf_sub_im_p     = sub_im_q;
+      assign bf_operand_re_p = operand_re_q;
+      assign bf_operand_im_p = operand_im_q;
+    end else begin : g_input_direct
+      assign bf_valid_p      = bf_in_valid;
+      assign bf_start_p      = bf_in_valid && bf_start_out;
+      assign bf_second_p     = bf_second;
+      assign bf_sub_re_p     = 1'b0;
+      assign bf_sub_im_p     = 1'b0;
+      assign bf_operand_re_p = bf_in_re;
+      assign bf_operand_im_p = bf_in_im;
+    end
+  endgenerate
 
   // Delay line
   wire [2*DATA_W-1:0] bf_stored;
@@ -205,32 +270,38 @@ module jnd_acq_fft_bf #(
       .clk     (clk),
       .rst_n   (rst_n),
       .dl_delay(bf_delay),
-      .dl_push (bf_in_valid && !bf_bypass),
+      .dl_push (bf_valid_p && !bf_bypass),
       .dl_din  (bf_store),
       .dl_dout (bf_stored)
   );
 
-  // Butterfly; the rotated input swaps its rails and one rail changes sign
+  // Butterfly
   wire [DATA_W-1:0] bf_a_re = bf_stored[DATA_W-1:0];
   wire [DATA_W-1:0] bf_a_im = bf_stored[2*DATA_W-1:DATA_W];
-  wire [DATA_W-1:0] bf_b_re = bf_rotate ? bf_in_im : bf_in_re;
-  wire [DATA_W-1:0] bf_b_im = bf_rotate ? bf_in_re : bf_in_im;
-  wire bf_sub_re = bf_rotate && (FORWARD == 0);
-  wire bf_sub_im = bf_rotate && (FORWARD != 0);
 
-  wire [DATA_W-1:0] bf_sum_re = butterfly(bf_a_re, bf_b_re ^ {DATA_W{bf_sub_re}}, bf_sub_re);
-  wire [DATA_W-1:0] bf_sum_im = butterfly(bf_a_im, bf_b_im ^ {DATA_W{bf_sub_im}}, bf_sub_im);
-  wire [DATA_W-1:0] bf_diff_re = butterfly(bf_a_re, bf_b_re ^ {DATA_W{!bf_sub_re}}, !bf_sub_re);
-  wire [DATA_W-1:0] bf_diff_im = butterfly(bf_a_im, bf_b_im ^ {DATA_W{!bf_sub_im}}, !bf_sub_im);
+  wire [DATA_W-1:0] bf_sum_re = butterfly(bf_a_re, bf_operand_re_p, bf_sub_re_p);
+  wire [DATA_W-1:0] bf_sum_im = butterfly(bf_a_im, bf_operand_im_p, bf_sub_im_p);
+  wire [DATA_W-1:0] bf_diff_re = butterfly(bf_a_re, ~bf_operand_re_p, !bf_sub_re_p);
+  wire [DATA_W-1:0] bf_diff_im = butterfly(bf_a_im, ~bf_operand_im_p, !bf_sub_im_p);
 
-  assign bf_store = bf_second ? {bf_diff_im, bf_diff_re} : {bf_in_im, bf_in_re};
+  assign bf_store = bf_second_p ? {bf_diff_im, bf_diff_re} : {bf_operand_im_p, bf_operand_re_p};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_out_valid <= 1'b0;
+      bf_out_start <= 1'b0;
+    end else begin
+      bf_out_valid <= bf_valid_p;
+      bf_out_start <= bf_start_p;
+    end
+  end
 
   always @(posedge clk) begin
-    if (bf_in_valid) begin
+    if (bf_valid_p) begin
       if (bf_bypass) begin
-        bf_out_re <= bf_in_re;
-        bf_out_im <= bf_in_im;
-      end else if (bf_second) begin
+        bf_out_re <= bf_operand_re_p;
+        bf_out_im <= bf_operand_im_p;
+      end else if (bf_second_p) begin
         bf_out_re <= bf_sum_re;
         bf_out_im <= bf_sum_im;
       end else begin

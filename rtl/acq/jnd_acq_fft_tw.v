@@ -1,4 +1,4 @@
-// Twiddle multiplier between two radix-2^2 pairs, nine cycles long. From the
+// Twiddle multiplier between two radix-2^2 pairs, eight cycles long. From the
 // point's position in the frame we form its twiddle exponent, fold the angle
 // into the first eighth of the circle, read cosine and sine from the ROM and
 // unfold them. Each output rail is then one carry-save sum of digit rows,
@@ -25,7 +25,7 @@ module jnd_acq_fft_tw #(
 );
 
   localparam integer POS_W = LOG2N_MAX;
-  localparam integer LATENCY = 9;
+  localparam integer LATENCY = 8;
 
   // Angles count in 2^15 steps per turn, as the ROM does
   localparam integer ANGLE_W = 15;
@@ -365,8 +365,8 @@ module jnd_acq_fft_tw #(
     end
   end
 
-  // Stage 6 to 8: the last two carry-save steps and the low part, then the
-  // middle and high parts of the carry-propagate add
+  // Stages 6 to 8: the last two carry-save steps and the low part, then the
+  // middle part, then the high part with the saturation
   reg [PROD_W-1:0] tw_first_sum[0:1];
   reg [PROD_W-1:0] tw_first_carry[0:1];
   reg [PROD_W-1:0] tw_sum[0:1];
@@ -381,7 +381,6 @@ module jnd_acq_fft_tw #(
   reg [MIDDLE_W-1:0] tw_middle_s7[0:1];
   reg [PROD_W-1:HIGH_LSB] tw_sum_s7[0:1];
   reg [PROD_W-1:HIGH_LSB] tw_carry_s7[0:1];
-  reg [ROUND_W-1:0] tw_round_s8[0:1];
   integer add_rail;
 
   always @(*) begin
@@ -413,28 +412,27 @@ module jnd_acq_fft_tw #(
       tw_middle_s7[part_rail]       <= tw_middle_sum[part_rail][MIDDLE_W-1:0];
       tw_sum_s7[part_rail]          <= tw_sum_s6[part_rail][PROD_W-1:HIGH_LSB];
       tw_carry_s7[part_rail]        <= tw_carry_s6[part_rail][PROD_W-1:HIGH_LSB];
-      tw_round_s8[part_rail]        <= {tw_high_sum[part_rail], tw_middle_s7[part_rail]};
     end
   end
 
   // Points that pass exactly
-  reg [DATA_W-1:0] tw_re_q[5:8];
-  reg [DATA_W-1:0] tw_im_q[5:8];
-  reg [8:5] tw_unity_q;
+  reg [DATA_W-1:0] tw_re_q[5:7];
+  reg [DATA_W-1:0] tw_im_q[5:7];
+  reg [7:5] tw_unity_q;
   integer stage;
 
   always @(posedge clk) begin
     tw_re_q[5] <= tw_re_s4;
     tw_im_q[5] <= tw_im_s4;
     tw_unity_q[5] <= tw_unity_s4;
-    for (stage = 6; stage <= 8; stage = stage + 1) begin
+    for (stage = 6; stage <= 7; stage = stage + 1) begin
       tw_re_q[stage] <= tw_re_q[stage-1];
       tw_im_q[stage] <= tw_im_q[stage-1];
       tw_unity_q[stage] <= tw_unity_q[stage-1];
     end
   end
 
-  // Stage 9: saturate, or pass the point
+  // Stage 8 ends with the saturation, or passes the point
   function [DATA_W-1:0] clamp;
     input [ROUND_W-1:0] value;
     begin
@@ -447,12 +445,12 @@ module jnd_acq_fft_tw #(
   endfunction
 
   always @(posedge clk) begin
-    if (tw_unity_q[8]) begin
-      tw_out_re <= tw_re_q[8];
-      tw_out_im <= tw_im_q[8];
+    if (tw_unity_q[7]) begin
+      tw_out_re <= tw_re_q[7];
+      tw_out_im <= tw_im_q[7];
     end else begin
-      tw_out_re <= clamp(tw_round_s8[0]);
-      tw_out_im <= clamp(tw_round_s8[1]);
+      tw_out_re <= clamp({tw_high_sum[0], tw_middle_s7[0]});
+      tw_out_im <= clamp({tw_high_sum[1], tw_middle_s7[1]});
     end
   end
 

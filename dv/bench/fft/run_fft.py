@@ -37,9 +37,10 @@ IN_W = {"fwd": 10, "inv": 20}
 OUT_W = {"fwd": 16, "inv": 29}
 
 # Pipeline latency in cycles beyond the N - 1 steps: input register, one per
-# stage, nine per twiddle multiplier and the output register
+# stage and one more per odd stage, eight per twiddle multiplier and the
+# output register
 def latency_cycles(log2n_max):
-    return 1 + log2n_max + 9 * ((log2n_max - 1) // 2) + 1
+    return 1 + log2n_max + log2n_max // 2 + 8 * ((log2n_max - 1) // 2) + 1
 
 
 # SQNR floors in dB by input kind and log2 N, as stated in doc/units/acq.rst
