@@ -576,8 +576,9 @@ Frames, flush and latency
 Every valid point and every flush step moves the pipeline one step. A point
 takes N - 1 steps to become an output, because the delays of the stages add
 up to N - 1. On top of that come a fixed number of cycles,
-``2 + LOG2N_MAX + 9 * floor((LOG2N_MAX - 1) / 2)``, which is 80 at the
-default size. If the point that makes step s is on the input in cycle t, the
+``2 + LOG2N_MAX + floor(LOG2N_MAX / 2) + 8 * floor((LOG2N_MAX - 1) / 2)``,
+which is 80 at the default size (one cycle per stage and one more per odd
+stage, eight per twiddle multiplier, and the input and output registers). If the point that makes step s is on the input in cycle t, the
 output point of step s is on the output in cycle t + 80. Output point j of a
 frame belongs to step f + N - 1 + j, where f is the step of its first input
 point. So the first output point of a frame leaves 80 cycles after its own
@@ -850,7 +851,7 @@ and unfolds the result by octant. A multiplier whose angles are coarser than
 2^15 per turn ties the unused low address bits to zero, so synthesis keeps
 only the entries it can reach.
 
-The multiplier takes nine cycles. It forms each output rail as one sum of
+The multiplier takes eight cycles. It forms each output rail as one sum of
 two products, with the sign of the sine folded into the coefficient, so the
 real part is ``re * cos + im * (-sin)`` and the imaginary part
 ``re * sin + im * cos`` (the forward pipeline uses the negated sine
@@ -886,13 +887,13 @@ rounded product.
    * - 7
      - Middle part.
    * - 8
-     - High part.
-   * - 9
-     - Saturation, or the exact point.
+     - High part and the saturation, or the exact point.
 
-A butterfly stage takes one cycle. Its block half, turn and frame-start test
-for the next point are registered a point ahead, and its delay line output is
-a register. Its halving adds the upper bits of both operands with a carry of
+An even butterfly stage takes one cycle and an odd one two. Its block half,
+turn and frame-start test for the next point are registered a point ahead,
+and its delay line output is a register. An odd stage first turns its input
+and inverts the rail that the sum subtracts, in an input register of its
+own, so that its butterfly cycle holds no more than an even stage's. Its halving adds the upper bits of both operands with a carry of
 0 to 2 made from the two low bits. That add is a carry-select add: the upper
 half is added for each of the three carries and the lower half's carry picks
 one. The upper adds are written as full adders, because synthesis folded a
