@@ -255,7 +255,6 @@ module jnd_acq_accum #(
   reg              pair_r2;
   reg              pair_r3;
   reg              first_r1;
-  reg              first_r2;
   reg  [   2:0] flags_r1;
   reg  [   2:0] flags_r2;
   reg  [   2:0] flags_r3;
@@ -288,16 +287,15 @@ module jnd_acq_accum #(
       first_r1     <= mag_first;
       flags_r1     <= mag_flags[4:2];
     end
-    ram_rdata_q  <= ram_rdata;
+    ram_rdata_q  <= first_r1 ? {2 * V_W{1'b0}} : ram_rdata;
     even_mag_r2  <= even_mag_r1;
     even_near_r2 <= even_near_r1;
-    first_r2     <= first_r1;
     flags_r2     <= flags_r1;
     odd_mag_r2   <= {{(V_W - 32) {1'b0}}, mag};
     odd_near_r2  <= mag_near;
     pair_lag_r2  <= {mag_lag[LAG_W-1:1], 1'b0};
-    even_sum_r3  <= (first_r2 ? {V_W{1'b0}} : ram_rdata_q[V_W-1:0]) + even_mag_r2;
-    odd_sum_r3   <= (first_r2 ? {V_W{1'b0}} : ram_rdata_q[2*V_W-1:V_W]) + odd_mag_r2;
+    even_sum_r3  <= ram_rdata_q[V_W-1:0] + even_mag_r2;
+    odd_sum_r3   <= ram_rdata_q[2*V_W-1:V_W] + odd_mag_r2;
     even_near_r3 <= even_near_r2;
     odd_near_r3  <= odd_near_r2;
     pair_lag_r3  <= pair_lag_r2;

@@ -114,6 +114,15 @@ module jnd_acq_feed #(
     end
   end
 
+  // The next fine frequency is added ahead, since the walk takes it at least
+  // a frame after the last change. Its 32-bit add beside the walk's choices
+  // had too little time to spare.
+  reg [31:0] walk_freq_next;
+
+  always @(posedge clk) begin
+    walk_freq_next <= walk_freq + walk_fine_step;
+  end
+
   always @(posedge clk) begin
     if (ctl_feed_search || ctl_feed_rerun) begin
       walk_point        <= {POINT_W{1'b0}};
@@ -147,7 +156,7 @@ module jnd_acq_feed #(
             walk_coarse <= 8'd0;
             walk_shift  <= walk_coarse_start;
             walk_fine   <= walk_fine + 8'd1;
-            walk_freq   <= walk_freq + walk_fine_step;
+            walk_freq   <= walk_freq_next;
           end
         end
       end

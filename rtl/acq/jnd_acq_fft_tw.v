@@ -36,7 +36,9 @@ module jnd_acq_fft_tw #(
   localparam integer ROUND_W = PROD_W - (COEF_W - 1);
   localparam integer DIGITS = COEF_W / 2;
   localparam integer ROWS = 2 * DIGITS + 1;
-  localparam integer TREE = 3 * ROWS - 8;
+  localparam integer SAVED = 6;
+  localparam integer TREE = 3 * ROWS - 3 * SAVED + SAVED;
+  localparam integer LAST_TREE = 3 * SAVED - 4;
 
   // Three times the data is made in two halves over stages 2 and 3
   localparam integer THRICE_LOW = MULT_W / 2;
@@ -323,7 +325,7 @@ module jnd_acq_fft_tw #(
 
   // Stages 5 and 6: the rows of each output rail and their carry-save sum.
   // Three rows at a time become two, taken in order from a queue that the
-  // results join. Stage 5 stops at four rows, and stage 6 takes them to two
+  // results join. Stage 5 stops at six rows, and stage 6 takes them to two
   // and adds the bits below the rounding point, which only give a carry.
   reg [PROD_W-1:0] tw_tree[0:1][0:TREE-1];
   reg [1:0] tw_negatives[0:1];
@@ -344,7 +346,7 @@ module jnd_acq_fft_tw #(
       end
       tw_tree[rail][ROWS-1] = ({{(PROD_W - 2) {1'b0}}, tw_negatives[rail]} + {{(PROD_W - 1) {1'b0}}, 1'b1}) <<
           (COEF_W - 2);
-      for (step = 0; step < ROWS - 4; step = step + 1) begin
+      for (step = 0; step < ROWS - SAVED; step = step + 1) begin
         tw_tree[rail][ROWS+2*step] = tw_tree[rail][3*step] ^ tw_tree[rail][3*step+1] ^ tw_tree[rail][3*step+2];
         tw_tree[rail][ROWS+2*step+1] = ((tw_tree[rail][3*step] & tw_tree[rail][3*step+1]) |
             (tw_tree[rail][3*step] & tw_tree[rail][3*step+2]) |
@@ -353,24 +355,24 @@ module jnd_acq_fft_tw #(
     end
   end
 
-  reg [PROD_W-1:0] tw_rows_s5[0:1][0:3];
+  reg [PROD_W-1:0] tw_rows_s5[0:1][0:SAVED-1];
   integer output_rail;
   integer output_row;
 
   always @(posedge clk) begin
     for (output_rail = 0; output_rail < 2; output_rail = output_rail + 1) begin
-      for (output_row = 0; output_row < 4; output_row = output_row + 1) begin
-        tw_rows_s5[output_rail][output_row] <= tw_tree[output_rail][3*(ROWS-4)+output_row];
+      for (output_row = 0; output_row < SAVED; output_row = output_row + 1) begin
+        tw_rows_s5[output_rail][output_row] <= tw_tree[output_rail][3*(ROWS-SAVED)+output_row];
       end
     end
   end
 
   // Stages 6 to 8: the last two carry-save steps and the low part, then the
   // middle part, then the high part with the saturation
-  reg [PROD_W-1:0] tw_first_sum[0:1];
-  reg [PROD_W-1:0] tw_first_carry[0:1];
+  reg [PROD_W-1:0] tw_last_tree[0:1][0:LAST_TREE-1];
   reg [PROD_W-1:0] tw_sum[0:1];
   reg [PROD_W-1:0] tw_carry[0:1];
+  integer last_step;
   reg [ROUND_LSB:0] tw_low_sum[0:1];
   reg [MIDDLE_W:0] tw_middle_sum[0:1];
   reg [HIGH_W-1:0] tw_high_sum[0:1];
@@ -385,14 +387,19 @@ module jnd_acq_fft_tw #(
 
   always @(*) begin
     for (add_rail = 0; add_rail < 2; add_rail = add_rail + 1) begin
-      tw_first_sum[add_rail] = tw_rows_s5[add_rail][0] ^ tw_rows_s5[add_rail][1] ^ tw_rows_s5[add_rail][2];
-      tw_first_carry[add_rail] = ((tw_rows_s5[add_rail][0] & tw_rows_s5[add_rail][1]) |
-          (tw_rows_s5[add_rail][0] & tw_rows_s5[add_rail][2]) |
-          (tw_rows_s5[add_rail][1] & tw_rows_s5[add_rail][2])) << 1;
-      tw_sum[add_rail] = tw_rows_s5[add_rail][3] ^ tw_first_sum[add_rail] ^ tw_first_carry[add_rail];
-      tw_carry[add_rail] = ((tw_rows_s5[add_rail][3] & tw_first_sum[add_rail]) |
-          (tw_rows_s5[add_rail][3] & tw_first_carry[add_rail]) |
-          (tw_first_sum[add_rail] & tw_first_carry[add_rail])) << 1;
+      for (last_step = 0; last_step < SAVED; last_step = last_step + 1) begin
+        tw_last_tree[add_rail][last_step] = tw_rows_s5[add_rail][last_step];
+      end
+      for (last_step = 0; last_step < SAVED - 2; last_step = last_step + 1) begin
+        tw_last_tree[add_rail][SAVED+2*last_step] = tw_last_tree[add_rail][3*last_step] ^
+            tw_last_tree[add_rail][3*last_step+1] ^ tw_last_tree[add_rail][3*last_step+2];
+        tw_last_tree[add_rail][SAVED+2*last_step+1] = ((tw_last_tree[add_rail][3*last_step] &
+            tw_last_tree[add_rail][3*last_step+1]) | (tw_last_tree[add_rail][3*last_step] &
+            tw_last_tree[add_rail][3*last_step+2]) | (tw_last_tree[add_rail][3*last_step+1] &
+            tw_last_tree[add_rail][3*last_step+2])) << 1;
+      end
+      tw_sum[add_rail] = tw_last_tree[add_rail][LAST_TREE-2];
+      tw_carry[add_rail] = tw_last_tree[add_rail][LAST_TREE-1];
       tw_low_sum[add_rail] = {1'b0, tw_sum[add_rail][ROUND_LSB-1:0]} + {1'b0, tw_carry[add_rail][ROUND_LSB-1:0]};
       tw_middle_sum[add_rail] = {1'b0, tw_sum_s6[add_rail][HIGH_LSB-1:ROUND_LSB]} +
           {1'b0, tw_carry_s6[add_rail][HIGH_LSB-1:ROUND_LSB]} + {{MIDDLE_W{1'b0}}, tw_low_carry_s6[add_rail]};
