@@ -32,7 +32,7 @@ Structure
      - Lines
      - Job
    * - ``jnd_acq``
-     - 603
+     - 605
      - Top of the unit: request fields, instances and wiring
    * - ``jnd_acq_regs``
      - 456
@@ -50,13 +50,13 @@ Structure
      - 247
      - Code-FFT cache RAM, tags, lookup, allocation and invalidation
    * - ``jnd_acq_feed``
-     - 320
+     - 329
      - Forward FFT input: replica frames, or the cell and segment walk with the fine NCO mixer
    * - ``jnd_acq_prod``
-     - 323
+     - 317
      - Cache writes of a transform, and the product with the rotated cached transform
    * - ``jnd_acq_accum``
-     - 401
+     - 428
      - Magnitudes, the noncoherent sums in the surface buffer, cell peaks, winner and second peak
    * - ``jnd_acq_handoff``
      - 381
@@ -353,17 +353,25 @@ The snapshot itself takes ``P / ACQ_RATE`` samples, eight cycles each: at
 Synthesis
 ---------
 
-Synthesized alone for the slow corner at the block's port budgets, the engine
-at ``LOG2N_MAX`` = 15 has about 184,000 cells besides its RAM macros, and its
-worst setup slack before layout is +38 ps, in the inverse FFT. Its own logic
-has 110 ps or more to spare. The paths that missed on the way were wide
-ripple adds (split into halves of 16 or 20 bits), 16 x 16 and 17 x 17
-products (built from byte products) and one register that fed 34 multiplier
-inputs (copied per product). The RAM macros are 16 for the snapshot, 16 for
-the cache, 12 for the surface buffer and 22 in each FFT pipeline, all
-``fakeram7_2048x39`` except some of the FFT's. The full-size synthesis of the
-block with the engine (``make synth``) has 1.25 million cells and a worst
-setup slack of +39 ps, again in the inverse FFT.
+Synthesized alone for the slow corner at the block's port budgets (``make
+synth TOP=jnd_acq``), the engine at ``LOG2N_MAX`` = 15 has about 212,000 cells
+besides its 104 RAM macros, and its worst setup slack before layout is
++109 ps, on the feed's next fine frequency. The sums of the surface buffer
+follow with +146 ps, the code replica and the resampler with +160 ps or more,
+and the FFT pipelines with +230 ps or more. The RAM macros are 16 for the
+snapshot, 16 for the cache, 12 for the surface buffer, 22 in the forward FFT
+and 38 in the inverse one.
+
+The paths that missed on the way were wide ripple adds (split into halves of
+16 or 20 bits), 16 x 16 and 17 x 17 products (built from byte products), the
+29-bit butterflies of the inverse FFT with their turn (an input register in
+odd stages and a carry-select add) and the twiddle sums (carry-save adders
+over two stages). Note that synthesis gives each path only the time it
+estimates the path needs, so the slack of paths far from the limit moves
+between runs. In two runs with an earlier state of the FFT the request
+control's coarse range product (``coarse_span``) came out at +25 ps and
++41 ps, and +299 ps in the run above. The full-size synthesis of the block
+(``make synth``) has not been run with these changes.
 
 Verification
 ------------
@@ -392,10 +400,10 @@ start sample and handoff words bit for bit. The checker
      - A Gold code at N = 4,096, two segments, 2 x 7 cells, the winner an
        early cell (DR-10), the handoff started and its words, then the same
        request from the cache, the counters and the search time bound
-     - 16 s
+     - 58 s
    * - ``acq_unit_search_random_init``
      - The same from a random initial state of the unit
-     - 11 s
+     - 27 s
    * - ``acq_unit_cache``
      - On a two-region build: a memory code across the end of the code RAM
        found again in the cache, a code-RAM write between two requests for it
@@ -404,18 +412,18 @@ start sample and handoff words bit for bit. The checker
        a memory code is transformed, a Gold code over two segments and two
        coarse cells with no lag outside the zone, a clear, and ``ACQ_CACHE``
        after each
-     - 17 s
+     - 78 s
    * - ``acq_unit_regs``
      - Staging masks, each push refusal, read-only and unmapped addresses,
        the template window, a full FIFO, abort with flush, an abort in each
        stage and one after the handoff request, both invalid coarse ranges,
        target busy and refused outcomes, a failed ratio test, a reset in
        mid-search and the registers after it
-     - 20 s
+     - 49 s
    * - ``acq_unit_rotate``
      - A BOC(1,1) signal at coarse shifts near -N/2 and +N/2, so the cache
        is read across its wrap
-     - 12 s
+     - 37 s
    * - ``acq_unit_flush``
      - Three requests flushed behind a search and four pushes taken at once
        after the flush, a second flush in the same search (seven flushed, one
@@ -424,7 +432,7 @@ start sample and handoff words bit for bit. The checker
        of three invalid requests (two of them meet a pop in the same cycle),
        and a reset with flushed requests held. Every record is checked for its
        own request's fields in sequence order
-     - 19 s
+     - 25 s
    * - ``acq_unit_templates``
      - Template words never written read 0, and seven handoffs copy them as 0.
        In six of them the host rewrites the first word every six cycles,
@@ -433,14 +441,14 @@ start sample and handoff words bit for bit. The checker
        must give the new word. The last copies under a stream of writes and
        reads over the whole template. Every copied word must be one that word
        held. After a reset the written words read 0 until one is rewritten
-     - 13 s
+     - 44 s
    * - ``acq_unit_16k``, ``acq_unit_32k``
      - An E5b-like code at N = 16,384 (two segments) and 32,768 on builds of
        those sizes, with the specification's E5b constants and the handoff.
        Then the register tour (below) and requests of 4,096 points: one that
        evicts the larger entry, the same from the cache, a cache clear during
        a code transform, and an abort in the search
-     - 24 s, 26 s
+     - 68 s, 68 s
    * - ``acq_unit_corners``
      - On a 4,096-point build: the register tour, a snapshot without
        rounding and with blanked samples, a cell with no lag outside the zone
@@ -449,20 +457,20 @@ start sample and handoff words bit for bit. The checker
        cache clear during a code transform, register A shortened to 700
        chips, and a code rate of 2.0 chips per point, which acts as
        ``0x7FFFFFFF``
-     - 14 s
+     - 24 s
    * - ``acq_unit_strong``
      - A signal that clips the 4-bit points, over 4 and 8 segments, so that
        the records carry value shifts of 1 and 2
-     - 10 s
+     - 31 s
    * - ``acq_unit_two_chips``
      - ``CODE_LEN`` of 1, which acts as 2, against a signal of the same two
        chips, whose line spectrum gives the largest products
-     - 4 s
+     - 14 s
    * - ``acq_unit_strong_sizes``
      - A strong Gold-code signal at every size from 4,096 to 32,768 points on
        a full-size build, one input per size. It prints the worst difference
        of peak and second peak from the model as a figure
-     - 105 s
+     - 63 s
 
 The register tour reads every read-only register, a template word, an
 unmapped offset and a counter written, and makes a refused push at each
@@ -470,7 +478,7 @@ size of the segment check, all against the values of the specification. The
 corner requests are aimed with the script's waits. An abort in the template
 copy, for example, waits for the handoff's state in the bench, because the
 host cannot see that step. Run times are from one run of ``make test
-FILTER='^(fft_|acq_)' JOBS=2``. The bench also checks that every output toward
+FILTER='^(acq_unit_|fft_)' JOBS=2`` on a machine that also ran synthesis. The bench also checks that every output toward
 the block is low and known while the unit is in reset.
 
 A strong signal gives peaks and second peaks within 0.05 dB of the model at
@@ -923,7 +931,10 @@ two of the reset cases in Verilator, and break the port rules to see the checker
 (``rtl/checkers/jnd_acq_fft_chk.sv``) fire. The checker watches the size
 rules, flush placement, output framing and the index sequence.
 
-Not yet done: the pipelines have not been laid out, and their synthesis has
-not met the clock on every path. A synthesis of each pipeline on its own
-missed 450 MHz before layout on a few twiddle ROM lookups and twiddle
-products, while the synthesis tool's own estimate of the layout met it.
+Not yet done: the pipelines have not been laid out. In the synthesis of the
+engine they meet the clock with 230 ps or more to spare, but a synthesis of
+each pipeline on its own (``make synth TOP=jnd_acq_fft_dif``, and the same
+for ``jnd_acq_fft_dit``) misses 450 MHz by about 200 ps on the twiddle ROM
+lookups, which synthesis there builds as deeper logic. A ROM in four banks
+with the bank picked after the register missed by as much, so we kept the
+single table.
