@@ -398,16 +398,16 @@ module jnd_acq #(
   );
 
   // Product with the cached code transform
-  wire                 prod_cache_wr_valid;
-  wire [LOG2N_MAX-1:0] prod_cache_wr_addr;
-  wire [         31:0] prod_cache_wr_data;
-  wire                 prod_cache_rd_valid;
-  wire [LOG2N_MAX-1:0] prod_cache_rd_addr;
-  wire [         31:0] cache_rd_data;
+  wire                    prod_cache_wr_valid;
+  wire [   LOG2N_MAX-1:0] prod_cache_wr_addr;
+  wire [            31:0] prod_cache_wr_data;
+  wire                    prod_cache_rd_valid;
+  wire [   LOG2N_MAX-1:0] prod_cache_rd_addr;
+  wire [            31:0] cache_rd_data;
   wire [ACQ_INV_IN_W-1:0] prod_fft_re;
   wire [ACQ_INV_IN_W-1:0] prod_fft_im;
-  wire                 prod_desc_valid;
-  wire [         63:0] prod_desc;
+  wire                    prod_desc_valid;
+  wire [            63:0] prod_desc;
 
   jnd_acq_prod #(
       .LOG2N_MAX(LOG2N_MAX),
@@ -470,11 +470,11 @@ module jnd_acq #(
   );
 
   // Inverse FFT
-  wire                 dit_out_valid;
+  wire                     dit_out_valid;
   wire [ACQ_INV_OUT_W-1:0] dit_out_re;
   wire [ACQ_INV_OUT_W-1:0] dit_out_im;
-  wire [LOG2N_MAX-1:0] dit_out_index;
-  wire                 dit_out_first;
+  wire [    LOG2N_MAX-1:0] dit_out_index;
+  wire                     dit_out_first;
 
   jnd_acq_fft_dit #(
       .LOG2N_MAX(LOG2N_MAX),

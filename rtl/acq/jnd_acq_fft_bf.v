@@ -80,7 +80,7 @@ module jnd_acq_fft_bf #(
     input [SUM_W-1:0] x;
     input [SUM_W-1:0] y;
     input [1:0] carry_in;
-    reg [SPLIT+1:0] lower;
+    reg [  SPLIT+1:0] lower;
     reg [UPPER_W-1:0] x_upper;
     reg [UPPER_W-1:0] y_upper;
     reg [UPPER_W-1:0] upper_zero;
@@ -92,8 +92,11 @@ module jnd_acq_fft_bf #(
       y_upper = y[SUM_W-1:SPLIT];
       upper_zero = ripple(x_upper, y_upper, 1'b0);
       upper_one = ripple(x_upper, y_upper, 1'b1);
-      upper_two = ripple(x_upper ^ y_upper ^ UPPER_TWO, ((x_upper & y_upper) | ((x_upper | y_upper) & UPPER_TWO)) << 1,
-                         1'b0);
+      upper_two = ripple(
+          x_upper ^ y_upper ^ UPPER_TWO,
+          ((x_upper & y_upper) | ((x_upper | y_upper) & UPPER_TWO)) << 1,
+          1'b0
+      );
       case (lower[SPLIT+1:SPLIT])
         2'd0: add_select = {upper_zero, lower[SPLIT-1:0]};
         2'd1: add_select = {upper_one, lower[SPLIT-1:0]};
@@ -120,10 +123,21 @@ module jnd_acq_fft_bf #(
         carry_low = (a[0] & operand[0]) | (a[0] & subtract) | (operand[0] & subtract);
         sum_low = a[0] ^ operand[0] ^ subtract;
         round_up = sum_low & (a[1] ^ operand[1] ^ carry_low);
-        butterfly = clamp(add_select({{2{a[DATA_W-1]}}, a[DATA_W-1:1]}, {{2{operand[DATA_W-1]}}, operand[DATA_W-1:1]},
-                                     {carry_low & round_up, carry_low ^ round_up}));
+        butterfly = clamp(
+            add_select(
+                {
+                  {2{a[DATA_W-1]}}, a[DATA_W-1:1]
+                },
+                {
+                  {2{operand[DATA_W-1]}}, operand[DATA_W-1:1]
+                },
+                {
+                  carry_low & round_up, carry_low ^ round_up
+                })
+        );
       end else begin
-        butterfly = clamp(add_select({a[DATA_W-1], a}, {operand[DATA_W-1], operand}, {1'b0, subtract}));
+        butterfly =
+            clamp(add_select({a[DATA_W-1], a}, {operand[DATA_W-1], operand}, {1'b0, subtract}));
       end
     end
   endfunction

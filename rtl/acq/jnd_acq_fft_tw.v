@@ -237,10 +237,16 @@ module jnd_acq_fft_tw #(
   reg [MULT_W-1:0] tw_im3_s3;
 
   always @(posedge clk) begin
-    tw_re3_s3 <= {tw_re_upper_s2[THRICE_HIGH:1] + tw_re_upper_s2[THRICE_HIGH-1:0] +
-                  {{(THRICE_HIGH - 1) {1'b0}}, tw_re3_low_s2[THRICE_LOW]}, tw_re3_low_s2[THRICE_LOW-1:0]};
-    tw_im3_s3 <= {tw_im_upper_s2[THRICE_HIGH:1] + tw_im_upper_s2[THRICE_HIGH-1:0] +
-                  {{(THRICE_HIGH - 1) {1'b0}}, tw_im3_low_s2[THRICE_LOW]}, tw_im3_low_s2[THRICE_LOW-1:0]};
+    tw_re3_s3 <= {
+      tw_re_upper_s2[THRICE_HIGH:1] + tw_re_upper_s2[THRICE_HIGH-1:0] +
+                  {{(THRICE_HIGH - 1) {1'b0}}, tw_re3_low_s2[THRICE_LOW]},
+      tw_re3_low_s2[THRICE_LOW-1:0]
+    };
+    tw_im3_s3 <= {
+      tw_im_upper_s2[THRICE_HIGH:1] + tw_im_upper_s2[THRICE_HIGH-1:0] +
+                  {{(THRICE_HIGH - 1) {1'b0}}, tw_im3_low_s2[THRICE_LOW]},
+      tw_im3_low_s2[THRICE_LOW-1:0]
+    };
   end
 
   // Stage 4: unfold the octant into cos and sin of the whole angle. Octants
@@ -340,7 +346,11 @@ module jnd_acq_fft_tw #(
       for (term = 0; term < 2; term = term + 1) begin
         for (place = 0; place < DIGITS; place = place + 1) begin
           tw_tree[rail][DIGITS*term+place] = row(
-              tw_once_s4[2*rail+term], tw_thrice_s4[2*rail+term], tw_coef_s4[2*rail+term][2*place+:2], place);
+            tw_once_s4[2*rail+term],
+            tw_thrice_s4[2*rail+term],
+            tw_coef_s4[2*rail+term][2*place+:2],
+            place
+          );
         end
         tw_negatives[rail] = tw_negatives[rail] + {1'b0, tw_coef_s4[2*rail+term][COEF_W-1]};
       end

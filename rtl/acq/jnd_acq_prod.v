@@ -38,12 +38,12 @@ module jnd_acq_prod #(
     input  wire [         31:0] cache_rd_data,
 
     // Inverse FFT input and the descriptors of its frames
-    output reg         prod_fft_valid,
+    output reg                 prod_fft_valid,
     output reg  [INV_IN_W-1:0] prod_fft_re,
     output reg  [INV_IN_W-1:0] prod_fft_im,
-    output reg         prod_desc_valid,
-    output reg  [63:0] prod_desc,
-    output wire        prod_busy
+    output reg                 prod_desc_valid,
+    output reg  [        63:0] prod_desc,
+    output wire                prod_busy
 );
 
   `include "jnd_defs.vh"
