@@ -32,7 +32,7 @@ Structure
      - Lines
      - Job
    * - ``jnd_acq``
-     - 603
+     - 605
      - Top of the unit: request fields, instances and wiring
    * - ``jnd_acq_regs``
      - 509
@@ -50,13 +50,13 @@ Structure
      - 247
      - Code-FFT cache RAM, tags, lookup, allocation and invalidation
    * - ``jnd_acq_feed``
-     - 320
+     - 329
      - Forward FFT input: replica frames, or the cell and segment walk with the fine NCO mixer
    * - ``jnd_acq_prod``
-     - 323
+     - 317
      - Cache writes of a transform, and the product with the rotated cached transform
    * - ``jnd_acq_accum``
-     - 401
+     - 428
      - Magnitudes, the noncoherent sums in the surface buffer, cell peaks, winner and second peak
    * - ``jnd_acq_handoff``
      - 381
@@ -184,14 +184,14 @@ drain with flush steps only when nothing else comes.
      - Cache read at ``(k - s) mod N`` and its register, a copy of the
        operands for each real product, 8 x 8 byte products, cross terms, the
        four real products, their sums with the rounding half in two halves,
-       the shift, and the clip to 12 bits
+       a register, and the saturation to 20 bits
    * - Inverse FFT
      - N - 1 steps + 80
-     - 12-bit input, 16-bit output, ``N ifft(X) * 2^-(log2 N - 4)``
+     - 20-bit input, 29-bit output, ``N ifft(X) * 2^-(log2 N - 9)``
    * - Magnitude
      - 6
-     - Magnitudes of the rails, squares from 8-bit halves, their sum in two
-       halves, then the scale of the surface
+     - Magnitudes of the rails, limited to 16 bits with a flag, squares from
+       8-bit halves, their sum in two halves, then the scale of the surface
    * - Sums
      - 4
      - Read, add, write of the surface buffer, and the pair's peak
@@ -204,28 +204,35 @@ Scaling
 ~~~~~~~
 
 The replica enters the forward pipeline as plus or minus 256, so a bin of
-the code transform keeps about 6 bits at N = 32,768 and its largest value
-stays below 2^14. The product of the two 16-bit spectra is shifted right by
-``P`` = 7, 6, 4 and 3 bits at N = 4,096 to 32,768, rounded half up and clipped
-to the 12 bits of the inverse input. Noise-like products then sit at about
-1/32 of full scale up to 8,192 points and 1/16 above. We chose the shifts
-from the fixed-point reference of the pipelines: with 1/8 of full scale, as
-the FFT bench tests, a strong signal's coherent products (whose largest bins
-reach ten times the rms) were clipped often enough to lower the noise floor of
-the surface by 0.6 to 0.8 dB, while one more bit of shift at the larger sizes
-left too few levels of noise in the inverse output. A wider inverse pipeline
-(20 bits in, 24 out) avoided both, but its twiddle multipliers missed the
-clock by 345 ps.
+the code transform keeps about 6 bits at N = 32,768 and its magnitude stays
+below 2^13 at every size. A mixed point is below 170 in magnitude, so a bin
+of a snapshot frame stays below 64 x 170 = 10,880. The product of the two
+16-bit spectra is formed exactly, 33 bits per rail, with the cache word as
+stored (its imaginary part already negated, with -32,768 saturated to
+32,767). Each rail is then shifted right by 8 bits with round half up,
+``floor((p + 128) / 256)``, and saturated to the 20 bits of the inverse input
+(-2^19 to 2^19 - 1). The shift is 8 at every size. After it a product stays
+below 2^18.5 in magnitude, so nothing that the feed and the cache can give
+is clipped, and the saturation only guards that bound. Noise-like products
+of 4-bit snapshots sit at some 20 to 40 levels rms per rail at 4,096 points
+and 3 to 5 at 32,768, because each spectrum loses half a bit per doubling of
+N to the forward scaling.
 
-The inverse output is then ``y * 2^(24 - 2 log2 N - P)``, where ``y`` is the
-correlation of the specification, with a noise rms of about 14 levels at every
-size. The surface term ``|y|^2 / 2^(2 log2 N - 19)`` is the sum of the squared
-rails shifted left by 9 bits up to 8,192 points and by 7 above. A term is
-clipped to 32 bits and the sums are 40 bits, which 63 segments cannot
-overflow. Checked against NumPy through the fixed-point reference of the
-pipelines, peaks and second peaks of strong, medium and weak signals stay
-within 0.1 dB at all sizes, except that a signal at the noise level can take
-its peak on another lag.
+The inverse pipeline keeps every bit in its first 9 stages and halves in the
+rest, so its output is ``y * 2^(21 - 2 log2 N)``, where ``y`` is the
+correlation of the specification. Noise then sits at about 300 levels at
+4,096 points and 15 at 32,768, and the strongest peak there can be (every
+mixed point at 170) is ``170 * 2^(20 - log2 N)``, which is 43,520 at 4,096
+points. The surface term ``|y|^2 / 2^(2 log2 N - 19)`` is the sum of the
+squared rails shifted left by ``2 log2 N - 23`` bits, that is 1, 3, 5 and 7
+bits at N = 4,096 to 32,768, clipped to 2^32 - 1. A rail of magnitude 2^16 or
+more always gives a clipped term, so the magnitude stage limits each rail to
+16 bits and sets the term to 2^32 - 1 when either rail was limited. The sums
+are 40 bits, which 63 segments cannot overflow.
+
+As an example, a code of two chips has a line spectrum, and a strong signal
+of it gives bins of both spectra near their bounds. Their product is about
+2^26, which the shift brings to 2^18 and the inverse input takes whole.
 
 Surface buffer
 ~~~~~~~~~~~~~~
@@ -364,17 +371,25 @@ The snapshot itself takes ``P / ACQ_RATE`` samples, eight cycles each: at
 Synthesis
 ---------
 
-Synthesized alone for the slow corner at the block's port budgets, the engine
-at ``LOG2N_MAX`` = 15 has about 184,000 cells besides its RAM macros, and its
-worst setup slack before layout is +38 ps, in the inverse FFT. Its own logic
-has 110 ps or more to spare. The paths that missed on the way were wide
-ripple adds (split into halves of 16 or 20 bits), 16 x 16 and 17 x 17
-products (built from byte products) and one register that fed 34 multiplier
-inputs (copied per product). The RAM macros are 16 for the snapshot, 16 for
-the cache, 12 for the surface buffer and 22 in each FFT pipeline, all
-``fakeram7_2048x39`` except some of the FFT's. The full-size synthesis of the
-block with the engine (``make synth``) has 1.25 million cells and a worst
-setup slack of +39 ps, again in the inverse FFT.
+Synthesized alone for the slow corner at the block's port budgets (``make
+synth TOP=jnd_acq``), the engine at ``LOG2N_MAX`` = 15 has about 212,000 cells
+besides its 104 RAM macros, and its worst setup slack before layout is
++109 ps, on the feed's next fine frequency. The sums of the surface buffer
+follow with +146 ps, the code replica and the resampler with +160 ps or more,
+and the FFT pipelines with +230 ps or more. The RAM macros are 16 for the
+snapshot, 16 for the cache, 12 for the surface buffer, 22 in the forward FFT
+and 38 in the inverse one.
+
+The paths that missed on the way were wide ripple adds (split into halves of
+16 or 20 bits), 16 x 16 and 17 x 17 products (built from byte products), the
+29-bit butterflies of the inverse FFT with their turn (an input register in
+odd stages and a carry-select add) and the twiddle sums (carry-save adders
+over two stages). Note that synthesis gives each path only the time it
+estimates the path needs, so the slack of paths far from the limit moves
+between runs. In two runs with an earlier state of the FFT the request
+control's coarse range product (``coarse_span``) came out at +25 ps and
++41 ps, and +299 ps in the run above. The full-size synthesis of the block
+(``make synth``) has not been run with these changes.
 
 Verification
 ------------
@@ -403,10 +418,10 @@ start sample and handoff words bit for bit. The checker
      - A Gold code at N = 4,096, two segments, 2 x 7 cells, the winner an
        early cell (DR-10), the handoff started and its words, then the same
        request from the cache, the counters and the search time bound
-     - 16 s
+     - 58 s
    * - ``acq_unit_search_random_init``
      - The same from a random initial state of the unit
-     - 11 s
+     - 27 s
    * - ``acq_unit_cache``
      - On a two-region build: a memory code across the end of the code RAM
        found again in the cache, a code-RAM write between two requests for it
@@ -415,18 +430,18 @@ start sample and handoff words bit for bit. The checker
        a memory code is transformed, a Gold code over two segments and two
        coarse cells with no lag outside the zone, a clear, and ``ACQ_CACHE``
        after each
-     - 17 s
+     - 78 s
    * - ``acq_unit_regs``
      - Staging masks, each push refusal, read-only and unmapped addresses,
        the template window, a full FIFO, abort with flush, an abort in each
        stage and one after the handoff request, both invalid coarse ranges,
        target busy and refused outcomes, a failed ratio test, a reset in
        mid-search and the registers after it
-     - 20 s
+     - 49 s
    * - ``acq_unit_rotate``
      - A BOC(1,1) signal at coarse shifts near -N/2 and +N/2, so the cache
        is read across its wrap
-     - 12 s
+     - 37 s
    * - ``acq_unit_flush``
      - Three requests flushed behind a search and four pushes taken at once
        after the flush, a second flush in the same search (seven flushed, one
@@ -435,7 +450,7 @@ start sample and handoff words bit for bit. The checker
        of three invalid requests (two of them meet a pop in the same cycle),
        and a reset with flushed requests held. Every record is checked for its
        own request's fields in sequence order
-     - 19 s
+     - 25 s
    * - ``acq_unit_templates``
      - Template words never written read 0, and seven handoffs copy them as 0.
        In six of them the host rewrites the first word every six cycles,
@@ -452,7 +467,7 @@ start sample and handoff words bit for bit. The checker
        Then the register tour (below) and requests of 4,096 points: one that
        evicts the larger entry, the same from the cache, a cache clear during
        a code transform, and an abort in the search
-     - 24 s, 26 s
+     - 68 s, 68 s
    * - ``acq_unit_corners``
      - On a 4,096-point build: the register tour, a snapshot without
        rounding and with blanked samples, a cell with no lag outside the zone
@@ -461,15 +476,15 @@ start sample and handoff words bit for bit. The checker
        cache clear during a code transform, register A shortened to 700
        chips, and a code rate of 2.0 chips per point, which acts as
        ``0x7FFFFFFF``
-     - 14 s
+     - 24 s
    * - ``acq_unit_strong``
      - A signal that clips the 4-bit points, over 4 and 8 segments, so that
        the records carry value shifts of 1 and 2
-     - 10 s
+     - 31 s
    * - ``acq_unit_two_chips``
      - ``CODE_LEN`` of 1, which acts as 2, against a signal of the same two
-       chips. It fails (below)
-     - 4 s
+       chips, whose line spectrum gives the largest products
+     - 14 s
    * - ``acq_unit_abort_sweep``
      - An abort swept over every cycle from the one before a pop to past the
        first snapshot sample (-1 to 32), behind an invalid request whose pop
@@ -485,6 +500,11 @@ start sample and handoff words bit for bit. The checker
        and word follows the guard, and the handoff gives the words of its
        push
      - 16 s
+   * - ``acq_unit_strong_sizes``
+     - A strong Gold-code signal at every size from 4,096 to 32,768 points on
+       a full-size build, one input per size. It prints the worst difference
+       of peak and second peak from the model as a figure
+     - 63 s
 
 The register tour reads every read-only register, a template word, an
 unmapped offset and a counter written, and makes a refused push at each
@@ -492,17 +512,12 @@ size of the segment check, all against the values of the specification. The
 corner requests are aimed with the script's waits. An abort in the template
 copy, for example, waits for the handoff's state in the bench, because the
 host cannot see that step. Run times are from one run of ``make test
-FILTER='^(fft_|acq_)' JOBS=2``. The bench also checks that every output toward
+FILTER='^(acq_unit_|fft_)' JOBS=2`` on a machine that also ran synthesis. The bench also checks that every output toward
 the block is low and known while the unit is in reset.
 
-``acq_unit_two_chips`` fails, and is listed in ``dv/known_issues.txt``. A code
-of two chips has a line spectrum, and its few strong bins times the signal's
-exceed the 12-bit inverse input, so the product clips them. The record's peak
-is 12.9 dB below the model's. It equals bit for bit the fixed-point
-arithmetic of this section, chained from the FFT bench's reference by a
-script that is not kept in the repository, so the design does what it
-describes. The product shift suits spread codes only, and the surface of the
-specification is not met for such a code.
+A strong signal gives peaks and second peaks within 0.05 dB of the model at
+every size (``acq_unit_strong_sizes``), and the two-chip code's peak is
+0.007 dB above the model's.
 
 Line and branch coverage of the unit is measured by ``make coverage`` with
 the rest of the block, and its figures are in ``doc/verification.rst``. The
@@ -589,10 +604,10 @@ Both pipelines have the same ports.
      - 15
      - Largest frame, 12 to 15. It sets the stages and the RAMs.
    * - ``IN_W``
-     - 10 (forward), 12 (inverse)
+     - 10 (forward), 20 (inverse)
      - Input bits per rail.
    * - ``OUT_W``
-     - 16
+     - 16 (forward), 29 (inverse)
      - Output bits per rail, and the width of the whole datapath. The twiddle
        products are ``OUT_W`` by 16 bits. ``OUT_W - IN_W`` must lie between
        0 and 12.
@@ -603,8 +618,9 @@ Frames, flush and latency
 Every valid point and every flush step moves the pipeline one step. A point
 takes N - 1 steps to become an output, because the delays of the stages add
 up to N - 1. On top of that come a fixed number of cycles,
-``2 + LOG2N_MAX + 9 * floor((LOG2N_MAX - 1) / 2)``, which is 80 at the
-default size. If the point that makes step s is on the input in cycle t, the
+``2 + LOG2N_MAX + floor(LOG2N_MAX / 2) + 8 * floor((LOG2N_MAX - 1) / 2)``,
+which is 80 at the default size (one cycle per stage and one more per odd
+stage, eight per twiddle multiplier, and the input and output registers). If the point that makes step s is on the input in cycle t, the
 output point of step s is on the output in cycle t + 80. Output point j of a
 frame belongs to step f + N - 1 + j, where f is the step of its first input
 point. So the first output point of a frame leaves 80 cycles after its own
@@ -677,13 +693,13 @@ Arithmetic
 ~~~~~~~~~~
 
 The input is sign-extended to ``OUT_W`` bits, and every stage keeps that
-width. The first ``OUT_W - IN_W`` stages (6 forward, 4 inverse at the
+width. The first ``OUT_W - IN_W`` stages (6 forward, 9 inverse at the
 defaults) keep every bit and saturate their sums. Each later stage halves its
 sums and differences with round half to even and saturates the one sum,
 2^OUT_W - 1, that rounds past the largest value. So the outputs are
 
 * forward: ``numpy.fft.fft(x) * 2^-SF``, with SF = log2 N - (``OUT_W`` - ``IN_W``), 6 to 9 at the defaults,
-* inverse: ``N * numpy.fft.ifft(X) * 2^-SI``, with SI = log2 N - (``OUT_W`` - ``IN_W``), 8 to 11 at the defaults,
+* inverse: ``N * numpy.fft.ifft(X) * 2^-SI``, with SI = log2 N - (``OUT_W`` - ``IN_W``), 3 to 6 at the defaults,
 
 up to rounding. Saturation needs an input whose complex magnitude comes close
 to 2^(IN_W-1), because no stage more than doubles a magnitude and a twiddle
@@ -717,7 +733,8 @@ inputs are drawn as follows:
 * correlation: the spectrum of a code delayed in noise times the conjugate
   code spectrum, rms 1/8 of full scale per rail,
 * impulse: a linear-phase spectrum of amplitude 2,000, whose transform is one
-  impulse, the largest inverse output.
+  impulse,
+* product: the spectrum product of the engine, described below the table.
 
 .. list-table::
    :header-rows: 1
@@ -763,12 +780,27 @@ inputs are drawn as follows:
      - 70
      - 70
      - 70
+   * - Inverse, product
+     - 45
+     - 38
+     - 31
+     - 23
 
-Noise-like inputs lose about 3 dB per doubling of N, because the scaling
-leaves room for a tone at every stage. The measured SQNR lies about 2 dB
-above each floor (``make test FILTER='^fft_(fwd|inv)_[0-9]+k$'``), for
-example 30.2 dB for the mixed input and 33.0 dB for the correlation at
-32,768 points. Each bit more of ``OUT_W`` adds about 6 dB.
+Noise-like inputs of the forward pipeline lose about 3 dB per doubling of N,
+because the scaling leaves room for a tone at every stage. The measured SQNR
+of the forward pipeline lies about 2 dB above each floor (``make test
+FILTER='^fft_(fwd|inv)_[0-9]+k$'``), for example 30.2 dB for the mixed input
+at 32,768 points. Each bit more of ``OUT_W`` adds about 6 dB.
+
+The inverse pipeline is far wider than its full-scale, correlation and
+impulse inputs need, and measures 81 to 93 dB on them. The product input
+shows it as the engine uses it: the forward spectra of a 4-bit snapshot
+holding a weak code and of the replica, multiplied and rounded to the 20-bit
+input exactly as in the engine (the Scaling section above). Its rms falls
+from about 30 levels at 4,096 points to 4 at 32,768, and the output noise
+from about 300 levels to 15, so the SQNR falls by 7 dB per doubling, from
+47.4 dB to 25.3 dB. The rounding of the last stages then adds less than
+0.02 dB to the noise of a surface.
 
 Delay lines and RAMs
 ~~~~~~~~~~~~~~~~~~~~
@@ -778,59 +810,77 @@ register that is loaded one push ahead from the tap of the current L. A
 larger line sits in ``jnd_ram_sp`` with two points per word. Even pushes write
 the last two points, and odd pushes read the word needed three pushes later,
 so one port does both and the read data passes two registers before use.
-This needs L >= 8, which every RAM line meets with L >= 32.
+This needs L >= 8, which every RAM line meets with L >= 32. A point is 32 bits
+in the forward pipeline and 58 bits in the inverse one, so the forward lines
+up to 128 points and the inverse ones up to 64 points are shift registers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 18 28 14
+   :widths: 14 14 18 18 22 14
 
    * - Stage (forward / inverse)
      - Largest delay
-     - Words
+     - Forward words
+     - Inverse words
      - Macro
-     - Macros
+     - Macros (forward / inverse)
    * - 0 / 14
      - 16,384
      - 8,192 x 64
+     - 8,192 x 116
      - ``fakeram7_2048x39``
-     - 8
+     - 8 / 12
    * - 1 / 13
      - 8,192
      - 4,096 x 64
+     - 4,096 x 116
      - ``fakeram7_2048x39``
-     - 4
+     - 4 / 6
    * - 2 / 12
      - 4,096
      - 2,048 x 64
+     - 2,048 x 116
      - ``fakeram7_2048x39``
-     - 2
+     - 2 / 3
    * - 3 / 11
      - 2,048
      - 1,024 x 64
+     - 1,024 x 116
      - ``fakeram_256x64``
-     - 4
+     - 4 / 8
    * - 4 / 10
      - 1,024
      - 512 x 64
+     - 512 x 116
      - ``fakeram_256x64``
-     - 2
+     - 2 / 4
    * - 5 / 9
      - 512
      - 256 x 64
+     - 256 x 116
      - ``fakeram_256x64``
-     - 1
+     - 1 / 2
    * - 6 / 8
      - 256
      - 128 x 64
+     - 128 x 116
      - ``fakeram7_128x64``
-     - 1
-   * - 7 to 14 / 7 to 0
-     - 128 to 1
+     - 1 / 2
+   * - 7 / 7
+     - 128
+     - flops
+     - 64 x 116
+     - ``fakeram7_64x256``
+     - 0 / 1
+   * - 8 to 14 / 6 to 0
+     - 64 to 1
+     - flops
      - flops
      -
      - 0
 
-That is 22 macros in each pipeline at ``LOG2N_MAX`` = 15.
+That is 22 macros in the forward pipeline and 38 in the inverse one at
+``LOG2N_MAX`` = 15.
 
 Twiddle ROM and the multiplier
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -843,7 +893,17 @@ and unfolds the result by octant. A multiplier whose angles are coarser than
 2^15 per turn ties the unused low address bits to zero, so synthesis keeps
 only the entries it can reach.
 
-The multiplier takes nine cycles.
+The multiplier takes eight cycles. It forms each output rail as one sum of
+two products, with the sign of the sine folded into the coefficient, so the
+real part is ``re * cos + im * (-sin)`` and the imaginary part
+``re * sin + im * cos`` (the forward pipeline uses the negated sine
+throughout). A coefficient is cut into eight 2-bit digits, of which the top
+one is signed (-2 to 1), and each digit picks 0, 1, 2 or 3 times the data,
+or the complement of 1 or 2 times it for a negative top digit. The sixteen
+rows of an output rail, a correction row that adds 2^14 for each complemented
+row and the rounding half 2^14, go through carry-save adders to a sum and a
+carry, and a carry-propagate add of those two in three parts gives the
+rounded product.
 
 .. list-table::
    :header-rows: 1
@@ -858,23 +918,28 @@ The multiplier takes nine cycles.
    * - 3
      - ROM read.
    * - 4
-     - Cosine and sine with their signs, and 3 times the data.
+     - Cosine and sine with their signs, the two coefficients of each output
+       rail, its digits decoded, and 3 times the data, with a copy of the
+       data for each product.
    * - 5
-     - Sixteen data-by-nibble products, each the sum of two multiples of the
-       data picked by two coefficient bits.
+     - The 17 rows of each output rail, taken by carry-save adders to four.
    * - 6
-     - Byte products.
+     - The last two carry-save steps, and the low part of the
+       carry-propagate add, kept only for its carry.
    * - 7
-     - Byte sums of the real and imaginary parts.
+     - Middle part.
    * - 8
-     - Whole sums.
-   * - 9
-     - Rounding, saturation, or the exact point.
+     - High part and the saturation, or the exact point.
 
-A butterfly stage takes one cycle. Its block half, turn and frame-start test
-for the next point are registered a point ahead, its delay line output is a
-register, and its halving rounds with one carry chain, adding a carry of 0 to
-2 made from the two low bits.
+An even butterfly stage takes one cycle and an odd one two. Its block half,
+turn and frame-start test for the next point are registered a point ahead,
+and its delay line output is a register. An odd stage first turns its input
+and inverts the rail that the sum subtracts, in an input register of its
+own, so that its butterfly cycle holds no more than an even stage's. Its halving adds the upper bits of both operands with a carry of
+0 to 2 made from the two low bits. That add is a carry-select add: the upper
+half is added for each of the three carries and the lower half's carry picks
+one. The upper adds are written as full adders, because synthesis folded a
+choice between written sums back into one carry chain of 30 bits.
 
 The frame size reaches the stages through a register in each of them, a cycle
 after the framing takes it. Only the first point of a frame can meet the old
@@ -888,6 +953,7 @@ The pipelines have their own bench in ``dv/bench/fft`` (tests ``fft_*``).
 For each N it plays six frames back to back, with short gaps in two of them
 and a gap of 300 cycles in one, an overloaded frame that saturates, and a
 repeat of the second frame after a different one, then flushes until idle.
+The inverse run adds the product frame before the overloaded one.
 Every output frame is checked against NumPy (the floors above) and bit for
 bit against the fixed-point reference, and so are its index order, framing
 and the cycle of every output point. The two copies of the repeated frame
@@ -899,7 +965,10 @@ two of the reset cases in Verilator, and break the port rules to see the checker
 (``rtl/checkers/jnd_acq_fft_chk.sv``) fire. The checker watches the size
 rules, flush placement, output framing and the index sequence.
 
-Not yet done: the pipelines have not been laid out, and their synthesis has
-not met the clock on every path. A synthesis of each pipeline on its own
-missed 450 MHz before layout on a few twiddle ROM lookups and twiddle
-products, while the synthesis tool's own estimate of the layout met it.
+Not yet done: the pipelines have not been laid out. In the synthesis of the
+engine they meet the clock with 230 ps or more to spare, but a synthesis of
+each pipeline on its own (``make synth TOP=jnd_acq_fft_dif``, and the same
+for ``jnd_acq_fft_dit``) misses 450 MHz by about 200 ps on the twiddle ROM
+lookups, which synthesis there builds as deeper logic. A ROM in four banks
+with the bank picked after the register missed by as much, so we kept the
+single table.

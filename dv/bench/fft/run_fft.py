@@ -5,7 +5,8 @@ Usage: run_fft.py {fwd,inv} {frames,reset} [--log2n N] [--log2n-max M] [--seed S
 
 frames: six frames of 2^N points back to back, the second with gaps (one of
   them long), the fifth overloaded so that it saturates and the sixth a copy
-  of the second, then a flush until idle.
+  of the second, then a flush until idle. The inverse run adds a spectrum
+  product as the engine makes it before the overloaded frame.
 reset:  a frame, then a reset halfway through the next one, then frames of
   8,192 points (the last overloaded) and 4,096 points with size changes
   while idle, one of them below the range. Needs LOG2N_MAX >= 13.
@@ -32,13 +33,14 @@ sys.path.insert(0, HERE)
 
 import fft_ref  # noqa: E402
 
-IN_W = {"fwd": 10, "inv": 12}
-OUT_W = 16
+IN_W = {"fwd": 10, "inv": 20}
+OUT_W = {"fwd": 16, "inv": 29}
 
 # Pipeline latency in cycles beyond the N - 1 steps: input register, one per
-# stage, nine per twiddle multiplier and the output register
+# stage and one more per odd stage, eight per twiddle multiplier and the
+# output register
 def latency_cycles(log2n_max):
-    return 1 + log2n_max + 9 * ((log2n_max - 1) // 2) + 1
+    return 1 + log2n_max + log2n_max // 2 + 8 * ((log2n_max - 1) // 2) + 1
 
 
 # SQNR floors in dB by input kind and log2 N, as stated in doc/units/acq.rst
@@ -50,6 +52,7 @@ FLOORS = {
     "inv_full": {12: 52.0, 13: 49.0, 14: 46.0, 15: 43.0},
     "inv_corr": {12: 40.0, 13: 37.0, 14: 34.0, 15: 31.0},
     "inv_impulse": {12: 70.0, 13: 70.0, 14: 70.0, 15: 70.0},
+    "inv_product": {12: 45.0, 13: 38.0, 14: 31.0, 15: 23.0},
 }
 
 FAILURES = []
@@ -134,6 +137,34 @@ def correlation(rng, size, in_w):
     return re, im
 
 
+def product(rng, size, log2n):
+    """The inverse input as the engine makes it: the forward spectra of a
+    mixed 4-bit snapshot holding a weak code and of the code replica, their
+    exact product with the conjugated code, rounded by 8 bits and saturated
+    to 20 bits, in natural order."""
+    chips = rng.choice([-1, 1], size // 2)
+    lag = int(rng.integers(0, size // 2))
+    signal = 0.5 * np.roll(np.concatenate([chips, chips]), lag) + rng.normal(0, 3, size) + 1j * rng.normal(0, 3, size)
+    i = np.clip(np.round(signal.real), -8, 7).astype(np.int64)
+    q = np.clip(np.round(signal.imag), -8, 7).astype(np.int64)
+    phase = (rng.integers(0, 32) + np.arange(size) * rng.integers(1, 32)) % 32
+    lo_c = np.round(15 * np.cos(2 * np.pi * phase / 32)).astype(np.int64)
+    lo_s = np.round(15 * np.sin(2 * np.pi * phase / 32)).astype(np.int64)
+    order = fft_ref.bit_reverse(np.arange(size), log2n)
+    w_re, w_im = fft_ref.forward(i * lo_c + q * lo_s, q * lo_c - i * lo_s, log2n, 10, 16)
+    replica = np.concatenate([chips * 256, np.zeros(size // 2, np.int64)])
+    c_re, c_im = fft_ref.forward(replica, np.zeros(size, np.int64), log2n, 10, 16)
+    c_im = np.minimum(-c_im, (1 << 15) - 1)
+    limit = 1 << 19
+    p_re = np.clip((w_re * c_re - w_im * c_im + 128) >> 8, -limit, limit - 1)
+    p_im = np.clip((w_re * c_im + w_im * c_re + 128) >> 8, -limit, limit - 1)
+    re = np.zeros(size, np.int64)
+    im = np.zeros(size, np.int64)
+    re[order] = p_re
+    im[order] = p_im
+    return re, im
+
+
 class Frame:
     """One input frame: natural-order content, pipeline-order input, expected
     outputs in pipeline order and the scaled NumPy transform by natural index."""
@@ -144,7 +175,8 @@ class Frame:
         self.log2n = log2n
         size = 1 << log2n
         in_w = IN_W[direction]
-        grow = OUT_W - in_w
+        out_w = OUT_W[direction]
+        grow = out_w - in_w
         order = fft_ref.bit_reverse(np.arange(size), log2n)
         if direction == "fwd":
             re, im = {"full": lambda: disc(rng, size, (1 << (in_w - 1)) - 1),
@@ -153,17 +185,18 @@ class Frame:
                       "tone": lambda: tone(rng, size),
                       "overload": lambda: overload(rng, size, in_w, False)}[kind]()
             self.in_re, self.in_im = re, im
-            self.exp_re, self.exp_im = fft_ref.forward(re, im, log2n, in_w, OUT_W)
+            self.exp_re, self.exp_im = fft_ref.forward(re, im, log2n, in_w, out_w)
             self.exp_index = order
             self.numpy = np.fft.fft(re + 1j * im) * 2.0 ** -(log2n - grow)
             self.floor = FLOORS[kind][log2n] if kind in FLOORS else None
         else:
             re, im = {"full": lambda: disc(rng, size, (1 << (in_w - 1)) - 1),
                       "corr": lambda: correlation(rng, size, in_w),
+                      "product": lambda: product(rng, size, log2n),
                       "impulse": lambda: impulse(rng, size),
                       "overload": lambda: overload(rng, size, in_w, True)}[kind]()
             self.in_re, self.in_im = re[order], im[order]
-            self.exp_re, self.exp_im = fft_ref.inverse(self.in_re, self.in_im, log2n, in_w, OUT_W)
+            self.exp_re, self.exp_im = fft_ref.inverse(self.in_re, self.in_im, log2n, in_w, out_w)
             self.exp_index = np.arange(size)
             self.numpy = size * np.fft.ifft(re + 1j * im) * 2.0 ** -(log2n - grow)
             self.floor = FLOORS["inv_" + kind][log2n] if "inv_" + kind in FLOORS else None
@@ -237,6 +270,8 @@ def scenario_frames(direction, log2n, rng):
     stim.frame(second, gaps)
     stim.frame(Frame(direction, kinds[2], log2n, rng, "C"))
     stim.frame(Frame(direction, kinds[3], log2n, rng, "D"))
+    if direction == "inv":
+        stim.frame(Frame(direction, "product", log2n, rng, "P"))
     stim.frame(Frame(direction, "overload", log2n, rng, "E"))
     stim.frame(second.copy("B again"))
     stim.drain()
@@ -302,7 +337,7 @@ def sim_command(direction, log2n_max, work, seed, two_state, max_cycles):
     defines = ["+define+FFT_FORWARD=%d" % (1 if direction == "fwd" else 0),
                "+define+FFT_LOG2N_MAX=%d" % log2n_max,
                "+define+FFT_IN_W=%d" % IN_W[direction],
-               "+define+FFT_OUT_W=%d" % OUT_W,
+               "+define+FFT_OUT_W=%d" % OUT_W[direction],
                '+define+FFT_STIM="%s"' % stim,
                '+define+FFT_LOG="%s"' % log,
                "+define+FFT_MAX_CYCLES=%d" % max_cycles]
