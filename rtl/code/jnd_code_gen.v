@@ -226,6 +226,11 @@ module jnd_code_gen (
   wire cg_run_s0 = cg_op_valid && cg_ready[cg_op_slot] &&
       (cg_started[cg_op_slot] || cg_op_first) && !cg_kill_s0;
 
+  // Step and update are registered apart from the prepare flag, which fans
+  // out over the whole slot state, to keep it off the word buffer flags.
+  wire cg_update_s0 = cg_run_s0 || cg_prep_s0;
+  wire [1:0] cg_step_s0 = cg_prep_s0 ? 2'd2 : (cg_op_advance[1] ? 2'd2 : cg_op_advance);
+
   // Stage 0: read the slot's state, or take the new state of the same slot
   // from stage 1. Stage 1 works on these copies because selecting the state
   // there, in the same cycle as the advance, missed the clock.
@@ -274,7 +279,8 @@ module jnd_code_gen (
   // Stage 1 registers
   reg cg_op_valid_s1;
   reg cg_run_s1;
-  reg [1:0] cg_advance_s1;
+  reg cg_update_s1;
+  reg [1:0] cg_step_s1;
   reg [6:0] cg_pos_s1[0:CODES-1];
   reg [CHIP_W-1:0] cg_prompt_s1;
   reg [CHIP_W-1:0] cg_head_s1;
@@ -305,7 +311,8 @@ module jnd_code_gen (
       cg_slot_s1     <= 3'd0;
       cg_run_s1      <= 1'b0;
       cg_prep_s1     <= 1'b0;
-      cg_advance_s1  <= 2'd0;
+      cg_update_s1   <= 1'b0;
+      cg_step_s1     <= 2'd0;
       cg_pos_s1[0]   <= 7'd0;
       cg_pos_s1[1]   <= 7'd0;
     end else begin
@@ -313,7 +320,8 @@ module jnd_code_gen (
       cg_slot_s1     <= cg_slot_s0;
       cg_run_s1      <= cg_run_s0;
       cg_prep_s1     <= cg_prep_s0;
-      cg_advance_s1  <= cg_op_advance;
+      cg_update_s1   <= cg_update_s0;
+      cg_step_s1     <= cg_step_s0;
       cg_pos_s1[0]   <= cg_op_pilot_pos;
       cg_pos_s1[1]   <= cg_op_data_pos;
     end
@@ -321,9 +329,6 @@ module jnd_code_gen (
 
   // Stage 1: chip counters. A prepare moves the head from chip 0 to chip 2
   // and leaves the prompt on chip 0.
-  wire cg_update_s1 = cg_run_s1 || cg_prep_s1;
-  wire [1:0] cg_step_s1 = cg_prep_s1 ? 2'd2 : (cg_advance_s1[1] ? 2'd2 : cg_advance_s1);
-
   wire [CHIP_W-1:0] cg_head1_s1 = cg_wrap1_s1 ? {CHIP_W{1'b0}} : cg_head_s1 + 25'd1;
   wire [CHIP_W-1:0] cg_head2_s1 = cg_wrap1_s1 ? 25'd1 :
       (cg_wrap2_s1 ? {CHIP_W{1'b0}} : cg_head_s1 + 25'd2);
@@ -381,12 +386,20 @@ module jnd_code_gen (
   wire cg_epoch_s1 = cg_run_s1 && ((cg_step_s1 != 2'd0 && cg_prompt_at_last_s1) ||
       (cg_step_s1 == 2'd2 && cg_prompt_at_last_m1_s1));
 
-  // Stage 1: word changes of the head
+  // Stage 1: word changes of the head. The entry and the fetch decision are
+  // taken from the old head's position and wrap flags, because going through
+  // the new head put the head adders in front of the buffer flags.
   wire [WORD_INDEX_W-1:0] cg_word_s1 = cg_head_s1[CHIP_W-1:WORD_POS_W];
-  wire [WORD_INDEX_W-1:0] cg_word_new_s1 = cg_head_new_s1[CHIP_W-1:WORD_POS_W];
-  wire cg_enter_s1 = (cg_word_new_s1 != cg_word_s1);
-  wire cg_fetch_more_s1 = cg_word_new_s1 < cg_last_s1[CHIP_W-1:WORD_POS_W];
+  wire [MCODE_ADDR_W-1:0] cg_word_new_s1 = cg_head_new_s1[WORD_POS_W+:MCODE_ADDR_W];
+  wire [WORD_INDEX_W-1:0] cg_word_up_s1 = cg_word_s1 + 1'b1;
+  wire [WORD_INDEX_W-1:0] cg_last_word_s1 = cg_last_s1[CHIP_W-1:WORD_POS_W];
   wire [WORD_POS_W-1:0] cg_pos_in_word_s1 = cg_head_s1[WORD_POS_W-1:0];
+  wire cg_in_first_s1 = (cg_word_s1 == {WORD_INDEX_W{1'b0}});
+  wire cg_wrapping_s1 = cg_wrap1_s1 || (cg_step_s1[1] && cg_wrap2_s1);
+  wire cg_carry_s1 = cg_step_s1[1] ? (cg_pos_in_word_s1 >= 6'd62) : (cg_pos_in_word_s1 == 6'd63);
+  wire cg_enter_s1 = (cg_step_s1 != 2'd0) && (cg_wrapping_s1 ? !cg_in_first_s1 : cg_carry_s1);
+  wire cg_fetch_more_s1 = cg_wrapping_s1 ? (cg_last_word_s1 != {WORD_INDEX_W{1'b0}}) :
+      (cg_word_up_s1 < cg_last_word_s1);
   wire cg_next_for_chip1_s1 = (cg_step_s1 != 2'd0) && !cg_wrap1_s1 && (cg_pos_in_word_s1 == 6'd63);
   wire cg_next_for_chip2_s1 = (cg_step_s1 == 2'd2) && !cg_wrap1_s1 && !cg_wrap2_s1 &&
       (cg_pos_in_word_s1 >= 6'd62);
@@ -410,7 +423,7 @@ module jnd_code_gen (
       .cg_update_s1        (cg_update_s1),
       .cg_mem_s1           (cg_cfg_mem_s1),
       .cg_enter_s1         (cg_enter_s1),
-      .cg_in_first_s1      (cg_word_s1 == {WORD_INDEX_W{1'b0}}),
+      .cg_in_first_s1      (cg_in_first_s1),
       .cg_pos1_s1          (cg_pos_in_word_s1 + 6'd1),
       .cg_pos2_s1          (cg_pos_in_word_s1 + 6'd2),
       .cg_sec_pos_pilot_s1 (cg_pos_s1[0]),
@@ -463,7 +476,7 @@ module jnd_code_gen (
 
       assign wb_fetch_valid[code] = cg_update_s1 && cg_cfg_mem_s1[code] && cg_enter_s1 &&
           cg_fetch_more_s1;
-      assign wb_fetch_word[code] = cg_word_new_s1[MCODE_ADDR_W-1:0];
+      assign wb_fetch_word[code] = cg_word_new_s1;
       assign mc_word_late[code] = cg_update_s1 && cg_cfg_mem_s1[code] &&
           (cg_next_for_chip1_s1 || cg_next_for_chip2_s1) && !cg_mem_bits_s1[code][6];
     end
