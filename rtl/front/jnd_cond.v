@@ -238,6 +238,7 @@ module jnd_cond #(
   reg         restart_stage_q   [0:1];
   reg         restart_pending_q;
   reg         restart_q;
+  reg         restart_sum_q;
   reg         dc_en_q;
   reg         mix_en_q;
   reg  [ 3:0] dc_shift_q;
@@ -261,6 +262,7 @@ module jnd_cond #(
       restart_stage_q[1] <= 1'b0;
       restart_pending_q  <= 1'b0;
       restart_q          <= 1'b0;
+      restart_sum_q      <= 1'b0;
       dc_en_q            <= 1'b0;
       mix_en_q           <= 1'b0;
       dc_shift_q         <= 4'd0;
@@ -275,6 +277,7 @@ module jnd_cond #(
       restart_stage_q[1] <= restart_stage_q[0];
       restart_pending_q <= 1'b0;
       restart_q <= restart_stage_q[1];
+      restart_sum_q <= restart_stage_q[1];
       dc_en_q <= ctrl_stage_q[1][CTRL_DC_EN];
       mix_en_q <= ctrl_stage_q[1][CTRL_MIX_EN];
       dc_shift_q <= ctrl_stage_q[1][CTRL_SHIFT_LSB+:4];
@@ -306,8 +309,8 @@ module jnd_cond #(
   wire    [           3:0] magnitude_q;
   reg     [     BIN_W-1:0] bin_i_count_q;
   reg     [     BIN_W-1:0] bin_q_count_q;
-  wire    [     SUM_W-1:0] agc_base_i;
-  wire    [     SUM_W-1:0] agc_base_q;
+  wire    [     SUM_W-1:0] agc_next_i;
+  wire    [     SUM_W-1:0] agc_next_q;
   wire    [WINDOW_MAX-1:0] window_mask;
   wire    [WINDOW_MAX-1:0] window_position;
   integer                  bin;
@@ -316,8 +319,8 @@ module jnd_cond #(
   assign bin_q           = {~raw_q_q[3], raw_q_q[2:0]};
   assign magnitude_i     = raw_i_q[3] ? (4'd0 - raw_i_q) : raw_i_q;
   assign magnitude_q     = raw_q_q[3] ? (4'd0 - raw_q_q) : raw_q_q;
-  assign agc_base_i      = restart_q ? {SUM_W{1'b0}} : agc_sum_i_q;
-  assign agc_base_q      = restart_q ? {SUM_W{1'b0}} : agc_sum_q_q;
+  assign agc_next_i      = agc_sum_i_q + {{(SUM_W - 4) {1'b0}}, magnitude_i};
+  assign agc_next_q      = agc_sum_q_q + {{(SUM_W - 4) {1'b0}}, magnitude_q};
   assign window_mask     = ~({WINDOW_MAX{1'b1}} << window_q);
   assign window_position = restart_q ? {WINDOW_MAX{1'b0}} : window_count_q;
 
@@ -338,13 +341,15 @@ module jnd_cond #(
         hist_last_q_q[bin] <= {BIN_W{1'b0}};
       end
     end else if (step_q[PH_AGC] && live_q) begin
-      if (restart_q) begin
+      // The restart selects after the sums, and from its own copy, because
+      // clearing ahead of the adders put the restart fan-out on the carry chain.
+      if (restart_sum_q) begin
         agc_sum_i_q <= {SUM_W{1'b0}};
         agc_sum_q_q <= {SUM_W{1'b0}};
       end
       if (raw_valid_q) begin
-        agc_sum_i_q <= agc_base_i + {{(SUM_W - 4) {1'b0}}, magnitude_i};
-        agc_sum_q_q <= agc_base_q + {{(SUM_W - 4) {1'b0}}, magnitude_q};
+        agc_sum_i_q <= restart_sum_q ? {{(SUM_W - 4) {1'b0}}, magnitude_i} : agc_next_i;
+        agc_sum_q_q <= restart_sum_q ? {{(SUM_W - 4) {1'b0}}, magnitude_q} : agc_next_q;
       end
       bin_i_count_q  <= restart_q ? {BIN_W{1'b0}} : hist_i_q[bin_i];
       bin_q_count_q  <= restart_q ? {BIN_W{1'b0}} : hist_q_q[bin_q];
