@@ -36,6 +36,17 @@ slot keeps two wrap flags (head on chip ``CODE_LEN - 1``, head on chip
 compares of the old head with ``CODE_LEN - 3`` and ``CODE_LEN - 4``, which run
 beside the LFSR steps.
 
+Whether the head enters a new memory-code word is also decided in stage 1
+without the new head. An advance of one enters the next word from chip 63 of
+a word, an advance of two from chip 62 or 63, and a wrap enters word 0 unless
+the head is already in it. The fetch of the following word is decided the same
+way, from the old word index plus one. Comparing the new head's word with the
+old one put the head adders in front of the word buffer flags (``mw_ptr``),
+which missed the clock in the full-size build. The step size and the update
+flag get stage 1 registers of their own for the same reason, because decoding
+them from the prepare flag put that flag's fan-out over the slot state on the
+same path.
+
 Stage 0 reads the slot's state even when stage 1 is writing the same slot
 back, and there is no bypass. Under the interface rules such an operation never
 changes anything: an operation that updates a slot comes at least eight cycles
@@ -261,9 +272,14 @@ The outcome of a host write that meets an engine fetch of the same word is not
 tested with changing data, because the bench rewrites every word with its own
 value.
 
-Synthesized alone for the slow corner with the block's port budgets, one
-generator has about 41,800 cells, of which 10,665 are flops, and meets the
-450 MHz clock with 21 ps of setup slack after area recovery (the synthesis
-estimate for a build for speed is about 1 ns). The code RAMs without their
-macros have about 1,200 cells and 29 ps of slack. Both figures are estimates
-before layout.
+Synthesized alone for the slow corner with the block's port budgets
+(``make synth TOP=jnd_code_gen``), one generator has 42,244 cells, of which
+11,669 are flops, and meets the 450 MHz clock with 220 ps of setup slack after
+area recovery (the synthesis estimate for a build for speed is about 1.15 ns).
+The worst paths are the window write-back from the slot number in stage 1. The
+word buffer flags (``mw_ptr``) have 1,215 ps, against 388 ps before their
+entry decision was taken from the old head. In ``make synth
+TOP=jnd_corr_engine`` they have 1,358 ps (420 ps before), and no path runs
+from the prepare flag to them any more. The code RAMs without their macros
+have about 1,200 cells and 29 ps of slack. All figures are estimates before
+layout, and the full-size build was not synthesized again after the change.

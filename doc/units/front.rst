@@ -165,6 +165,15 @@ of period 0. Bins and sums are held in 25 and 28 bits, which a window of
 ``2^24`` samples cannot overflow, and read as 32-bit values. ``AGC_SEQ`` wraps.
 ``cond_hist_data`` follows ``host_hist_addr`` one cycle later.
 
+The AGC sums add the sample magnitude first and apply a window restart in a
+select behind the adder, so a restarted sum takes the magnitude alone. The
+select reads its own copy of the restart flag (``restart_sum_q``). The
+original flag also clears the histogram bins and the window count, and with
+the clear in front of the adder that fan-out sat on the 28-bit carry chain.
+In synthesis of ``jnd_front`` the path from the restart flag to
+``agc_sum_q_q[27]`` had 48 ps of setup slack before this change, and the sums
+now have 563 ps.
+
 Pulse blanker
 -------------
 
@@ -404,9 +413,9 @@ below. The blanker and notch rows are from ``make synth TOP=jnd_blanker`` and
      - 986
      - 111 ps
    * - ``jnd_cond``
-     - 8,802
-     - 2,401
-     - 182 ps
+     - 8,965
+     - 2,419
+     - 287 ps
    * - ``jnd_meas``
      - 1,502 and 4 macros
      - 388

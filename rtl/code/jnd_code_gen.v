@@ -226,8 +226,8 @@ module jnd_code_gen (
   wire cg_run_s0 = cg_op_valid && cg_ready[cg_op_slot] &&
       (cg_started[cg_op_slot] || cg_op_first) && !cg_kill_s0;
 
-  // Step and update are registered apart from the prepare flag, which fans
-  // out over the whole slot state, to keep it off the word buffer flags.
+  // Step and update get stage 1 flops of their own. Decoding them from the
+  // prepare flag put its fan-out on the path to the word buffer flags.
   wire cg_update_s0 = cg_run_s0 || cg_prep_s0;
   wire [1:0] cg_step_s0 = cg_prep_s0 ? 2'd2 : (cg_op_advance[1] ? 2'd2 : cg_op_advance);
 
