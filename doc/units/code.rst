@@ -280,6 +280,7 @@ The worst paths are the window write-back from the slot number in stage 1. The
 word buffer flags (``mw_ptr``) have 1,215 ps, against 388 ps before their
 entry decision was taken from the old head. In ``make synth
 TOP=jnd_corr_engine`` they have 1,358 ps (420 ps before), and no path runs
-from the prepare flag to them any more. The code RAMs without their macros
-have about 1,200 cells and 29 ps of slack. All figures are estimates before
-layout, and the full-size build was not synthesized again after the change.
+from the prepare flag to them any more. The code RAMs (``make synth
+TOP=jnd_code_ram``) have 1,281 cells, five of them RAM macros, and 214 ps of
+setup slack. All figures are estimates before layout, and the full-size build
+was not synthesized again after the change.
