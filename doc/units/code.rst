@@ -241,12 +241,12 @@ on the prompt chips that the RTL produced.
    * - ``mc_reload_storm``
      - One running slot per engine at 2.0 chips per sample while the other
        seven are loaded again every 250 to 252 cycles
-     - pass, worst wait 29 cycles
+     - pass, worst wait 32 cycles
    * - ``reload_running``
      - Slots running memory codes are loaded with a new code in the cycle of
        their own operation, so that the last operation of the old code raises
-       a fetch as the load lands (34 such cases at seed 1)
-     - pass, worst wait 129 cycles
+       a fetch as the load lands (24 such cases at seed 1)
+     - pass, worst wait 146 cycles
    * - ``load_storm``
      - 16 rounds in which all 64 slots are loaded in random order and spacing,
        started after the lead and checked over their first 40 operations
