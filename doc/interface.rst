@@ -941,10 +941,26 @@ Monitor timing
 The monitor needs no more than one sample in eight cycles on all 21 delays,
 so it never falls behind the sample grid. Entry 0 of a record is offered on
 ``mon_sym_valid`` within ``MON_RECORD_BOUND`` (2,048) cycles after the tick of
-sample ``n_end``, and the 26 entries follow in order, one in each cycle in which the symbol push is free. Entries
-wait while the loop pushes a symbol. An entry that reaches a full symbol FIFO
-is dropped and counted like a symbol (``DROP_COUNT``, ``QUEUE_FULL``), so
-software must check the entry indices and the sequence number.
+sample ``n_end``, and the 26 entries follow in order, one in each cycle in
+which the symbol push is free. Entries wait while the loop pushes a symbol.
+
+A record reaches memory whole or not at all. When entry 0 is pushed, the
+symbol FIFO admits the record only if it has room for all 26 entries, counting
+places that an earlier record still holds reserved (see "Queues"). An admitted
+record keeps its remaining 25 places reserved until its last entry is pushed,
+so those entries never meet a full FIFO. A record that is not admitted is
+dropped whole. Entry 0 and the 25 entries after it are still offered, one in
+each free push cycle as usual, and the FIFO discards them. The dropped record
+adds 1 to queue 1's ``DROP_COUNT`` and to ``MON_DROP_COUNT`` and raises
+``QUEUE_FULL`` once. Both counters show it by the second cycle after entry 0
+is taken.
+
+A dropped record still uses its sequence number, so software sees the gap in
+the records it reads. It counts in ``MON_RECORD_COUNT``, updates the flags in
+``MON_STATUS`` and raises ``MONITOR_ALARM`` like a record that was written, and
+its loop update is applied as usual. The records in memory are therefore
+``MON_RECORD_COUNT - MON_DROP_COUNT``, once the entries in flight have been
+written.
 
 Register map
 ------------
@@ -1496,7 +1512,7 @@ acquisition records.
    * - 0x18
      - ``DROP_COUNT``
      - RO
-     - records refused because the FIFO was full
+     - records refused because the FIFO was full (a monitor record counts once), 32 bits, saturating
 
 The ring holds records whole or split across its end. A measurement record is
 a whole set of 260 words, so ``WRITE_IDX`` and the ``MEAS`` interrupt advance
@@ -1513,6 +1529,38 @@ that failed, written again from its start, once its outstanding bursts have
 been answered. A clear without a halt is ignored. The measurement queue's
 ``DROP_COUNT`` stays 0, because dropped epochs are counted by
 ``EPOCH_DROP_COUNT``.
+
+Records are written to memory whole or not at all. A symbol record (one entry
+of 2 words) and an acquisition record (one entry of 4 words) are each pushed
+in one cycle, so a full FIFO refuses them whole. The measurement set enters
+its FIFO as a stream that waits while the FIFO is full, and an epoch is either
+captured whole in the measurement buffer or dropped whole, so no part of a set
+is ever lost. The monitor record is the only record that spans several pushes
+(26 entries), and the symbol FIFO takes it whole or drops it whole by
+reservation:
+
+* A place of the symbol FIFO is held from the push of its entry until the
+  OKAY response of the last burst that writes it, and is free again from the
+  next cycle. A place neither held nor reserved is free.
+* Entry 0 of a monitor record is admitted when at least 26 places are free.
+  Admission reserves 25 places for the rest of the record, and each of its
+  later entries takes one of them, so the reservation ends with entry 25.
+* A monitor record that is not admitted is dropped whole and counted once
+  (``DROP_COUNT`` and ``MON_DROP_COUNT``, ``QUEUE_FULL``). Its other entries
+  are discarded without being counted.
+* A channel symbol is pushed when at least one place is free. A symbol that
+  finds only reserved places is dropped and counted as on a full FIFO.
+
+For example, with 30 places held by entries waiting for the memory and no
+reservation, a new monitor record finds 34 free places and is admitted. Its
+reservation leaves 34 - 26 = 8 free places, so eight channel symbols can still
+be pushed while the record goes in, and a ninth before any place is released
+is dropped. The monitor offers one record at a time, so at most one
+reservation is held.
+
+An admitted record may still be seen in part between two updates of
+``WRITE_IDX``, because its entries are written as they arrive, but all 26
+entries follow without a gap of dropped entries.
 
 Other units (0x0600 to 0x0BFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2124,11 +2172,15 @@ above.
    * - 0x84
      - ``MON_RECORD_COUNT``
      - RO
-     - records whose entry 0 has been taken
+     - records whose entry 0 has been taken, written or dropped
    * - 0x88
      - ``MON_BREAK_COUNT``
      - RO
      - runs ended by the aiding channel (stop, generation change, loss of lock)
+   * - 0x8C
+     - ``MON_DROP_COUNT``
+     - RO
+     - records dropped whole because the symbol FIFO had no room for them
 
 Registers keep only their named fields, and other bits read 0. The counters
 are 32 bits, saturate, and clear only at reset. Writes of the run settings
@@ -2249,6 +2301,10 @@ The loop states in entries 22 and 23 are those computed from this integration,
 which apply 256 samples after ``n_end``. Without ``PLL_CLOSE`` or
 ``SLL_CLOSE`` they stay 0.
 
+A record is written whole or dropped whole, as described under "Monitor
+timing". Between two records in memory, a jump of the sequence number by
+``k + 1`` means ``k`` records were dropped.
+
 Acquisition record
 ~~~~~~~~~~~~~~~~~~
 
@@ -2286,7 +2342,8 @@ holds ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` low and
 the master holds ``awvalid`` and ``wvalid`` low. A transfer in progress is
 lost, and software must reprogram the block. The block accepts an access in the
 first cycle after reset ends. The codeless monitor leaves reset disabled, and a
-monitor record in progress is lost with the rest of the symbol queue.
+monitor record in progress is lost with the rest of the symbol queue and its
+reservation.
 
 Error cases
 -----------
@@ -2319,8 +2376,10 @@ Error cases
      - dropped, ``STALE_COUNT`` + 1, no event
    * - measurement epoch while the measurement buffer still holds the previous set (the DMA holds at most one more set waiting for its ring)
      - the new epoch is dropped whole, ``EPOCH_DROP``, ``EPOCH_DROP_COUNT`` + 1
-   * - symbol record or monitor entry with its FIFO full
+   * - symbol record with no free place in its FIFO (reserved places are not free)
      - dropped, ``DROP_COUNT`` + 1, ``QUEUE_FULL``
+   * - monitor record whose entry 0 finds fewer than 26 free places
+     - the whole record is dropped, ``DROP_COUNT`` + 1, ``MON_DROP_COUNT`` + 1, ``QUEUE_FULL``, and its sequence number is used
    * - ring full
      - the queue waits; nothing is lost
    * - ``bresp`` not OKAY
@@ -2382,7 +2441,11 @@ Collisions
    * - acquisition abort and a handoff request already raised
      - the abort is ignored, and the record gives the handoff's outcome
    * - loop symbol and monitor entry in one cycle
-     - the symbol is pushed, the entry waits for the next free cycle
+     - the symbol goes first and takes a free place if there is one (else it is dropped and counted), and the entry waits for the next free cycle
+   * - loop symbol while a monitor record holds a reservation
+     - the symbol may take only a place that is neither held nor reserved, so the record's remaining entries always find room
+   * - B response that frees places and entry 0 of a monitor record in one cycle
+     - the freed places count from the next cycle, so the admission does not see them
    * - monitor run setting written mid-integration
      - the run is abandoned before sample ``m + 2`` without a record, and restarts on the first epoch on or after ``m + 2`` of the channel as written
    * - monitor run setting whose ``m + 2`` is the sample that ends an integration

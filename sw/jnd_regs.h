@@ -247,6 +247,7 @@
 #define JND_MON_STATUS          0x0980u
 #define JND_MON_RECORD_COUNT    0x0984u
 #define JND_MON_BREAK_COUNT     0x0988u
+#define JND_MON_DROP_COUNT      0x098Cu
 #define JND_MON_CTRL_ENABLE     (1u << 0)
 #define JND_MON_CTRL_PLL_CLOSE  (1u << 1)
 #define JND_MON_CTRL_SLL_CLOSE  (1u << 2)
