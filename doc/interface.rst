@@ -106,7 +106,13 @@ The master writes INCR bursts of 1 to 16 beats of 64 bits. No burst crosses a
 outstanding. Write data of a burst follows its address in order and may be
 sent before the address is accepted. ``bid`` is ignored. Priority between the
 queues is measurement, then symbol, then acquisition, chosen again at the
-start of every burst.
+start of every burst. A queue claims its next burst from the cycle after all
+the words of that burst are in its FIFO, unless it is halted or the burst
+begins a record that may not start yet (the queue is disabled or its ring has
+no room for the record). A burst of a lower queue never starts while a higher
+queue claims. So a backlog of a higher queue is written before any burst of a
+lower one, and a queue that waits for ring space or for data lets the lower
+ones go.
 
 Sample timing
 -------------
