@@ -294,21 +294,25 @@ bind jnd_dma jnd_axi_wr_chk #(
 );
 
 bind jnd_dma_queue jnd_dma_chk #(
-    .ENTRY_WORDS(ENTRY_WORDS),
-    .DEPTH_WORDS(DEPTH_WORDS),
-    .REC_WORDS  (REC_WORDS),
-    .REC_BYTES  (REC_BYTES),
-    .STREAM     (STREAM),
-    .STORAGE    (STORAGE),
-    .PTR_W      (PTR_W),
-    .IDX_W      (IDX_W),
-    .OUT_W      (OUT_W)
+    .ENTRY_WORDS (ENTRY_WORDS),
+    .DEPTH_WORDS (DEPTH_WORDS),
+    .REC_WORDS   (REC_WORDS),
+    .REC_BYTES   (REC_BYTES),
+    .STREAM      (STREAM),
+    .STORAGE     (STORAGE),
+    .SPAN_ENTRIES(SPAN_ENTRIES),
+    .PTR_W       (PTR_W),
+    .IDX_W       (IDX_W),
+    .OUT_W       (OUT_W)
 ) u_dma_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .push_valid     (push_valid),
     .push_ready     (push_ready),
     .push_drop      (push_drop),
+    .push_span_start(push_span_start),
+    .push_span_rest (push_span_rest),
+    .push_span_drop (push_span_drop),
     .host_base      (host_base),
     .host_size      (host_size),
     .host_enable    (host_enable),

@@ -1,7 +1,8 @@
 // DMA queue checker, bound on every jnd_dma_queue. Besides the FIFO
 // accounting it keeps its own count of words accepted, sent, fetched and
 // committed and its own ring offsets, and checks every push, burst, read, B
-// response and commit against them.
+// response and commit against them. Long records are admitted or refused
+// against its own count of reserved places.
 module jnd_dma_chk #(
     parameter int ENTRY_WORDS = 1,
     parameter int DEPTH_WORDS = 512,
@@ -9,6 +10,7 @@ module jnd_dma_chk #(
     parameter int REC_BYTES = 2080,
     parameter int STREAM = 1,
     parameter int STORAGE = 1,
+    parameter int SPAN_ENTRIES = 1,
     parameter int PTR_W = 10,
     parameter int IDX_W = 25,
     parameter int OUT_W = 4
@@ -18,6 +20,9 @@ module jnd_dma_chk #(
     input logic             push_valid,
     input logic             push_ready,
     input logic             push_drop,
+    input logic             push_span_start,
+    input logic             push_span_rest,
+    input logic             push_span_drop,
     input logic [     31:0] host_base,
     input logic [     31:0] host_size,
     input logic             host_enable,
@@ -132,9 +137,31 @@ module jnd_dma_chk #(
   longint send_now;
   longint fetch_now;
 
+  // Long records: places reserved for the one being pushed, its entries
+  // still to come, and whether it was admitted
+  localparam longint SPAN_SPAN = longint'(SPAN_ENTRIES) * ENTRY_SPAN;
+  longint reserved;
+  int     span_left;
+  logic   span_keep;
+  logic   push_plain;
+  logic   span_start;
+  logic   span_rest;
+  logic   span_room;
+  logic   span_refused;
+  logic   span_drop_due;
+  longint free_words;
+
+  assign push_plain = push_valid && !push_span_start && !push_span_rest;
+  assign span_start = push_valid && push_span_start;
+  assign span_rest = push_valid && push_span_rest;
+  assign free_words = DEPTH_SPAN - (accepted - committed) - reserved;
+  assign span_room = free_words >= SPAN_SPAN;
+  assign span_refused = span_start && !span_room;
+
   assign resync = halted_q && !halted;
-  assign has_space = (STORAGE != 0) && (accepted - committed + ENTRY_SPAN <= DEPTH_SPAN);
-  assign push_taken = push_valid && has_space;
+  assign has_space = (STORAGE != 0) && (free_words >= ENTRY_SPAN);
+  assign push_taken = (push_plain && has_space) || (span_start && span_room) ||
+      (span_rest && span_keep && span_left != 0);
   assign send_now = resync ? committed : sent_words;
   assign fetch_now = resync ? committed : fetched_words;
 
@@ -193,11 +220,25 @@ module jnd_dma_chk #(
       commit_due <= 1'b0;
       drop_due <= 1'b0;
       fail_due <= 1'b0;
+      reserved <= 0;
+      span_left <= 0;
+      span_keep <= 1'b0;
+      span_drop_due <= 1'b0;
     end else begin
-      halted_q   <= halted;
+      halted_q <= halted;
       commit_due <= commit_expected;
-      drop_due   <= push_valid && !has_space && STREAM == 0;
-      fail_due   <= b_valid && !halted && b_resp != OKAY;
+      drop_due <= ((push_plain && !has_space) || span_refused) && STREAM == 0;
+      span_drop_due <= span_refused;
+
+      if (span_start) begin
+        span_left <= SPAN_ENTRIES - 1;
+        span_keep <= span_room;
+        reserved  <= span_room ? SPAN_SPAN - ENTRY_SPAN : 0;
+      end else if (span_rest && span_left != 0) begin
+        span_left <= span_left - 1;
+        if (span_keep) reserved <= reserved - ENTRY_SPAN;
+      end
+      fail_due <= b_valid && !halted && b_resp != OKAY;
 
       if (push_taken) accepted <= accepted + ENTRY_SPAN;
       if (commit_expected) committed <= committed + REC_SPAN;
@@ -240,6 +281,70 @@ module jnd_dma_chk #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = push_ready ^ push_drop ^ drop_due ^ (^host_base[2:0]) ^ (^host_size);
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Long records: only where the queue has them, one at a time and with
+  // exactly SPAN_ENTRIES entries, and never more reserved than is free
+  generate
+    if (SPAN_ENTRIES < 2 || STREAM != 0) begin : g_no_span
+      a_span_allowed :
+      assert property (!push_span_start && !push_span_rest)
+      else $error("jnd_dma_chk %m: long-record entry on a queue without long records");
+    end
+  endgenerate
+
+  a_span_one_kind :
+  assert property (!(push_span_start && push_span_rest))
+  else $error("jnd_dma_chk %m: entry marked both first and later of a long record");
+
+  a_span_first :
+  assert property (span_start |-> span_left == 0)
+  else
+    $error("jnd_dma_chk %m: long record started with %0d entries of the last still due", span_left);
+
+  a_span_later :
+  assert property (span_rest |-> span_left != 0)
+  else $error("jnd_dma_chk %m: long-record entry after the record was complete");
+
+  a_reserve_room :
+  assert property (free_words >= 0)
+  else
+    $error(
+        "jnd_dma_chk %m: %0d words reserved with %0d of %0d held",
+        reserved,
+        accepted - committed,
+        DEPTH_WORDS
+    );
+
+  // An admitted record's entries all enter the FIFO, and no entry of a
+  // refused record does
+  logic [PTR_W-1:0] span_wr_expected;
+
+  always_ff @(posedge clk) begin
+    span_wr_expected <= wr_ptr + (push_taken ? PTR_W'(ENTRY_WORDS) : PTR_W'(0));
+  end
+
+  a_span_enter :
+  assert property (span_start || span_rest |=> wr_ptr == span_wr_expected)
+  else
+    $error(
+        "jnd_dma_chk %m: write pointer %0d after a long-record entry, %0d expected",
+        $sampled(
+            wr_ptr
+        ),
+        $sampled(
+            span_wr_expected
+        )
+    );
+
+  a_span_drop :
+  assert property (push_span_drop == span_drop_due)
+  else
+    $error("jnd_dma_chk %m: long-record drop %0d where %0d is due", push_span_drop, span_drop_due);
+
+  c_span_refused :
+  cover property (span_refused);
+  c_span_plain_on_reserve :
+  cover property (push_plain && !has_space && free_words + reserved >= ENTRY_SPAN);
 
   // Push side
   generate

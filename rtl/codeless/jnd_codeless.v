@@ -28,7 +28,9 @@ module jnd_codeless #(
     mon_rsp_rdata,
     mon_sym_valid,
     mon_sym_data,
+    mon_sym_first,
     mon_sym_ready,
+    dma_mon_drop,
     mon_ev_alarm
 );
 
@@ -63,7 +65,9 @@ module jnd_codeless #(
 
   output wire mon_sym_valid;
   output wire [127:0] mon_sym_data;
+  output wire mon_sym_first;
   input wire mon_sym_ready;
+  input wire dma_mon_drop;
 
   output wire mon_ev_alarm;
 
@@ -126,6 +130,7 @@ module jnd_codeless #(
       .mon_next_seq       (rec_next_seq),
       .mon_last_flags     (rec_last_flags),
       .mon_record_taken   (rec_taken),
+      .mon_record_drop    (dma_mon_drop),
       .mon_break_event    (mon_break_event)
   );
 
@@ -353,6 +358,7 @@ module jnd_codeless #(
       .rec_rd_sat     (bank_rd_sat),
       .mon_sym_valid  (mon_sym_valid),
       .mon_sym_data   (mon_sym_data),
+      .mon_sym_first  (mon_sym_first),
       .mon_sym_ready  (mon_sym_ready),
       .rec_busy       (rec_busy),
       .rec_taken      (rec_taken),

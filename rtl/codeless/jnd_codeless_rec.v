@@ -35,6 +35,7 @@ module jnd_codeless_rec (
 
     output reg          mon_sym_valid,
     output reg  [127:0] mon_sym_data,
+    output wire         mon_sym_first,
     input  wire         mon_sym_ready,
 
     output wire       rec_busy,
@@ -156,5 +157,6 @@ module jnd_codeless_rec (
   end
 
   assign rec_busy = rec_active || mon_sym_valid;
+  assign mon_sym_first = (rec_out_index == ENTRY_HEADER);
 
 endmodule

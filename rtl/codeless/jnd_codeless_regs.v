@@ -38,6 +38,7 @@ module jnd_codeless_regs (
     input wire [7:0] mon_next_seq,
     input wire [4:0] mon_last_flags,
     input wire       mon_record_taken,
+    input wire       mon_record_drop,
     input wire       mon_break_event
 );
 
@@ -85,6 +86,7 @@ module jnd_codeless_regs (
   reg [ 4:0] reg_alarm_mask;
   reg [31:0] reg_record_count;
   reg [31:0] reg_break_count;
+  reg [31:0] reg_drop_count;
 
   // Decode
   reg        reg_mapped;
@@ -126,6 +128,10 @@ module jnd_codeless_regs (
       MON_BREAK_COUNT: begin
         reg_writable   = 1'b0;
         reg_read_value = reg_break_count;
+      end
+      MON_DROP_COUNT: begin
+        reg_writable   = 1'b0;
+        reg_read_value = reg_drop_count;
       end
       default: begin
         reg_mapped   = 1'b0;
@@ -184,12 +190,16 @@ module jnd_codeless_regs (
     if (!rst_n) begin
       reg_record_count <= 32'd0;
       reg_break_count  <= 32'd0;
+      reg_drop_count   <= 32'd0;
     end else begin
       if (mon_record_taken && (reg_record_count != 32'hFFFF_FFFF)) begin
         reg_record_count <= reg_record_count + 1'b1;
       end
       if (mon_break_event && (reg_break_count != 32'hFFFF_FFFF)) begin
         reg_break_count <= reg_break_count + 1'b1;
+      end
+      if (mon_record_drop && (reg_drop_count != 32'hFFFF_FFFF)) begin
+        reg_drop_count <= reg_drop_count + 1'b1;
       end
     end
   end

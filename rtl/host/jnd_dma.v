@@ -4,13 +4,16 @@
 // burst's data has been fetched and fewer than MAX_OUTSTANDING bursts wait for
 // their B response. Write data comes from the queue FIFOs through a short
 // beat FIFO, and B responses are matched in order to the bursts they answer.
+// Monitor records of MON_SPAN symbol entries enter the symbol FIFO whole or
+// not at all.
 module jnd_dma #(
     parameter integer MEAS_REC_WORDS = 260,
     parameter integer MEAS_DEPTH = 512,
     parameter integer SYM_DEPTH = 64,
     parameter integer ACQ_DEPTH = 8,
     parameter integer ACQ_STORAGE = 1,
-    parameter integer MAX_OUTSTANDING = 8
+    parameter integer MAX_OUTSTANDING = 8,
+    parameter integer MON_SPAN = 26
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,8 +23,11 @@ module jnd_dma #(
     input  wire        meas_last,
     output wire        meas_ready,
 
-    input wire         sym_valid,
-    input wire [127:0] sym_data,
+    input  wire         sym_valid,
+    input  wire [127:0] sym_data,
+    input  wire         sym_mon_start,
+    input  wire         sym_mon_rest,
+    output wire         dma_mon_drop,
 
     input wire         acq_valid,
     input wire [255:0] acq_data,
@@ -96,6 +102,7 @@ module jnd_dma #(
   // Queue offers. The tables have a fourth, constant entry so that a two-bit
   // queue number never reads past their end.
   wire [2:0] offer;
+  wire [1:0] pending;
   wire [31:0] offer_addr[0:3];
   wire [4:0] offer_len[0:3];
   wire [3:0] offer_last;
@@ -137,17 +144,19 @@ module jnd_dma #(
   reg [OUT_W-1:0] oq_count;
   wire b_accept = m_axi_bvalid && bready_q;
 
-  // Grant: measurement, then symbol, then acquisition
+  // Grant: measurement, then symbol, then acquisition. A queue that claims
+  // but does not offer yet makes the lower ones wait.
   wire can_issue = !aw_valid_q && (fetch_left == 5'd0) && (oq_count < MAX_OUTSTANDING[OUT_W-1:0]);
-  wire [1:0] grant_queue = offer[0] ? Q_MEAS_ID : (offer[1] ? Q_SYM_ID : Q_ACQ_ID);
-  wire grant = can_issue && (|offer);
+  wire [1:0] claim = offer[1:0] | pending;
+  wire [1:0] grant_queue = claim[0] ? Q_MEAS_ID : (claim[1] ? Q_SYM_ID : Q_ACQ_ID);
+  wire grant = can_issue && offer[grant_queue];
 
   assign take[0] = grant && (grant_queue == Q_MEAS_ID);
   assign take[1] = grant && (grant_queue == Q_SYM_ID);
   assign take[2] = grant && (grant_queue == Q_ACQ_ID);
 
-  // Queues. The stream queue never drops and the record queues have no ready,
-  // so those outputs stay open.
+  // Queues. The stream queue never drops, the record queues have no ready and
+  // only the symbol queue takes monitor records, so those ports stay open.
   /* verilator lint_off PINCONNECTEMPTY */
   jnd_dma_queue #(
       .ENTRY_WORDS(1),
@@ -164,6 +173,9 @@ module jnd_dma #(
       .push_data      (meas_data),
       .push_ready     (meas_ready),
       .push_drop      (),
+      .push_span_start(1'b0),
+      .push_span_rest (1'b0),
+      .push_span_drop (),
       .host_base      (host_q_base[0+:32]),
       .host_size      (host_q_size[0+:32]),
       .host_read_idx  (host_q_read_idx[0+:32]),
@@ -176,6 +188,7 @@ module jnd_dma #(
       .q_done         (dma_q_done[0]),
       .q_error        (queue_error[0]),
       .burst_offer    (offer[0]),
+      .burst_pending  (pending[0]),
       .burst_addr     (offer_addr[0]),
       .burst_len      (offer_len[0]),
       .burst_last     (offer_last[0]),
@@ -194,13 +207,14 @@ module jnd_dma #(
   );
 
   jnd_dma_queue #(
-      .ENTRY_WORDS(SYM_WORDS),
-      .DEPTH      (SYM_DEPTH),
-      .REC_WORDS  (SYM_WORDS),
-      .STREAM     (0),
-      .OUT_W      (OUT_W),
-      .PTR_W      (SYM_PTR_W),
-      .IDX_W      (RING_IDX_W)
+      .ENTRY_WORDS (SYM_WORDS),
+      .DEPTH       (SYM_DEPTH),
+      .REC_WORDS   (SYM_WORDS),
+      .STREAM      (0),
+      .SPAN_ENTRIES(MON_SPAN),
+      .OUT_W       (OUT_W),
+      .PTR_W       (SYM_PTR_W),
+      .IDX_W       (RING_IDX_W)
   ) u_sym_queue (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -208,6 +222,9 @@ module jnd_dma #(
       .push_data      (sym_data),
       .push_ready     (),
       .push_drop      (sym_drop),
+      .push_span_start(sym_mon_start),
+      .push_span_rest (sym_mon_rest),
+      .push_span_drop (dma_mon_drop),
       .host_base      (host_q_base[32+:32]),
       .host_size      (host_q_size[32+:32]),
       .host_read_idx  (host_q_read_idx[32+:32]),
@@ -220,6 +237,7 @@ module jnd_dma #(
       .q_done         (dma_q_done[1]),
       .q_error        (queue_error[1]),
       .burst_offer    (offer[1]),
+      .burst_pending  (pending[1]),
       .burst_addr     (offer_addr[1]),
       .burst_len      (offer_len[1]),
       .burst_last     (offer_last[1]),
@@ -253,6 +271,9 @@ module jnd_dma #(
       .push_data      (acq_data),
       .push_ready     (),
       .push_drop      (acq_drop),
+      .push_span_start(1'b0),
+      .push_span_rest (1'b0),
+      .push_span_drop (),
       .host_base      (host_q_base[64+:32]),
       .host_size      (host_q_size[64+:32]),
       .host_read_idx  (host_q_read_idx[64+:32]),
@@ -265,6 +286,7 @@ module jnd_dma #(
       .q_done         (dma_q_done[2]),
       .q_error        (queue_error[2]),
       .burst_offer    (offer[2]),
+      .burst_pending  (),
       .burst_addr     (offer_addr[2]),
       .burst_len      (offer_len[2]),
       .burst_last     (offer_last[2]),

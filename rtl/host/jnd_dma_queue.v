@@ -3,13 +3,15 @@
 // a halted queue can rewind and write the failed record again from its start.
 // The descriptor and the ring-fit check are pipelined over three cycles after
 // every change of the issue position, and the queue offers a burst only when
-// both have settled.
+// both have settled. A queue with SPAN_ENTRIES above 1 also takes long records
+// of that many entries, admitted whole against reserved places or dropped whole.
 module jnd_dma_queue #(
     parameter integer ENTRY_WORDS = 1,
     parameter integer DEPTH = 512,
     parameter integer REC_WORDS = 260,
     parameter integer STREAM = 1,
     parameter integer STORAGE = 1,
+    parameter integer SPAN_ENTRIES = 1,
     parameter integer OUT_W = 4,
     parameter integer PTR_W = 10,
     parameter integer IDX_W = 25
@@ -21,6 +23,9 @@ module jnd_dma_queue #(
     input  wire [ENTRY_WORDS*64-1:0] push_data,
     output wire                      push_ready,
     output reg                       push_drop,
+    input  wire                      push_span_start,
+    input  wire                      push_span_rest,
+    output wire                      push_span_drop,
 
     input wire [31:0] host_base,
     input wire [31:0] host_size,
@@ -36,6 +41,7 @@ module jnd_dma_queue #(
     output reg         q_error,
 
     output wire             burst_offer,
+    output wire             burst_pending,
     output wire [     31:0] burst_addr,
     output wire [      4:0] burst_len,
     output wire             burst_last,
@@ -86,10 +92,15 @@ module jnd_dma_queue #(
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] send_ptr;
   reg [PTR_W-1:0] commit_ptr;
-  reg fifo_full;
   reg data_ready;
-  wire no_space = fifo_full || (STORAGE == 0);
-  wire push_accept = push_valid && !no_space;
+  wire plain_room;
+  wire span_admit;
+  wire span_refuse;
+  wire rest_keep;
+  wire push_plain = push_valid && !push_span_start && !push_span_rest;
+  wire no_space = !plain_room || (STORAGE == 0);
+  wire push_accept = (push_plain && !no_space) || span_admit || rest_keep;
+  wire push_refuse = (push_plain && no_space) || span_refuse;
 
   // Ring state
   reg [RING_IDX_W-1:0] desc_to_end_s1;
@@ -189,7 +200,7 @@ module jnd_dma_queue #(
       if (push_accept) begin
         wr_ptr <= wr_ptr + ENTRY_STEP;
       end
-      if (push_valid && no_space && STREAM == 0) begin
+      if (push_refuse && STREAM == 0) begin
         push_drop <= 1'b1;
         if (drop_count != 32'hFFFF_FFFF) begin
           drop_count <= drop_count + 32'd1;
@@ -281,7 +292,7 @@ module jnd_dma_queue #(
     end
   end
 
-  // Full and data-ready flags, registered from the next pointer values so
+  // Room and data-ready flags, registered from the next pointer values so
   // that neither the push ready nor the offer waits on a pointer subtract.
   // The data flag is compared with the next descriptor length and ignores a
   // take or rewind, because both restart the descriptor pipeline and the
@@ -289,29 +300,134 @@ module jnd_dma_queue #(
   wire commit_now = !start_ring && b_ok && b_last;
   wire [PTR_W-1:0] wr_ptr_step = wr_ptr + ENTRY_STEP;
   wire [PTR_W-1:0] len_next_ptr = {{(PTR_W - 5) {1'b0}}, len_b};
-  wire full_hold = (wr_ptr - commit_ptr == FULL_LEVEL);
-  wire full_push = (wr_ptr_step - commit_ptr == FULL_LEVEL);
-  wire full_commit_hold = (wr_ptr - b_next_ptr == FULL_LEVEL);
-  wire full_commit_push = (wr_ptr_step - b_next_ptr == FULL_LEVEL);
   wire ready_hold = (wr_ptr - send_ptr >= len_next_ptr);
   wire ready_push = (wr_ptr_step - send_ptr >= len_next_ptr);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_full  <= 1'b0;
       data_ready <= 1'b0;
     end else begin
-      case ({
-        commit_now, push_accept
-      })
-        2'b00:   fifo_full <= full_hold;
-        2'b01:   fifo_full <= full_push;
-        2'b10:   fifo_full <= full_commit_hold;
-        default: fifo_full <= full_commit_push;
-      endcase
       data_ready <= push_accept ? ready_push : ready_hold;
     end
   end
+
+  generate
+    if (SPAN_ENTRIES > 1) begin : g_span
+      // Long records. The claim pointer runs ahead of the write pointer by
+      // the places reserved for the record being pushed, and both room flags
+      // compare it with the commit pointer.
+      localparam integer SPAN_W = $clog2(SPAN_ENTRIES);
+      localparam integer SPAN_WORDS = SPAN_ENTRIES * ENTRY_WORDS;
+      localparam integer LEVEL_W = PTR_W + 2;
+      localparam integer SPAN_REST_INT = SPAN_ENTRIES - 1;
+      localparam [SPAN_W-1:0] SPAN_REST = SPAN_REST_INT[SPAN_W-1:0];
+      localparam [PTR_W-1:0] SPAN_STEP = SPAN_WORDS[PTR_W-1:0];
+      localparam [LEVEL_W-1:0] DEPTH_LEVEL = DEPTH_WORDS[LEVEL_W-1:0];
+      localparam integer ONE_HOLD_INT = ENTRY_WORDS;
+      localparam integer ONE_PLAIN_INT = 2 * ENTRY_WORDS;
+      localparam integer ONE_ADMIT_INT = ENTRY_WORDS + SPAN_WORDS;
+      localparam integer SPAN_PLAIN_INT = SPAN_WORDS + ENTRY_WORDS;
+      localparam integer SPAN_ADMIT_INT = 2 * SPAN_WORDS;
+      localparam [LEVEL_W-1:0] ONE_HOLD = ONE_HOLD_INT[LEVEL_W-1:0];
+      localparam [LEVEL_W-1:0] ONE_PLAIN = ONE_PLAIN_INT[LEVEL_W-1:0];
+      localparam [LEVEL_W-1:0] ONE_ADMIT = ONE_ADMIT_INT[LEVEL_W-1:0];
+      localparam [LEVEL_W-1:0] SPAN_HOLD = SPAN_WORDS[LEVEL_W-1:0];
+      localparam [LEVEL_W-1:0] SPAN_PLAIN = SPAN_PLAIN_INT[LEVEL_W-1:0];
+      localparam [LEVEL_W-1:0] SPAN_ADMIT = SPAN_ADMIT_INT[LEVEL_W-1:0];
+
+      if (SPAN_WORDS > DEPTH_WORDS || STORAGE == 0 || STREAM != 0) begin : g_bad_span
+        $error(
+            "jnd_dma_queue: a span of %0d entries needs a record FIFO of at least that depth",
+            SPAN_ENTRIES
+        );
+      end
+
+      reg [PTR_W-1:0] claim_ptr;
+      reg [SPAN_W-1:0] span_left;
+      reg span_keep;
+      reg room_one;
+      reg room_span;
+      reg span_drop_q;
+      wire span_start = push_valid && push_span_start;
+      wire span_rest = push_valid && push_span_rest && (span_left != {SPAN_W{1'b0}});
+      wire plain_accept = push_plain && room_one;
+      wire [PTR_W-1:0] level_hold = claim_ptr - commit_ptr;
+      wire [PTR_W-1:0] level_commit = claim_ptr - b_next_ptr;
+      wire [LEVEL_W-1:0] level = {2'b00, commit_now ? level_commit : level_hold};
+
+      assign plain_room = room_one;
+      assign span_admit = span_start && room_span;
+      assign span_refuse = span_start && !room_span;
+      assign rest_keep = span_rest && span_keep;
+      assign push_span_drop = span_drop_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          claim_ptr <= {PTR_W{1'b0}};
+          span_left <= {SPAN_W{1'b0}};
+          span_keep <= 1'b0;
+          room_one <= 1'b1;
+          room_span <= 1'b1;
+          span_drop_q <= 1'b0;
+        end else begin
+          span_drop_q <= span_refuse;
+
+          // Places claimed: one per plain entry, a whole span on admission
+          if (span_admit) begin
+            claim_ptr <= claim_ptr + SPAN_STEP;
+          end else if (plain_accept) begin
+            claim_ptr <= claim_ptr + ENTRY_STEP;
+          end
+
+          // Entries of the span still to come, and whether they are kept
+          if (span_start) begin
+            span_left <= SPAN_REST;
+            span_keep <= room_span;
+          end else if (span_rest) begin
+            span_left <= span_left - 1'b1;
+          end
+
+          if (span_admit) begin
+            room_one  <= (level + ONE_ADMIT <= DEPTH_LEVEL);
+            room_span <= (level + SPAN_ADMIT <= DEPTH_LEVEL);
+          end else if (plain_accept) begin
+            room_one  <= (level + ONE_PLAIN <= DEPTH_LEVEL);
+            room_span <= (level + SPAN_PLAIN <= DEPTH_LEVEL);
+          end else begin
+            room_one  <= (level + ONE_HOLD <= DEPTH_LEVEL);
+            room_span <= (level + SPAN_HOLD <= DEPTH_LEVEL);
+          end
+        end
+      end
+    end else begin : g_plain
+      reg  fifo_full;
+      wire full_hold = (wr_ptr - commit_ptr == FULL_LEVEL);
+      wire full_push = (wr_ptr_step - commit_ptr == FULL_LEVEL);
+      wire full_commit_hold = (wr_ptr - b_next_ptr == FULL_LEVEL);
+      wire full_commit_push = (wr_ptr_step - b_next_ptr == FULL_LEVEL);
+
+      assign plain_room = !fifo_full;
+      assign span_admit = 1'b0;
+      assign span_refuse = 1'b0;
+      assign rest_keep = 1'b0;
+      assign push_span_drop = 1'b0;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fifo_full <= 1'b0;
+        end else begin
+          case ({
+            commit_now, push_accept
+          })
+            2'b00:   fifo_full <= full_hold;
+            2'b01:   fifo_full <= full_push;
+            2'b10:   fifo_full <= full_commit_hold;
+            default: fifo_full <= full_commit_push;
+          endcase
+        end
+      end
+    end
+  endgenerate
 
   // Offer
   wire [PTR_W-1:0] desc_len_ptr = {{(PTR_W - 5) {1'b0}}, desc_len_s3};
@@ -321,6 +437,10 @@ module jnd_dma_queue #(
   assign burst_offer = running && !halted && desc_ready && data_ready && (desc_len_s3 != 5'd0) &&
       (!at_record_start || may_begin);
   assign burst_addr = desc_addr_s3;
+
+  // A queue that prepares its next burst with words waiting holds the lower
+  // queues off, so that they cannot slip a burst into its preparation cycles
+  assign burst_pending = running && !halted && !desc_ready && (wr_ptr != send_ptr);
   assign burst_len = desc_len_s3;
   assign burst_last = desc_last_s3;
   assign burst_next_idx = desc_next_idx_s3;

@@ -285,6 +285,7 @@ localparam [7:0] MON_ALARM_MASK = 8'h3C;
 localparam [7:0] MON_STATUS = 8'h80;
 localparam [7:0] MON_RECORD_COUNT = 8'h84;
 localparam [7:0] MON_BREAK_COUNT = 8'h88;
+localparam [7:0] MON_DROP_COUNT = 8'h8C;
 localparam [7:0] MON_RUN_LAST = 8'h1C;
 localparam [31:0] MON_CTRL_MASK = 32'h0000_1F07;
 localparam [31:0] MON_AID_MASK = 32'h0000_133F;

@@ -607,9 +607,11 @@ module jnd_top #(
   // Codeless monitor
   wire         mon_sym_valid;
   wire [127:0] mon_sym_data;
+  wire         mon_sym_first;
   // Read only by the monitor, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
   wire         mon_sym_ready;
+  wire         dma_mon_drop;
   /* verilator lint_on UNUSEDSIGNAL */
   wire         mon_ev_alarm;
 
@@ -640,7 +642,9 @@ module jnd_top #(
           .mon_rsp_rdata    (mon_rsp_rdata),
           .mon_sym_valid    (mon_sym_valid),
           .mon_sym_data     (mon_sym_data),
+          .mon_sym_first    (mon_sym_first),
           .mon_sym_ready    (mon_sym_ready),
+          .dma_mon_drop     (dma_mon_drop),
           .mon_ev_alarm     (mon_ev_alarm)
       );
     end else begin : g_no_codeless
@@ -649,13 +653,19 @@ module jnd_top #(
       assign mon_rsp_rdata = 32'd0;
       assign mon_sym_valid = 1'b0;
       assign mon_sym_data  = 128'd0;
+      assign mon_sym_first = 1'b0;
       assign mon_ev_alarm  = 1'b0;
     end
   endgenerate
 
-  // Monitor record entries join the symbol push; the loop's symbols go first
+  // Monitor record entries join the symbol push, and the loop's symbols go
+  // first. The DMA is told which pushes are monitor entries, so that it can
+  // take a record whole or drop it whole.
   wire         dma_sym_valid = sym_valid || mon_sym_valid;
   wire [127:0] dma_sym_data = sym_valid ? sym_data : mon_sym_data;
+  wire         dma_sym_mon = mon_sym_valid && !sym_valid;
+  wire         dma_sym_mon_start = dma_sym_mon && mon_sym_first;
+  wire         dma_sym_mon_rest = dma_sym_mon && !mon_sym_first;
   assign mon_sym_ready = !sym_valid;
 
   jnd_host #(
@@ -797,7 +807,8 @@ module jnd_top #(
 
   // DMA
   jnd_dma #(
-      .ACQ_STORAGE(1)
+      .ACQ_STORAGE(1),
+      .MON_SPAN   (MON_ENTRIES)
   ) u_dma (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -807,6 +818,9 @@ module jnd_top #(
       .meas_ready      (meas_ready),
       .sym_valid       (dma_sym_valid),
       .sym_data        (dma_sym_data),
+      .sym_mon_start   (dma_sym_mon_start),
+      .sym_mon_rest    (dma_sym_mon_rest),
+      .dma_mon_drop    (dma_mon_drop),
       .acq_valid       (acq_valid),
       .acq_data        (acq_data),
       .host_q_base     (host_q_base),

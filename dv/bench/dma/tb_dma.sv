@@ -1,6 +1,8 @@
 // DMA bench: three producers, an AXI4 memory with programmable latency,
 // backpressure and error responses, and software consumers that read every
-// record back from its ring and compare it with what was accepted.
+// record back from its ring and compare it with what was accepted. Monitor
+// records share the symbol push and are admitted against the bench's own
+// count of free and reserved places.
 module tb_dma;
 
   localparam int MEAS_WORDS = 260;
@@ -9,6 +11,7 @@ module tb_dma;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int EPOCH_TARGET_CYCLES = 9000;
   localparam int NUM_Q = 3;
+  localparam int MON_ENTRIES = 26;
 
   localparam int REC_WORDS[NUM_Q] = '{MEAS_WORDS, 2, 4};
   localparam int RING_BASE[NUM_Q] = '{32'h0001_0E40, 32'h0004_0FF0, 32'h0008_0FE8};
@@ -42,6 +45,9 @@ module tb_dma;
   logic         meas_ready;
   logic         sym_valid;
   logic [127:0] sym_data;
+  logic         sym_mon_start;
+  logic         sym_mon_rest;
+  logic         dma_mon_drop;
   logic         acq_valid;
   logic [255:0] acq_data;
   logic [ 95:0] host_q_base;
@@ -84,6 +90,9 @@ module tb_dma;
       .meas_ready      (meas_ready),
       .sym_valid       (sym_valid),
       .sym_data        (sym_data),
+      .sym_mon_start   (sym_mon_start),
+      .sym_mon_rest    (sym_mon_rest),
+      .dma_mon_drop    (dma_mon_drop),
       .acq_valid       (acq_valid),
       .acq_data        (acq_data),
       .host_q_base     (host_q_base),
@@ -127,6 +136,7 @@ module tb_dma;
   int error_pct = 0;
   int meas_gap_pct = 0;
   int sym_rate_pct = 0;
+  int mon_rate_permille = 0;
   int acq_rate_pct = 0;
   bit meas_on = 1'b0;
   bit consumer_hold[NUM_Q] = '{1'b0, 1'b0, 1'b0};
@@ -195,10 +205,22 @@ module tb_dma;
   // Symbol and acquisition producers. A push driven on one edge is sampled on
   // the next, where the bench notes how many records the FIFO held, and its
   // drop count shows one edge later.
+  typedef enum int {
+    KIND_PLAIN,
+    KIND_START,
+    KIND_REST
+  } kind_t;
+  typedef enum int {
+    STEP_IDLE,
+    STEP_SYMBOL,
+    STEP_ENTRY
+  } step_t;
   typedef struct {
     bit pushed;
+    kind_t kind;
     logic [63:0] words[4];
     longint held;
+    longint reserved;
     logic [31:0] drops;
   } push_t;
   push_t driven[NUM_Q];
@@ -206,6 +228,18 @@ module tb_dma;
   bit first_after_reset;
   bit restarting[NUM_Q];
   logic [31:0] write_idx_seen[NUM_Q];
+
+  // Monitor records: the producer's next entry and sequence number, and the
+  // bench's reservation for the record being pushed. A script of steps, when
+  // present, replaces the random symbol and monitor producers.
+  step_t script[$];
+  int mon_index;
+  logic [7:0] mon_seq;
+  longint mon_reserved;
+  int mon_left;
+  bit mon_keep;
+  longint mon_dropped;
+  longint mon_whole_read;
 
   task automatic judge(int q, push_t push);
     logic [31:0] drops_now;
@@ -236,11 +270,67 @@ module tb_dma;
     end
   endtask
 
+  // Symbol queue: free places are those neither held nor reserved. A record
+  // is admitted at entry 0 with room for all its entries, and its later
+  // entries then take reserved places. Only entry 0 of a refused record and
+  // symbols are counted as drops.
+  task automatic judge_symbol(push_t push);
+    logic [31:0] drops_now;
+    longint free;
+    bit take;
+    bit counted;
+    drops_now = dma_q_drop_count[63:32];
+    free = SYM_DEPTH - push.held - push.reserved;
+    take = 1'b0;
+    counted = 1'b0;
+    if (push.pushed) begin
+      case (push.kind)
+        KIND_PLAIN: begin
+          take = (free >= 1);
+          counted = !take;
+        end
+        KIND_START: begin
+          take = (free >= MON_ENTRIES);
+          counted = !take;
+          mon_keep = take;
+          mon_left = MON_ENTRIES - 1;
+          mon_reserved = take ? MON_ENTRIES - 1 : 0;
+          if (!take) mon_dropped++;
+        end
+        default: begin
+          take = mon_keep && mon_left > 0;
+          if (mon_left > 0) mon_left--;
+          if (take) mon_reserved--;
+        end
+      endcase
+    end
+    if (drops_now != push.drops + counted) begin
+      errors++;
+      $error("queue 1: drop count went from %0d to %0d, %0d expected (kind %s, %0d free)",
+             push.drops, drops_now, push.drops + counted, push.kind.name(), free);
+    end
+    if (dma_mon_drop != (push.pushed && push.kind == KIND_START && !take)) begin
+      errors++;
+      $error("queue 1: monitor drop pulse %0d on a %s push with %0d places free", dma_mon_drop,
+             push.pushed ? push.kind.name() : "missing", free);
+    end
+    if (take) begin
+      for (int word = 0; word < REC_WORDS[1]; word++) expected[1].push_back(push.words[word]);
+      accepted_records[1]++;
+    end else if (counted) begin
+      dropped_records[1]++;
+    end
+  endtask
+
   always @(posedge clk) begin
     logic [63:0] words[4];
+    step_t step;
     if (reset_request) begin
       sym_valid <= 1'b0;
+      sym_mon_start <= 1'b0;
+      sym_mon_rest <= 1'b0;
       acq_valid <= 1'b0;
+      mon_index = 0;
       for (int q = 0; q < NUM_Q; q++) begin
         driven[q].pushed  = 1'b0;
         sampled[q].pushed = 1'b0;
@@ -267,21 +357,46 @@ module tb_dma;
       end
 
       for (int q = 1; q < NUM_Q; q++) begin
-        if (rst_n) judge(q, sampled[q]);
+        if (rst_n) begin
+          if (q == 1) judge_symbol(sampled[q]);
+          else judge(q, sampled[q]);
+        end
         sampled[q] = driven[q];
         sampled[q].held = accepted_records[q] - committed_records[q];
+        sampled[q].reserved = mon_reserved;
         sampled[q].drops = dma_q_drop_count[32*q+:32];
       end
 
-      driven[1].pushed = first_after_reset || chance(sym_rate_pct);
+      // The loop's symbols go first, and a monitor record in progress sends
+      // its next entry in every other cycle
+      if (script.size() > 0) begin
+        step = script.pop_front();
+      end else if (first_after_reset || chance(sym_rate_pct)) begin
+        step = STEP_SYMBOL;
+      end else if (mon_index != 0 || $urandom_range(999) < mon_rate_permille) begin
+        step = STEP_ENTRY;
+      end else begin
+        step = STEP_IDLE;
+      end
+      driven[1].pushed = (step != STEP_IDLE);
+      driven[1].kind = KIND_PLAIN;
       driven[2].pushed = first_after_reset || chance(acq_rate_pct);
       for (int q = 1; q < NUM_Q; q++) begin
         for (int word = 0; word < 4; word++) begin
           driven[q].words[word] = {(q == 1) ? 8'h53 : 8'h41, 24'($urandom), 32'($urandom)};
         end
       end
+      if (step == STEP_ENTRY) begin
+        driven[1].kind = (mon_index == 0) ? KIND_START : KIND_REST;
+        driven[1].words[0] = {8'h43, 8'(mon_index), 16'($urandom), 32'($urandom)};
+        driven[1].words[1] = {mon_seq, 24'($urandom), 32'($urandom)};
+        mon_index = (mon_index + 1) % MON_ENTRIES;
+        if (mon_index == 0) mon_seq++;
+      end
       sym_valid <= driven[1].pushed;
       sym_data  <= {driven[1].words[1], driven[1].words[0]};
+      sym_mon_start <= driven[1].pushed && driven[1].kind == KIND_START;
+      sym_mon_rest <= driven[1].pushed && driven[1].kind == KIND_REST;
       acq_valid <= driven[2].pushed;
       acq_data  <= {driven[2].words[3], driven[2].words[2], driven[2].words[1], driven[2].words[0]};
     end
@@ -401,32 +516,58 @@ module tb_dma;
     end
   end
 
-  // Software consumers
+  // Software consumers. Monitor entries in the symbol ring must form whole
+  // records: indices 0 to 25 in order, one sequence number each.
   int consumer_wait[NUM_Q];
+  int mon_read_next;
+  logic [7:0] mon_read_seq;
+
+  task automatic check_monitor_entry(logic [63:0] word0, logic [63:0] word1);
+    int index;
+    if (word0[63:56] != 8'h43) return;
+    index = int'(word0[55:48]);
+    if (index != mon_read_next) begin
+      errors++;
+      $error("queue 1: monitor entry %0d read where entry %0d of a record is next", index,
+             mon_read_next);
+    end
+    if (index == 0) begin
+      mon_read_seq = word1[63:56];
+    end else if (word1[63:56] != mon_read_seq) begin
+      errors++;
+      $error("queue 1: monitor entry %0d of record %0d inside record %0d", index, word1[63:56],
+             mon_read_seq);
+    end
+    mon_read_next = (index + 1) % MON_ENTRIES;
+    if (mon_read_next == 0) mon_whole_read++;
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int q = 0; q < NUM_Q; q++) begin
         consumer_wait[q] = 0;
       end
+      mon_read_next = 0;
     end else begin
       for (int q = 0; q < NUM_Q; q++) begin
         logic [31:0] write_off;
         longint held;
         write_off = dma_q_write_idx[32*q+:32];
         held = (longint'(write_off) - longint'(read_idx[q]) + RING_SIZE[q]) % RING_SIZE[q];
-        if (held != 0 && held < REC_WORDS[q] * 8) begin
+        if (held != 0 && held < REC_WORDS[q] * 8 && !restarting[q]) begin
           errors++;
           $error("queue %0d: %0d bytes committed, less than one record", q, held);
         end
         if (consumer_wait[q] > 0) begin
           consumer_wait[q]--;
         end else if (held != 0 && !consumer_hold[q] && !restarting[q]) begin
+          logic [63:0] record[4];
           for (int word = 0; word < REC_WORDS[q]; word++) begin
             logic [31:0] addr;
             logic [63:0] seen;
             addr = RING_BASE[q] + (read_idx[q] + 8 * word) % RING_SIZE[q];
             seen = memory.exists(addr >> 3) ? memory[addr>>3] : 64'hx;
+            record[word] = seen;
             if (expected[q].size() == 0) begin
               errors++;
               $error("queue %0d: record word %0d in memory that nothing accounts for", q, word);
@@ -439,6 +580,7 @@ module tb_dma;
               void'(expected[q].pop_front());
             end
           end
+          if (q == 1) check_monitor_entry(record[0], record[1]);
           read_idx[q] <= (read_idx[q] + REC_WORDS[q] * 8) % RING_SIZE[q];
           consumed_records[q]++;
           consumer_wait[q] = $urandom_range(consumer_delay_max);
@@ -511,6 +653,12 @@ module tb_dma;
       enable[q] = 1'b0;
     end
     memory.delete();
+    script.delete();
+    mon_reserved = 0;
+    mon_left = 0;
+    mon_keep = 1'b0;
+    mon_dropped = 0;
+    mon_whole_read = 0;
   endtask
 
   task automatic idle(int cycles);
@@ -520,20 +668,24 @@ module tb_dma;
   task automatic wait_drained(int limit);
     int waited = 0;
     int sym_rate = sym_rate_pct;
+    int mon_rate = mon_rate_permille;
     int acq_rate = acq_rate_pct;
     sym_rate_pct = 0;
+    mon_rate_permille = 0;
     acq_rate_pct = 0;
     while (waited < limit) begin
       @(negedge clk);
       waited++;
       if (expected[0].size() == 0 && expected[1].size() == 0 && expected[2].size() == 0 && meas_word == 0 &&
-          !meas_valid) begin
+          !meas_valid && mon_index == 0 && script.size() == 0 && !sym_valid) begin
         sym_rate_pct = sym_rate;
+        mon_rate_permille = mon_rate;
         acq_rate_pct = acq_rate;
         return;
       end
     end
     sym_rate_pct = sym_rate;
+    mon_rate_permille = mon_rate;
     acq_rate_pct = acq_rate;
     errors++;
     $error("queues not drained after %0d cycles: %0d, %0d, %0d words left", limit,
@@ -560,10 +712,69 @@ module tb_dma;
                dma_q_drop_count[32*q+:32], dropped_records[q]);
       end
     end
+    if (mon_index == 0 && mon_read_next != 0) begin
+      errors++;
+      $error("%s: the symbol ring ends inside a monitor record, at entry %0d", phase,
+             mon_read_next);
+    end
     $display(
         "%s: records consumed %0d/%0d/%0d, dropped %0d/%0d, halts %0d/%0d/%0d, error bursts %0d, bursts %0d",
         phase, consumed_records[0], consumed_records[1], consumed_records[2], dropped_records[1],
         dropped_records[2], halts[0], halts[1], halts[2], error_bursts, bursts_done);
+    $display("%s: monitor records read whole %0d, dropped whole %0d", phase, mon_whole_read,
+             mon_dropped);
+  endtask
+
+  // One monitor record against a symbol FIFO that runs out of free places
+  // just before entry `position`. The ring is held so that nothing commits,
+  // the FIFO is topped up to 25 + position free places, and one symbol goes
+  // between each pair of entries. Position 0 refuses the record, and from
+  // position 1 on the record goes in whole while the symbols from the one
+  // before entry `position` on are dropped.
+  task automatic monitor_at_position(int position);
+    longint held;
+    longint drops_before;
+    longint mon_drops_before;
+    longint expected_drops;
+    int settle = 0;
+    consumer_hold[1] = 1'b1;
+    repeat (12) script.push_back(STEP_SYMBOL);
+    do begin
+      held = accepted_records[1] - committed_records[1];
+      idle(200);
+      settle++;
+    end while (held != accepted_records[1] - committed_records[1] && settle < 50);
+    held = accepted_records[1] - committed_records[1];
+    if (SYM_DEPTH - held < MON_ENTRIES - 1 + position) begin
+      errors++;
+      $error("position %0d: %0d places held before the top-up", position, held);
+      consumer_hold[1] = 1'b0;
+      return;
+    end
+    repeat (SYM_DEPTH - held - (MON_ENTRIES - 1 + position)) script.push_back(STEP_SYMBOL);
+    while (script.size() > 0) idle(1);
+    idle(4);
+    drops_before = dropped_records[1];
+    mon_drops_before = mon_dropped;
+    for (int entry = 0; entry < MON_ENTRIES; entry++) begin
+      script.push_back(STEP_ENTRY);
+      if (entry < MON_ENTRIES - 1) begin
+        script.push_back(STEP_SYMBOL);
+        repeat ($urandom_range(2)) script.push_back(STEP_IDLE);
+      end
+    end
+    while (script.size() > 0) idle(1);
+    idle(4);
+    expected_drops = (position == 0) ? 1 : MON_ENTRIES - position;
+    if (dropped_records[1] - drops_before != expected_drops ||
+        mon_dropped - mon_drops_before != (position == 0)) begin
+      errors++;
+      $error("position %0d: %0d drops and %0d monitor records dropped, %0d and %0d expected",
+             position, dropped_records[1] - drops_before, mon_dropped - mon_drops_before,
+             expected_drops, position == 0);
+    end
+    consumer_hold[1] = 1'b0;
+    wait_drained(20000);
   endtask
 
   task automatic traffic(int cycles);
@@ -618,6 +829,7 @@ module tb_dma;
     b_stall_pct  = 30;
     meas_gap_pct = 60;
     sym_rate_pct = 8;
+    mon_rate_permille = 2;
     acq_rate_pct = 3;
     traffic(40000);
     wait_drained(60000);
@@ -645,11 +857,58 @@ module tb_dma;
       $error("full FIFOs dropped %0d symbol and %0d acquisition records, both must drop",
              dropped_records[1], dropped_records[2]);
     end
+    if (mon_dropped == 0) begin
+      errors++;
+      $error("full FIFOs dropped no monitor record");
+    end
     consumer_hold = '{1'b0, 1'b0, 1'b0};
     sym_rate_pct  = 8;
     acq_rate_pct  = 3;
     wait_drained(80000);
     check_counts("full");
+
+    // A monitor record meeting a FIFO without free places at every entry
+    // position, in quiet traffic
+    begin
+      automatic int sym_rate = sym_rate_pct;
+      automatic int mon_rate = mon_rate_permille;
+      automatic int acq_rate = acq_rate_pct;
+      sym_rate_pct = 0;
+      mon_rate_permille = 0;
+      acq_rate_pct = 0;
+      for (int position = 0; position < MON_ENTRIES; position++) monitor_at_position(position);
+      sym_rate_pct = sym_rate;
+      mon_rate_permille = mon_rate;
+      acq_rate_pct = acq_rate;
+    end
+    check_counts("positions");
+
+    // Monitor records in light symbol traffic without measurements, with
+    // stalls, long write latency and error responses, so that most of them
+    // are admitted
+    begin
+      automatic longint whole_before = mon_whole_read;
+      automatic longint dropped_before = mon_dropped;
+      automatic int sym_rate = sym_rate_pct;
+      latency_min = 20;
+      latency_max = 150;
+      sym_rate_pct = 1;
+      mon_rate_permille = 1;
+      error_pct = 1;
+      idle(30000);
+      error_pct = 0;
+      wait_drained(80000);
+      check_counts("monitor");
+      if (mon_whole_read - whole_before < 20) begin
+        errors++;
+        $error("monitor phase: only %0d records read whole (%0d dropped)",
+               mon_whole_read - whole_before, mon_dropped - dropped_before);
+      end
+      sym_rate_pct = sym_rate;
+      mon_rate_permille = 2;
+      latency_min = 1;
+      latency_max = 60;
+    end
 
     // Disable the record queues in traffic, then enable them at a new read index
     for (int q = 1; q < NUM_Q; q++) enable[q] = 1'b0;
