@@ -175,6 +175,15 @@ taken, so the 26 entries go out back to back whenever the symbol push is free.
 The sequence number of a record is latched when it starts, and ``MONITOR_ALARM``
 pulses in the cycle after entry 0 is taken.
 
+The writer does not know whether the symbol FIFO keeps a record. It marks
+entry 0 on ``mon_sym_first``, and the DMA decides at that entry whether the
+whole record fits (see the host unit). When it does not, the DMA pulses
+``dma_mon_drop`` in the next cycle and discards the other 25 entries, which the
+writer still sends as usual. The pulse increments ``MON_DROP_COUNT`` in
+``jnd_codeless_regs``. The sequence number, ``MON_RECORD_COUNT``, the flags in
+``MON_STATUS`` and the alarm all move on as for a record that was kept, so
+software sees a dropped record as a gap in the sequence numbers.
+
 In the block
 ------------
 
@@ -184,7 +193,9 @@ absent in ``CAPS``. The monitor's answers are OR-ed into the unit register bus
 without a register, because the host registers them itself. Record entries
 join the DMA's symbol push in cycles in which the loop pushes no symbol
 (``mon_sym_ready = !sym_valid``), and the DMA sees the loop's data whenever
-the loop pushes.
+the loop pushes. In the cycles in which an entry is pushed, ``jnd_top`` tells
+the DMA that it is entry 0 of a monitor record (``sym_mon_start``) or a later
+entry (``sym_mon_rest``).
 
 Checker
 -------
@@ -192,7 +203,9 @@ Checker
 ``jnd_codeless_chk`` asserts: every request of the window answered two cycles
 later and no answer without one; entries of type ``0x43``, held while waiting,
 in index order with one sequence number per record, and a record that starts
-with entry 0; the alarm only after an entry 0; exactly one tap of the aiding
+with entry 0; ``mon_sym_first`` on entry 0 alone; a refusal only in the cycle
+after an entry 0 is taken, and ``MON_DROP_COUNT`` moving by one on each
+refusal and on nothing else; the alarm only after an entry 0; exactly one tap of the aiding
 channel in every sample that a run keeps, starts or breaks on (checked after
 the sample's decision, so the sample on which a write abandons the run, whose
 tap already comes from the new channel, is not checked); an integration end
@@ -238,6 +251,8 @@ cases are:
      - chip sums clamped before squaring raise ``SATURATED``
    * - ``end_writes``
      - every run setting written three times, so that ``m + 2`` is one sample before, on and one sample after an integration end, with ``MON_AID`` switching between two channels with the same epochs: no break is counted, only the write after the end leaves its record, and a write on or before the end restarts the run on the end sample. A last write is answered in the cycle that takes the abort of the write before it, and must still abandon the run restarted on that end sample
+   * - ``record_drops``
+     - the bench refuses records 0, 3, 4 and 6 as a symbol FIFO without room would. Every entry is still offered, each refusal comes in the cycle after the entry 0 was taken, ``MON_DROP_COUNT`` reads the refusals so far and the sequence numbers and ``MON_RECORD_COUNT`` go on as if the records had been kept
    * - ``basic_random_init``
      - ``basic`` from a random initial state
    * - ``echo_verilator``

@@ -162,9 +162,9 @@ committed one and write the failed record again from its start.
      - 512 words
      - stream, ``meas_ready`` low when full
    * - symbol
-     - 2 words
-     - 64 records
-     - push, dropped and counted when full
+     - 2 words, or a monitor record of 26 such entries
+     - 64 entries
+     - push, dropped and counted when no place is free, monitor records taken or dropped whole
    * - acquisition
      - 4 words
      - 8 records
@@ -181,6 +181,20 @@ subtract. The data flag is only used once the descriptor pipeline has
 settled, and a take or rewind restarts that pipeline, so the flag does not
 follow them.
 
+The symbol queue takes monitor records whole (``SPAN_ENTRIES`` of
+``jnd_dma_queue``, set from ``MON_SPAN``). Besides the write pointer it keeps a
+claim pointer, which runs ahead of the write pointer by the places reserved for
+the monitor record being pushed. A symbol is taken when the claim pointer is at
+least one entry short of the commit pointer plus the FIFO depth, and entry 0 of
+a record when it is 26 entries short. An admitted entry 0 moves the claim
+pointer by the whole record, and the 25 entries after it then only move the
+write pointer, so the two meet again at the last entry. A refused entry 0 is
+counted in ``DROP_COUNT`` and pulses ``dma_mon_drop``, and the entries after it
+are discarded by count. Both room flags are registered from the next pointer
+values, like the full flag of the other queues. For example, with 40 entries
+held the symbol FIFO has 24 free places, so the next monitor record is dropped
+whole, while symbols are still taken until the FIFO is full.
+
 The ``ACQ_STORAGE`` parameter of ``jnd_dma`` leaves out the acquisition FIFO
 when it is 0. A push is then dropped and counted as on a full FIFO, and the
 queue registers read as those of an empty queue. ``jnd_top`` sets it to 1, and
@@ -194,7 +208,10 @@ fits. Both restart whenever the issue position moves, so a queue can offer a
 new burst four cycles after its last one. The issue stage in ``jnd_dma`` takes
 the highest-priority offer when the address register is free, the previous
 burst's beats have all been read from its FIFO and fewer than eight bursts
-wait for their B responses. The beats go through a four-entry FIFO to the W
+wait for their B responses. A queue that is preparing its next burst with
+unsent words raises ``burst_pending``, which keeps the lower queues from
+slipping a burst into those four cycles, so a backlog of a higher queue goes
+out before any burst of a lower one. The beats go through a four-entry FIFO to the W
 channel, so data can be sent before its address is accepted. B responses are
 matched in order to a FIFO of the outstanding bursts, which carries each
 burst's queue, whether it ends a record, and the write index and FIFO pointer
@@ -223,11 +240,24 @@ drives all three queues against an AXI4 memory with programmable latency,
 random backpressure on all three channels and error responses. Software
 models read every record back from its ring and compare it with what was
 accepted, check that no burst writes into data that has not been read, and
-check each dropped push against the FIFO occupancy. Phases cover a full
+check each dropped push against the FIFO occupancy. Monitor records of 26
+entries share the symbol push, and the bench admits or refuses each one from
+its own count of held and reserved places, checks the drop count and the
+``dma_mon_drop`` pulse of every push, and checks that the entries read back
+from the ring form whole records in index order. Phases cover a full
 measurement set at 200-cycle write latency, backpressure, errors with halt
-and clear, full rings and full FIFOs, the record queues disabled in traffic
-and enabled again at a new read index, and a reset in mid-traffic followed by
-pushes in the first cycle after it.
+and clear, full rings and full FIFOs, a monitor record that meets a FIFO
+without free places before each of its 26 entries, monitor records in light
+traffic with long write latency and errors, the record queues disabled in
+traffic and enabled again at a new read index, and a reset in mid-traffic
+followed by pushes in the first cycle after it.
+
+For the entry positions the bench holds the symbol ring, so nothing commits,
+and fills the FIFO until 25 + p places are free. It then sends the record
+with one symbol between each pair of entries. For p = 0 the record is refused
+and the 25 symbols are taken. For p from 1 to 25 the record is admitted, the
+first p - 1 symbols are taken, and the 26 - p symbols from the one before
+entry p on are dropped, while every entry of the record goes in.
 
 The host bench checks every register class against a reference of the
 register map, with stub models of the units: reset values, read-write and
@@ -288,6 +318,13 @@ every top-level case.
 The bound checker ``jnd_dma_chk`` carries the FIFO occupancy, offer, fit and
 index properties as concurrent assertions, which run in the DMA bench and in
 every top-level case.
+For monitor records it keeps its own reservation and asserts that long-record
+entries arrive only at the symbol queue, one record at a time with exactly 26
+entries (``a_span_first``, ``a_span_later``), that the reservation never
+exceeds the free places (``a_reserve_room``), that every entry of an admitted
+record enters the FIFO and no entry of a refused one does (``a_span_enter``),
+and that ``dma_mon_drop`` follows exactly the refused records
+(``a_span_drop``).
 Its assertions ``a_write_position``, ``a_commit_position``, ``a_drop_full``
 and ``a_ready_space`` (nothing lost or duplicated), ``a_take_in_order`` and
 ``a_read_in_order`` (order, with a replay from the first uncommitted word after

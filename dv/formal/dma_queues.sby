@@ -1,8 +1,14 @@
-# DMA queues at small size: nothing accepted is lost, reordered, written
-# off its ring offset or committed twice under AXI backpressure and errors.
-# Bounded proof of 21 cycles. A cover run of the same harness reaches the
-# first beat written again after a cleared halt in cycle 19, and the commit of
-# that record only in cycle 25, beyond the bound.
+# DMA queues at small size, both queues sharing one DMA: nothing accepted is
+# lost, reordered, written off its ring offset or committed twice under AXI
+# backpressure and errors, and the B responses of the two queues never mix.
+# Bounded proof of 21 cycles by abc bmc3, about 2 minutes on one core when the
+# machine is quiet. The deeper runs of each queue alone are
+# dma_queues_meas.sby and dma_queues_sym.sby.
+#
+# Sizes: 2-word measurement records in a 4-word FIFO, a 2-entry symbol FIFO,
+# two bursts outstanding, rings of 48 and 40 bytes at 0x0FE8 and 0x2FE8, so
+# that the second record of each ring crosses a 4 KB boundary and the third
+# symbol record wraps at the ring end. The acquisition queue is disabled.
 
 [options]
 mode bmc

@@ -2,7 +2,9 @@
 // word and symbol record is written in order, at its ring offset, and
 // committed once, whatever the AXI backpressure, error responses, halts,
 // clears and software read index do.
-module dma_queues (
+module dma_queues #(
+    parameter logic [1:0] QUEUES = 2'b11
+) (
     input logic clk,
     input logic meas_offer,
     input logic sym_offer,
@@ -18,9 +20,9 @@ module dma_queues (
   localparam int MEAS_DEPTH = 4;
   localparam int SYM_DEPTH = 2;
   localparam int MAX_OUT = 2;
-  localparam logic [31:0] MEAS_BASE = 32'h0000_0FF8;
+  localparam logic [31:0] MEAS_BASE = 32'h0000_0FE8;
   localparam logic [31:0] MEAS_SIZE = 32'd48;
-  localparam logic [31:0] SYM_BASE = 32'h0000_2FF8;
+  localparam logic [31:0] SYM_BASE = 32'h0000_2FE8;
   localparam logic [31:0] SYM_SIZE = 32'd40;
   localparam logic [1:0] TAG_MEAS = 2'b01;
   localparam logic [1:0] TAG_SYM = 2'b10;
@@ -55,7 +57,7 @@ module dma_queues (
   logic [  7:0] sym_committed = 8'd0;
   logic [  7:0] meas_committed = 8'd0;
   wire  [  7:0] sym_held = sym_accepted - sym_committed - {7'd0, dma_q_done[1]};
-  wire          sym_push = sym_offer && rst_n;
+  wire          sym_push = sym_offer && rst_n && QUEUES[1];
   wire          sym_taken = sym_push && (sym_held < SYM_DEPTH);
   wire  [ 63:0] meas_data = {TAG_MEAS, 54'd0, meas_accepted};
   wire          meas_last = meas_accepted[0];
@@ -66,7 +68,7 @@ module dma_queues (
       meas_valid <= 1'b0;
     end else begin
       if (meas_valid && meas_ready) meas_accepted <= meas_accepted + 8'd1;
-      if (!meas_valid || meas_ready) meas_valid <= meas_offer;
+      if (!meas_valid || meas_ready) meas_valid <= meas_offer && QUEUES[0];
       if (sym_taken) sym_accepted <= sym_accepted + 8'd1;
       if (dma_q_done[0]) meas_committed <= meas_committed + 8'd1;
       if (dma_q_done[1]) sym_committed <= sym_committed + 8'd1;
@@ -116,7 +118,8 @@ module dma_queues (
       .MEAS_DEPTH     (MEAS_DEPTH),
       .SYM_DEPTH      (SYM_DEPTH),
       .ACQ_DEPTH      (2),
-      .MAX_OUTSTANDING(MAX_OUT)
+      .MAX_OUTSTANDING(MAX_OUT),
+      .MON_SPAN       (SYM_DEPTH)
   ) u_dma (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -126,12 +129,15 @@ module dma_queues (
       .meas_ready      (meas_ready),
       .sym_valid       (sym_push),
       .sym_data        (sym_data),
+      .sym_mon_start   (1'b0),
+      .sym_mon_rest    (1'b0),
+      .dma_mon_drop    (),
       .acq_valid       (1'b0),
       .acq_data        (256'd0),
       .host_q_base     ({32'd0, SYM_BASE, MEAS_BASE}),
       .host_q_size     ({32'd0, SYM_SIZE, MEAS_SIZE}),
       .host_q_read_idx ({32'd0, sym_read_idx, meas_read_idx}),
-      .host_q_enable   (3'b011),
+      .host_q_enable   ({1'b0, QUEUES}),
       .host_q_clear    ({1'b0, clear, clear}),
       .dma_q_write_idx (dma_q_write_idx),
       .dma_q_halted    (dma_q_halted),
@@ -264,6 +270,21 @@ module dma_queues (
     if (rst_n) begin
       if (sym_push_q && !sym_taken_q) sym_drops <= sym_drops + 8'd1;
       assert (dma_q_drop_count[39:32] == sym_drops + {7'd0, sym_push_q && !sym_taken_q});
+    end
+  end
+
+  // Reach the commit of a record written again after a cleared halt, for
+  // each queue, so that the bound is known to include it
+  logic [1:0] rewrite_due = 2'b00;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (halted_q[0] && !dma_q_halted[0]) rewrite_due[0] <= 1'b1;
+      else if (dma_q_done[0]) rewrite_due[0] <= 1'b0;
+      if (halted_q[1] && !dma_q_halted[1]) rewrite_due[1] <= 1'b1;
+      else if (dma_q_done[1]) rewrite_due[1] <= 1'b0;
+      if (QUEUES[0]) cover (rewrite_due[0] && dma_q_done[0]);
+      if (QUEUES[1]) cover (rewrite_due[1] && dma_q_done[1]);
     end
   end
 

@@ -8,7 +8,10 @@ module jnd_codeless_chk (
     input logic         mon_rsp_valid,
     input logic         mon_sym_valid,
     input logic [127:0] mon_sym_data,
+    input logic         mon_sym_first,
     input logic         mon_sym_ready,
+    input logic         dma_mon_drop,
+    input logic [ 31:0] mon_drop_count,
     input logic         mon_ev_alarm,
     input logic         mon_tap_snapshot,
     input logic         mon_tap_pick,
@@ -73,6 +76,29 @@ module jnd_codeless_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       entry_taken && (int'(entry_index) == MON_ENTRIES - 1) |=> !mon_sym_valid || (entry_index == 8'd0))
   else $error("jnd_codeless %m: record does not start with entry 0");
+
+  // Records dropped whole: entry 0 is marked as the first, a refusal only
+  // follows the cycle that took an entry 0, and the count follows the refusals
+  a_entry_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_sym_valid |-> mon_sym_first == (entry_index == 8'd0))
+  else $error("jnd_codeless %m: first-entry mark %0d on entry %0d", mon_sym_first, entry_index);
+
+  a_drop_entry0 :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_mon_drop |-> $past(
+      entry_taken && (entry_index == 8'd0)
+  ))
+  else $error("jnd_codeless %m: record refused without an entry 0 taken");
+
+  a_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 mon_drop_count == $past(
+      mon_drop_count
+  ) + (($past(
+      dma_mon_drop
+  ) && ($past(
+      mon_drop_count
+  ) != 32'hFFFF_FFFF)) ? 32'd1 : 32'd0))
+  else $error("jnd_codeless %m: drop count %0d does not follow the refusals", mon_drop_count);
 
   a_alarm_entry0 :
   assert property (@(posedge clk) disable iff (!rst_n) mon_ev_alarm |-> $past(

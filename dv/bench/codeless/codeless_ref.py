@@ -23,7 +23,7 @@ LO_COS = [15, 14, 13, 12, 10, 7, 4, 1, -1, -4, -7, -10, -12, -13, -14, -15,
 # Register offsets
 CTRL, AID, CHIP_RATIO, CARR_RATIO, CODE_OFFSET, CARR_OFFSET, SPACING, SUBCARRIER = range(0x00, 0x20, 4)
 PLL_K1, PLL_K2, SLL_K1, SLL_TAP, PRES_THR, ASYM_THR, POWER_MIN, ALARM_MASK = range(0x20, 0x40, 4)
-STATUS, RECORD_COUNT, BREAK_COUNT = 0x80, 0x84, 0x88
+STATUS, RECORD_COUNT, BREAK_COUNT, DROP_COUNT = 0x80, 0x84, 0x88, 0x8C
 RUN_SETTINGS = range(0x00, 0x20, 4)
 MASKS = {CTRL: 0x1F07, AID: 0x133F, CHIP_RATIO: 0xFFFF, CARR_RATIO: 0xFFFF, CODE_OFFSET: M32, CARR_OFFSET: M32,
          SPACING: M32, SUBCARRIER: 0x000F013F, PLL_K1: 0x1FFFFF, PLL_K2: 0x1FFFFF, SLL_K1: 0x1FFFFF, SLL_TAP: 0xF,
@@ -69,7 +69,9 @@ class Tap:
 
 
 class Monitor:
-    def __init__(self):
+    def __init__(self, refuse=()):
+        # Records refused by the symbol FIFO, by their order since reset
+        self.refuse = frozenset(refuse)
         self.reset()
 
     def reset(self):
@@ -81,6 +83,8 @@ class Monitor:
         self.seq = 0
         self.record_count = 0
         self.break_count = 0
+        self.drop_count = 0
+        self.ordinal = 0
         self.last_flags = 0
         self.pending = None
         self.tag = 0
@@ -112,6 +116,8 @@ class Monitor:
             return self.record_count, False
         if offset == BREAK_COUNT:
             return self.break_count, False
+        if offset == DROP_COUNT:
+            return self.drop_count, False
         return 0, True
 
     def lock_loss(self, channel):
@@ -339,7 +345,12 @@ class Monitor:
             entries.append((word0, word1))
         self.seq = (self.seq + 1) & 0xFF
         self.record_count = min(self.record_count + 1, M32)
+        # A record that the symbol FIFO refuses still uses its sequence number
+        refused = self.ordinal in self.refuse
+        if refused:
+            self.drop_count = min(self.drop_count + 1, M32)
+        self.ordinal += 1
         self.last_flags = flags
         alarm = bool(flags & regs[ALARM_MASK])
         return {"n_end": n, "entries": entries, "alarm": alarm, "flags": flags, "ep16": ep16, "es16": es16,
-                "mags": mags, "tau": tau}
+                "mags": mags, "tau": tau, "refused": refused}

@@ -88,6 +88,7 @@ class Case:
         self.second_channel = None  # a second aiding channel, on the first one's epochs
         self.end_writes = []        # (register, integration end, side of the end)
         self.read_samples = []      # first samples of the status reads, if not the default
+        self.refuse = []            # records the DMA refuses, by their order since reset
 
     def program(self, sample, offset, value, phase=3):
         self.writes.append((sample, phase, offset, value))
@@ -231,6 +232,14 @@ def build_case(name, seed):
         case.race_write = (end, end + 4, epochs[first + 3 + 3 * event])
         case.read_samples.append(end + 250)
         case.min_records = 40
+    elif name == "record_drops":
+        # The symbol FIFO refuses the first record, two in a row and a later
+        # one, as a DMA without room for a whole record does. The monitor
+        # still offers every entry, counts the refusals and keeps numbering.
+        case.samples = 38000
+        enable(case, 40, default_regs(case))
+        case.refuse = [0, 3, 4, 6]
+        case.min_records = 8
     else:
         raise SystemExit(f"unknown case {name}")
     return case
@@ -350,16 +359,18 @@ def event_list(case):
     # A few reads of the status and counters, away from everything else
     reads = case.read_samples if case.read_samples else range(1000, case.samples, 3001)
     for sample in reads:
-        for offset in (ref.STATUS, ref.RECORD_COUNT, ref.BREAK_COUNT, ref.SLL_TAP, 0x40):
+        for offset in (ref.STATUS, ref.RECORD_COUNT, ref.BREAK_COUNT, ref.SLL_TAP, 0x40, ref.DROP_COUNT):
             events.append((8 * sample + 5 + 3 * (offset & 0xF), "R", offset, 0))
             sample += 1
+    for ordinal in case.refuse:
+        events.append((0, "F", ordinal, 0))
     events.append((8 * case.samples - 8, "Q", 0, 0))
     events.sort(key=lambda event: event[0])
     return events
 
 
 def run_reference(case, taps, conds, events):
-    monitor = ref.Monitor()
+    monitor = ref.Monitor(case.refuse)
     case.monitor = monitor
     records = []
     answers = []
@@ -444,10 +455,10 @@ def hex_value(text):
 
 
 def read_log(work):
-    entries, alarms, answers = [], [], []
+    entries, alarms, answers, drops = [], [], [], []
     path = os.path.join(work, "sim_log.txt")
     if not os.path.exists(path):
-        return entries, alarms, answers
+        return entries, alarms, answers, drops
     for line in open(path):
         parts = line.split()
         if parts[0] == "E":
@@ -456,10 +467,12 @@ def read_log(work):
             alarms.append(int(parts[1]))
         elif parts[0] == "P":
             answers.append((int(parts[1]), hex_value(parts[2]), hex_value(parts[3])))
-    return entries, alarms, answers
+        elif parts[0] == "D":
+            drops.append(int(parts[1]))
+    return entries, alarms, answers, drops
 
 
-def compare(case, records, ref_answers, entries, alarms, answers):
+def compare(case, records, ref_answers, entries, alarms, answers, drops):
     expected = [(record, index, words) for record in records for index, words in enumerate(record["entries"])]
     check(len(records) >= case.min_records, f"only {len(records)} records expected, the case needs {case.min_records}")
     check(len(entries) == len(expected), f"{len(entries)} entries written, {len(expected)} expected")
@@ -479,6 +492,8 @@ def compare(case, records, ref_answers, entries, alarms, answers):
         check(latency <= defs.MON_RECORD_BOUND, f"record of n_end {record['n_end']} after {latency} cycles")
     expected_alarms = [cycle + 1 for record, cycle in zip(records, firsts) if record["alarm"]]
     check(alarms == expected_alarms, f"alarms {alarms[:8]} expected {expected_alarms[:8]}")
+    expected_drops = [cycle + 1 for record, cycle in zip(records, firsts) if record["refused"]]
+    check(drops == expected_drops, f"refusals in cycles {drops[:8]}, expected {expected_drops[:8]}")
 
     # Register answers
     check(len(answers) == len(ref_answers), f"{len(answers)} answers, {len(ref_answers)} expected")
@@ -503,6 +518,11 @@ def case_checks(case, records):
     if case.name == "spoof_echo":
         check(all(flag & 2 for flag in flags), f"ASYMMETRY not raised: {flags}")
         check(not any(flag & 1 for flag in flags), f"ABSENT raised with the component present: {flags}")
+    if case.name == "record_drops":
+        refused = [index for index, record in enumerate(records) if record["refused"]]
+        check(refused == case.refuse, f"records refused {refused}, the case asks for {case.refuse}")
+        check(case.monitor.drop_count == len(case.refuse),
+              f"reference drop count {case.monitor.drop_count} after {len(case.refuse)} refusals")
     if case.name == "saturation":
         check(all(flag & 8 for flag in flags), f"SATURATED not raised: {flags}")
     if case.name == "aiding_events":
@@ -548,8 +568,8 @@ def main():
     if not args.ref_only:
         write_files(case, work, taps, conds, events)
         simulate(case, work, args.seed, args.two_state)
-        entries, alarms, answers = read_log(work)
-        compare(case, records, ref_answers, entries, alarms, answers)
+        entries, alarms, answers, drops = read_log(work)
+        compare(case, records, ref_answers, entries, alarms, answers, drops)
     if FAILURES:
         print(f"TEST FAILED: {len(FAILURES)} failures")
         sys.exit(1)

@@ -234,7 +234,7 @@ module tb_dma;
   // present, replaces the random symbol and monitor producers.
   step_t script[$];
   int mon_index;
-  logic [7:0] mon_seq;
+  logic [7:0] mon_seq = 8'd0;
   longint mon_reserved;
   int mon_left;
   bit mon_keep;
