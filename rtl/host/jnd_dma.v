@@ -149,7 +149,7 @@ module jnd_dma #(
   wire can_issue = !aw_valid_q && (fetch_left == 5'd0) && (oq_count < MAX_OUTSTANDING[OUT_W-1:0]);
   wire [1:0] claim = offer[1:0] | pending;
   wire [1:0] grant_queue = claim[0] ? Q_MEAS_ID : (claim[1] ? Q_SYM_ID : Q_ACQ_ID);
-  wire grant = can_issue && offer[grant_queue];
+  wire grant = can_issue && (claim[0] ? offer[0] : (claim[1] ? offer[1] : offer[2]));
 
   assign take[0] = grant && (grant_queue == Q_MEAS_ID);
   assign take[1] = grant && (grant_queue == Q_SYM_ID);
