@@ -235,7 +235,7 @@ committed as used space, because their bursts may already be in memory.
 Verification
 ------------
 
-Two benches in ``dv/bench/dma`` and one proof cover the unit. The DMA bench
+Two benches in ``dv/bench/dma`` and four proof jobs cover the unit. The DMA bench
 drives all three queues against an AXI4 memory with programmable latency,
 random backpressure on all three channels and error responses. Software
 models read every record back from its ring and compare it with what was
@@ -289,20 +289,52 @@ write, command and ``STATE`` read to the same channel (SLVERR, refused count,
 bit 4), and loads overlapped by a host command and by host shadow accesses to
 another channel. Every load is checked against the 290-cycle bound.
 
-``dv/formal/dma_queues.sby`` is a bounded proof of 21 cycles at small size:
-2-word measurement records in a 4-word FIFO, a 2-record symbol FIFO, two
-bursts outstanding, rings of 48 and 40 bytes whose first records cross a 4 KB
-boundary, and the acquisition queue disabled. Under any AXI backpressure,
-error responses, clears and software read index, every beat carries the next
-accepted word of its queue in order and nothing that was not accepted, the
-queue goes back only to the first uncommitted word after a cleared halt,
-every burst starts at the ring offset of its first word, the write index
-moves by whole records on done pulses, and a symbol push is dropped exactly
-when its FIFO is full. A cover run of the same harness reaches the first beat
-written again after a cleared halt in cycle 19, but the commit of that record
-only in cycle 25, so the replayed commit is covered by the DMA bench alone.
-The proof takes about two minutes. A run to 24 cycles was stopped after its
-cycle 22 alone had taken over three minutes, which is too slow for CI.
+Four SymbiYosys jobs in ``dv/formal`` share the harness ``dma_queues.sv``,
+which runs ``jnd_dma`` at small size: 2-word measurement records in a 4-word
+FIFO, a 2-entry symbol FIFO, two bursts outstanding, rings of 48 and 40 bytes
+at 0x0FE8 and 0x2FE8, so that the second record of each ring crosses a 4 KB
+boundary and the third symbol record wraps at the ring end, and the
+acquisition queue disabled. Under any AXI backpressure, error responses,
+clears and software read index, every beat carries the next accepted word of
+its queue in order and nothing that was not accepted, the queue goes back only
+to the first uncommitted word after a cleared halt, every burst starts at the
+ring offset of its first word, the write index moves by whole records on done
+pulses, and a symbol push is dropped exactly when its FIFO is full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Job
+     - Engine
+     - What it runs
+   * - ``dma_queues.sby``
+     - abc bmc3
+     - both queues sharing the DMA, bounded proof of 21 cycles
+   * - ``dma_queues_meas.sby``
+     - abc bmc3
+     - the measurement queue alone, bounded proof of 24 cycles
+   * - ``dma_queues_sym.sby``
+     - abc bmc3
+     - the symbol queue alone, bounded proof of 24 cycles
+   * - ``dma_queues_reach.sby``
+     - smtbmc, yices
+     - cover of the commit of a record written again after an error response and a cleared halt, for each queue
+
+The earliest commit of a replayed record falls in cycle 23 for both queues:
+the first burst, its error response, the halt and its clear, four cycles of
+burst preparation and the second write take that long. The bases were chosen
+so that the first records do not cross 4 KB, because a split first record
+needs a second burst and pushed the commit to cycle 25. The two single-queue
+proofs therefore take in that commit, while the shared proof stops at 21
+cycles. A run of both queues towards 27 cycles was stopped in its cycle 18
+after two minutes, with every cycle taking about twice as long as the one
+before, so what the two queues do to each other (grant order, B responses
+routed to the right queue) is proved to 21 cycles only.
+
+The symbol FIFO of the harness has no monitor records (``MON_SPAN`` is 2 and
+the long-record inputs are held low), so the reservation is checked by the
+DMA bench and the bound checker, not by the proofs.
 
 ``jnd_axil_chk`` checks the AXI4-Lite handshakes and the 520-cycle bound of
 every request, leaving out the cycles that the master holds up.
@@ -343,8 +375,12 @@ counts of words accepted, sent, read and committed rather than tagged data.
      - 672 cycles (target 9,000)
    * - bursts outstanding at once
      - 8
-   * - proof of the queues, 21 cycles
-     - pass, about two minutes
+   * - proof of both queues, 21 cycles (loaded machine)
+     - pass, 406 s
+   * - proofs of each queue alone, 24 cycles (loaded machine)
+     - pass, 207 s each
+   * - cover of the commit after a replay, both queues
+     - reached in cycle 23, 249 s
    * - read offered into time-out writes, address to ``rvalid`` (``host_regs_e8_s1``)
      - 518 cycles (bound 520)
    * - handoff load to an idle channel, without host traffic (``host_regs_e8_s1``)

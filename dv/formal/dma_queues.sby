@@ -1,9 +1,9 @@
 # DMA queues at small size, both queues sharing one DMA: nothing accepted is
 # lost, reordered, written off its ring offset or committed twice under AXI
 # backpressure and errors, and the B responses of the two queues never mix.
-# Bounded proof of 21 cycles by abc bmc3, about 2 minutes on one core when the
-# machine is quiet. The deeper runs of each queue alone are
-# dma_queues_meas.sby and dma_queues_sym.sby.
+# Bounded proof of 21 cycles by abc bmc3, 406 s on one core of a loaded
+# machine. The deeper runs of each queue alone are dma_queues_meas.sby and
+# dma_queues_sym.sby.
 #
 # Sizes: 2-word measurement records in a 4-word FIFO, a 2-entry symbol FIFO,
 # two bursts outstanding, rings of 48 and 40 bytes at 0x0FE8 and 0x2FE8, so

@@ -1,8 +1,8 @@
 # The harness of dma_queues.sby with the measurement queue alone. Bounded proof
 # of 24 cycles by abc bmc3, which takes in the commit of a record written
 # again after an error response and a cleared halt: dma_queues_reach.sby
-# reaches that commit in cycle 23 at the earliest. About 5 minutes on one
-# core with the machine loaded.
+# reaches that commit in cycle 23 at the earliest. 207 s on one core of a
+# loaded machine.
 
 [options]
 mode bmc
