@@ -535,7 +535,7 @@ module M027 (
       assert (u_ref_meas.wr_ptr == u_mut_meas.wr_ptr);
       assert (u_ref_meas.push_drop == u_mut_meas.push_drop);
       assert (u_ref_meas.drop_count == u_mut_meas.drop_count);
-      assert (u_ref_meas.fifo_full == u_mut_meas.fifo_full);
+      assert (u_ref_meas.g_plain.fifo_full == u_mut_meas.g_plain.fifo_full);
       assert (u_ref_meas.data_ready == u_mut_meas.data_ready);
       assert (u_ref_meas.send_ptr == u_mut_meas.send_ptr);
       assert (u_ref_meas.commit_ptr == u_mut_meas.commit_ptr);
@@ -569,7 +569,7 @@ module M027 (
       assert (u_ref_sym.wr_ptr == u_mut_sym.wr_ptr);
       assert (u_ref_sym.push_drop == u_mut_sym.push_drop);
       assert (u_ref_sym.drop_count == u_mut_sym.drop_count);
-      assert (u_ref_sym.fifo_full == u_mut_sym.fifo_full);
+      assert (u_ref_sym.g_plain.fifo_full == u_mut_sym.g_plain.fifo_full);
       assert (u_ref_sym.data_ready == u_mut_sym.data_ready);
       assert (u_ref_sym.send_ptr == u_mut_sym.send_ptr);
       assert (u_ref_sym.commit_ptr == u_mut_sym.commit_ptr);
@@ -603,7 +603,7 @@ module M027 (
       assert (u_ref_acq.wr_ptr == u_mut_acq.wr_ptr);
       assert (u_ref_acq.push_drop == u_mut_acq.push_drop);
       assert (u_ref_acq.drop_count == u_mut_acq.drop_count);
-      assert (u_ref_acq.fifo_full == u_mut_acq.fifo_full);
+      assert (u_ref_acq.g_plain.fifo_full == u_mut_acq.g_plain.fifo_full);
       assert (u_ref_acq.data_ready == u_mut_acq.data_ready);
       assert (u_ref_acq.send_ptr == u_mut_acq.send_ptr);
       assert (u_ref_acq.commit_ptr == u_mut_acq.commit_ptr);
