@@ -1480,8 +1480,8 @@ Queues (0x0500 + 0x20·q)
 
 Queue 0 carries measurements, 1 symbols (and monitor records), 2 acquisition
 results. Their on-chip FIFOs hold 512 words (one record set and part of the
-next, which waits whole in the measurement buffer), 64 symbol records and 8
-acquisition records.
+next, which waits whole in the measurement buffer), 64 entries of 2 words
+(symbol records and monitor record entries) and 8 acquisition records.
 
 .. list-table::
    :header-rows: 1
