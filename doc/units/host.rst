@@ -375,12 +375,12 @@ counts of words accepted, sent, read and committed rather than tagged data.
      - 672 cycles (target 9,000)
    * - bursts outstanding at once
      - 8
-   * - proof of both queues, 21 cycles (loaded machine)
-     - pass, 406 s
-   * - proofs of each queue alone, 24 cycles (loaded machine)
+   * - proof of both queues, 21 cycles
+     - pass, 225 s (406 s with the machine loaded)
+   * - proofs of each queue alone, 24 cycles, machine loaded
      - pass, 207 s each
    * - cover of the commit after a replay, both queues
-     - reached in cycle 23, 249 s
+     - reached in cycle 23, 122 s (249 s with the machine loaded)
    * - read offered into time-out writes, address to ``rvalid`` (``host_regs_e8_s1``)
      - 518 cycles (bound 520)
    * - handoff load to an idle channel, without host traffic (``host_regs_e8_s1``)

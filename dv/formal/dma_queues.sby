@@ -1,8 +1,8 @@
 # DMA queues at small size, both queues sharing one DMA: nothing accepted is
 # lost, reordered, written off its ring offset or committed twice under AXI
 # backpressure and errors, and the B responses of the two queues never mix.
-# Bounded proof of 21 cycles by abc bmc3, 406 s on one core of a loaded
-# machine. The deeper runs of each queue alone are dma_queues_meas.sby and
+# Bounded proof of 21 cycles by abc bmc3, 225 s on one core (406 s with the
+# machine loaded). The deeper runs of each queue alone are dma_queues_meas.sby and
 # dma_queues_sym.sby.
 #
 # Sizes: 2-word measurement records in a 4-word FIFO, a 2-entry symbol FIFO,

@@ -1,8 +1,8 @@
 # Reach, with both queues, the commit of a record written again after an
 # error response and a cleared halt, for each queue. Both covers are reached
 # in cycle 23, inside the 24 cycles of dma_queues_meas.sby and
-# dma_queues_sym.sby. Cover by smtbmc and yices, 249 s on one core of a
-# loaded machine.
+# dma_queues_sym.sby. Cover by smtbmc and yices, 122 s on one core (249 s
+# with the machine loaded).
 
 [options]
 mode cover
