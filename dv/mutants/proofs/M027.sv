@@ -112,6 +112,8 @@ module M027 (
       .rst_n(rst_n),
       .push_valid(meas_push_valid),
       .push_data(meas_push_data),
+      .push_span_start(1'b0),
+      .push_span_rest(1'b0),
       .host_base(meas_host_base),
       .host_size(meas_host_size),
       .host_read_idx(meas_host_read_idx),
@@ -157,6 +159,8 @@ module M027 (
       .rst_n(rst_n),
       .push_valid(meas_push_valid),
       .push_data(meas_push_data),
+      .push_span_start(1'b0),
+      .push_span_rest(1'b0),
       .host_base(meas_host_base),
       .host_size(meas_host_size),
       .host_read_idx(meas_host_read_idx),
@@ -235,6 +239,8 @@ module M027 (
       .rst_n(rst_n),
       .push_valid(sym_push_valid),
       .push_data(sym_push_data),
+      .push_span_start(1'b0),
+      .push_span_rest(1'b0),
       .host_base(sym_host_base),
       .host_size(sym_host_size),
       .host_read_idx(sym_host_read_idx),
@@ -280,6 +286,8 @@ module M027 (
       .rst_n(rst_n),
       .push_valid(sym_push_valid),
       .push_data(sym_push_data),
+      .push_span_start(1'b0),
+      .push_span_rest(1'b0),
       .host_base(sym_host_base),
       .host_size(sym_host_size),
       .host_read_idx(sym_host_read_idx),
@@ -358,6 +366,8 @@ module M027 (
       .rst_n(rst_n),
       .push_valid(acq_push_valid),
       .push_data(acq_push_data),
+      .push_span_start(1'b0),
+      .push_span_rest(1'b0),
       .host_base(acq_host_base),
       .host_size(acq_host_size),
       .host_read_idx(acq_host_read_idx),
@@ -403,6 +413,8 @@ module M027 (
       .rst_n(rst_n),
       .push_valid(acq_push_valid),
       .push_data(acq_push_data),
+      .push_span_start(1'b0),
+      .push_span_rest(1'b0),
       .host_base(acq_host_base),
       .host_size(acq_host_size),
       .host_read_idx(acq_host_read_idx),
@@ -523,7 +535,7 @@ module M027 (
       assert (u_ref_meas.wr_ptr == u_mut_meas.wr_ptr);
       assert (u_ref_meas.push_drop == u_mut_meas.push_drop);
       assert (u_ref_meas.drop_count == u_mut_meas.drop_count);
-      assert (u_ref_meas.fifo_full == u_mut_meas.fifo_full);
+      assert (u_ref_meas.g_plain.fifo_full == u_mut_meas.g_plain.fifo_full);
       assert (u_ref_meas.data_ready == u_mut_meas.data_ready);
       assert (u_ref_meas.send_ptr == u_mut_meas.send_ptr);
       assert (u_ref_meas.commit_ptr == u_mut_meas.commit_ptr);
@@ -557,7 +569,7 @@ module M027 (
       assert (u_ref_sym.wr_ptr == u_mut_sym.wr_ptr);
       assert (u_ref_sym.push_drop == u_mut_sym.push_drop);
       assert (u_ref_sym.drop_count == u_mut_sym.drop_count);
-      assert (u_ref_sym.fifo_full == u_mut_sym.fifo_full);
+      assert (u_ref_sym.g_plain.fifo_full == u_mut_sym.g_plain.fifo_full);
       assert (u_ref_sym.data_ready == u_mut_sym.data_ready);
       assert (u_ref_sym.send_ptr == u_mut_sym.send_ptr);
       assert (u_ref_sym.commit_ptr == u_mut_sym.commit_ptr);
@@ -591,7 +603,7 @@ module M027 (
       assert (u_ref_acq.wr_ptr == u_mut_acq.wr_ptr);
       assert (u_ref_acq.push_drop == u_mut_acq.push_drop);
       assert (u_ref_acq.drop_count == u_mut_acq.drop_count);
-      assert (u_ref_acq.fifo_full == u_mut_acq.fifo_full);
+      assert (u_ref_acq.g_plain.fifo_full == u_mut_acq.g_plain.fifo_full);
       assert (u_ref_acq.data_ready == u_mut_acq.data_ready);
       assert (u_ref_acq.send_ptr == u_mut_acq.send_ptr);
       assert (u_ref_acq.commit_ptr == u_mut_acq.commit_ptr);
