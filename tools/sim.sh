@@ -28,6 +28,13 @@ case "${SIM:-poppy}" in
     if [ -n "$two_state" ]; then
       extra+=(--two-state="random:$two_state" --two-state-module "${TWO_STATE_MODULE:-jnd_top}")
     fi
+
+    # The whole block takes Poppy longer to compile than a short case takes to run,
+    # so a large bench keeps its compiled image in the build folder for the next
+    # run of the same sources. The cache is keyed by the sources' contents.
+    if [ -n "$large" ]; then
+      extra+=(--cache "$build/cache")
+    fi
     exec poppy sim --top "$top" --seed "$seed" "${extra[@]}" "${args[@]}"
     ;;
   verilator)
@@ -60,17 +67,30 @@ case "${SIM:-poppy}" in
       coverage_run=(+verilator+coverage+file+"$coverage_file")
     fi
 
+    # Verilator's makefile compiles through ccache where it is installed. Cases of
+    # a unit bench differ in a few file names, and every build compiles the same
+    # runtime library, so most objects come from the cache.
+    if command -v ccache >/dev/null; then
+      export OBJCACHE=ccache
+    fi
+
     # One build per set of options and sources. A build takes the lock alone and a
     # run holds it shared, so no binary is replaced under a run. Verilator skips the
     # build when no source has changed.
     # A coverage run (SIM_COVERAGE_BUILD) builds each key once into one folder and
     # runs without the lock. Otherwise the next run's build, which waits for the
     # lock alone, would hold back every run of the bench until the others end.
+    # In the build pass a run whose build is already under way has nothing to do,
+    # so it ends at once and frees its slot for the next build.
     key="$(printf '%s\n' "${options[@]}" ${compile_args[@]+"${compile_args[@]}"} | sha1sum | cut -c1-12)"
     obj="${SIM_COVERAGE_BUILD:-$build}/obj_${top}_$key"
     mkdir -p "$obj"
     exec 9>"$obj.lock"
-    flock 9
+    if [ -n "${SIM_BUILD_ONLY:-}" ] && [ -n "${SIM_COVERAGE_BUILD:-}" ]; then
+      flock -n 9 || { echo "sim.sh: $obj is being built by another run"; exit 3; }
+    else
+      flock 9
+    fi
     if [ -z "${SIM_COVERAGE_BUILD:-}" ] || [ ! -f "$obj.built" ]; then
       verilator "${options[@]}" -j "${SIM_JOBS:-$(nproc)}" -Mdir "$obj" ${compile_args[@]+"${compile_args[@]}"} >"$obj.log" 2>&1 ||
         { cat "$obj.log"; exit 2; }

@@ -47,10 +47,14 @@ else ifeq ($(SIM),verilator)
 # and user coverage in a build folder of its own and writes one data file per run there.
 # SIM_COVERAGE_BUILD, set by the coverage target, holds one build per top and sources,
 # made by the first run that needs it and never rebuilt within the coverage run.
-# SIM_BUILD_ONLY stops every bench after its build.
+# SIM_BUILD_ONLY stops every bench after its build, and a bench whose build another
+# run has under way stops at once.
 SIM_JOBS ?= $(shell nproc)
 SIM_COVERAGE_DIR ?=
 SIM_COVERAGE_BUILD ?=
+# Verilator's makefile compiles through ccache where it is installed, as in sim.sh
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
 sim_key = $(shell printf '%s\n' $(1) $(2) | sha1sum | cut -c1-12)
 sim_object = $(if $(SIM_COVERAGE_BUILD),$(SIM_COVERAGE_BUILD)/obj_$(2)_$(call sim_key,$(2),$(3)),$(1)/verilator$(if $(SIM_COVERAGE_DIR),_coverage))
 sim_verilate = verilator --binary --timing --assert \
@@ -59,7 +63,7 @@ sim_verilate = verilator --binary --timing --assert \
 	--x-assign unique --x-initial unique -Mdir $(call sim_object,$(1),$(2),$(3)) --top-module $(2) -o sim $(3)
 sim_build = ($(call need_tool,verilator) && mkdir -p $(1) $(SIM_COVERAGE_DIR) && \
 	$(if $(SIM_COVERAGE_BUILD),mkdir -p $(SIM_COVERAGE_BUILD) && \
-	  (flock 9 && { test -f $(call sim_object,$(1),$(2),$(3)).built || \
+	  ($(if $(SIM_BUILD_ONLY),{ flock -n 9 || exit 0; },flock 9) && { test -f $(call sim_object,$(1),$(2),$(3)).built || \
 	    { $(call sim_verilate,$(1),$(2),$(3)) && touch $(call sim_object,$(1),$(2),$(3)).built; }; }) \
 	  9>$(call sim_object,$(1),$(2),$(3)).lock,$(call sim_verilate,$(1),$(2),$(3))))
 sim_run = $(if $(SIM_BUILD_ONLY),{ echo "built and not run"; exit 3; },$(call sim_object,$(1),$(2),$(3))/sim \
@@ -71,28 +75,45 @@ endif
 
 # Line and branch coverage: the tests of COVERAGE_FILTER under Verilator with
 # coverage on, their data merged, annotated sources and the summary per unit.
-# Every run gets a data folder of its own, and the summary fails a run that
-# passed without writing data.
+# The build pass makes every distinct build once, and the run pass runs the
+# tests against them, so that a test's wall-clock limit covers its run and not
+# a build. Every run gets a data folder of its own, and the summary fails a run
+# that passed without writing data. The run pass starts the runs in falling
+# order of their times in make test's results (COVERAGE_ORDER) where it finds
+# them.
 COVERAGE_WORK = $(BUILD)/coverage
 COVERAGE_SIM_JOBS ?= $(JOBS)
+COVERAGE_ORDER ?= $(BUILD)/tests/results.tsv
 # The builds take over ten gigabytes, so they are deleted at the end unless
 # COVERAGE_KEEP is set
 COVERAGE_KEEP ?=
-define coverage_recipe
+
+# $(call coverage_pass,PASS,EXTRA_LIST_OPTIONS)
+define coverage_pass
+	python3 dv/coverage/coverage_list.py --list dv/tests.list --filter '$(COVERAGE_FILTER)' \
+	  --data $(abspath $(COVERAGE_WORK))/data $(2) > $(COVERAGE_WORK)/$(1).list || true; \
+	SIM=verilator SIM_JOBS=$(COVERAGE_SIM_JOBS) SIM_COVERAGE_BUILD=$(abspath $(COVERAGE_WORK))/sim \
+	  python3 dv/run_tests.py --list $(COVERAGE_WORK)/$(1).list --known dv/known_issues.txt \
+	  --build $(COVERAGE_WORK)/tests --jobs $(JOBS) > $(COVERAGE_WORK)/$(1).log 2>&1 || true; \
+	grep '^error' $(COVERAGE_WORK)/$(1).log || true
+endef
+
+define coverage_build_recipe
 	@$(call need_tool,verilator)
-	@$(call need_tool,verilator_coverage)
 	@rm -rf $(COVERAGE_WORK) && mkdir -p $(COVERAGE_WORK)/data $(COVERAGE_WORK)/sim
 	@start=$$(date +%s); \
-	for pass in builds tests; do \
-	  python3 dv/coverage/coverage_list.py --list dv/tests.list --filter '$(COVERAGE_FILTER)' \
-	    --data $(abspath $(COVERAGE_WORK))/data $$([ $$pass = tests ] || echo --build-only) > $(COVERAGE_WORK)/$$pass.list || true; \
-	  SIM=verilator SIM_JOBS=$(COVERAGE_SIM_JOBS) SIM_COVERAGE_BUILD=$(abspath $(COVERAGE_WORK))/sim \
-	    python3 dv/run_tests.py --list $(COVERAGE_WORK)/$$pass.list --known dv/known_issues.txt \
-	    --build $(COVERAGE_WORK)/tests --jobs $(JOBS) > $(COVERAGE_WORK)/$$pass.log 2>&1 || true; \
-	  grep '^error' $(COVERAGE_WORK)/$$pass.log || true; \
-	  echo "coverage: $$pass pass done at $$(( $$(date +%s) - start )) s"; \
-	done; \
+	$(call coverage_pass,builds,--build-only); \
 	rm -rf $(COVERAGE_WORK)/data/build_pass; \
+	echo "coverage: build pass done in $$(( $$(date +%s) - start )) s"
+endef
+
+define coverage_run_recipe
+	@$(call need_tool,verilator)
+	@$(call need_tool,verilator_coverage)
+	@mkdir -p $(COVERAGE_WORK)/data $(COVERAGE_WORK)/sim
+	@start=$$(date +%s); \
+	$(call coverage_pass,tests,$(if $(wildcard $(COVERAGE_ORDER)),--order $(COVERAGE_ORDER))); \
+	echo "coverage: run pass done in $$(( $$(date +%s) - start )) s"; \
 	data=$$(find $(COVERAGE_WORK)/data -name '*.dat' -size +0 | sort); \
 	echo "coverage: $$(echo "$$data" | grep -c . || true) data files"; \
 	rm -f $(COVERAGE_WORK)/merged.dat; \
