@@ -12,6 +12,7 @@ TOP := jnd_top
 BUILDS := default no_notch no_codeless minimal
 PNR_TOP ?= jnd_cond
 FILTER ?=
+EXCLUDE ?=
 
 # Units whose mutants run in CI
 MUTANT_UNITS := timebase cond meas code engine loop host codeless blanker notch_section acq_regs acq_cache acq_prod acq_snap acq_code
@@ -21,15 +22,17 @@ include dv/bench/front/bench.mk
 
 LINT_EXTRA_LISTS = -F $(RTL_DIR)/jnd_macros.f -F $(RTL_DIR)/jnd_checkers.f
 
-.PHONY: help lint test elab formal coverage synth pnr mutants figures check_tools print-%
+.PHONY: help lint test elab formal coverage coverage_builds coverage_runs synth pnr mutants figures check_tools print-%
 
 help:
 	@echo "Targets:"
 	@echo "  lint       Verilator -Wall and slang on each shipped build ($(BUILDS))"
-	@echo "  test       every test of dv/tests.list (FILTER=REGEX to pick some, JOBS=N)"
+	@echo "  test       every test of dv/tests.list (FILTER=REGEX to pick some, EXCLUDE=REGEX to leave some out, JOBS=N)"
 	@echo "  elab       synthesis' lint mode on the default build: no latch, loop, undriven or multiply driven net"
 	@echo "  formal     every SymbiYosys job in dv/formal"
 	@echo "  coverage   line and branch coverage per unit under Verilator, and the checkers' cover points"
+	@echo "  coverage_builds, coverage_runs"
+	@echo "             the two passes of coverage, the second against the builds of the first"
 	@echo "  figures    the tests that measure the stated targets, and their figures"
 	@echo "  synth      full-size synthesis of $(TOP) with timing reports in $(BUILD)/synth"
 	@echo "  pnr        layout of one unit, PNR_TOP=$(PNR_TOP) (outside CI)"
@@ -72,7 +75,7 @@ lint:
 # Tests
 test:
 	@python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \
-	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)')
+	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)') $(if $(EXCLUDE),--exclude '$(EXCLUDE)')
 
 # Measured targets: runs the tests that measure them and prints their figures
 FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams|top_dme_snr|top_codeless_jitter|acq_unit_32k|top_acq_dr15_32k
@@ -88,12 +91,21 @@ elab:
 	$(elab_recipe)
 
 # Line and branch coverage: every top-level case and the unit benches, under
-# Verilator. Left out are the copies of tests that already run under Verilator,
-# front_cond_first_window, whose 2^27 cycles take longer than its time limit
-# under Verilator, and fft_checker_probe, which breaks the port rules on purpose.
-COVERAGE_FILTER ?= ^(?!.*_verilator$$)(?!front_cond_first_window$$)(?!fft_checker_probe$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_|fft_|acq_|codeless_)
+# Verilator. Left out are fft_checker_probe, which breaks the port rules on
+# purpose, and two tests that take longer than their time limits under
+# Verilator: front_cond_first_window (2^27 cycles) and top_dme_snr (10 ms of
+# signal), whose DME path top_dme_snr_2ms runs here instead. A copy of a test
+# that only sets SIM=verilator is run as that test.
+COVERAGE_FILTER ?= ^(?!front_cond_first_window$$)(?!fft_checker_probe$$)(?!top_dme_snr$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_|fft_|acq_|codeless_)
 coverage:
-	$(coverage_recipe)
+	$(coverage_build_recipe)
+	$(coverage_run_recipe)
+
+coverage_builds:
+	$(coverage_build_recipe)
+
+coverage_runs:
+	$(coverage_run_recipe)
 
 # Proofs: every SymbiYosys job of dv/formal at once, each under a wall-clock
 # limit. A job passes only when SymbiYosys reports PASS.

@@ -78,6 +78,21 @@ def parse_known_issues(path):
     return known
 
 
+def longest_first(tests, results, name_of=lambda test: test["name"]):
+    """Tests in falling order of their times in an earlier run, those without one first."""
+    seconds = {}
+    path = Path(results)
+    if path.exists():
+        for raw in path.read_text().splitlines()[1:]:
+            fields = raw.split("\t")
+            if len(fields) == 3:
+                try:
+                    seconds[fields[0]] = float(fields[2])
+                except ValueError:
+                    pass
+    return sorted(tests, key=lambda test: -seconds.get(name_of(test), float("inf")))
+
+
 def test_environment(build):
     env = dict(os.environ)
     # A make above us must not hand its job server to the tests' own makes
@@ -121,6 +136,7 @@ def main():
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--filter", help="regular expression on test names")
+    parser.add_argument("--exclude", help="regular expression on the names of tests to leave out")
     parser.add_argument("--print-command", metavar="NAME",
                         help="print the timeout and command of one test and stop")
     args = parser.parse_args()
@@ -144,6 +160,9 @@ def main():
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [test for test in tests if pattern.search(test["name"])]
+    if args.exclude:
+        pattern = re.compile(args.exclude)
+        tests = [test for test in tests if not pattern.search(test["name"])]
     if not tests:
         where = f" matching '{args.filter}'" if args.filter else ""
         print(f"error: no tests{where} in {args.list}")

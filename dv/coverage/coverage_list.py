@@ -8,9 +8,10 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-from run_tests import ListError, parse_test_list  # noqa: E402
+from run_tests import ListError, longest_first, parse_test_list  # noqa: E402
 
 BUILD_TIMEOUT = 1800
+VERILATOR_COPY = "SIM=verilator "
 
 # Tests left out of the build pass, which build within their own run
 BUILD_IN_RUN = {
@@ -27,6 +28,8 @@ def main():
     parser.add_argument("--data", required=True, help="folder that gets one data folder per run")
     parser.add_argument("--build-only", action="store_true",
                         help="list the build pass, which only builds every bench")
+    parser.add_argument("--order", metavar="RESULTS",
+                        help="results.tsv of make test, to start the longest runs first")
     args = parser.parse_args()
 
     try:
@@ -36,13 +39,23 @@ def main():
         return 1
     pattern = re.compile(args.filter)
     picked = [test for test in tests if pattern.search(test["name"])]
+
+    # A copy that only runs another picked test under Verilator is that test's
+    # run here, so it is left out
+    commands = {test["command"] for test in picked}
+    picked = [test for test in picked
+              if not (test["command"].startswith(VERILATOR_COPY)
+                      and test["command"][len(VERILATOR_COPY):] in commands)]
     if not picked:
         print(f"coverage list: no test of {args.list} matches '{args.filter}'", file=sys.stderr)
         return 1
 
     # Top-level cases first. They share a few large builds, so these start
-    # early and the long runs do not end up last.
+    # early and the long runs do not end up last. With the times of make test
+    # the runs start longest first.
     picked.sort(key=lambda test: not test["name"].startswith("top_"))
+    if args.order and not args.build_only:
+        picked = longest_first(picked, args.order)
 
     # Each run gets a data folder of its own, so that a run that wrote nothing
     # can be told apart. The suffix keeps the names apart from the tests of
