@@ -224,11 +224,12 @@ stage and run in the default simulator alone:
   stated length and holds the only top-level check of two tones in one notch,
 * ``fft_checker_probe``, which breaks the FFT's port rules on purpose.
 
-``.ci/run`` starts the proofs, lint, the elaboration check, the mutants (two
-at a time) and the coverage builds together with ``make test``, which takes
-three quarters of the cores. The coverage runs start when ``make test`` and
-the builds are done, longest first by the times of ``make test``. The list
-starts with its six longest cases for the same reason.
+``.ci/run`` starts ``make test`` on three quarters of the cores together with
+the proofs, lint and the elaboration check. The mutants (two at a time) and
+the coverage builds start when lint and the elaboration check are done, and
+the coverage runs when ``make test`` and the builds are done, longest first by
+the times of ``make test``. ``dv/tests.list`` starts with its six longest
+cases, so that they do not end ``make test``.
 
 Features and the tests that check them
 --------------------------------------
@@ -1144,11 +1145,11 @@ whole has not been timed since its steps were made to run side by side.
      -
    * - ``make mutants``
      - 2
-     - at once
+     - after lint and elab
      -
    * - ``make coverage_builds``
      - 2 builds of 4 compile jobs
-     - at once
+     - after lint and elab
      -
    * - ``make test``
      - three quarters of the cores
