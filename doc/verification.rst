@@ -1115,9 +1115,9 @@ Known gaps
 
 The known-issues list of the block is in ``README.rst``, and the failing tests
 it names are in ``dv/known_issues.txt``. Besides the open points noted under
-each feature, the top level does not cover accumulator saturation (covered on
-the engine bench), the loop debug data word, a symbol FIFO filled by memory
-stalls alone, DECERR responses and epochs closer than 4,096 samples.
+each feature, no top-level test checks accumulator saturation (the engine
+bench does), the loop debug data word, a symbol FIFO filled by memory stalls
+alone, DECERR responses or epochs closer than 4,096 samples.
 
 Run times
 ---------
