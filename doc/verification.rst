@@ -1148,7 +1148,7 @@ whole has not been timed since its steps were made to run side by side.
      - after lint and elab
      -
    * - ``make coverage_builds``
-     - 2 builds of 4 compile jobs
+     - 3 builds of 4 compile jobs
      - after lint and elab
      -
    * - ``make test``
