@@ -1032,9 +1032,10 @@ fail. Where only combinational logic changed, eqy compares the two modules
 with registers matched by name. Where a reset value changed, a SymbiYosys
 miter of the two modules is proved by k-induction from reset, with every
 output and register pair equal but the changed register, which an invariant
-ties to its twin. Each job was also run once with a killed row of the same
-module in place of its own (M020's module holds no other row), and every one
-ended in FAIL or an undecided induction.
+ties to its twin. The jobs of M001 to M027 were each run once with a killed
+row of the same module in place of their own, and every one ended in FAIL or
+an undecided induction. M020's module holds no other row, so its job was not
+tried this way.
 
 ======  ==============  ========  ============================================  ==============================
 Row     Unit            Class     Outcome                                       Catching test
