@@ -27,24 +27,16 @@ only if the simulation prints ``TEST PASSED`` and every check passes. Cases
 differ only in their files, so every case of one build variant shares one
 compiled bench.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Part", "What it does"
    :widths: 22 78
 
-   * - Part
-     - What it does
-   * - ``tb_top.sv``
-     - Clock (2.222 ns), cycle counts, the DUT, interrupt and PPS logs, the cycle watchdog and the end of the run
-   * - ``tb_fe.sv``
-     - Four front-end inputs strobing at their phases, missing and double strobes, random junk on the sample pins outside strobes, and the asynchronous time-mark pin
-   * - ``tb_axi_mem.sv``
-     - AXI4 write memory with programmable latency, random AW, W and B stalls, error responses on chosen beats, up to eight bursts outstanding, and its own protocol checks
-   * - ``tb_axil_host.sv``
-     - Runs ``host.txt``, owns ``rst_n``, checks every response and the slave's protocol, logs every access
-   * - ``tbcase.py``, ``gen_case.py``
-     - Case builder used by the case definitions, and the generator
-   * - ``check_case.py``
-     - Checks of the logs against the case's ``checks.json``
+   "``tb_top.sv``","Clock (2.222 ns), cycle counts, the DUT, interrupt and PPS logs, the cycle watchdog and the end of the run"
+   "``tb_fe.sv``","Four front-end inputs strobing at their phases, missing and double strobes, random junk on the sample pins outside strobes, and the asynchronous time-mark pin"
+   "``tb_axi_mem.sv``","AXI4 write memory with programmable latency, random AW, W and B stalls, error responses on chosen beats, up to eight bursts outstanding, and its own protocol checks"
+   "``tb_axil_host.sv``","Runs ``host.txt``, owns ``rst_n``, checks every response and the slave's protocol, logs every access"
+   "``tbcase.py``, ``gen_case.py``","Case builder used by the case definitions, and the generator"
+   "``check_case.py``","Checks of the logs against the case's ``checks.json``"
 
 Reset and timing
 ~~~~~~~~~~~~~~~~
@@ -99,26 +91,17 @@ Case files
 
 The model reads the same files. All are plain text with one item a line.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "File", "Lines"
    :widths: 18 82
 
-   * - File
-     - Lines
-   * - ``fe0.txt`` .. ``fe3.txt``
-     - ``N i q``, ``M 0 0`` or ``D i q i2 q2`` per front-end period, from period 0
-   * - ``params.txt``
-     - ``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program), and for the model ``codeless`` (0 for a build without the monitor) and ``num_engines``
-   * - ``sim.json``
-     - ``build`` (the file list ``rtl/jnd_<build>.f``, default ``default``), ``engines`` (a smaller ``NUM_ENGINES`` for a long run), ``two_state`` (random initial state) and ``seed``
-   * - ``host.txt``
-     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``POLL addr expected mask sample`` (read until the value under the mask is the one given, failing at the sample given), ``END``, all numbers but samples and cycles in hex
-   * - ``host_log.txt``
-     - ``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, a ``WR`` as a ``W`` and an ``R`` line, and every read of a ``POLL`` as an ``RP`` line, which the model does not judge. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0
-   * - ``axi_writes.txt``, ``axi_times.txt``
-     - ``awaddr bresp beat...`` per burst in response order, and ``awaddr awlen bresp aw_cycle last_beat_cycle b_cycle`` per burst, with ``# reset`` at every reset and ``# reset drops ...`` when a reset cut bursts in flight
-   * - ``irq_log.txt``, ``pps_log.txt``, ``run_end.txt``
-     - ``cycle value`` in cycle 0 after each reset and at every change, and the front-end cycle at which the run ended
+   "``fe0.txt`` .. ``fe3.txt``","``N i q``, ``M 0 0`` or ``D i q i2 q2`` per front-end period, from period 0"
+   "``params.txt``","``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program), and for the model ``codeless`` (0 for a build without the monitor) and ``num_engines``"
+   "``sim.json``","``build`` (the file list ``rtl/jnd_<build>.f``, default ``default``), ``engines`` (a smaller ``NUM_ENGINES`` for a long run), ``two_state`` (random initial state) and ``seed``"
+   "``host.txt``","``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``POLL addr expected mask sample`` (read until the value under the mask is the one given, failing at the sample given), ``END``, all numbers but samples and cycles in hex"
+   "``host_log.txt``","``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, a ``WR`` as a ``W`` and an ``R`` line, and every read of a ``POLL`` as an ``RP`` line, which the model does not judge. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0"
+   "``axi_writes.txt``, ``axi_times.txt``","``awaddr bresp beat...`` per burst in response order, and ``awaddr awlen bresp aw_cycle last_beat_cycle b_cycle`` per burst, with ``# reset`` at every reset and ``# reset drops ...`` when a reset cut bursts in flight"
+   "``irq_log.txt``, ``pps_log.txt``, ``run_end.txt``","``cycle value`` in cycle 0 after each reset and at every change, and the front-end cycle at which the run ended"
 
 ``RESET cycles at_cycle`` lowers ``rst_n`` during cycle ``at_cycle`` while the
 host program goes on, so a reset can hit an access in flight. ``WAIT s``
@@ -190,20 +173,14 @@ the run at its end. The whole block's C++ is split into small functions and
 compiled at ``-O0``, but for the code that runs every cycle, which gets
 ``-O1``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Tests"
    :widths: 22 78
 
-   * - Target
-     - Tests
-   * - ``make test``
-     - Every line of ``dv/tests.list`` in the default simulator, with the ten copies whose names end in ``_verilator`` under Verilator. The random-start cases (``two_state``) run here.
-   * - ``make coverage``
-     - Every test that ``COVERAGE_FILTER`` picks, under Verilator with assertions and coverage on, as ``NAME_coverage``. A copy that only sets ``SIM=verilator`` on another picked test runs as that test.
-   * - ``make figures``
-     - The tests of ``FIGURE_TESTS`` in the default simulator, with their figures printed.
-   * - ``make formal``, ``make mutants``
-     - The SymbiYosys jobs of ``dv/formal``, and each mutant row's test on a changed copy of the RTL.
+   "``make test``","Every line of ``dv/tests.list`` in the default simulator, with the ten copies whose names end in ``_verilator`` under Verilator. The random-start cases (``two_state``) run here."
+   "``make coverage``","Every test that ``COVERAGE_FILTER`` picks, under Verilator with assertions and coverage on, as ``NAME_coverage``. A copy that only sets ``SIM=verilator`` on another picked test runs as that test."
+   "``make figures``","The tests of ``FIGURE_TESTS`` in the default simulator, with their figures printed."
+   "``make formal``, ``make mutants``","The SymbiYosys jobs of ``dv/formal``, and each mutant row's test on a changed copy of the RTL."
 
 ``.ci/run`` runs ``make test`` without the ``_verilator`` copies, because the
 coverage stage runs the same cases under Verilator with assertions on. Eight
@@ -270,34 +247,17 @@ Doppler.
 Registers and host access
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_reg_smoke``
-     - ID, VERSION, CAPS, FE_DELAY, SCRATCH with byte strobes, RO and unmapped SLVERR with nothing changed, partial writes refused on a command, a window and a context, W1C of ``INT_STATUS`` and ``irq[3]``, counters at reset, shadow read-back, strobe phase registers, the first access in cycle 0
-     - every register group read once, strobe 0 write
-   * - ``top_smoke_random_init``
-     - ``top_reg_smoke`` from a random initial state of every flop and memory
-     - random start state
-   * - ``top_caps_units``
-     - CAPS names acquisition, blanker, loop and DMA in the default build
-     -
-   * - ``top_random_host_s1`` .. ``s3``
-     - 500 random accesses per seed to RW registers, profiles and shadows with random byte strobes, RO writes and unmapped accesses, then a full read-back
-     - partial write on every plain register kind
-   * - ``top_random_units_s1`` .. ``s3``
-     - 320 random accesses twice per seed to the unit windows 0x0600 to 0x0BFF against a register file kept from the register map: read-back, partial writes, read-only and unlisted offsets answered SLVERR, state registers judged by the model, a bounded push and two refused ones, every dump of two open-loop channels behind the random blanker and notch settings against the model
-     - every unit register, random blanker and notch settings under traffic
-   * - ``top_host_collision``
-     - A write and a read offered in the same cycle, to the same register and to different ones: the read answers no earlier than the write and sees its value
-     - read and write together
-   * - ``top_template_unwritten``
-     - A read of a template word never written answers OKAY with 0 and moves the address on, and a written word reads back
-     -
+   "``top_reg_smoke``","ID, VERSION, CAPS, FE_DELAY, SCRATCH with byte strobes, RO and unmapped SLVERR with nothing changed, partial writes refused on a command, a window and a context, W1C of ``INT_STATUS`` and ``irq[3]``, counters at reset, shadow read-back, strobe phase registers, the first access in cycle 0","every register group read once, strobe 0 write"
+   "``top_smoke_random_init``","``top_reg_smoke`` from a random initial state of every flop and memory","random start state"
+   "``top_caps_units``","CAPS names acquisition, blanker, loop and DMA in the default build",""
+   "``top_random_host_s1`` .. ``s3``","500 random accesses per seed to RW registers, profiles and shadows with random byte strobes, RO writes and unmapped accesses, then a full read-back","partial write on every plain register kind"
+   "``top_random_units_s1`` .. ``s3``","320 random accesses twice per seed to the unit windows 0x0600 to 0x0BFF against a register file kept from the register map: read-back, partial writes, read-only and unlisted offsets answered SLVERR, state registers judged by the model, a bounded push and two refused ones, every dump of two open-loop channels behind the random blanker and notch settings against the model","every unit register, random blanker and notch settings under traffic"
+   "``top_host_collision``","A write and a read offered in the same cycle, to the same register and to different ones: the read answers no earlier than the write and sees its value","read and write together"
+   "``top_template_unwritten``","A read of a template word never written answers OKAY with 0 and moves the address on, and a written word reads back",""
 
 ``top_random_units`` makes one acquisition push of bounded size per seed
 instead of random pushes, names only idle channels in ``MON_AID``, writes
@@ -307,43 +267,20 @@ written.
 Front end, strobes, time base and measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_strobe_phase_reset``
-     - Distinct phases 1, 6, 3 and 0, then a reset that moves every phase by one: phase registers, seen bits and both record sets' headers, no phase event (DR-6)
-     - phase change across reset
-   * - ``top_strobe_errors``
-     - Missing and double strobes counted per input with their events, and no count before an input's first strobe
-     - missing, double, late first strobe
-   * - ``top_strobe_faults_track``
-     - ``top_e5b_track`` with missing and double strobes on the tracked input and a burst of missing strobes on another, under AXI stalls: blanked zeros and replaced samples against the model
-     - faults inside integrations
-   * - ``top_cond_stats``
-     - AGC sums and both histograms of every input over 256-sample windows, with inputs that repeat every 16 samples so that any window gives the same counts, and the window count
-     - every histogram bin, full-scale values
-   * - ``top_cond_track``
-     - DC offset and a 250 kHz offset removed by the conditioning (DC removal and mixer on) ahead of two tracked channels, records against the model
-     - conditioning in the data path
-   * - ``top_time_mark_pps``
-     - ``TMARK`` and ``TMARK_COUNT`` for five asynchronous marks, the time-mark event and ``irq[3]``, PPS edges and width, and the time mark in two epoch headers, one landing exactly on the last cycle that an epoch may show and one a cycle too late, against the model
-     - mark between edges, both header boundary cases, PPS over many periods
-   * - ``top_meas_idle``
-     - Two epochs with every channel idle: headers, idle records, write index, ``irq[0]``, no drops, and the model
-     - two sets in one ring
-   * - ``top_epoch_past``
-     - An epoch start already past when enabled is skipped to the next period, and a period of 1,000 acts as 4,096: two idle sets at the expected samples, against the model
-     - ``EPOCH_START`` in the past
-   * - ``top_meas_epoch``
-     - Four channels active on noise on four inputs: records against the model
-     - every input used
-   * - ``top_epoch_64_dump``
-     - The epoch falls on the sample where all 64 channels dump: captures against the model (DR-3)
-     - epoch on a dump sample
+   "``top_strobe_phase_reset``","Distinct phases 1, 6, 3 and 0, then a reset that moves every phase by one: phase registers, seen bits and both record sets' headers, no phase event (DR-6)","phase change across reset"
+   "``top_strobe_errors``","Missing and double strobes counted per input with their events, and no count before an input's first strobe","missing, double, late first strobe"
+   "``top_strobe_faults_track``","``top_e5b_track`` with missing and double strobes on the tracked input and a burst of missing strobes on another, under AXI stalls: blanked zeros and replaced samples against the model","faults inside integrations"
+   "``top_cond_stats``","AGC sums and both histograms of every input over 256-sample windows, with inputs that repeat every 16 samples so that any window gives the same counts, and the window count","every histogram bin, full-scale values"
+   "``top_cond_track``","DC offset and a 250 kHz offset removed by the conditioning (DC removal and mixer on) ahead of two tracked channels, records against the model","conditioning in the data path"
+   "``top_time_mark_pps``","``TMARK`` and ``TMARK_COUNT`` for five asynchronous marks, the time-mark event and ``irq[3]``, PPS edges and width, and the time mark in two epoch headers, one landing exactly on the last cycle that an epoch may show and one a cycle too late, against the model","mark between edges, both header boundary cases, PPS over many periods"
+   "``top_meas_idle``","Two epochs with every channel idle: headers, idle records, write index, ``irq[0]``, no drops, and the model","two sets in one ring"
+   "``top_epoch_past``","An epoch start already past when enabled is skipped to the next period, and a period of 1,000 acts as 4,096: two idle sets at the expected samples, against the model","``EPOCH_START`` in the past"
+   "``top_meas_epoch``","Four channels active on noise on four inputs: records against the model","every input used"
+   "``top_epoch_64_dump``","The epoch falls on the sample where all 64 channels dump: captures against the model (DR-3)","epoch on a dump sample"
 
 Every case uses distinct strobe phases, and ``top_blank_invariant`` adds
 strobe faults under blanking. Epochs closer than 4,096 samples are not tested
@@ -352,70 +289,29 @@ at the top level.
 Tracking, codes and channel commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_e5b_track``
-     - Two E5b-like satellites with 255-chip codes tracked from a programmed start through conditioning, engines, loop, measurement and DMA, a third channel on noise, records against the model and phase lock on the tracked channels
-     - phase lock reached
-   * - ``top_track_random_init``
-     - ``top_e5b_track`` from a random initial state, so the loop-state RAM, shadows and code RAMs start with junk (DR-2)
-     - random start state under tracking
-   * - ``top_e5b_doppler_rate``
-     - Two satellites from the model's signal generator at 62 and 58 dB-Hz, Doppler ramps of +600 and -600 kHz/s over 2.5 ms, tracked by a 2 kHz third-order PLL. After 20 updates every record shows phase lock with the PLL lock indicator set and no loss of lock is counted. Carrier rates against the ramp less the lag of a floating-point copy of the specification's carrier filter, then the rates' slope and the carrier phase against the signal, each bound five standard deviations of that filter's noise response. Records against the model
-     - Doppler rate, signal level as a C/N0
-   * - ``top_memory_code``
-     - A 255-chip pilot memory code written through the code RAM window across the end of the RAM, read back word by word with the address increments, and tracked to phase lock, against the model
-     - memory code wrapping the RAM end
-   * - ``top_boc_taps``
-     - A BOC(1,1) satellite tracked by channels with pilot and data BOC on and off and with wide (plus or minus 127) and odd tap offsets, against the model
-     - BOC on both codes, extreme offsets
-   * - ``top_lock_loss``
-     - A tracked satellite disappears: pull-in, ``LOCK_LOSS_COUNT``, ``LOCK_LOSS_CHANNEL``, the event and ``irq[3]``, while the other channel keeps phase lock, against the model
-     - loss of lock
-   * - ``top_trunc_two_chip``
-     - Five truncated LFSR codes (with and without register-A short cycles, 5 to 25 stages) at 1.5 to 2.0 chips per sample, open loop on signals from the case's own LFSRs: every dump against the model, each prompt far above the noise, epoch ends and A reloads inside two-chip advances counted
-     - truncation and A reload inside a two-chip advance
-   * - ``top_doppler_wrap``
-     - Seven channels whose carrier phase wraps on the dump sample where a restart changes the rate's sign (or to 0, or between the largest rates): phase, cycles and rate on the epoch sample as the specification's NCO gives them, and the model
-     - sign change at a wrap, both directions
-   * - ``top_mcode_128``
-     - 64 channels with memory codes on pilot and data at 1.99 chips per sample, 128 streams reading 16 codes from the code RAM at once, records against the model (a late word would change the accumulations and so the rates) (DR-9)
-     - code RAM arbiter at full load
-   * - ``top_channel_commands``
-     - Refused commands on idle and armed channels, starts inside the lead and in the past, stop of an armed channel, shadow writes refused while a commit is pending and accepted after the apply, commit over commit, stop and restart of a channel with a zero code rate, and the model (DR-5, DR-7, DR-13)
-     - every refusal rule
-   * - ``top_random_commands_s1`` .. ``s3``
-     - Random starts (some inside the lead), stops, commits with tap changes and restarts with new rates on six channels of noise every 20 to 260 samples under AXI stalls: each answer, the refusals and both record sets judged by the model
-     - about 40 commands per seed, a third refused
-   * - ``top_commit_locked``
-     - Tap changes committed on two tracking channels, one while its dump waits in the mailbox: generation unchanged, no commit left pending, no loss of lock, phase lock in the last set, records against the model (DR-1)
-     - commit with a dump pending
-   * - ``top_commit_locked_long``
-     - New tap offsets committed on a channel locked in the long stage while its pilot integration runs: phases continue and lock holds, against the model (DR-1)
-     - commit in the long stage
-   * - ``top_collisions``
-     - A stop on a channel's dump sample (stale update), a stop while an update is held for its apply sample (discarded, not counted), a restart pending at a dump (stale update, the restart applies on the dump sample): ``STALE_COUNT`` is 2, no late update, records against the model
-     - three collision rows of the specification
-   * - ``top_stop_start_mailbox``
-     - 64 open-loop channels dump on one sample, and one is stopped and started on a new code while its dump waits for the loop: one stale update, the new generation, every dump and both record sets against the model
-     - stop and start with a dump in the mailbox
-   * - ``top_symbols_warm``
-     - Two channels warm-started in the locked stage with four-epoch pilot and two-epoch data integration on signals with secondary codes and data bits: data-only dumps, symbols in order, ``irq[1]``, records and symbols against the model (DR-4)
-     - symbol queue beside the measurement queue
-   * - ``top_symbols_e5b``, ``top_symbols_l5``
-     - Warm starts in the locked stage with 20-epoch pilot and 4-epoch (E5b) or 10-epoch (L5) data integration at secondary positions off a boundary: symbol cadence, symbols and records against the model (DR-14)
-     - shortened first integrations
-   * - ``top_sec128_sync``
-     - Four channels warm-started in phase lock on pilots with a 128-chip secondary code, sync launched at positions 127, 0, 126 and 99, two with bit sync: every dump against the model, locked on the signal's secondary position, symbols on bit edges with the bits sent, one spacing break per channel in ``SPACING_COUNT``
-     - 128-chip wrap during sync
-   * - ``top_reset_restart``
-     - Reset in mid-tracking, then both channels restarted on the other satellite: records of both reset periods against the model (DR-2)
-     - restart after reset on a new satellite
+   "``top_e5b_track``","Two E5b-like satellites with 255-chip codes tracked from a programmed start through conditioning, engines, loop, measurement and DMA, a third channel on noise, records against the model and phase lock on the tracked channels","phase lock reached"
+   "``top_track_random_init``","``top_e5b_track`` from a random initial state, so the loop-state RAM, shadows and code RAMs start with junk (DR-2)","random start state under tracking"
+   "``top_e5b_doppler_rate``","Two satellites from the model's signal generator at 62 and 58 dB-Hz, Doppler ramps of +600 and -600 kHz/s over 2.5 ms, tracked by a 2 kHz third-order PLL. After 20 updates every record shows phase lock with the PLL lock indicator set and no loss of lock is counted. Carrier rates against the ramp less the lag of a floating-point copy of the specification's carrier filter, then the rates' slope and the carrier phase against the signal, each bound five standard deviations of that filter's noise response. Records against the model","Doppler rate, signal level as a C/N0"
+   "``top_memory_code``","A 255-chip pilot memory code written through the code RAM window across the end of the RAM, read back word by word with the address increments, and tracked to phase lock, against the model","memory code wrapping the RAM end"
+   "``top_boc_taps``","A BOC(1,1) satellite tracked by channels with pilot and data BOC on and off and with wide (plus or minus 127) and odd tap offsets, against the model","BOC on both codes, extreme offsets"
+   "``top_lock_loss``","A tracked satellite disappears: pull-in, ``LOCK_LOSS_COUNT``, ``LOCK_LOSS_CHANNEL``, the event and ``irq[3]``, while the other channel keeps phase lock, against the model","loss of lock"
+   "``top_trunc_two_chip``","Five truncated LFSR codes (with and without register-A short cycles, 5 to 25 stages) at 1.5 to 2.0 chips per sample, open loop on signals from the case's own LFSRs: every dump against the model, each prompt far above the noise, epoch ends and A reloads inside two-chip advances counted","truncation and A reload inside a two-chip advance"
+   "``top_doppler_wrap``","Seven channels whose carrier phase wraps on the dump sample where a restart changes the rate's sign (or to 0, or between the largest rates): phase, cycles and rate on the epoch sample as the specification's NCO gives them, and the model","sign change at a wrap, both directions"
+   "``top_mcode_128``","64 channels with memory codes on pilot and data at 1.99 chips per sample, 128 streams reading 16 codes from the code RAM at once, records against the model (a late word would change the accumulations and so the rates) (DR-9)","code RAM arbiter at full load"
+   "``top_channel_commands``","Refused commands on idle and armed channels, starts inside the lead and in the past, stop of an armed channel, shadow writes refused while a commit is pending and accepted after the apply, commit over commit, stop and restart of a channel with a zero code rate, and the model (DR-5, DR-7, DR-13)","every refusal rule"
+   "``top_random_commands_s1`` .. ``s3``","Random starts (some inside the lead), stops, commits with tap changes and restarts with new rates on six channels of noise every 20 to 260 samples under AXI stalls: each answer, the refusals and both record sets judged by the model","about 40 commands per seed, a third refused"
+   "``top_commit_locked``","Tap changes committed on two tracking channels, one while its dump waits in the mailbox: generation unchanged, no commit left pending, no loss of lock, phase lock in the last set, records against the model (DR-1)","commit with a dump pending"
+   "``top_commit_locked_long``","New tap offsets committed on a channel locked in the long stage while its pilot integration runs: phases continue and lock holds, against the model (DR-1)","commit in the long stage"
+   "``top_collisions``","A stop on a channel's dump sample (stale update), a stop while an update is held for its apply sample (discarded, not counted), a restart pending at a dump (stale update, the restart applies on the dump sample): ``STALE_COUNT`` is 2, no late update, records against the model","three collision rows of the specification"
+   "``top_stop_start_mailbox``","64 open-loop channels dump on one sample, and one is stopped and started on a new code while its dump waits for the loop: one stale update, the new generation, every dump and both record sets against the model","stop and start with a dump in the mailbox"
+   "``top_symbols_warm``","Two channels warm-started in the locked stage with four-epoch pilot and two-epoch data integration on signals with secondary codes and data bits: data-only dumps, symbols in order, ``irq[1]``, records and symbols against the model (DR-4)","symbol queue beside the measurement queue"
+   "``top_symbols_e5b``, ``top_symbols_l5``","Warm starts in the locked stage with 20-epoch pilot and 4-epoch (E5b) or 10-epoch (L5) data integration at secondary positions off a boundary: symbol cadence, symbols and records against the model (DR-14)","shortened first integrations"
+   "``top_sec128_sync``","Four channels warm-started in phase lock on pilots with a 128-chip secondary code, sync launched at positions 127, 0, 126 and 99, two with bit sync: every dump against the model, locked on the signal's secondary position, symbols on bit edges with the bits sent, one spacing break per channel in ``SPACING_COUNT``","128-chip wrap during sync"
+   "``top_reset_restart``","Reset in mid-tracking, then both channels restarted on the other satellite: records of both reset periods against the model (DR-2)","restart after reset on a new satellite"
 
 The Doppler sign changes of ``top_doppler_wrap`` come from restarts. A sign
 change by the loop itself is not placed on a wrap.
@@ -423,60 +319,30 @@ change by the loop itself is not placed on a wrap.
 64 channels and the stated latencies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_64ch_epoch``
-     - 64 channels active with a 200-cycle write latency: the record set in memory within 9,000 cycles of the epoch sample (the figure is printed), records against the model
-     - 64 active channels
-   * - ``top_64ch_stress``
-     - 64 channels warm-started in the locked stage on eight satellites, 192 symbols and an epoch set through one master with 30% stalls and 200-cycle latency: no drop, no halt, every symbol and record against the model
-     - both queues busy together
-   * - ``top_dump_nco``
-     - 64 channels dump on one sample and the epoch falls on dump + 84: every channel shows its updated rates, no late or stale update, and the model
-     - 64 coincident dumps
-   * - ``top_dump_nco_before``
-     - As ``top_dump_nco`` with the epoch one sample earlier: every channel still shows its start rates, so no update takes effect early
-     -
+   "``top_64ch_epoch``","64 channels active with a 200-cycle write latency: the record set in memory within 9,000 cycles of the epoch sample (the figure is printed), records against the model","64 active channels"
+   "``top_64ch_stress``","64 channels warm-started in the locked stage on eight satellites, 192 symbols and an epoch set through one master with 30% stalls and 200-cycle latency: no drop, no halt, every symbol and record against the model","both queues busy together"
+   "``top_dump_nco``","64 channels dump on one sample and the epoch falls on dump + 84: every channel shows its updated rates, no late or stale update, and the model","64 coincident dumps"
+   "``top_dump_nco_before``","As ``top_dump_nco`` with the epoch one sample earlier: every channel still shows its start rates, so no update takes effect early",""
 
 Queues and the AXI master
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_queue_backpressure``
-     - A 6,000-byte ring under 50% stalls: two sets fit, the third waits in the DMA and the fourth in the measurement buffer, the fifth epoch is dropped whole with ``EPOCH_DROP``, and once the reader frees space both held sets are written, the first split across the ring end
-     - ring full, both buffers full, set split at the ring end
-   * - ``top_ring_edges``
-     - A measurement ring that starts 16 bytes below a 4 KB boundary and wraps on the second set: every burst inside the ring and off the boundary, the wrapped set whole, against the model
-     - burst split at 4 KB and at the ring end
-   * - ``top_axi_error``
-     - An error response halts the measurement queue before the write index moves, ``Q_STATUS`` holds the response, ``AXI_ERROR`` and ``irq[3]``, and clearing the halt rewrites the whole set, against the model
-     - error response on queue 0, halt and resume
-   * - ``top_dma_error_symbols``
-     - An error response on the third symbol record halts the symbol queue with ``WRITE_IDX`` on that record, ``Q_STATUS``, ``AXI_ERROR``, ``irq[3]``. Clearing the halt rewrites the record from its start, and a second clear without a halt changes nothing, symbols against the model
-     - error response on queue 1, clear without a halt
-   * - ``top_dma_error_acq``
-     - The same on the acquisition queue: six records, the third answered SLVERR, the rest waiting in the FIFO without a drop, all six in order after the clear, the failed record written again
-     - error response on queue 2
-   * - ``top_sym_fifo_full``
-     - Five channels warm-started in the locked stage while the symbol queue is stopped: the FIFO keeps 64 symbols and drops the rest with ``DROP_COUNT``, ``QUEUE_FULL`` and ``irq[3]`` judged by the model, and once enabled the 64 held symbols come first in the ring, every record against the model
-     - full symbol FIFO, queue stopped and enabled again
-   * - ``top_sym_ring_full``
-     - Three locked channels and a 256-byte symbol ring that holds 15 records: the queue waits with ``WRITE_IDX`` at 240 and no halt, the FIFO fills behind it and drops, and two ``READ_IDX`` writes let 15 records out each, none started before its room, every record against the model
-     - ring full with the FIFO full behind it
-   * - ``top_acq_queue_priority``
-     - Eight acquisition records and a measurement set held with both queues stopped, under 200-cycle latency and 30% stalls, then both queues enabled, the measurement queue first and, after a reset, last: no acquisition burst starts between the set's first and last bursts, and records are left after the set, against the model
-     - acquisition bursts before and after a set
+   "``top_queue_backpressure``","A 6,000-byte ring under 50% stalls: two sets fit, the third waits in the DMA and the fourth in the measurement buffer, the fifth epoch is dropped whole with ``EPOCH_DROP``, and once the reader frees space both held sets are written, the first split across the ring end","ring full, both buffers full, set split at the ring end"
+   "``top_ring_edges``","A measurement ring that starts 16 bytes below a 4 KB boundary and wraps on the second set: every burst inside the ring and off the boundary, the wrapped set whole, against the model","burst split at 4 KB and at the ring end"
+   "``top_axi_error``","An error response halts the measurement queue before the write index moves, ``Q_STATUS`` holds the response, ``AXI_ERROR`` and ``irq[3]``, and clearing the halt rewrites the whole set, against the model","error response on queue 0, halt and resume"
+   "``top_dma_error_symbols``","An error response on the third symbol record halts the symbol queue with ``WRITE_IDX`` on that record, ``Q_STATUS``, ``AXI_ERROR``, ``irq[3]``. Clearing the halt rewrites the record from its start, and a second clear without a halt changes nothing, symbols against the model","error response on queue 1, clear without a halt"
+   "``top_dma_error_acq``","The same on the acquisition queue: six records, the third answered SLVERR, the rest waiting in the FIFO without a drop, all six in order after the clear, the failed record written again","error response on queue 2"
+   "``top_sym_fifo_full``","Five channels warm-started in the locked stage while the symbol queue is stopped: the FIFO keeps 64 symbols and drops the rest with ``DROP_COUNT``, ``QUEUE_FULL`` and ``irq[3]`` judged by the model, and once enabled the 64 held symbols come first in the ring, every record against the model","full symbol FIFO, queue stopped and enabled again"
+   "``top_sym_ring_full``","Three locked channels and a 256-byte symbol ring that holds 15 records: the queue waits with ``WRITE_IDX`` at 240 and no halt, the FIFO fills behind it and drops, and two ``READ_IDX`` writes let 15 records out each, none started before its room, every record against the model","ring full with the FIFO full behind it"
+   "``top_acq_queue_priority``","Eight acquisition records and a measurement set held with both queues stopped, under 200-cycle latency and 30% stalls, then both queues enabled, the measurement queue first and, after a reset, last: no acquisition burst starts between the set's first and last bursts, and records are left after the set, against the model","acquisition bursts before and after a set"
 
 The memory model answers SLVERR only, so DECERR is not tested, and no test
 fills the symbol FIFO by memory stalls alone.
@@ -488,70 +354,29 @@ Every acquisition record is compared with the model, and surfaces with
 NumPy's FFT within 0.5 dB. The cases marked (1) run on the build with one
 engine, to keep them short.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_acq_handoff``
-     - A satellite found at N = 4,096, handed to a channel and tracked on the signal's code phase at two epochs
-     - handoff without a gap
-   * - ``top_acq_surface_16k``
-     - A search at N = 16,384 over three cells, its surface against NumPy's FFT
-     -
-   * - ``top_acq_dr15_32k``
-     - L5-I with its 10-chip secondary code at N = 32,768, the snapshot starting halfway through chip 5 (DR-15), and the search time (a stated figure)
-     -
-   * - ``top_acq_resampler``
-     - BOC(1,1) on a conditioned input at 0.75 points per sample over three segments
-     -
-   * - ``top_acq_invalid``
-     - Acquisition window access rules, refused pushes, and requests whose coarse range leaves the bins
-     - every refusal rule
-   * - ``top_acq_random_init``
-     - ``top_acq_invalid`` from a random initial state, cache and snapshot included
-     -
-   * - ``top_acq_queue_full``
-     - A full result FIFO drops records and a full request FIFO refuses the push
-     - both FIFOs full
-   * - ``top_acq_abort``
-     - An abort in mid-search, an abort with a flush during the next snapshot, and a search after both
-     - abort and flush
-   * - ``top_acq_abort_after_load`` (1)
-     - An abort written once the handoff channel's ``STATE`` shows the load (bit 4): ``ACQ_STATUS`` still shows the handoff stage, the record is found and the channel armed with the handed words
-     - abort after the load request
-   * - ``top_acq_flush_waiting`` (1)
-     - A flush during a search with three requests waiting: ``ACQ_STATUS`` shows none waiting, four pushes fit and a fifth is refused, and the records come in order
-     - flush with a search in progress
-   * - ``top_acq_flush_twice`` (1)
-     - Two flushes during one search (three flushed, then seven, eight held), an abort written with a third flush, an abort right after a flush, and a reset with seven flushed records due and one request waiting, the window read in the first cycle after it. ``ACQ_STATUS``, every push's answer and every record (status, sequence number, word 0 fields, order) against the model
-     - second flush, eight held, abort with and after a flush, reset with flushed records due
-   * - ``top_acq_max_segments`` (1)
-     - 63 segments at N = 4,096, which fill the 131,072-point snapshot, on a signal strong enough that the sum passes 2^32: found at the satellite's lag with a value shift, peaks against the model, search within its bound (printed). At N = 8,192 to 32,768 the largest segment count is accepted and one more refused, and the accepted requests are flushed
-     - largest snapshot, sums past 32 bits
-   * - ``top_acq_mcode_write_transform`` (1)
-     - A memory-code write while a request's code transform runs: the satellite is still found, the entry is not kept and the same request transforms again, keeping it. A write during the snapshot of a request that hit the cache: the search uses its transform, the entry goes and the next request transforms. Records, counts and ``ACQ_CACHE`` against the model
-     - both memory-code collision rows
-   * - ``top_acq_ho_absent_channel`` (1)
-     - A found satellite handed to channels 7, 8 and 63: channel 7 starts (active, generation 1), the two that the build lacks give status refused with the start sample computed, and neither counts in ``REFUSED_COUNT`` or sets ``CMD_REFUSED``
-     - handoff to the first missing channel and to channel 63
-   * - ``top_ho_host_access``
-     - Shadow writes, ``COMMIT`` commands and ``STATE`` reads to a channel from the handoff stage on, with reads of another channel between them: ``STATE`` bit 4 reads 1 over one run of reads, writes inside it answer SLVERR and outside OKAY, reads of the other channel OKAY, every refused command counted, shadow and record against the model
-     - host access during a handoff load
-   * - ``top_acq_dr5``
-     - Handoffs to an armed and to an active channel answered busy, and one inside the lead refused (DR-5)
-     -
-   * - ``top_acq_dr10``
-     - The winning cell is the first one searched, and its second peak comes from its rerun (DR-10)
-     -
-   * - ``top_acq_dr12``
-     - A memory-code write between two requests for one code forces a new transform (DR-12)
-     -
-   * - ``top_acq_reset``
-     - Reset in mid-search: no record, every acquisition register cleared, a clean search after it
-     - first access to the acquisition window after reset
+   "``top_acq_handoff``","A satellite found at N = 4,096, handed to a channel and tracked on the signal's code phase at two epochs","handoff without a gap"
+   "``top_acq_surface_16k``","A search at N = 16,384 over three cells, its surface against NumPy's FFT",""
+   "``top_acq_dr15_32k``","L5-I with its 10-chip secondary code at N = 32,768, the snapshot starting halfway through chip 5 (DR-15), and the search time (a stated figure)",""
+   "``top_acq_resampler``","BOC(1,1) on a conditioned input at 0.75 points per sample over three segments",""
+   "``top_acq_invalid``","Acquisition window access rules, refused pushes, and requests whose coarse range leaves the bins","every refusal rule"
+   "``top_acq_random_init``","``top_acq_invalid`` from a random initial state, cache and snapshot included",""
+   "``top_acq_queue_full``","A full result FIFO drops records and a full request FIFO refuses the push","both FIFOs full"
+   "``top_acq_abort``","An abort in mid-search, an abort with a flush during the next snapshot, and a search after both","abort and flush"
+   "``top_acq_abort_after_load`` (1)","An abort written once the handoff channel's ``STATE`` shows the load (bit 4): ``ACQ_STATUS`` still shows the handoff stage, the record is found and the channel armed with the handed words","abort after the load request"
+   "``top_acq_flush_waiting`` (1)","A flush during a search with three requests waiting: ``ACQ_STATUS`` shows none waiting, four pushes fit and a fifth is refused, and the records come in order","flush with a search in progress"
+   "``top_acq_flush_twice`` (1)","Two flushes during one search (three flushed, then seven, eight held), an abort written with a third flush, an abort right after a flush, and a reset with seven flushed records due and one request waiting, the window read in the first cycle after it. ``ACQ_STATUS``, every push's answer and every record (status, sequence number, word 0 fields, order) against the model","second flush, eight held, abort with and after a flush, reset with flushed records due"
+   "``top_acq_max_segments`` (1)","63 segments at N = 4,096, which fill the 131,072-point snapshot, on a signal strong enough that the sum passes 2^32: found at the satellite's lag with a value shift, peaks against the model, search within its bound (printed). At N = 8,192 to 32,768 the largest segment count is accepted and one more refused, and the accepted requests are flushed","largest snapshot, sums past 32 bits"
+   "``top_acq_mcode_write_transform`` (1)","A memory-code write while a request's code transform runs: the satellite is still found, the entry is not kept and the same request transforms again, keeping it. A write during the snapshot of a request that hit the cache: the search uses its transform, the entry goes and the next request transforms. Records, counts and ``ACQ_CACHE`` against the model","both memory-code collision rows"
+   "``top_acq_ho_absent_channel`` (1)","A found satellite handed to channels 7, 8 and 63: channel 7 starts (active, generation 1), the two that the build lacks give status refused with the start sample computed, and neither counts in ``REFUSED_COUNT`` or sets ``CMD_REFUSED``","handoff to the first missing channel and to channel 63"
+   "``top_ho_host_access``","Shadow writes, ``COMMIT`` commands and ``STATE`` reads to a channel from the handoff stage on, with reads of another channel between them: ``STATE`` bit 4 reads 1 over one run of reads, writes inside it answer SLVERR and outside OKAY, reads of the other channel OKAY, every refused command counted, shadow and record against the model","host access during a handoff load"
+   "``top_acq_dr5``","Handoffs to an armed and to an active channel answered busy, and one inside the lead refused (DR-5)",""
+   "``top_acq_dr10``","The winning cell is the first one searched, and its second peak comes from its rerun (DR-10)",""
+   "``top_acq_dr12``","A memory-code write between two requests for one code forces a new transform (DR-12)",""
+   "``top_acq_reset``","Reset in mid-search: no record, every acquisition register cleared, a clean search after it","first access to the acquisition window after reset"
 
 A code of two chips (``CODE_LEN`` of 1) is clipped at the inverse FFT's
 12-bit input, so its peak is 12.9 dB below the model's
@@ -560,104 +385,49 @@ A code of two chips (``CODE_LEN`` of 1) is clipped at the inverse FFT's
 Blanker and notch
 ~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_dme_snr``
-     - Prompt SNR of 16 channels under DME pulse pairs 20 dB above the noise at 3% duty over 10 ms, against the model's floating-point blanker on the same file, with the same channels on an unblanked copy of input 0 that must miss the limit. Two tones on input 3 found by a notch section each from sample 250,000 on and suppressed by 20 dB (a stated target)
-     - the stated DME conditions, two tones in one notch
-   * - ``top_dme_snr_2ms``
-     - The channels, pulse statistics, blanker settings and SNR rule of ``top_dme_snr`` over 20 epochs (2 ms), for the coverage stage
-     -
-   * - ``top_blank_dump_straddle``
-     - Bursts centred on a channel's first dump on every input, with different guards: the blanked counts split between the two integrations as the model says
-     - blanking window across a dump
-   * - ``top_blank_invariant``
-     - Pulse trains at 10% duty on all inputs, strobe faults and settings rewritten in the run, channels in both stages: every dump bit for bit, so every sample is in each accumulator once or counted blanked
-     - blanking on every input
-   * - ``top_blank_recover_reset``
-     - Blankers enabled from reset with no floor written: blanking stops by itself through the excess count
-     - recovery from an estimate of 0
-   * - ``top_blank_recover_step``
-     - A 12 dB noise step and a ``FLOOR_SHIFT`` change without a floor write: the blankers recover by themselves
-     - recovery after a step
-   * - ``top_blank_reset_pulse``
-     - Reset inside a blanked burst, the blanker registers read as reset in the first cycle after it, and the rest of the burst blanked in the new period
-     - first access to the blanker window after reset
-   * - ``top_blank_write_pulse``
-     - Guard, enable, threshold and floor writes while a pulse is blanked, and the saturation event of ``BLANK_COUNT``
-     - write while blanking, count saturation
-   * - ``top_notch_track``
-     - One tone, a swept tone, a tone between blanked pulses, and eight satellites under a tone: convergence from the frequency registers, suppression and the SNR gain against the model
-     - notch sweep, notch behind the blanker
-   * - ``top_notch_build_e5b``
-     - ``top_e5b_track`` on the build without notches: ``CAPS``, the notch window unmapped, ``FE_DELAY`` unchanged
-     -
-   * - ``top_notch_build_cond``
-     - ``top_cond_track`` on the build without notches
-     -
+   "``top_dme_snr``","Prompt SNR of 16 channels under DME pulse pairs 20 dB above the noise at 3% duty over 10 ms, against the model's floating-point blanker on the same file, with the same channels on an unblanked copy of input 0 that must miss the limit. Two tones on input 3 found by a notch section each from sample 250,000 on and suppressed by 20 dB (a stated target)","the stated DME conditions, two tones in one notch"
+   "``top_dme_snr_2ms``","The channels, pulse statistics, blanker settings and SNR rule of ``top_dme_snr`` over 20 epochs (2 ms), for the coverage stage",""
+   "``top_blank_dump_straddle``","Bursts centred on a channel's first dump on every input, with different guards: the blanked counts split between the two integrations as the model says","blanking window across a dump"
+   "``top_blank_invariant``","Pulse trains at 10% duty on all inputs, strobe faults and settings rewritten in the run, channels in both stages: every dump bit for bit, so every sample is in each accumulator once or counted blanked","blanking on every input"
+   "``top_blank_recover_reset``","Blankers enabled from reset with no floor written: blanking stops by itself through the excess count","recovery from an estimate of 0"
+   "``top_blank_recover_step``","A 12 dB noise step and a ``FLOOR_SHIFT`` change without a floor write: the blankers recover by themselves","recovery after a step"
+   "``top_blank_reset_pulse``","Reset inside a blanked burst, the blanker registers read as reset in the first cycle after it, and the rest of the burst blanked in the new period","first access to the blanker window after reset"
+   "``top_blank_write_pulse``","Guard, enable, threshold and floor writes while a pulse is blanked, and the saturation event of ``BLANK_COUNT``","write while blanking, count saturation"
+   "``top_notch_track``","One tone, a swept tone, a tone between blanked pulses, and eight satellites under a tone: convergence from the frequency registers, suppression and the SNR gain against the model","notch sweep, notch behind the blanker"
+   "``top_notch_build_e5b``","``top_e5b_track`` on the build without notches: ``CAPS``, the notch window unmapped, ``FE_DELAY`` unchanged",""
+   "``top_notch_build_cond``","``top_cond_track`` on the build without notches",""
 
 Codeless monitor
 ~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_codeless_smoke``
-     - The monitor aided by a tracked channel whose pilot it squares away: the window, the framing of every record entry in the symbol ring, the record cadence and the shape peaking at the prompt
-     -
-   * - ``top_codeless_shape``
-     - Passive monitoring of a BOC component with a random code (half the aiding chip rate, four subcarrier half periods a chip) on a carrier 1.0625 times the aiding one, aided by channel 13 warm-started locked: every monitor record and symbol against the model, the records among the symbols, FIRST, the mean 21-delay shape peaking at the prompt and a steady carrier phase
-     - blanked samples in a run, loop symbols and monitor entries in one queue
-   * - ``top_codeless_pullin``
-     - Codeless PLL and SLL closed from a replica 0.05 monitored chip ahead and a carrier 0.1 cycle behind, with an aiding channel on exact rates: over the last 10 of 32 records the carrier error within 0.04 cycle (0.02 on average) and the replica within 0.02 chip (0.01 on average), records against the model
-     -
-   * - ``top_codeless_spoof``
-     - A clean component, then a copy 0.08 chip late, then neither: no flag while clean, ASYMMETRY alone with the copy, POWER_LOW always and ABSENT on most records without the component, ``MONITOR_ALARM`` clear before and set after, records against the model
-     -
-   * - ``top_codeless_jitter``
-     - Phase jitter of the codeless PLL against ``(sigma_d/G_d)*sqrt(2*B_eq*T_c)`` over 400 updates on the build with one engine, ``PHI`` rebuilt from the records reaching the next record's value, 426 records against the model
-     -
-   * - ``top_codeless_events``
-     - Under a running monitor: a run setting in mid-integration, a loop gain between updates, the aiding channel stopped and started again, a restart apply and a loss of lock (``AID_LOCK_LOST``): runs, generations, ``MON_STATUS``, ``MON_BREAK_COUNT`` and ``MON_RECORD_COUNT`` against the model
-     - break on a generation change, loss of lock mid-run
-   * - ``top_codeless_reset``
-     - Reset 70 samples after an integration ends, the window read as reset in the first access after it, the monitor programmed again with ``OWN_INPUT``: sequence numbers from 0 in both reset periods, records against the model
-     - reset in mid-integration, first access after reset
-   * - ``top_codeless_aid_switch``
-     - ``MON_AID`` written to an idle channel (on the sample that ends an integration), to a channel the one-engine build lacks and back: no break, waiting until the new channel runs, records against the model
-     - write on an integration end, channel without a tap
-   * - ``top_codeless_absent_build``
-     - ``top_e5b_track`` on the build without the monitor: CAPS without it, every access to 0x0900 SLVERR with reads of 0, tracking and records against the model
-     -
+   "``top_codeless_smoke``","The monitor aided by a tracked channel whose pilot it squares away: the window, the framing of every record entry in the symbol ring, the record cadence and the shape peaking at the prompt",""
+   "``top_codeless_shape``","Passive monitoring of a BOC component with a random code (half the aiding chip rate, four subcarrier half periods a chip) on a carrier 1.0625 times the aiding one, aided by channel 13 warm-started locked: every monitor record and symbol against the model, the records among the symbols, FIRST, the mean 21-delay shape peaking at the prompt and a steady carrier phase","blanked samples in a run, loop symbols and monitor entries in one queue"
+   "``top_codeless_pullin``","Codeless PLL and SLL closed from a replica 0.05 monitored chip ahead and a carrier 0.1 cycle behind, with an aiding channel on exact rates: over the last 10 of 32 records the carrier error within 0.04 cycle (0.02 on average) and the replica within 0.02 chip (0.01 on average), records against the model",""
+   "``top_codeless_spoof``","A clean component, then a copy 0.08 chip late, then neither: no flag while clean, ASYMMETRY alone with the copy, POWER_LOW always and ABSENT on most records without the component, ``MONITOR_ALARM`` clear before and set after, records against the model",""
+   "``top_codeless_jitter``","Phase jitter of the codeless PLL against ``(sigma_d/G_d)*sqrt(2*B_eq*T_c)`` over 400 updates on the build with one engine, ``PHI`` rebuilt from the records reaching the next record's value, 426 records against the model",""
+   "``top_codeless_events``","Under a running monitor: a run setting in mid-integration, a loop gain between updates, the aiding channel stopped and started again, a restart apply and a loss of lock (``AID_LOCK_LOST``): runs, generations, ``MON_STATUS``, ``MON_BREAK_COUNT`` and ``MON_RECORD_COUNT`` against the model","break on a generation change, loss of lock mid-run"
+   "``top_codeless_reset``","Reset 70 samples after an integration ends, the window read as reset in the first access after it, the monitor programmed again with ``OWN_INPUT``: sequence numbers from 0 in both reset periods, records against the model","reset in mid-integration, first access after reset"
+   "``top_codeless_aid_switch``","``MON_AID`` written to an idle channel (on the sample that ends an integration), to a channel the one-engine build lacks and back: no break, waiting until the new channel runs, records against the model","write on an integration end, channel without a tap"
+   "``top_codeless_absent_build``","``top_e5b_track`` on the build without the monitor: CAPS without it, every access to 0x0900 SLVERR with reads of 0, tracking and records against the model",""
 
 Reset and random start
 ~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
    :widths: 24 52 24
 
-   * - Test
-     - What it checks
-     - Cover point
-   * - ``top_reset_traffic``
-     - A reset while master bursts are outstanding and a host read is in flight, quiet ports in reset, the first access after release in cycle 0, reset values, and a clean record set after reprogramming
-     - reset with bursts dropped, access lost
-   * - ``top_units_reset``
-     - Two resets with the blanker, both notch sections, an acquisition request (in the search, then in the snapshot) and the monitor all busy and master bursts in flight: a notch read and an acquisition write cut, each unit's window as the first access after a release, then everything set up again, records, monitor and acquisition records and dumps of all three periods against the model
-     - all units busy at a reset
-   * - ``top_units_random_init``
-     - Every unit at work from a random initial state: blanker, notches, acquisition, monitor, tracking and measurements against the model
-     - random start with every unit
+   "``top_reset_traffic``","A reset while master bursts are outstanding and a host read is in flight, quiet ports in reset, the first access after release in cycle 0, reset values, and a clean record set after reprogramming","reset with bursts dropped, access lost"
+   "``top_units_reset``","Two resets with the blanker, both notch sections, an acquisition request (in the search, then in the snapshot) and the monitor all busy and master bursts in flight: a notch read and an acquisition write cut, each unit's window as the first access after a release, then everything set up again, records, monitor and acquisition records and dumps of all three periods against the model","all units busy at a reset"
+   "``top_units_random_init``","Every unit at work from a random initial state: blanker, notches, acquisition, monitor, tracking and measurements against the model","random start with every unit"
 
 The bench's protocol checks test quiet ports in reset and an access in the
 first cycle after every reset of every case. The first access to each unit
@@ -676,32 +446,20 @@ and must pass the same checks as a start from a known state.
 Invariants and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Requirement", "Tests"
    :widths: 36 64
 
-   * - Requirement
-     - Tests
-   * - Every sample enters each active accumulator once or is flagged blanked
-     - ``top_blank_invariant``, and the ``dumps`` check wherever it runs
-   * - Code phase continuous through NCO wraps and handoff
-     - ``top_acq_handoff`` (handoff), ``top_trunc_two_chip`` (code NCO), ``top_doppler_wrap`` (carrier NCO)
-   * - All channels of one epoch on one sample
-     - ``top_epoch_64_dump``, ``top_64ch_epoch``, the header sample of every record set
-   * - LFSR truncation with a two-chip NCO advance
-     - ``top_trunc_two_chip``, ``codegen_trunc_two_chip_s1`` and ``_s2``
-   * - A blanking window straddling a dump
-     - ``top_blank_dump_straddle``
-   * - Doppler sign change at an NCO wrap
-     - ``top_doppler_wrap``, ``engine_doppler_wrap``
-   * - A channel reprogrammed with a dump pending
-     - ``top_commit_locked``, ``top_collisions``, ``top_stop_start_mailbox``, ``engine_commit_pending_dump``
-   * - A 128-chip secondary-code wrap during bit sync
-     - ``top_sec128_sync``, ``loop_sync``
-   * - The codes against galois's LFSR and Berlekamp-Massey
-     - ``codegen_lfsr_galois``
-   * - Cycle watchdog in every test, a time-out fails
-     - ``tb_top.sv`` in every case
+   "Every sample enters each active accumulator once or is flagged blanked","``top_blank_invariant``, and the ``dumps`` check wherever it runs"
+   "Code phase continuous through NCO wraps and handoff","``top_acq_handoff`` (handoff), ``top_trunc_two_chip`` (code NCO), ``top_doppler_wrap`` (carrier NCO)"
+   "All channels of one epoch on one sample","``top_epoch_64_dump``, ``top_64ch_epoch``, the header sample of every record set"
+   "LFSR truncation with a two-chip NCO advance","``top_trunc_two_chip``, ``codegen_trunc_two_chip_s1`` and ``_s2``"
+   "A blanking window straddling a dump","``top_blank_dump_straddle``"
+   "Doppler sign change at an NCO wrap","``top_doppler_wrap``, ``engine_doppler_wrap``"
+   "A channel reprogrammed with a dump pending","``top_commit_locked``, ``top_collisions``, ``top_stop_start_mailbox``, ``engine_commit_pending_dump``"
+   "A 128-chip secondary-code wrap during bit sync","``top_sec128_sync``, ``loop_sync``"
+   "The codes against galois's LFSR and Berlekamp-Massey","``codegen_lfsr_galois``"
+   "Cycle watchdog in every test, a time-out fails","``tb_top.sv`` in every case"
 
 Tests being added
 ~~~~~~~~~~~~~~~~~
@@ -710,46 +468,21 @@ The checks below close points that the tables above leave open. Their tests
 are not in ``dv/tests.list`` of the tree that this document describes, and
 each row takes its final test name when it is.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Feature", "Check", "Test"
    :widths: 26 50 24
 
-   * - Feature
-     - Check
-     - Test
-   * - Acquisition unit
-     - An abort at every step of a search, and the template guard
-     -
-   * - Acquisition unit
-     - Strong signals at every FFT size
-     -
-   * - Acquisition at the top level
-     - An abort that meets a pop of the request FIFO
-     - ``top_acq_abort_on_pop``
-   * - Acquisition at the top level
-     - A template rewritten between requests
-     - ``top_acq_template_rewrite``
-   * - Acquisition at the top level
-     - A code of two chips or a strong signal through the whole block
-     -
-   * - Blanker
-     - Enable with pulse trains on the unit bench, and enable before the floor is trained at the top level
-     - ``front_blanker_enable_trains``, ``top_blanker_enable_untrained``
-   * - Queues
-     - The symbol FIFO under memory stalls alone
-     - ``top_symbol_fifo_stalls``
-   * - Queues
-     - DECERR on each queue
-     -
-   * - Queues
-     - Acquisition queue priority against symbols and monitor records
-     -
-   * - Host interface
-     - A host read into a continuous write stream
-     -
-   * - Sign-off
-     - Gate-level test of the synthesized netlist and the layout targets
-     -
+   "Acquisition unit","An abort at every step of a search, and the template guard",""
+   "Acquisition unit","Strong signals at every FFT size",""
+   "Acquisition at the top level","An abort that meets a pop of the request FIFO","``top_acq_abort_on_pop``"
+   "Acquisition at the top level","A template rewritten between requests","``top_acq_template_rewrite``"
+   "Acquisition at the top level","A code of two chips or a strong signal through the whole block",""
+   "Blanker","Enable with pulse trains on the unit bench, and enable before the floor is trained at the top level","``front_blanker_enable_trains``, ``top_blanker_enable_untrained``"
+   "Queues","The symbol FIFO under memory stalls alone","``top_symbol_fifo_stalls``"
+   "Queues","DECERR on each queue",""
+   "Queues","Acquisition queue priority against symbols and monitor records",""
+   "Host interface","A host read into a continuous write stream",""
+   "Sign-off","Gate-level test of the synthesized netlist and the layout targets",""
 
 Design review findings
 ----------------------
@@ -757,44 +490,26 @@ Design review findings
 ``doc/design_review.rst`` gives each finding's failing case and fix. At the
 top level they are checked as follows.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "ID", "Tests"
    :widths: 8 92
 
-   * - ID
-     - Tests
-   * - DR-1
-     - ``top_commit_locked`` on channels in phase lock, and ``top_commit_locked_long`` on a channel locked in the long stage, committed while its pilot integration runs
-   * - DR-2
-     - ``top_reset_restart``, ``top_track_random_init``
-   * - DR-3
-     - ``top_epoch_64_dump``, ``top_dump_nco``
-   * - DR-4
-     - ``top_symbols_warm``, with a data integration shorter than the pilot one
-   * - DR-5
-     - ``top_channel_commands`` for the host side, ``top_acq_dr5`` for handoffs to an armed and an active channel and one inside the lead, ``top_ho_host_access`` for host access while a handoff loads a channel, and the ``host_regs`` runs of the host bench
-   * - DR-6
-     - ``top_strobe_phase_reset``
-   * - DR-7
-     - ``top_channel_commands`` (start inside the lead refused, start on a new code after a stop)
-   * - DR-8
-     - ``top_sec128_sync`` (sync and bit sync reached by the loop over a 128-chip code), ``top_symbols_e5b`` and ``top_symbols_l5`` with warm starts
-   * - DR-9
-     - ``top_mcode_128``
-   * - DR-10
-     - ``top_acq_dr10``
-   * - DR-11
-     - ``loop_jitter`` on the loop bench, not at the top level
-   * - DR-12
-     - ``top_acq_dr12``
-   * - DR-13
-     - ``top_channel_commands``
-   * - DR-14
-     - ``engine_warm_sec3``, and at the top level ``top_symbols_e5b``, whose warm starts at secondary positions 88 and 53 of 100 with 20-epoch integration shorten the first integrations
-   * - DR-15
-     - ``top_acq_dr15_32k``
-   * - DR-16 to DR-18
-     - ``loop_cases``, ``engine_pilot_in_data`` and ``engine_commit_in_data`` on the unit benches
+   "DR-1","``top_commit_locked`` on channels in phase lock, and ``top_commit_locked_long`` on a channel locked in the long stage, committed while its pilot integration runs"
+   "DR-2","``top_reset_restart``, ``top_track_random_init``"
+   "DR-3","``top_epoch_64_dump``, ``top_dump_nco``"
+   "DR-4","``top_symbols_warm``, with a data integration shorter than the pilot one"
+   "DR-5","``top_channel_commands`` for the host side, ``top_acq_dr5`` for handoffs to an armed and an active channel and one inside the lead, ``top_ho_host_access`` for host access while a handoff loads a channel, and the ``host_regs`` runs of the host bench"
+   "DR-6","``top_strobe_phase_reset``"
+   "DR-7","``top_channel_commands`` (start inside the lead refused, start on a new code after a stop)"
+   "DR-8","``top_sec128_sync`` (sync and bit sync reached by the loop over a 128-chip code), ``top_symbols_e5b`` and ``top_symbols_l5`` with warm starts"
+   "DR-9","``top_mcode_128``"
+   "DR-10","``top_acq_dr10``"
+   "DR-11","``loop_jitter`` on the loop bench, not at the top level"
+   "DR-12","``top_acq_dr12``"
+   "DR-13","``top_channel_commands``"
+   "DR-14","``engine_warm_sec3``, and at the top level ``top_symbols_e5b``, whose warm starts at secondary positions 88 and 53 of 100 with 20-epoch integration shorten the first integrations"
+   "DR-15","``top_acq_dr15_32k``"
+   "DR-16 to DR-18","``loop_cases``, ``engine_pilot_in_data`` and ``engine_commit_in_data`` on the unit benches"
 
 Stated targets
 --------------
@@ -807,34 +522,17 @@ at the ports, so ``top_dump_nco`` checks that every one of 64 coincident
 updates is in force on the apply sample and none was late, which bounds the
 latency by 84 samples plus the slot offset, 679 cycles.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Limit", "Test"
    :widths: 50 22 28
 
-   * - Target
-     - Limit
-     - Test
-   * - Measurement epoch in memory, 64 channels, 200-cycle write latency
-     - 9,000 cycles
-     - ``top_64ch_epoch``, ``top_64ch_stress``
-   * - Dump to NCO update, 64 channels on one sample
-     - 700 cycles
-     - ``top_dump_nco``, ``loop_sched``
-   * - PLL jitter against the linear bound, 45 dB-Hz, 10 Hz, 1 ms, 2,000 updates
-     - within 15%
-     - ``loop_jitter``
-   * - Prompt SNR against the floating-point blanker, 10 ms, DME pairs 20 dB above noise at 3% duty
-     - within 0.5 dB
-     - ``top_dme_snr``
-   * - Codeless PLL jitter against the same bound, 400 updates
-     - within 15% (no stated target)
-     - ``top_codeless_jitter``
-   * - Memory-code fetch wait, 128 streams at 2.0 chips per sample
-     - 256 cycles
-     - ``codegen_mc_streams``
-   * - Acquisition search time at N = 32,768
-     - the specification's bound
-     - ``acq_unit_32k``, ``top_acq_dr15_32k``
+   "Measurement epoch in memory, 64 channels, 200-cycle write latency","9,000 cycles","``top_64ch_epoch``, ``top_64ch_stress``"
+   "Dump to NCO update, 64 channels on one sample","700 cycles","``top_dump_nco``, ``loop_sched``"
+   "PLL jitter against the linear bound, 45 dB-Hz, 10 Hz, 1 ms, 2,000 updates","within 15%","``loop_jitter``"
+   "Prompt SNR against the floating-point blanker, 10 ms, DME pairs 20 dB above noise at 3% duty","within 0.5 dB","``top_dme_snr``"
+   "Codeless PLL jitter against the same bound, 400 updates","within 15% (no stated target)","``top_codeless_jitter``"
+   "Memory-code fetch wait, 128 streams at 2.0 chips per sample","256 cycles","``codegen_mc_streams``"
+   "Acquisition search time at N = 32,768","the specification's bound","``acq_unit_32k``, ``top_acq_dr15_32k``"
 
 The codeless jitter ratio depends on the noise over 400 updates. Model runs of
 the case on seeds 1 to 5 gave 0.90, 0.93, 0.98, 1.02 and 1.07, and the
@@ -853,40 +551,15 @@ offsets) in plain logic beside the unit. Every property is written again as
 concurrent assertions in a bound checker at the size of the block, and those
 run in every test that builds the unit.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Property", "Job and size", "Depth", "Concurrent assertions", "Test"
    :widths: 24 20 12 28 16
 
-   * - Property
-     - Job and size
-     - Depth
-     - Concurrent assertions
-     - Test
-   * - The scheduler serves each dumping channel exactly once within the bound
-     - ``loop_scheduler``, 4 channels, bound 48 cycles
-     - unbounded (PDR)
-     - ``jnd_loop_chk``: ``a_served_sva`` (528 cycles at 64 channels), ``a_issue_once_sva``, ``a_issue_full``, ``a_issue_interval``
-     - ``loop_sched``
-   * - Context swaps lose or duplicate no sample
-     - ``engine_context``, one engine
-     - unbounded (PDR)
-     - ``jnd_corr_engine_chk``: ``a_slot_each_sample``, ``a_once``, ``a_no_extra``
-     - ``engine_basic``
-   * - Shadow contexts apply only at dump boundaries
-     - ``engine_context``
-     - unbounded (PDR)
-     - ``jnd_corr_engine_chk``: ``a_apply_at_dump``
-     - ``engine_commit_pending_dump``
-   * - The queues lose nothing under AXI backpressure
-     - ``dma_queues``, 4-word measurement and 2-record symbol FIFOs, two bursts outstanding
-     - 21 cycles (bounded model check)
-     - ``jnd_dma_chk``: ``a_write_position``, ``a_commit_position``, ``a_ready_space``, ``a_drop_full``, ``a_take_in_order``, ``a_read_in_order``, ``a_burst_place``, ``a_write_index``, ``a_commit_once``, ``a_commit_read``
-     - ``host_dma_s1``, ``top_queue_backpressure``
-   * - The resampler adds to its point sums only after a start since reset (mutant M045)
-     - ``acq_snap_sums``
-     - unbounded (PDR)
-     - ``jnd_acq_chk``: ``a_sums_after_start``
-     - ``acq_unit_search``
+   "The scheduler serves each dumping channel exactly once within the bound","``loop_scheduler``, 4 channels, bound 48 cycles","unbounded (PDR)","``jnd_loop_chk``: ``a_served_sva`` (528 cycles at 64 channels), ``a_issue_once_sva``, ``a_issue_full``, ``a_issue_interval``","``loop_sched``"
+   "Context swaps lose or duplicate no sample","``engine_context``, one engine","unbounded (PDR)","``jnd_corr_engine_chk``: ``a_slot_each_sample``, ``a_once``, ``a_no_extra``","``engine_basic``"
+   "Shadow contexts apply only at dump boundaries","``engine_context``","unbounded (PDR)","``jnd_corr_engine_chk``: ``a_apply_at_dump``","``engine_commit_pending_dump``"
+   "The queues lose nothing under AXI backpressure","``dma_queues``, 4-word measurement and 2-record symbol FIFOs, two bursts outstanding","21 cycles (bounded model check)","``jnd_dma_chk``: ``a_write_position``, ``a_commit_position``, ``a_ready_space``, ``a_drop_full``, ``a_take_in_order``, ``a_read_in_order``, ``a_burst_place``, ``a_write_index``, ``a_commit_once``, ``a_commit_read``","``host_dma_s1``, ``top_queue_backpressure``"
+   "The resampler adds to its point sums only after a start since reset (mutant M045)","``acq_snap_sums``","unbounded (PDR)","``jnd_acq_chk``: ``a_sums_after_start``","``acq_unit_search``"
 
 The proofs and their twins do not watch quite the same signals. The shadow
 proof ties an apply to the pilot dump record that the channel posted to its
@@ -953,22 +626,15 @@ judged by the totals, and the summary names every unit below 90% as well.
 ``dv/coverage/exclusions.txt`` leaves out the following, each with its reason
 in the file.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Place", "Reason"
    :widths: 34 66
 
-   * - Place
-     - Reason
-   * - ``rtl/lib/sim/*.v``
-     - Simulation models of the PDK's RAM macros, which are not taped out
-   * - ``jnd_notch_section.v`` lines 79 to 82
-     - The saturating arms of the notch state. With ``R`` clamped to 2 to 8 the state stays within about 2^22, which ``jnd_notch_chk`` asserts (``a_state_in_range``)
-   * - ``jnd_acq_record.v`` lines 36 and 37
-     - Value shifts of 8 and 7 need a peak of 2^38 or more, but a surface value is the sum of at most 63 terms below 2^32
-   * - ``jnd_acq_prod.v`` line 109
-     - The code transform never holds -32,768
-   * - ``jnd_acq_handoff.v`` line 326
-     - Default arm of a reset state register that only takes named states
+   "``rtl/lib/sim/*.v``","Simulation models of the PDK's RAM macros, which are not taped out"
+   "``jnd_notch_section.v`` lines 79 to 82","The saturating arms of the notch state. With ``R`` clamped to 2 to 8 the state stays within about 2^22, which ``jnd_notch_chk`` asserts (``a_state_in_range``)"
+   "``jnd_acq_record.v`` lines 36 and 37","Value shifts of 8 and 7 need a peak of 2^38 or more, but a surface value is the sum of at most 63 terms below 2^32"
+   "``jnd_acq_prod.v`` line 109","The code transform never holds -32,768"
+   "``jnd_acq_handoff.v`` line 326","Default arm of a reset state register that only takes named states"
 
 The figures below come from the last full coverage run, in one run of
 ``.ci/run`` in a fresh clone with an empty ``HOME``, before
@@ -1128,47 +794,16 @@ describes, with the per-step times that ``.ci/run`` prints and the
 ``results.tsv`` files of ``make test`` and of the coverage run pass. CI as a
 whole has not been timed since its steps were made to run side by side.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Step", "Jobs", "Starts", "Wall time"
    :widths: 40 20 20 20
 
-   * - Step
-     - Jobs
-     - Starts
-     - Wall time
-   * - ``make formal``
-     - 4 jobs, one core each
-     - at once
-     -
-   * - ``make lint``, ``make elab``
-     - one core each
-     - at once
-     -
-   * - ``make mutants``
-     - 2
-     - after lint and elab
-     -
-   * - ``make coverage_builds``
-     - 3 builds of 4 compile jobs
-     - after lint and elab
-     -
-   * - ``make test``
-     - three quarters of the cores
-     - at once
-     -
-   * - ``make coverage_runs``
-     - every core
-     - after ``make test`` and the builds
-     -
-   * - Longest tests of ``make test``
-     -
-     -
-     -
-   * - Longest runs of ``make coverage_runs``
-     -
-     -
-     -
-   * - ``.ci/run`` as a whole
-     - 8 cores
-     -
-     -
+   "``make formal``","4 jobs, one core each","at once",""
+   "``make lint``, ``make elab``","one core each","at once",""
+   "``make mutants``","2","after lint and elab",""
+   "``make coverage_builds``","3 builds of 4 compile jobs","after lint and elab",""
+   "``make test``","three quarters of the cores","at once",""
+   "``make coverage_runs``","every core","after ``make test`` and the builds",""
+   "Longest tests of ``make test``","","",""
+   "Longest runs of ``make coverage_runs``","","",""
+   "``.ci/run`` as a whole","8 cores","",""
