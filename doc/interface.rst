@@ -286,18 +286,18 @@ and no window open the blanker is a delay of 128 samples.
 
 Recovery. Because blanked samples do not update ``S``, an estimate far below
 the real floor would otherwise blank nearly every sample for good. That
-happens after reset (``S`` is 0, so every sample of nonzero power crosses),
-after a change of ``k`` without a new ``BLANK_FLOOR``, and after a step up in
-the noise. The excess count ``R`` rises by one for every presented sample this
-blanker marked and falls by one for every sample presented unflagged. Once it
-reaches ``BLANK_RUN_MAX`` the marked samples update ``S`` as well, with their
-power as they came in, until an unflagged sample brings ``R`` below the
-limit. ``S`` then climbs towards the floor with the usual time constant of
-``2^k`` samples, fewer samples cross, and ``R`` falls back. For example, after
-reset with ``EN`` set, a steady noise input is blanked for at least the first
-8,192 samples (146 us) that reach the notch before the estimate starts to
-learn. Samples from missing strobes hold ``R`` unless the blanker marked them,
-and no register reads or writes ``R``.
+happens after a change of ``k`` without a new ``BLANK_FLOOR``, after a write
+of a low ``BLANK_FLOOR``, after a step up in the noise, and after a training
+period in which the input was silent. The excess count ``R`` rises by one for
+every presented sample this blanker marked and falls by one for every sample
+presented unflagged. Once it reaches ``BLANK_RUN_MAX`` the marked samples
+update ``S`` as well, with their power as they came in, until an unflagged
+sample brings ``R`` below the limit. ``S`` then climbs towards the floor with
+the usual time constant of ``2^k`` samples, fewer samples cross, and ``R``
+falls back. For example, with ``S`` at 0 and ``EN`` set, a steady noise input
+is blanked for at least 8,192 samples (146 us) before the estimate starts to
+learn. Samples from missing strobes hold ``R`` unless the blanker marked
+them, and no register reads or writes ``R``.
 
 The limit is set well above what DME leaves. A pulse pair 20 dB above the
 noise crosses a threshold of 8.0 for about 950 samples at 56.25 MS/s (two
@@ -310,15 +310,56 @@ raise ``R`` to several thousand. The unit bench case
 guards, a threshold of 8.0 and ``k`` = 6, reports the peak of ``R`` and
 requires that the recovery never acts.
 
-Training. A ``BLANK_CTRL`` write with ``TRAIN`` set loads ``N = 4 * 2^k`` in
-the period in which the write takes effect, using the ``k`` of that write. For
-those ``4 * 2^k`` periods nothing crosses, and the estimate learns the floor
-from every unflagged sample. Software should still train the estimate or write
-``BLANK_FLOOR`` before it relies on the blanker, because the recovery above
-blanks a few thousand good samples first. A pulse inside the training period
-raises the estimate for a while. The blanker then still catches pulses more
-than about ``T`` times that level, and the estimate settles back because the
-blanked samples no longer update it.
+Training. A ``BLANK_CTRL`` write starts a training period when it has
+``TRAIN`` set, and also when it sets ``EN`` while ``EN`` is clear, that is,
+when the ``EN`` it replaces (the value of the previous ``BLANK_CTRL`` write in
+the order the writes were answered, 0 after reset) is 0. The write loads
+``N = 4 * 2^k`` in the period in which it takes effect, using the ``k`` of
+that write. A write that does both (``EN`` rising with ``TRAIN`` set) starts
+one training period, not two. A write with ``EN`` already set starts no
+training unless ``TRAIN`` is set, whatever else it changes. ``EN`` is 0 after
+reset and only a ``BLANK_CTRL`` write changes it, so the blanker is never
+enabled without a training period.
+
+For the ``4 * 2^k`` periods in which ``N`` is not 0 nothing crosses, and the
+estimate learns the floor from every unflagged sample that is presented. A
+write that takes effect in period ``m + 2`` therefore blocks crossings in
+periods ``m + 2`` to ``m + 1 + 4 * 2^k``. Some lengths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - ``k``
+     - Training period (samples)
+     - At 56.25 MS/s
+   * - 0 (reset value)
+     - 4
+     - 71 ns
+   * - 8
+     - 1,024
+     - 18.2 us
+   * - 10
+     - 4,096
+     - 72.8 us
+   * - 15
+     - 131,072
+     - 2.33 ms
+
+Because the presented samples lag the input by 128 periods, the first 128
+samples that the estimate learns from arrived before the write. On an input
+that was silent before the write only ``4 * 2^k - 128`` samples of noise are
+learned. For ``k`` of 6 or more that is at least two time constants, so
+``S`` ends the training at 0.86 of its settled value or more. An input that
+is silent through the whole training period leaves ``S`` near 0, and the
+recovery above then acts.
+
+A pulse inside the training period is let through, apart from samples that
+fall in the guard window of a crossing outside it, and raises the estimate
+for a while. The blanker then still catches pulses more than about ``T``
+times that level, and the estimate settles back because the blanked samples
+no longer update it. Clearing ``EN`` does not stop a running training period,
+and ``BLANK_STATUS`` reads training while ``N`` is not 0.
 
 Duty. The duty count covers windows of ``2^w`` periods (``w`` from 8 to 24,
 other values act as 24). The first window begins with period 0 after reset,
@@ -1967,7 +2008,7 @@ One slice per input ``k``. The blanker is described under "Front-end chain".
    * - 0x00
      - ``BLANK_CTRL``
      - RW
-     - [0] ``EN``, [1] ``TRAIN`` (a write with it set starts training, reads 0), [7:4] ``FLOOR_SHIFT`` (0 to 15), [12:8] ``DUTY_WINDOW``
+     - [0] ``EN`` (reset 0, a write that sets it while it is 0 starts training), [1] ``TRAIN`` (a write with it set starts training, reads 0), [7:4] ``FLOOR_SHIFT`` (0 to 15), [12:8] ``DUTY_WINDOW``
    * - 0x04
      - ``BLANK_THRESHOLD``
      - RW
