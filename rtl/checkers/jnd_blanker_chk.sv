@@ -18,6 +18,9 @@ module jnd_blanker_chk #(
     input logic [ 31:0] count_q,
     input logic [ 13:0] run_q,
     input logic [ 26:0] floor_q,
+    input logic         enable_q,
+    input logic [ 17:0] train_q,
+    input logic         detect_q,
     input logic         blank_ev_sat,
     input logic         blank_rsp_valid,
     input logic         blank_rsp_err,
@@ -162,6 +165,17 @@ module jnd_blanker_chk #(
       floor_q
   ))
   else $error("jnd_blanker %m: a marked sample updated the floor below the excess limit");
+
+  // Training. The crossing read by the marking step was decided in phase 4,
+  // when the training count had the value it still holds in phase 5. Every
+  // turn of the enable from clear to set loads the count in the same edge.
+  a_no_crossing_in_training :
+  assert property (step_q[5] && detect_q |-> train_q == '0)
+  else $error("jnd_blanker %m: a crossing with the training count at %0d", train_q);
+
+  a_enable_trains :
+  assert property ($past(rst_n) && $rose(enable_q) |-> $onehot(train_q) && train_q >= 18'd4)
+  else $error("jnd_blanker %m: the enable was set with the training count at %0d", train_q);
 
   // Register answers. A write is taken only with its own answer, and the
   // answer and commit registers are known from the first cycle out of reset.

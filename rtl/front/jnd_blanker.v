@@ -85,12 +85,14 @@ module jnd_blanker #(
   reg                      commit_valid_q;
   reg  [              2:0] commit_word_q;
   reg  [             31:0] commit_data_q;
+  reg                      commit_train_q;
   reg  [             31:0] ctrl_q;
   reg  [             31:0] threshold_q;
   reg  [             31:0] guard_q;
   reg  [             31:0] read_data;
   wire [              2:0] req_word;
   wire                     req_read_only;
+  wire                     req_train;
 
   // Live state read by the host, declared with its logic below
   reg  [BLANK_FLOOR_W-1:0] floor_q;
@@ -103,6 +105,11 @@ module jnd_blanker #(
       unit_req_addr[UNIT_ADDR_W-1:UNIT_SLICE_W] == SLICE;
   assign req_word = unit_req_addr[4:2];
   assign req_read_only = req_word == W_DUTY || req_word == W_DUTY_SEQ || req_word == W_STATUS;
+
+  // A control write that turns the blanker on trains it as TRAIN does, so the
+  // floor is never learned from 0. ctrl_q still holds the last value written,
+  // because this cycle's write lands at the same edge.
+  assign req_train = unit_req_wdata[BLANK_TRAIN] || (unit_req_wdata[BLANK_EN] && !ctrl_q[BLANK_EN]);
 
   always @(*) begin
     read_data = 32'd0;
@@ -124,6 +131,7 @@ module jnd_blanker #(
   reg        answer_write_q;
   reg [ 2:0] answer_word_q;
   reg [31:0] answer_data_q;
+  reg        answer_train_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,9 +141,11 @@ module jnd_blanker #(
       answer_write_q  <= 1'b0;
       answer_word_q   <= 3'd0;
       answer_data_q   <= 32'd0;
+      answer_train_q  <= 1'b0;
       commit_valid_q  <= 1'b0;
       commit_word_q   <= 3'd0;
       commit_data_q   <= 32'd0;
+      commit_train_q  <= 1'b0;
       ctrl_q          <= 32'd0;
       threshold_q     <= 32'd0;
       guard_q         <= 32'd0;
@@ -146,6 +156,7 @@ module jnd_blanker #(
       answer_write_q  <= req_hit && unit_req_write && !req_read_only;
       answer_word_q   <= req_word;
       answer_data_q   <= unit_req_wdata;
+      answer_train_q  <= req_train;
 
       if (req_hit && unit_req_write) begin
         case (req_word)
@@ -159,6 +170,7 @@ module jnd_blanker #(
       commit_valid_q <= answer_write_q;
       commit_word_q  <= answer_word_q;
       commit_data_q  <= answer_data_q;
+      commit_train_q <= answer_train_q;
     end
   end
 
@@ -172,7 +184,7 @@ module jnd_blanker #(
   wire                     commit_guard = commit_valid_q && commit_word_q == W_GUARD;
   wire                     commit_floor = commit_valid_q && commit_word_q == W_FLOOR;
   wire                     commit_count = commit_valid_q && commit_word_q == W_COUNT;
-  wire                     commit_train = commit_ctrl && commit_data_q[BLANK_TRAIN];
+  wire                     commit_train = commit_ctrl && commit_train_q;
   wire [BLANK_SHIFT_W-1:0] commit_shift = commit_data_q[BLANK_SHIFT_LSB+:BLANK_SHIFT_W];
 
   // Settings as one vector: enable, shift, window, threshold, pre, post

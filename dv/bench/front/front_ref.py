@@ -50,11 +50,13 @@ class Blanker:
 
     def write(self, offset, value):
         if offset == regs.BLANK_CTRL:
-            self.enable = value & 1
+            rising = value >> regs.BLANK_EN & 1 and not self.enable
+            self.enable = value >> regs.BLANK_EN & 1
             self.shift = (value >> regs.BLANK_SHIFT_LSB) & 0xF
             window = (value >> regs.BLANK_WINDOW_LSB) & 0x1F
             self.window = window if defs.DUTY_WINDOW_MIN <= window <= defs.DUTY_WINDOW_MAX else 24
-            if value >> regs.BLANK_TRAIN & 1:
+            # an enable from clear trains as TRAIN does, once
+            if value >> regs.BLANK_TRAIN & 1 or rising:
                 self.train = 4 << self.shift
             self.window_pos = 0
             self.duty_count = 0

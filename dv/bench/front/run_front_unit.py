@@ -226,13 +226,14 @@ def pulse_pairs(count, starts, peak_power, offset_hz, rng):
 
 
 def case_blanker_window(seed):
-    """Every register of the input's slice at its limits, in one run: recovery from a floor of
-    0, a count written to its maximum and to just below it, training, the largest floor with the
+    """Every register of the input's slice at its limits, in one run: recovery from a floor
+    of 0 after a training on a silent input, a count written to its maximum and to just below it, training, the largest floor with the
     largest threshold and shift, duty windows in and out of range, the enable cleared and the
     guards cut while a pulse is blanked, and a reset in mid-pulse."""
     case = Case(0, seed)
     count = 40000
     values = noise(case.rng, count, 3.0)
+    values[:1500] = 0
     # Pairs 20 dB above the noise from period 16500 on, three of them placed for the
     # steps below
     first, second, third = 21500, 26500, 31500
@@ -246,11 +247,12 @@ def case_blanker_window(seed):
     flag[24000:24300] = True
     case.set_samples(i, q, flag)
 
-    # Floor 0 after reset: the recovery rule must act. The pre-guard reaches back to
-    # the samples before the enable, which would otherwise seed the estimate.
+    # The enable trains the estimate on a silent input, which leaves it at 0, and
+    # the recovery rule must act once the noise starts
     case.write(regs.BLANK_GUARD, 16)
     case.write(regs.BLANK_THRESHOLD, 0x080)
     case.write(regs.BLANK_CTRL, 1 | (6 << 4) | (8 << 8))
+    case.read(regs.BLANK_STATUS)
     for period in (2000, 9500, 12000):
         case.at(period * CYCLES + int(case.rng.integers(8)))
         read_all_blanker(case)
@@ -332,6 +334,49 @@ def case_blanker_window(seed):
     return case
 
 
+def case_blanker_enable_trains(seed):
+    """Enabled after reset without TRAIN, with DME pairs in noise from the start, one of them
+    inside the training period. Later a control write with the enable already set, then the
+    enable cleared and set again, which trains once more."""
+    case = Case(0, seed)
+    count = 32000
+    sigma = 3.0
+    values = noise(case.rng, count, sigma)
+    starts = [150] + [int(start) + int(case.rng.integers(-200, 200))
+                      for start in (3000, 5500, 8000, 10500, 13000, 16000, 18500, 22500, 25000, 27500)]
+    pulses = pulse_pairs(count, starts, 2 * sigma * sigma * 100.0, 1.3e6, case.rng)
+    i, q = quantize(values + pulses)
+    case.set_samples(i, q, np.zeros(count, bool))
+    pre, post, shift = 20, 40, 8
+    case.write(regs.BLANK_GUARD, pre | (post << 16))
+    case.write(regs.BLANK_THRESHOLD, 0x080)
+    case.write(regs.BLANK_CTRL, 1 | (shift << 4) | (10 << 8))
+    for period in (100, 900, 1100, 2000):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        case.read(regs.BLANK_STATUS)
+        case.read(regs.BLANK_FLOOR)
+
+    # The enable already set: no new training
+    case.at(14500 * CYCLES + int(case.rng.integers(8)))
+    case.write(regs.BLANK_CTRL, 1 | (shift << 4) | (9 << 8))
+    case.read(regs.BLANK_STATUS, gap=40)
+    case.read(regs.BLANK_STATUS)
+
+    # Cleared and set again: a second training
+    case.at(20000 * CYCLES + int(case.rng.integers(8)))
+    case.write(regs.BLANK_CTRL, 0 | (shift << 4) | (10 << 8))
+    case.at(20600 * CYCLES + int(case.rng.integers(8)))
+    case.write(regs.BLANK_CTRL, 1 | (shift << 4) | (10 << 8))
+    for period in (20700, 21500, 21800):
+        case.at(period * CYCLES + int(case.rng.integers(8)))
+        case.read(regs.BLANK_STATUS)
+    case.enable_trains = {"pre": pre, "post": post, "threshold": 8.0, "noise_power": 2 * sigma * sigma,
+                          "pulse": np.abs(pulses) > 2 * sigma,
+                          "centres": sorted(set(starts) | {start + round(dme.DME_PAIR_SPACING * dme.SAMPLE_RATE)
+                                                           for start in starts})}
+    return case
+
+
 # Recovery from a low floor estimate. Each case plays steady noise into a
 # blanker whose estimate ends up far below the floor, and checks that the
 # output comes back after the excess count fills. The same stimulus through a
@@ -347,15 +392,17 @@ def noise_samples(case, sigmas):
 
 
 def case_blanker_recover_reset(seed):
+    """Enabled after reset on a silent input, so the training leaves the estimate at 0 and the
+    noise that follows crosses everywhere."""
     case = Case(0, seed)
-    noise_samples(case, [(30000, 3.0)])
+    noise_samples(case, [(2000, 0.0), (30000, 3.0)])
     case.write(regs.BLANK_GUARD, 20 | (40 << 16))
     case.write(regs.BLANK_THRESHOLD, 0x080)
     case.write(regs.BLANK_CTRL, RECOVERY_CTRL | (6 << 4))
-    for period in range(1000, 29000, 1500):
+    for period in range(1000, 31000, 1500):
         case.at(period * CYCLES + int(case.rng.integers(8)))
         case.read(regs.BLANK_FLOOR)
-    case.recovery = {"after": 20000, "stuck_from": 4000}
+    case.recovery = {"after": 22000, "stuck_from": 6000}
     return case
 
 
@@ -587,6 +634,7 @@ CASES = {
     "blanker_recover_step": case_blanker_recover_step,
     "blanker_recover_shift": case_blanker_recover_shift,
     "blanker_dme_recovery": case_blanker_dme_recovery,
+    "blanker_enable_trains": case_blanker_enable_trains,
     "blanker_window": case_blanker_window,
     "notch_tones": case_notch_tones,
     "notch_settings": case_notch_settings,
@@ -614,9 +662,10 @@ def hex_signed(text):
 
 
 class Checker:
-    def __init__(self, unit, recovery=None):
+    def __init__(self, unit, recovery=None, enable_trains=None):
         self.unit = unit
         self.recovery = recovery
+        self.enable_trains = enable_trains
         self.errors = []
         self.checked = {"samples": 0, "samples against the project model": 0, "reads": 0, "writes": 0,
                         "events": 0, "writes while blanking": 0, "resets while blanking": 0}
@@ -710,6 +759,8 @@ class Checker:
             self.checked["resets while blanking"] += 1
         if self.recovery:
             self.recovery_checks(segment, periods, plain_flags, excess_peak)
+        if self.enable_trains:
+            self.training_checks(segment, periods, writes)
         self.project_blanker(segment, periods, writes, events)
 
     def recovery_checks(self, segment, periods, plain_flags, excess_peak):
@@ -746,6 +797,76 @@ class Checker:
                 self.fail(f"segment {segment}: {flags[low:high].mean():.3f} blanked while the estimate was right")
         print(f"recovery: blanked share {late.mean():.4f} after period {rule['after']}, "
               f"{stuck.mean():.4f} without the rule, excess count peak {excess_peak}")
+
+    def training_checks(self, segment, periods, writes):
+        """Blanking around the training periods, judged from the input alone.
+
+        The training periods follow from the control writes by the specification's rule. No
+        crossing can fall before a training period ends, so only samples that a later crossing's
+        pre-guard reaches may be blanked before then. After it, every blanked sample must lie in
+        the guards of a sample well above the noise (a real crossing), and every pulse is blanked.
+        """
+        rule = self.enable_trains
+        pre, post = rule["pre"], rule["post"]
+        count = max(periods) + 1
+        power = np.array([hex_signed(periods[t][3]) ** 2 + hex_signed(periods[t][4]) ** 2 for t in range(count)])
+        # output flag of input sample j, presented in period j + BLANK_DELAY
+        samples = count - defs.BLANK_DELAY
+        flags = np.array([periods[j + defs.BLANK_DELAY][8] == "1" for j in range(samples)])
+
+        # Training periods and the spans in which nothing may be blanked
+        enable = 0
+        quiet = []
+        cleared = 0
+        for period in sorted(writes):
+            for offset, value in writes[period]:
+                if offset != regs.BLANK_CTRL:
+                    continue
+                rising = value & 1 and not enable
+                if not value & 1 and enable:
+                    cleared = period + post + 1
+                if rising or value >> regs.BLANK_TRAIN & 1:
+                    length = 4 << ((value >> regs.BLANK_SHIFT_LSB) & 0xF)
+                    quiet.append((cleared, period + length - pre))
+                    print(f"training from period {period} for {length} periods")
+                enable = value & 1
+        trained = np.zeros(samples, bool)
+        for low, high in quiet:
+            trained[low:high] = True
+            self.checked["training spans"] = self.checked.get("training spans", 0) + 1
+            if flags[low:high].any():
+                first = low + int(np.argmax(flags[low:high]))
+                self.fail(f"segment {segment}: sample {first} blanked before the training from {low} ended")
+
+        # Real crossings: at least three quarters of the threshold over the true noise power
+        real = power[:samples] * 16 > 0.75 * rule["threshold"] * 16 * rule["noise_power"]
+        covered = np.zeros(samples, bool)
+        for centre in np.flatnonzero(real):
+            covered[max(centre - pre, 0):centre + post + 1] = True
+        stray = flags & ~covered & ~trained
+        self.checked["samples judged from the input"] = self.checked.get("samples judged from the input", 0) + \
+            int((~trained).sum())
+        if stray.any():
+            self.fail(f"segment {segment}: {int(stray.sum())} samples blanked outside every real crossing's "
+                      f"guards, the first {int(np.argmax(stray))}")
+        for centre in rule["centres"]:
+            if centre < samples and not trained[centre]:
+                self.checked["pulses"] = self.checked.get("pulses", 0) + 1
+                if not flags[centre]:
+                    self.fail(f"segment {segment}: the pulse centred on sample {centre} is not blanked")
+            elif centre < samples:
+                self.checked["pulses in training"] = self.checked.get("pulses in training", 0) + 1
+        pulse_zone = np.zeros(samples, bool)
+        for centre in np.flatnonzero(rule["pulse"][:samples]):
+            pulse_zone[max(centre - pre, 0):centre + post + 1] = True
+        # Noise alone crosses with a chance of about exp(-T) per sample when the estimate is right,
+        # and each crossing blanks its guards. An estimate that starts far too low blanks far more.
+        share = float(flags[~pulse_zone & ~trained].mean())
+        limit = 2 * (pre + post + 1) * math.exp(-rule["threshold"])
+        if share > limit:
+            self.fail(f"segment {segment}: {share:.4f} of the samples away from the pulses blanked, "
+                      f"more than {limit:.4f}")
+        print(f"enable trains: {share:.4f} of the samples away from the pulses blanked after training")
 
     def project_blanker(self, segment, periods, writes, events):
         """The same segment through the project model's blanker."""
@@ -884,10 +1005,11 @@ def main():
         print(result.stdout[-3000:] + result.stderr[-3000:])
         print(f"TEST FAILED: {name}: the simulation did not pass (exit {result.returncode})")
         return 1
-    checker = Checker(case.unit, getattr(case, "recovery", None))
+    checker = Checker(case.unit, getattr(case, "recovery", None), getattr(case, "enable_trains", None))
     checker.run(parse(work / "unit.log"))
     summary = ", ".join(f"{count} {what}" for what, count in checker.checked.items())
-    needs = {"blanker_mid_pulse": ["writes while blanking"], "blanker_reset": ["resets while blanking"]}
+    needs = {"blanker_mid_pulse": ["writes while blanking"], "blanker_reset": ["resets while blanking"],
+             "blanker_enable_trains": ["training spans", "pulses", "pulses in training"]}
     for what in needs.get(args.case, []) + getattr(case, "needs", []):
         if checker.checked.get(what, 0) == 0:
             checker.fail(f"the case never reached its condition ({what})")
