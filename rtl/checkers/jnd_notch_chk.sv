@@ -14,7 +14,11 @@ module jnd_notch_chk (
     input logic [28:0] drive_i,
     input logic [28:0] drive_q,
     input logic [24:0] grad_a_q,
-    input logic [24:0] grad_b_q
+    input logic [24:0] grad_b_q,
+    input logic [ 4:0] sec_step,
+    input logic        sec_freq_load,
+    input logic [31:0] sec_freq_value,
+    input logic [31:0] sec_freq
 );
 
   default clocking @(posedge clk);
@@ -49,6 +53,40 @@ module jnd_notch_chk (
   a_radius_range :
   assert property (sec_radius >= 4'd2 && sec_radius <= 4'd8)
   else $error("jnd_notch %m: pole radius shift %0d out of range", sec_radius);
+
+  // The frequency moves only at the end of phase 0, by the step in force in
+  // the period before, or takes a loaded value at the end of phase 7
+  logic [31:0] freq_last;
+  logic [31:0] value_last;
+  logic        load_last;
+  logic        move_last;
+  logic [ 4:0] step_now;
+  logic [ 4:0] step_before;
+  logic [ 1:0] history;
+  logic [31:0] step_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= 2'd0;
+    end else begin
+      history     <= {history[0], 1'b1};
+      freq_last   <= sec_freq;
+      value_last  <= sec_freq_value;
+      load_last   <= notch_step[7] && sec_freq_load;
+      move_last   <= notch_step[0];
+      step_now    <= sec_step;
+      step_before <= step_now;
+    end
+  end
+
+  assign step_last = 32'd1 << step_before;
+
+  a_freq_moves :
+  assert property (history[1] && sec_freq != freq_last |->
+      (load_last && sec_freq == value_last) ||
+      (move_last && (sec_freq - freq_last == step_last || freq_last - sec_freq == step_last)))
+  else
+    $error("jnd_notch %m: frequency moved from %h to %h", $sampled(freq_last), $sampled(sec_freq));
 
   // Every input sample is presented once, one period later, with its flag
   // unchanged, and a disabled section passes it unchanged

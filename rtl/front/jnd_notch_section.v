@@ -122,11 +122,11 @@ module jnd_notch_section (
     end
   endfunction
 
-  // Frequency: freq_q holds F for the sample after the current one. The
-  // step is prepared as a signed word with the gradient's sign, so that the
-  // update is one add.
+  // Frequency: freq_q holds F for the sample after the current one. Both
+  // stepped values are worked out ahead in two half-word adds, so that the
+  // update in phase 0 only picks one.
   reg  [NOTCH_FREQ_W-1:0] freq_q;
-  reg  [NOTCH_FREQ_W-1:0] increment_q;
+  reg  [             1:0] move_q;
   wire                    step_drop;
   reg  [             1:0] drop_q;
   wire [NOTCH_FREQ_W-1:0] step_up;
@@ -140,9 +140,48 @@ module jnd_notch_section (
     end
   endgenerate
 
+  // Stepped values. Both stages run free on every cycle. freq_q and the step
+  // hold from the end of phase 0 to the end of phase 7, so the low halves
+  // have settled by the end of phase 6 and the full words by the end of
+  // phase 7. A load at the end of phase 7 is never followed by a step.
+  localparam integer HALF_W = NOTCH_FREQ_W / 2;
+
+  reg [HALF_W:0] up_low_q;
+  reg [HALF_W:0] down_low_q;
+  reg [HALF_W-1:0] up_high_q;
+  reg [HALF_W-1:0] down_high_q;
+  reg [HALF_W-1:0] freq_high_q;
+  reg [NOTCH_FREQ_W-1:0] freq_up_q;
+  reg [NOTCH_FREQ_W-1:0] freq_down_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_low_q    <= {(HALF_W + 1) {1'b0}};
+      down_low_q  <= {(HALF_W + 1) {1'b0}};
+      up_high_q   <= {HALF_W{1'b0}};
+      down_high_q <= {HALF_W{1'b0}};
+      freq_high_q <= {HALF_W{1'b0}};
+      freq_up_q   <= {NOTCH_FREQ_W{1'b0}};
+      freq_down_q <= {NOTCH_FREQ_W{1'b0}};
+    end else begin
+      up_low_q <= {1'b0, freq_q[HALF_W-1:0]} + {1'b0, step_up[HALF_W-1:0]};
+      down_low_q <= {1'b0, freq_q[HALF_W-1:0]} + {1'b0, step_down[HALF_W-1:0]};
+      up_high_q <= step_up[NOTCH_FREQ_W-1:HALF_W];
+      down_high_q <= step_down[NOTCH_FREQ_W-1:HALF_W];
+      freq_high_q <= freq_q[NOTCH_FREQ_W-1:HALF_W];
+      freq_up_q <= {
+        freq_high_q + up_high_q + {{(HALF_W - 1) {1'b0}}, up_low_q[HALF_W]}, up_low_q[HALF_W-1:0]
+      };
+      freq_down_q <= {
+        freq_high_q + down_high_q + {{(HALF_W - 1) {1'b0}}, down_low_q[HALF_W]},
+        down_low_q[HALF_W-1:0]
+      };
+    end
+  end
+
   // A load also drops the two steps still on their way, whose gradients
   // were taken against the old frequency. The drop and the sign are folded
-  // into the increment one phase ahead, so the update itself is one add.
+  // into the move one phase ahead.
   assign step_drop = (notch_step[PH_LOAD] && sec_freq_load) || drop_q != 2'd0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -152,9 +191,13 @@ module jnd_notch_section (
     end else if (notch_step[PH_LOAD] && sec_freq_load) begin
       freq_q <= sec_freq_value;
       drop_q <= 2'd2;
-    end else begin
-      freq_q <= freq_q + increment_q;
-      if (notch_step[PH_STEP] && drop_q != 2'd0) begin
+    end else if (notch_step[PH_STEP]) begin
+      if (move_q[1]) begin
+        freq_q <= freq_up_q;
+      end else if (move_q[0]) begin
+        freq_q <= freq_down_q;
+      end
+      if (drop_q != 2'd0) begin
         drop_q <= drop_q - 2'd1;
       end
     end
@@ -394,7 +437,7 @@ module jnd_notch_section (
       grad_b_low_q  <= {GRAD_LOW_W{1'b0}};
       grad_a_q      <= {GRAD_W{1'b0}};
       grad_b_q      <= {GRAD_W{1'b0}};
-      increment_q   <= {NOTCH_FREQ_W{1'b0}};
+      move_q        <= 2'd0;
       out_i_q       <= {CS_W{1'b0}};
       out_q_q       <= {CS_W{1'b0}};
       out_flag_q    <= 1'b1;
@@ -484,14 +527,12 @@ module jnd_notch_section (
             {{(GRAD_W - GRAD_LOW_W) {grad_b_low_q[GRAD_LOW_W-1]}}, grad_b_low_q}
         );
       end
-      // The increment is zero outside phase 0, so the frequency adds it on
-      // every cycle without an enable.
-      increment_q <= {NOTCH_FREQ_W{1'b0}};
+      // Move up, down or not at all, taken by the frequency in phase 0
       if (notch_step[PH_SIGN]) begin
         if (!sec_enable || input_flag_q || grad_a_q == grad_b_q || step_drop) begin
-          increment_q <= {NOTCH_FREQ_W{1'b0}};
+          move_q <= 2'd0;
         end else begin
-          increment_q <= (grad_a_q < grad_b_q) ? step_up : step_down;
+          move_q <= (grad_a_q < grad_b_q) ? 2'b10 : 2'b01;
         end
         if (!sec_enable) begin
           out_i_q    <= input_i_q;
