@@ -222,6 +222,16 @@ value at the end of a period, after that period's update, is what makes the
 update of period ``m + 2`` apply to the written value. This relies on the
 host raising ``bvalid`` exactly one cycle after the unit's answer.
 
+A training start is sent down that path for a ``BLANK_CTRL`` write with
+``TRAIN`` set and also for one that sets ``EN`` while the readable ``EN`` is
+clear. We compare with ``ctrl_q`` in the request cycle, where it still holds
+the previous write, and carry the result with the answer and the commit. So
+a write that sets ``EN`` and ``TRAIN`` together loads the count once, and a
+later write with ``EN`` still set loads nothing unless ``TRAIN`` is set. For
+example, ``BLANK_CTRL = 0x0081`` after reset (``EN``, ``k`` = 8) blocks
+crossings for 1,024 periods, and a second ``0x0081`` a little later changes
+nothing.
+
 Adaptive notch
 --------------
 
@@ -250,7 +260,7 @@ keeps the fanout of the state registers off the multipliers.
      - Frequency and coefficients, for the next sample
    * - 0
      - input sample registered
-     - ``F = F + step`` (one 32-bit add)
+     - ``F`` takes ``F + 2^STEP``, ``F - 2^STEP`` or itself
    * - 1
      - 
      - quarter-wave look-up, ``d * 51472``
@@ -268,17 +278,19 @@ keeps the fanout of the state registers off the multipliers.
      - ``c``, ``s``, loaded straight into the filter
    * - 6
      - gradient sums
-     - 
+     - low halves of ``F + 2^STEP`` and ``F - 2^STEP`` settled
    * - 7
-     - sign of the gradient and the signed step word, output register
-     - 
+     - sign of the gradient and the move it picks, output register
+     - both stepped words settled
 
 The frequency register holds ``F`` of the sample after the one being
-filtered. The step of sample ``t`` is prepared at phase 7 as ``+2^STEP`` or
-``-2^STEP`` and added at phase 0 of the next period, which is the
-specification's two-sample delay. The step word is zero in every other phase
-and whenever the step is dropped, so the frequency adds it on every cycle
-without an enable. A ``FREQ`` write is loaded at the end of the
+filtered. The sign of sample ``t`` is turned at phase 7 into a move (up, down
+or none) that ``F`` takes at phase 0 of the next period, which is the
+specification's two-sample delay. Both stepped words are worked out ahead in
+two 16-bit halves that run free on every cycle: the low halves with their
+carries, then the high halves. ``F`` and ``STEP`` hold from the end of phase 0
+to the end of phase 7, so both words have settled by the end of phase 7, and
+the update itself is a select. A ``FREQ`` write is loaded at the end of the
 period in which it is committed, one period ahead of the other settings,
 because the coefficients of a sample are worked out during the period before
 it. The load also drops the two steps still in flight. The quarter-wave table
@@ -360,8 +372,8 @@ record tables.
      - the same run, with every conditioned sample compared with the model's conditioning (``dv/model``)
      - fails on one sample of 3,932. After ``DC_SHIFT`` drops from 6 to 0 the model gives -462, which a 6-bit sample cannot hold, and the design gives the saturated -32. The interface specification must say what happens there.
    * - ``tb_front_unit`` with the blanker (``front_blanker_*``)
-     - DME pulse pairs in noise with 2 % missing samples, training, all eight registers read at random phases, a count written near its limit and the saturation event, writes of every setting while a pulse is blanked (guards from 5/10 to 127/255, thresholds 0x020 to 0x3FF, the enable cleared and set, the floor and count replaced), a reset while a pulse is blanked with an access in the first cycle after it, random settings and writes, a random start of the unit's registers, recovery from a floor estimate of 0 after reset, from a noise step of 12 dB and from a ``FLOOR_SHIFT`` change of 6 without a new floor, and 10 ms of DME pulse pairs at 3 % duty with the largest guards (seeds 1 and 2)
-     - every presented sample, answer and event matches the bench reference (``front_ref.py``) and the project model; the random case also runs in Verilator. In the recovery cases, at most 10 % of the samples are still blanked at the end, and a reference without the rule keeps at least 90 % blanked. In the DME cases the rule never acts (the excess count peaked at 3,209 and 2,590 of 8,192).
+     - DME pulse pairs in noise with 2 % missing samples, training, all eight registers read at random phases, a count written near its limit and the saturation event, writes of every setting while a pulse is blanked (guards from 5/10 to 127/255, thresholds 0x020 to 0x3FF, the enable cleared and set, the floor and count replaced), a reset while a pulse is blanked with an access in the first cycle after it, random settings and writes, a random start of the unit's registers, an enable after reset without ``TRAIN`` on pulses in noise with a pair inside the training period, a control write with ``EN`` already set, the enable cleared and set again, recovery from a floor estimate of 0 after a training on a silent input, from a noise step of 12 dB and from a ``FLOOR_SHIFT`` change of 6 without a new floor, and 10 ms of DME pulse pairs at 3 % duty with the largest guards (seeds 1 and 2)
+     - every presented sample, answer and event matches the bench reference (``front_ref.py``) and the project model; the random case also runs in Verilator. In the recovery cases, at most 10 % of the samples are still blanked at the end, and a reference without the rule keeps at least 90 % blanked. In the DME cases the rule never acts (the excess count peaked at 3,209 and 2,590 of 8,192). In ``front_blanker_enable_trains`` nothing is blanked before a training period ends (except samples that the pre-guard of a later crossing reaches), every blanked sample after it lies in the guards of an input sample above 6 times the noise power, every pulse centre after training is blanked, and at most ``2 * (PRE + POST + 1) * exp(-T)`` of the samples away from the pulses are blanked (2.3 % was seen against a limit of 4.1 %).
    * - ``tb_front_unit`` with the notch (``front_notch_*``)
      - two tones with blanked stretches and frequency reads, random control and frequency writes with probes of unmapped offsets and of the other windows, a reset in mid-run with an access in the first cycle after it, a full-scale input at ``R`` = 8, a random start
      - every presented sample and answer matches the bench reference and the project model; the two-tone case also runs in Verilator
@@ -389,7 +401,9 @@ simulate. The project's mutant table was not drawn for these units yet.
 
 Synthesis of each unit alone at 450 MHz, slow corner, gives the figures
 below. The blanker and notch rows are from ``make synth TOP=jnd_blanker`` and
-``make synth TOP=jnd_notch``.
+``make synth TOP=jnd_notch``, and the last row from ``make synth
+TOP=jnd_front``, which holds the four inputs' conditioning, blankers and
+notches.
 
 .. list-table::
    :header-rows: 1
@@ -412,13 +426,17 @@ below. The blanker and notch rows are from ``make synth TOP=jnd_blanker`` and
      - 388
      - 112 ps
    * - ``jnd_blanker``
-     - 10,376
-     - 2,668
-     - 196 ps
+     - 10,389
+     - 2,670
+     - 203 ps
    * - ``jnd_notch`` (two sections)
-     - 17,706
-     - 3,004
-     - 155 ps
+     - 18,226
+     - 3,231
+     - 192 ps
+   * - ``jnd_front``
+     - 149,328
+     - 32,719
+     - 30 ps
 
 The notch first missed the clock by 78 ps. Its late paths were the 16 x 9
 rotation and coefficient products and the gradient products, each alone in its
@@ -428,8 +446,19 @@ phase 4 to phase 3, which gives the rotation five stages and the gradient two,
 split the products to 16 x 5, registered the input sample and a copy of the
 state, and folded the step's enable into the step word. The samples, flags
 and frequency reads are unchanged, and the notch benches pass bit for bit
-against the same reference. Synthesis trades spare time for area, so the
-worst paths are now the 16 x 5 rotation products, at 155 ps.
+against the same reference.
+
+Synthesis of the whole front end then showed the frequency update, a 32-bit
+add alone in phase 0, missing the clock by 10 ps (synthesis built it as a
+ripple adder of 2.1 ns). Both stepped words are now worked out ahead in two
+16-bit stages and phase 0 only selects one, as described above. In the same
+run the notch's worst path went from -10 ps to 113 ps (the 16 x 5 rotation
+products behind the fanout of the state copy) and the blanker's is at 149 ps
+(the floor decay). The worst path of ``jnd_front`` is now in the
+conditioning, the AGC sum behind the fanout of its restart register, at 30
+ps. That path is not in the blanker or the notch and was left as it is. Its
+slack was 48, 30 and 172 ps in three runs that changed only the notch. We tried a second copy of the state for the
+sine products, to halve the fanout, but synthesis merges the two copies.
 
 The blanker's products and its floor update met the clock once their
 registers ran free of enables.
