@@ -98,9 +98,11 @@ class Blanker:
     def _write(self, write, period):
         value = write.value & 0xFFFFFFFF
         if write.offset == regs.BLANK_CTRL:
+            # setting EN from clear trains as TRAIN does, and both together train once
+            rising = value >> regs.BLANK_EN & 1 and not self.ctrl >> regs.BLANK_EN & 1
             self.ctrl = value & regs.BLANK_CTRL_MASK
             shift = (value >> regs.BLANK_SHIFT_LSB) & ((1 << defs.BLANK_SHIFT_W) - 1)
-            if value >> regs.BLANK_TRAIN & 1:
+            if value >> regs.BLANK_TRAIN & 1 or rising:
                 self.train_left = (1 << defs.BLANK_TRAIN_SHIFT) << shift
             self.window_start = period
             self.window_length = duty_window_length((value >> regs.BLANK_WINDOW_LSB) & 0x1F)

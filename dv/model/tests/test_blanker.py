@@ -235,14 +235,31 @@ def test_pooled_snr_of_equal_channels():
 
 
 def test_marks_stop_at_the_first_period_after_reset():
-    count, shift = 400, 4
+    # k = 0 keeps the training of the enable to periods 0 to 3, so the spike of period 4 crosses
+    count, shift = 400, 0
     x_i, x_q, flag = constant(count)
     flag[:2] = True
     x_i[:2] = x_q[:2] = 0
-    x_i[3] = x_q[3] = 20
+    x_i[4] = x_q[4] = 20
     _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, setup(0, shift, 10, 0, 2 << shift))
     # the upstream-blanked samples of periods 0 and 1 lie in the window, so they count
-    assert list(np.nonzero(y_flag[DELAY:])[0]) == [0, 1, 2, 3] and trace.count[-1] == 4
+    assert list(np.nonzero(y_flag[DELAY:])[0]) == [0, 1, 2, 3, 4] and trace.count[-1] == 5
+    assert list(np.nonzero(trace.training)[0]) == [0, 1, 2]
+
+
+def test_enable_trains_once_and_only_when_it_sets_en():
+    count, shift = 3000, 6
+    length = 4 << shift
+    x_i, x_q, flag = constant(count, 2)
+    writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, THRESHOLD_8),
+              BlankerWrite(100, regs.BLANK_CTRL, ctrl(1, shift, train=1)),
+              BlankerWrite(1000, regs.BLANK_CTRL, ctrl(1, shift, window=9)),
+              BlankerWrite(1500, regs.BLANK_CTRL, ctrl(0, shift)),
+              BlankerWrite(2000, regs.BLANK_CTRL, ctrl(1, shift))]
+    _, _, _, trace = Blanker().run(x_i, x_q, flag, count, writes)
+    # N counts down in the period that loads it, so the flag reads clear in the last one
+    expected = list(range(100, 100 + length - 1)) + list(range(2000, 2000 + length - 1))
+    assert list(np.nonzero(trace.training)[0]) == expected
 
 
 def test_disabled_blanker_keeps_written_state_and_counts_empty_windows():
@@ -275,19 +292,22 @@ def first_quiet_period(start, floor, power, shift, threshold, skipped=()):
     return t, floor
 
 
-def test_recovery_after_reset_blanks_a_full_excess_count_then_learns():
+def test_recovery_after_silent_training_blanks_a_full_excess_count_then_learns():
+    # the input is silent through the training of the enable, so the estimate stays 0
     count, shift, power = 2 * RUN_MAX + 1000, 4, 8
+    quiet = 4 << shift
     x_i, x_q, flag = constant(count, 2)
+    x_i[:quiet] = x_q[:quiet] = 0
     writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, THRESHOLD_8), BlankerWrite(0, regs.BLANK_CTRL, ctrl(1, shift))]
     _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
     # sample n is presented in period n + 128 and finds the excess count at n, so the
-    # estimate first learns from sample RUN_MAX in period RUN_MAX + 128
-    learn = RUN_MAX + DELAY
+    # estimate first learns from sample quiet + RUN_MAX in period quiet + RUN_MAX + 128
+    learn = quiet + RUN_MAX + DELAY
     stop, _ = first_quiet_period(learn, 0, power, shift, THRESHOLD_8)
     assert (trace.floor[:learn] == 0).all() and trace.floor[learn] == power
-    assert list(np.nonzero(y_flag[DELAY:])[0]) == list(range(stop))
-    assert trace.count[-1] == stop
-    assert list(trace.excess[DELAY:learn]) == list(range(1, RUN_MAX + 1))
+    assert list(np.nonzero(y_flag[DELAY:])[0]) == list(range(quiet, stop))
+    assert trace.count[-1] == stop - quiet
+    assert list(trace.excess[quiet + DELAY:learn]) == list(range(1, RUN_MAX + 1))
     # the first clear sample, presented in period stop + 128, takes the count below the limit
     assert (trace.excess[learn:stop + DELAY] == RUN_MAX).all() and trace.excess[stop + DELAY] == RUN_MAX - 1
     assert trace.excess[stop + DELAY + RUN_MAX - 1] == 0 and (trace.excess[stop + DELAY + RUN_MAX - 1:] == 0).all()
@@ -314,43 +334,48 @@ def test_recovery_after_a_floor_shift_change_without_a_floor_write():
 
 
 def test_missing_strobes_hold_the_excess_count_and_never_feed_the_estimate():
-    count, shift, power = RUN_MAX + 3000, 8, 8
+    count, shift, power = RUN_MAX + 4000, 8, 8
+    quiet = 4 << shift
     x_i, x_q, flag = constant(count, 2)
+    x_i[:quiet] = x_q[:quiet] = 0
     # unmarked (no guards) missing samples before and after the count fills
-    missing = list(range(100, 110)) + list(range(RUN_MAX + 22, RUN_MAX + 27))
+    missing = [quiet + n for n in list(range(100, 110)) + list(range(RUN_MAX + 22, RUN_MAX + 27))]
     for n in missing:
         x_i[n] = x_q[n] = 0
         flag[n] = True
     writes = [BlankerWrite(0, regs.BLANK_THRESHOLD, THRESHOLD_8), BlankerWrite(0, regs.BLANK_CTRL, ctrl(1, shift))]
     _, _, y_flag, trace = Blanker().run(x_i, x_q, flag, count, writes)
-    learn = RUN_MAX + 10 + DELAY
+    learn = quiet + RUN_MAX + 10 + DELAY
     skipped = {n + DELAY for n in missing}
     stop, _ = first_quiet_period(learn, 0, power, shift, THRESHOLD_8, skipped)
     assert trace.floor[learn - 1] == 0 and trace.floor[learn] == power
-    assert (trace.excess[100 + DELAY:110 + DELAY] == 100).all()
+    assert (trace.excess[quiet + 100 + DELAY:quiet + 110 + DELAY] == 100).all()
     flagged = np.nonzero(y_flag[DELAY:])[0]
-    assert list(flagged) == list(range(stop))
-    assert trace.count[-1] == stop - len(missing)
+    assert list(flagged) == list(range(quiet, stop))
+    assert trace.count[-1] == stop - quiet - len(missing)
     for period in skipped:
         assert trace.floor[period] == trace.floor[period - 1]
 
 
 def test_missing_strobes_inside_a_guard_window_raise_the_excess_count():
-    count, shift = 3000, 8
+    count, shift = 4000, 8
+    quiet = 4 << shift
     x_i, x_q, flag = constant(count, 2)
-    flag[100:110] = True
-    x_i[100:110] = x_q[100:110] = 0
-    # the post-guard of sample 99 marks the missing samples
+    x_i[:quiet] = x_q[:quiet] = 0
+    flag[quiet + 100:quiet + 110] = True
+    x_i[quiet + 100:quiet + 110] = x_q[quiet + 100:quiet + 110] = 0
+    # the post-guard of sample quiet + 99 marks the missing samples
     writes = setup(0, shift, 0, 20, 0)
     _, _, _, trace = Blanker().run(x_i, x_q, flag, count, writes)
-    assert list(trace.excess[DELAY:DELAY + 200]) == list(range(1, 201))
+    assert list(trace.excess[quiet + DELAY:quiet + DELAY + 200]) == list(range(1, 201))
 
 
 def test_one_pulse_pair_never_fills_the_excess_count():
     # one X-mode pair 20 dB over a steady floor of 32, both guards at their largest
-    count, shift = 6000, 10
+    # the pair comes after the training of the enable, which leaves the written floor as it is
+    count, shift = 10000, 10
     sigma = blanker.DME_PULSE_WIDTH / (2 * math.sqrt(2 * math.log(2)))
-    t = (np.arange(count) - 1000) / siggen.SAMPLE_RATE
+    t = (np.arange(count) - 1000 - (4 << shift)) / siggen.SAMPLE_RATE
     envelope = np.exp(-0.5 * (t / sigma) ** 2) + np.exp(-0.5 * ((t - blanker.DME_PAIR_SPACING) / sigma) ** 2)
     pair = 4 + math.sqrt(100 * 32) * envelope
     x_i = np.clip(np.round(pair), -32, 31).astype(np.int64)
@@ -409,8 +434,9 @@ def scalar_blanker(x_i, x_q, flag, count, writes):
             if write.period != t:
                 continue
             if write.offset == regs.BLANK_CTRL:
+                rising = write.value & 1 and not state["ctrl"] & 1
                 state["ctrl"] = write.value
-                if write.value >> regs.BLANK_TRAIN & 1:
+                if write.value >> regs.BLANK_TRAIN & 1 or rising:
                     state["train"] = 4 << ((write.value >> regs.BLANK_SHIFT_LSB) & 15)
             elif write.offset == regs.BLANK_THRESHOLD:
                 state["threshold"] = write.value & 0x3FF
