@@ -60,6 +60,7 @@ module tb_axi_mem (
   int                 outstanding;
   longint             beat_count;
   longint             error_beats     [$];
+  longint             decerr_addresses[$];
   int                 latency;
   int                 aw_stall;
   int                 w_stall;
@@ -104,6 +105,7 @@ module tb_axi_mem (
     w_stall  = int'(param_int("axi_w_stall", 0));
     b_stall  = int'(param_int("axi_b_stall", 0));
     param_list("axi_error_at", error_beats);
+    param_list("axi_decerr_addr", decerr_addresses);
     random_state = seed_state(param_int("seed", 1), 3);
     writes_file  = $fopen(case_path("axi_writes.txt"), "w");
     times_file   = $fopen(case_path("axi_times.txt"), "w");
@@ -112,6 +114,17 @@ module tb_axi_mem (
   function automatic bit error_beat(longint index);
     foreach (error_beats[k]) begin
       if (error_beats[k] == index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The first burst to cover each listed byte address is answered DECERR, so the rewrite passes
+  function automatic bit decerr_burst(longint addr, int len);
+    foreach (decerr_addresses[k]) begin
+      if (decerr_addresses[k] >= addr && decerr_addresses[k] < addr + 8 * (len + 1)) begin
+        decerr_addresses.delete(k);
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -141,6 +154,7 @@ module tb_axi_mem (
         burst.data.push_back(next.data);
         burst.last_cycle = next.beat_cycle;
       end
+      if (decerr_burst(burst.addr, burst.len)) burst.resp = 2'b11;
       if (burst.aw_cycle > burst.last_cycle) burst.last_cycle = burst.aw_cycle;
       burst.ready_cycle = burst.last_cycle + latency;
       responses.push_back(burst);

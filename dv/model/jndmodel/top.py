@@ -12,7 +12,7 @@ import os
 
 import numpy as np
 
-from . import acqrun, defs, regs
+from . import acqrun, defs, queues, regs
 from .codeless import Monitor, check_reads, monitor_writes
 from .codes import CodeCache, CodeMemory, TimedMemory
 from .blanker import BlankerWrite
@@ -473,6 +473,11 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
                                        f"while the model has a commit or restart pending at sample {access.sample}")
 
     _check_symbol_fifo(segment, host.queues[defs.Q_SYM], result)
+    if seg_bursts:
+        problems, notes = queues.check_reads(segment.accesses, host.queues, seg_bursts,
+                                             queues.record_sizes(monitor_entries=bool(writes)))
+        result.problems += problems
+        result.notes += notes
     _check_shadow_reads(shadow_reads, acquisition, sims, result)
     if acquisition is not None:
         acquisition.finish()
