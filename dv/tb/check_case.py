@@ -124,6 +124,10 @@ def check_host_log(directory, check):
             expected += 1
         elif tokens and tokens[0] == "WR":
             expected += 2
+        elif tokens and tokens[0] == "STREAM":
+            expected += int(tokens[1])
+        elif tokens and tokens[0] == "RL":
+            expected += 1
     log = [e for e in host_log(directory) if e["command"] in ACCESS_COMMANDS]
     lost = [e for e in log if e["resp"] == "LOST"]
     if len(log) != expected:

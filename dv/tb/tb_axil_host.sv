@@ -32,16 +32,24 @@ module tb_axil_host (
   import tb_pkg::*;
 
   localparam int RESPONSE_BOUND = 300;
+  // Any access under traffic in the other direction, from the specification
+  localparam int TRAFFIC_BOUND = 520;
   localparam int ACCESS_LIMIT = 4000;
   localparam int POWER_UP_CYCLES = 16;
 
   int          log_file;
+  int          latency_file;
   int unsigned random_state;
   bit          skew_enable;
   bit          first_after_reset;
   longint      accesses;
   longint      resets;
   longint      releases;
+  int          response_bound;
+  bit          streaming;
+  longint      request_cycle;
+  longint      excluded_cycles;
+  longint      worst_read_latency;
 
   function automatic void fail(string message);
     errors++;
@@ -154,7 +162,7 @@ module tb_axil_host (
           resp_cycle = cycle;
           if (aw_cycle < 0 || w_cycle < 0 || cycle <= aw_cycle || cycle <= w_cycle) begin
             fail($sformatf("bvalid for %h before its address and data were accepted", addr));
-          end else if (cycle - (aw_cycle > w_cycle ? aw_cycle : w_cycle) > RESPONSE_BOUND) begin
+          end else if (cycle - (aw_cycle > w_cycle ? aw_cycle : w_cycle) > response_bound) begin
             fail($sformatf(
                  "write response to %h after %0d cycles",
                  addr,
@@ -209,6 +217,7 @@ module tb_axil_host (
       end
       arvalid = ar_cycle < 0 && step >= ar_delay;
       rready  = r_delay == 0 || (r_seen >= 0 && r_seen >= r_delay);
+      if (arvalid && step == ar_delay) request_cycle = cycle;
       #(SETTLE);
       if (first && step == 0 && arready !== 1'b1) begin
         fail($sformatf(
@@ -220,7 +229,7 @@ module tb_axil_host (
           resp_cycle = cycle;
           if (ar_cycle < 0 || cycle <= ar_cycle) begin
             fail($sformatf("rvalid for %h before its address was accepted", addr));
-          end else if (cycle - ar_cycle > RESPONSE_BOUND) begin
+          end else if (cycle - ar_cycle > response_bound) begin
             fail($sformatf("read response from %h after %0d cycles", addr, cycle - ar_cycle));
           end
         end
@@ -243,6 +252,24 @@ module tb_axil_host (
     idle_read();
   endtask
 
+  // Back-to-back writes cycling through (address, data) pairs, the data counting up per round
+  task automatic write_stream(longint count, longint pairs[$]);
+    string  resp;
+    longint resp_cycle;
+    for (longint index = 0; index < count && rst_n; index++) begin
+      int pair = int'(index % (pairs.size() / 2));
+      logic [15:0] addr = pairs[2*pair][15:0];
+      logic [31:0] data = pairs[2*pair+1][31:0] + 32'(index / (pairs.size() / 2));
+      do_write(addr, data, 4'hF, resp, resp_cycle);
+      accesses++;
+      log_access("W", addr, data, resp, resp_cycle, 4'hF);
+      if (resp != "OKAY" && resp != "LOST") begin
+        fail($sformatf("stream write %h <- %h answered %s", addr, data, resp));
+      end
+    end
+    streaming = 1'b0;
+  endtask
+
   task automatic run_line(string line, int line_number);
     string         tokens     [$];
     string         command;
@@ -257,7 +284,61 @@ module tb_axil_host (
     if (tokens.size() == 0 || tokens[0][0] == "#") return;
     command = tokens[0];
     wait_release();
+    if (streaming && command != "RL" && command != "STREAMEND" && command != "WAIT") begin
+      $fatal(1, "host.txt line %0d: %s while a write stream runs", line_number, command);
+    end
     case (command)
+      "STREAM": begin
+        // STREAM COUNT ADDR DATA [ADDR DATA ...] runs in the background until STREAMEND
+        longint count;
+        longint pairs[$];
+        if (tokens.size() < 4 || tokens.size() % 2 != 0 || $sscanf(tokens[1], "%d", count) != 1) begin
+          $fatal(1, "host.txt line %0d: %s", line_number, line);
+        end
+        for (int index = 2; index < tokens.size(); index++) pairs.push_back(parse_hex(tokens[index]));
+        streaming = 1'b1;
+        response_bound = TRAFFIC_BOUND;
+        skew_enable = 1'b0;
+        fork
+          write_stream(count, pairs);
+        join_none
+      end
+      "STREAMEND": begin
+        wait (!streaming);
+        response_bound = RESPONSE_BOUND;
+        skew_enable = param_int("host_skew", 1) != 0;
+      end
+      "RL": begin
+        // A read whose latency is measured from its request, less the cycles the specification
+        // leaves out of the bound (a write half accepted, a response waiting for its ready)
+        longint excluded_before;
+        longint latency;
+        longint bound;
+        if (tokens.size() < 5 || $sscanf(tokens[4], "%d", bound) != 1) begin
+          $fatal(1, "host.txt line %0d: %s", line_number, line);
+        end
+        addr = parse_hex(tokens[1]);
+        expected = parse_hex(tokens[2]);
+        mask = parse_hex(tokens[3]);
+        excluded_before = excluded_cycles;
+        do_read(addr, resp, data, resp_cycle);
+        accesses++;
+        log_access("R", addr, data, resp, resp_cycle, 4'hF);
+        if (resp != "LOST") begin
+          latency = resp_cycle - request_cycle - (excluded_cycles - excluded_before);
+          if (latency > worst_read_latency) worst_read_latency = latency;
+          $fwrite(latency_file, "%04h %0d %0d %0d\n", addr, latency, request_cycle, resp_cycle);
+          $fflush(latency_file);
+          if (latency > bound) begin
+            fail($sformatf("host.txt line %0d: read of %h answered %0d cycles after its request, bound %0d",
+                           line_number, addr, latency, bound));
+          end
+          if (resp != "OKAY" || (data & mask) !== (expected & mask)) begin
+            fail($sformatf("host.txt line %0d: read %h gave %h %s, expected %h mask %h", line_number, addr,
+                           data, resp, expected, mask));
+          end
+        end
+      end
       "W", "WE", "WV": begin
         if (tokens.size() < 3) $fatal(1, "host.txt line %0d: %s", line_number, line);
         addr = parse_hex(tokens[1]);
@@ -451,6 +532,11 @@ module tb_axil_host (
     arprot = '0;
     errors = 0;
     done = 1'b0;
+    response_bound = RESPONSE_BOUND;
+    streaming = 1'b0;
+    request_cycle = -1;
+    excluded_cycles = 0;
+    worst_read_latency = -1;
     accesses = 0;
     resets = 0;
     releases = 0;
@@ -463,6 +549,7 @@ module tb_axil_host (
     random_state = seed_state(param_int("seed", 1), 5);
     skew_enable = param_int("host_skew", 1) != 0;
     log_file = $fopen(case_path("host_log.txt"), "w");
+    latency_file = $fopen(case_path("read_latency.txt"), "w");
     host_file = $fopen(case_path("host.txt"), "r");
     if (host_file == 0) $fatal(1, "cannot open host.txt");
 
@@ -487,7 +574,9 @@ module tb_axil_host (
       end
     end
     if (!ended) fail("host.txt has no END");
+    if (streaming) fail("host.txt ends while a write stream runs");
     wait_release();
+    if (worst_read_latency >= 0) $display("FIGURE worst read latency %0d cycles", worst_read_latency);
     $fclose(host_file);
     $fflush(log_file);
     done = 1'b1;
@@ -552,6 +641,10 @@ module tb_axil_host (
       r_held_data = rdata;
 
       // Count what the coming edge completes
+      if ((aw_count > 0) != (w_count > 0) || (bvalid === 1'b1 && !bready)
+          || (rvalid === 1'b1 && !rready)) begin
+        excluded_cycles++;
+      end
       if (awvalid && awready === 1'b1) aw_count++;
       if (wvalid && wready === 1'b1) w_count++;
       while (aw_count > 0 && w_count > 0) begin

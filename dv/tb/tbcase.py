@@ -211,6 +211,17 @@ class Case:
     def wait(self, sample):
         self.host.append(f"WAIT {sample}")
 
+    def stream(self, count, pairs):
+        """Starts `count` back-to-back writes through (addr, data) pairs, data counting up each round."""
+        self.host.append(f"STREAM {count} " + " ".join(f"{addr:04x} {u32(data):08x}" for addr, data in pairs))
+
+    def stream_end(self):
+        self.host.append("STREAMEND")
+
+    def rl(self, addr, expected, mask=0xFFFFFFFF, bound=520):
+        """A read whose latency from its request the testbench holds to `bound` cycles."""
+        self.host.append(f"RL {addr:04x} {u32(expected):08x} {u32(mask):08x} {bound}")
+
     def wait_irq(self, line, limit):
         """Waits for irq[line], and fails the run if it is not asserted by sample `limit`."""
         self.host.append(f"WAITIRQ {line} {int(limit)}")
@@ -365,7 +376,8 @@ class Case:
     def write(self, directory):
         directory = Path(directory)
         directory.mkdir(parents=True, exist_ok=True)
-        for stale in ("host_log.txt", "axi_writes.txt", "axi_times.txt", "irq_log.txt", "pps_log.txt", "run_end.txt"):
+        for stale in ("host_log.txt", "axi_writes.txt", "axi_times.txt", "irq_log.txt", "pps_log.txt", "run_end.txt",
+                      "read_latency.txt"):
             (directory / stale).unlink(missing_ok=True)
         if self.fe is None:
             self.noise(self.params["samples"] + 64)

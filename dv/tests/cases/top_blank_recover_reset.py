@@ -9,17 +9,18 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import Satellite, plain_secondary  # noqa: E402
 
 # Inputs 0 to 2 enable their blankers in the first writes after reset, without TRAIN and without
-# a BLANK_FLOOR write, so the estimate starts at 0 and every sample crosses. Input 1 has strobes
-# missing while it is blanked (some inside its post-guard, some not) and input 2 a large threshold.
-# Input 3 is trained from reset as software is meant to do, and must never fill its excess count.
-SAMPLES = 11500
+# a BLANK_FLOOR write. Input 1 has strobes missing while it is blanked (some inside its post-guard,
+# some not) and input 2 a large threshold. Input 3 is trained with TRAIN as well, and must never
+# fill its excess count.
+SAMPLES = 13500
 CODE_LEN = 255
 # threshold, pre, post, floor shift per input
 SETTINGS = ((8.0, 20, 20, 8), (8.0, 0, 3, 9), (20.0, 127, 255, 6), (8.0, 20, 20, 8))
-MISSING = list(range(600, 2400, 97)) + list(range(1500, 1512))
-# The inputs are silent until the blankers are enabled. Zeros never cross and leave the estimate
-# at 0, while noise let through before the enable would teach it the floor without the recovery.
-QUIET = 300
+# Inputs 0 to 2 stay silent through the training that their enable starts (4 * 2^k periods) and a
+# little more. Zeros never cross and leave the estimate at 0, so once the training ends every sample
+# crosses and only the recovery stops the blanking. Input 3 is silent for a short while only.
+QUIET = [(4 << shift) + 100 for _, _, _, shift in SETTINGS[:3]] + [300]
+MISSING = [QUIET[1] + n for n in list(range(300, 2100, 97)) + list(range(1200, 1212))]
 READ_AT = (1200, 4000, 8000, 9000, 10000)
 
 
@@ -42,9 +43,9 @@ def build(case):
         sat.render(case)
     for period in MISSING:
         case.missing(1, period)
-    for entry in case.fe:
-        entry["i"][:QUIET] = 0
-        entry["q"][:QUIET] = 0
+    for entry, quiet in zip(case.fe, QUIET):
+        entry["i"][:quiet] = 0
+        entry["q"][:quiet] = 0
 
     for fe_input, (threshold, pre, post, shift) in enumerate(SETTINGS):
         case.blanker(fe_input, threshold, pre, post, shift, window=10, train=fe_input == 3)
@@ -88,7 +89,7 @@ def check_recovery(directory, check, checks):
                 raise checks.Failure("input 3 is trained and still fills its excess count")
             notes.append(f"input 3 excess count at most {trace.excess.max()}")
             continue
-        first = int(np.argmax(~flags[QUIET + defs.FE_DELAY:]))
+        first = int(np.argmax(~flags[QUIET[fe_input] + defs.FE_DELAY:]))
         if trace.excess.max() != run_max or first < run_max:
             raise checks.Failure(f"input {fe_input}: the model's excess count peaks at {trace.excess.max()} and "
                                  f"blanking ends after {first} samples, so the recovery is not exercised")
