@@ -8,12 +8,12 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import Satellite, plain_secondary  # noqa: E402
 
-# Every blanker starts from a written floor that matches the quiet noise. The noise on inputs 0,
-# 1 and 3 steps up by 12 dB at STEP, input 1 with both guards at their largest. The host clears
-# the enable of input 3 in the middle of its recovery and sets it again, and input 2 keeps its
-# noise but gets a FLOOR_SHIFT of 11 instead of 4 with no new BLANK_FLOOR. The pause of input 3
-# is short and its k large because the loud samples let through while EN is clear reach the
-# estimate once EN is set again, and a longer pause would teach it the new floor by itself.
+# Every blanker starts from a written floor that matches the quiet noise, and the first
+# enable's training (4 * 2^k periods of quiet noise) keeps it there. The noise on inputs 0, 1
+# and 3 steps up by 12 dB at STEP, input 1 with both guards at their largest. The host clears the
+# enable of input 3 early in its recovery and sets it again, which starts a new training on the
+# loud noise, so input 3 learns the new floor that way and never fills its excess count. Input 2
+# keeps its noise but gets a FLOOR_SHIFT of 11 instead of 4 with no new BLANK_FLOOR.
 SAMPLES = 15500
 CODE_LEN = 255
 STEP = 1500
@@ -93,8 +93,8 @@ def build(case):
 
 
 def check_recovery(directory, check, checks):
-    """In the model every input fills its excess count after the change, and inputs 0, 2 and 3 are
-    clear again by the end with an estimate near the new floor."""
+    """In the model inputs 0 to 2 fill their excess count after the change, input 3 trains again
+    instead, and inputs 0, 2 and 3 are clear again by the end with an estimate near the new floor."""
     import check_dumps
     from jndmodel import defs
 
@@ -109,9 +109,14 @@ def check_recovery(directory, check, checks):
         before = float(flags[delay + 500:delay + STEP - 300].mean())
         after = trace.excess[STEP - 300:]
         # the largest guards blank a good part of the quiet noise as well
-        if before > (0.5 if fe_input == 1 else 0.05) or after.max() != run_max:
+        if before > (0.5 if fe_input == 1 else 0.05) or (after.max() != run_max) != (fe_input == 3):
             raise checks.Failure(f"input {fe_input}: the model blanks {100 * before:.1f}% before the change and its "
-                                 f"excess count peaks at {after.max()} after it, so the recovery is not exercised")
+                                 f"excess count peaks at {after.max()} after it")
+        if fe_input == 3:
+            # the enable of PAUSE[1] takes effect two samples later and trains for 4 * 2^k periods
+            training = np.flatnonzero(trace.training[PAUSE[1]:PAUSE[1] + 100 + (4 << shift)])
+            if len(training) < (4 << shift) - 1:
+                raise checks.Failure(f"input 3: {len(training)} training periods after the second enable")
         if fe_input == 1:
             notes.append(f"input 1 at the largest guards blanks {100 * flags[-3000:].mean():.0f}% at the end")
             continue

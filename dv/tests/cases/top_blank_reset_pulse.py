@@ -44,8 +44,12 @@ def program(case, sec, earliest, offset, trained):
         if trained:
             case.blanker(fe_input, 8.0, 30, 30, FLOOR_SHIFT)
         else:
+            # The enable trains for 4 * 2^k periods, so it is made with k = 0 and the real shift and
+            # the floor follow, to blank the burst that is still running a few samples later
+            case.blanker(fe_input, 8.0, 30, 30, 0, train=False)
+            control = (1 << reg.BLANK_EN) | (FLOOR_SHIFT << reg.BLANK_SHIFT_LSB)
+            case.w(case.blanker_reg(fe_input, reg.BLANK_CTRL), control)
             case.w(case.blanker_reg(fe_input, reg.BLANK_FLOOR), NOISE_POWER << FLOOR_SHIFT)
-            case.blanker(fe_input, 8.0, 30, 30, FLOOR_SHIFT, train=False)
     case.profile(0, [0] * 16)
     for number, sat in enumerate(satellites()):
         start, frac, phase = sat.aligned_start(earliest, offset)
