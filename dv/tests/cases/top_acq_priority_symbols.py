@@ -77,7 +77,8 @@ def build(case):
 def check_order(directory, check, lib):
     """No acquisition burst starts until the last burst of the entries that waited in the symbol FIFO."""
     log = lib.host_log(Path(directory))
-    enable = [e for e in log if e["command"] == "W" and e["addr"] == regs.queue(defs.Q_SYM, regs.Q_CTRL) and e["data"] == 1][-1]
+    control = regs.queue(defs.Q_SYM, regs.Q_CTRL)
+    enable = [e for e in log if e["command"] == "W" and e["addr"] == control and e["data"] == 1][-1]
     bursts = [b for b in lib.bursts(Path(directory)) if b["segment"] == 0]
     symbol = [b for b in bursts if SYMBOL_BASE <= b["addr"] < SYMBOL_BASE + SYMBOL_SIZE]
     acq = [b for b in bursts if acqcase.ACQ_RING_BASE <= b["addr"] < acqcase.ACQ_RING_BASE + acqcase.ACQ_RING_SIZE]

@@ -1,4 +1,4 @@
-"""DECERR on one burst of each queue: each halts alone, keeps DECERR in Q_STATUS, and rewrites its record after the clear."""
+"""DECERR on one burst of each queue: each halts alone, keeps DECERR and rewrites its record after the clear."""
 
 import sys
 from pathlib import Path
@@ -107,7 +107,7 @@ def build(case):
 
 
 def check_errors(directory, check, lib):
-    """Exactly one DECERR per queue, on the listed address, and the failed record is the first written after the clear."""
+    """One DECERR per queue, on the listed address, and the failed record written first after the clear."""
     from jndmodel import meas, queues, regs, top
 
     bursts = meas.read_bursts(str(Path(directory) / "axi_writes.txt"), str(Path(directory) / "axi_times.txt"))
@@ -120,7 +120,8 @@ def check_errors(directory, check, lib):
         ring = [b for b in bursts if base <= b.addr < base + size]
         failed = [b for b in ring if b.resp != 0]
         if len(failed) != 1 or failed[0].resp != DECERR:
-            raise lib.Failure(f"queue {queue}: responses {[b.resp for b in failed]} other than OKAY, expected one DECERR")
+            raise lib.Failure(f"queue {queue}: responses {[b.resp for b in failed]} other than OKAY, "
+                              "expected one DECERR")
         target = DECERR_ADDRESSES[queue]
         if not failed[0].addr <= target < failed[0].addr + 8 * len(failed[0].data):
             raise lib.Failure(f"queue {queue}: DECERR on the burst at {failed[0].addr:#x}, not on {target:#x}")

@@ -1,4 +1,4 @@
-"""Reads issued into a continuous write stream to slow and fast targets, each answered within the specification's bound."""
+"""Reads issued into a continuous write stream, each answered within the specification's bound."""
 
 import sys
 from pathlib import Path
