@@ -85,7 +85,11 @@ These are the bench's own and do not rely on the design's bound checkers.
   ``wvalid`` of the master are low.
 * An access started in cycle 0 after any reset has its address (and data) accepted in cycle 0.
 * A write response comes at least one cycle after both address and data were
-  accepted, and a read response after the address. Each comes within 300 cycles.
+  accepted, and a read response after the address. Each comes within 300 cycles,
+  or within the specification's 520 cycles while a ``STREAM`` runs. An ``RL``
+  read is timed from the cycle in which ``arvalid`` rises to the one in which
+  ``rvalid`` rises, less the cycles in which only one half of a write is
+  accepted or a response waits for its ready, as the specification counts them.
   ``bvalid`` and ``rvalid`` hold, with their data, until taken, and never come unasked.
 * The master's ``awid``, ``awsize``, ``awburst``, ``awcache``, ``awprot`` and
   ``wstrb`` are the fixed values of the specification, bursts have at most 16
@@ -107,11 +111,11 @@ The model uses the same files. All are plain text with one item a line.
    * - ``fe0.txt`` .. ``fe3.txt``
      - ``N i q``, ``M 0 0`` or ``D i q i2 q2`` per front-end period, from period 0
    * - ``params.txt``
-     - ``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges, in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program), and for the model ``codeless`` (0 for a build without the monitor) and ``num_engines``
+     - ``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run, answered SLVERR), ``axi_decerr_addr`` (byte addresses, the first burst to cover each is answered DECERR), ``seed``, and optionally ``time_mark`` (rising edges, in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program), and for the model ``codeless`` (0 for a build without the monitor), ``num_engines`` and ``memory_drops`` (symbols and monitor records may be dropped behind memory stalls, see "Top-level coverage")
    * - ``sim.json``
      - ``build`` (the file list ``rtl/jnd_<build>.f``, default ``default``), ``engines`` (a smaller ``NUM_ENGINES`` for a long run), ``two_state`` (random initial state) and ``seed``
    * - ``host.txt``
-     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``POLL addr expected mask sample`` (read until the value under the mask is the one given, failing at the sample given), ``END``, all numbers but samples and cycles in hex
+     - ``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``POLL addr expected mask sample`` (read until the value under the mask is the one given, failing at the sample given), ``STREAM count addr data [addr data ...]`` (that many back-to-back writes through the pairs in the background, the data one higher each round, until ``STREAMEND``, with only reads and waits allowed meanwhile), ``RL addr expected mask bound`` (a read whose latency must not exceed the bound), ``END``, all numbers but samples and cycles in hex
    * - ``host_log.txt``
      - ``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, a ``WR`` as a ``W`` line and an ``R`` line, and every read of a ``POLL`` as an ``RP`` line, which the model does not judge. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0
    * - ``axi_writes.txt``
@@ -122,6 +126,8 @@ The model uses the same files. All are plain text with one item a line.
      - ``cycle value`` in cycle 0 after each reset and at every change
    * - ``run_end.txt``
      - the front-end cycle at which the run ended, which the model takes as the end of the stimulus
+   * - ``read_latency.txt``
+     - ``addr latency request_cycle response_cycle`` per ``RL`` read
 
 ``RESET cycles at_cycle`` lowers ``rst_n`` during cycle ``at_cycle`` while the
 host program goes on, so a reset can hit an access in flight. ``WAIT s``
@@ -432,15 +438,15 @@ took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
      - blanking on every input
      - 97 s
    * - ``top_blank_recover_reset``
-     - Blankers enabled from reset with no floor written: blanking stops by itself through the excess count
+     - Blankers enabled from reset with no floor written on inputs that stay silent through the training of the enable, so the estimate stays 0: blanking stops by itself through the excess count
      - recovery from an estimate of 0
      - 59 s
    * - ``top_blank_recover_step``
-     - A 12 dB noise step and a ``FLOOR_SHIFT`` change without a floor write: the blankers recover by themselves
+     - A 12 dB noise step and a ``FLOOR_SHIFT`` change without a floor write: the blankers recover by themselves, except input 3, whose enable is cleared and set again early in the recovery and so trains on the loud noise
      - recovery after a step
      - 74 s
    * - ``top_blank_reset_pulse``
-     - Reset inside a blanked burst, the blanker registers read as reset in the first cycle after it, and the rest of the burst blanked in the new period
+     - Reset inside a blanked burst, the blanker registers read as reset in the first cycle after it, and the rest of the burst blanked in the new period, where the enable trains with ``k`` of 0 for 4 periods before the real shift and the floor are written
      - first access to the blanker window after reset
      - 55 s
    * - ``top_blank_write_pulse``
@@ -567,6 +573,22 @@ took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
      - Two E5b-like satellites from the model's signal generator at 62 and 58 dB-Hz, whose Doppler ramps at +600 and -600 kHz/s over 2.5 ms, tracked from a programmed start by a 2 kHz third-order PLL. After 20 updates every record must show phase lock with the PLL lock indicator set, and no loss of lock is counted. Each carrier rate is judged against the ramp less the lag that a floating-point copy of the specification's carrier filter gives, then the rates' slope and the carrier phase against the signal, every bound five standard deviations of that filter's noise response. Records against the model
      - Doppler rate, signal level as a C/N0
      - 35 s
+   * - ``top_decerr_queues``
+     - One burst of each queue answered DECERR, on the first measurement set, the third symbol record and the third acquisition record, with all three queues busy: each queue halts alone with DECERR in ``Q_STATUS`` and ``WRITE_IDX`` on the failed record, ``AXI_ERROR`` and ``irq[3]``, each clear resumes its own queue only with the failed record written first, the kept ``bresp`` stays after the clear, and a second clear changes nothing. Every ``Q_STATUS`` and ``WRITE_IDX`` read and every record against the model
+     - DECERR on queues 0, 1 and 2, three halts at once
+     - 54 s
+   * - ``top_read_under_writes``
+     - 66 reads of ``ID``, a blanker register, a loop profile and a channel window while 1,500 back-to-back writes go to another channel window, the code RAM, a blanker, a profile and ``SCRATCH``, with three channels tracking and both record queues on: every read correct and answered within 520 cycles of its request, then 11 reads into the idle slave within 260. The worst latency is printed as a figure (11 cycles under the stream, 6 from idle, in the run timed here)
+     - read against a continuous write stream
+     - 49 s
+   * - ``top_acq_priority_symbols``
+     - Three locked channels and the codeless monitor fill the stopped symbol queue with 34 entries (one whole monitor record among them) while eight acquisition records wait in the stopped queue 2, then both queues are enabled, queue 1 first: no acquisition burst may start before the burst that writes the last waiting entry. Records against the model. Fails, see "Known issues"
+     - acquisition bursts behind symbol and monitor entries
+     - 61 s
+   * - ``top_blanker_enable_untrained``
+     - All four blankers enabled in the first writes after reset with no ``TRAIN`` and no floor write, with DME pulse pairs 20 dB over the noise on inputs 0 and 1 and a channel tracked on each: the pair inside input 0's training period is let through, later pulses are blanked, no sample outside a pulse's guard window is blanked in the model, and no dump of the design carries more blanked samples than its integration has inside the windows. Dumps and the record set against the model
+     - enable without a training step, pulse inside the training period
+     - 66 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -911,8 +933,8 @@ the table cover the same point below the top level.
      - ``top_strobe_errors``, ``top_strobe_faults_track``, ``top_strobe_phase_reset``, ``top_blank_invariant``, distinct phases in every case
      - 
    * - Memory model with 200-cycle latency, random AW, W and B stalls and error responses
-     - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, error responses on each queue in ``top_axi_error``, ``top_dma_error_symbols`` and ``top_dma_error_acq``
-     - The memory model answers SLVERR only, so DECERR is not tested.
+     - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, error responses on each queue in ``top_axi_error``, ``top_dma_error_symbols`` and ``top_dma_error_acq``, DECERR on all three in ``top_decerr_queues``
+     - The model follows each queue's halts, ``Q_STATUS`` and ``WRITE_IDX`` from the bursts in memory and the host's queue writes, and leaves alone a read within 16 cycles of a response, a clear or an enable.
    * - Every record in memory compared with the model
      - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records. The model drops the symbols that the FIFO cannot hold while the symbol queue is stopped or waits for ring space, and judges that queue's ``DROP_COUNT`` and the ``QUEUE_FULL`` event (``top_sym_fifo_full``, ``top_sym_ring_full``).
      - A record due within the last 9,000 cycles of a run may be missing without failing. The model follows symbol drops only while the symbol queue is stopped or waits for ring space, not a FIFO that fills behind memory stalls alone, and it counts no monitor entries in that FIFO or ring.
