@@ -14,7 +14,7 @@ import sys
 from . import defs, regs
 from .acqrun import RECORD_BYTES
 from .codeless import entry_diffs
-from .meas import SET_BYTES, SYMBOL_BYTES, RingStream, read_bursts
+from .meas import RECORD_PUSH_SAMPLES, SET_BYTES, SYMBOL_BYTES, SYMBOL_PUSH_SAMPLES, RingStream, read_bursts
 from .top import replay
 
 # An epoch must be in memory within 9,000 cycles, so epochs this far before the end must be there.
@@ -85,8 +85,13 @@ def monitor_records(entries, report, prefix):
     return records, current
 
 
-def compare_monitor(number, segment, entries, margin, report):
-    """Monitor records in the symbol ring against the model, record by record; returns how many matched."""
+def compare_monitor(number, segment, entries, margin, report, missing=None):
+    """Monitor records in the symbol ring against the model, record by record; returns how many matched.
+
+    Records that the model's symbol FIFO drops or still holds at the end may be absent. With a
+    `missing` list the other records absent from memory are collected there, for the drop counts
+    to account for, instead of being reported.
+    """
     prefix = f"segment {number}"
     monitor = segment.monitor
     if monitor is None:
@@ -95,6 +100,9 @@ def compare_monitor(number, segment, entries, margin, report):
         return 0
     records, partial = monitor_records(entries, report, prefix)
     expected = {r.n_end: r for r in monitor.records}
+    fifo = segment.symbol_fifo
+    dropped = set(fifo.dropped_records) if fifo is not None else set()
+    held = set(fifo.records_waiting) if fifo is not None else set()
     found = set()
     compared = 0
     for offset, words in records:
@@ -106,6 +114,8 @@ def compare_monitor(number, segment, entries, margin, report):
             continue
         if n_end in found:
             report(f"{prefix}: monitor record ending on {n_end} written twice")
+        if n_end in dropped:
+            report(f"{prefix}: monitor record ending on {n_end} is in memory, but the model drops it at a full FIFO")
         found.add(n_end)
         compared += 1
         diffs = entry_diffs(record.words(), words)
@@ -118,9 +128,55 @@ def compare_monitor(number, segment, entries, margin, report):
         if n_end <= limit:
             report(f"{prefix}: monitor record ending on {n_end} stops after {len(partial)} entries")
     for record in monitor.records:
-        if record.n_end not in found and record.n_end <= limit:
+        if record.n_end in found | dropped | held:
+            continue
+        if missing is not None:
+            missing.append(record.n_end)
+        elif record.n_end <= limit:
             report(f"{prefix}: monitor record {record.seq} ending on {record.n_end} not in memory")
     return compared
+
+
+def account_drops(number, accesses, missing_symbols, missing_records, report):
+    """The last DROP_COUNT and MON_DROP_COUNT reads against the symbols and monitor records that are
+    not in memory. A symbol or record close enough to the reads to be counted or not is allowed
+    either way. Returns a note."""
+    prefix = f"segment {number}"
+
+    def last_read(addr, name):
+        reads = [a for a in accesses if a.cmd in ("R", "RV") and a.resp == "OKAY" and a.addr == addr]
+        if not reads:
+            report(f"{prefix}: no {name} read, so the drops cannot be accounted for")
+            return None
+        return reads[-1]
+
+    queue_read = last_read(regs.queue(defs.Q_SYM, regs.Q_DROP_COUNT), "symbol queue DROP_COUNT")
+    monitor_read = last_read(regs.CODELESS_WINDOW + regs.MON_DROP_COUNT, "MON_DROP_COUNT")
+    if queue_read is None or monitor_read is None:
+        return ""
+    at = min(queue_read.sample, monitor_read.sample)
+
+    def split(stamps, push):
+        sure = sum(1 for s in stamps if s + push < at)
+        open_ = sum(1 for s in stamps if at - push <= s <= at + 1)
+        return sure, open_
+
+    records_sure, records_open = split(missing_records, RECORD_PUSH_SAMPLES)
+    symbols_sure, symbols_open = split([key[0] for key in missing_symbols], SYMBOL_PUSH_SAMPLES + 1)
+    later = sum(1 for s in missing_records if s > at + 1) + sum(1 for key in missing_symbols if key[0] > at + 1)
+    if later:
+        report(f"{prefix}: {later} symbols or monitor records missing from memory after the last drop count reads")
+    records = monitor_read.data
+    if not records_sure <= records <= records_sure + records_open:
+        report(f"{prefix}: MON_DROP_COUNT {records} at sample {monitor_read.sample}, but {records_sure} monitor "
+               f"records are missing from memory" + (f" and {records_open} may be" if records_open else ""))
+    symbols = queue_read.data - records
+    if not symbols_sure <= symbols <= symbols_sure + symbols_open:
+        report(f"{prefix}: DROP_COUNT {queue_read.data} at sample {queue_read.sample} leaves {symbols} symbol drops "
+               f"after {records} monitor records, but {symbols_sure} symbols are missing from memory"
+               + (f" and {symbols_open} may be" if symbols_open else ""))
+    return (f"{len(missing_symbols)} symbols and {len(missing_records)} monitor records missing from memory, "
+            f"DROP_COUNT {queue_read.data}, MON_DROP_COUNT {records}")
 
 
 def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
@@ -228,13 +284,27 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
             for key in sorted(seen_symbols & dropped):
                 report(f"segment {number}: symbol of channel {key[1]} at sample {key[0]} is in memory, but the "
                        "model drops it at a full FIFO")
+            # With a slow memory the model cannot tell which symbols find the FIFO full, so the
+            # drop counts must account for the symbols and records missing from memory instead
+            memory_drops = int(expected.params.get("memory_drops", ["0"])[0])
+            missing_symbols = []
+            # (the case must then leave the FIFO time to drain before the end, so no margin applies)
             for key in expected_symbols:
-                if key not in seen_symbols and key not in dropped | waiting and key[0] <= segment.end_sample - margin:
+                if key in seen_symbols or key in dropped | waiting:
+                    continue
+                if memory_drops:
+                    missing_symbols.append(key)
+                elif key[0] <= segment.end_sample - margin:
                     report(f"segment {number}: symbol of channel {key[1]} at sample {key[0]} not in memory")
             if dropped or waiting:
                 out(f"note: segment {number}: {len(dropped)} symbols dropped at a full FIFO and {len(waiting)} "
                     "still waiting in it at the end, by the model")
-            compared += compare_monitor(number, segment, entries, margin, report)
+            missing_records = [] if memory_drops else None
+            compared += compare_monitor(number, segment, entries, margin, report, missing_records)
+            if memory_drops:
+                accesses = expected.host_segments[number].accesses
+                out(f"note: segment {number}: "
+                    + account_drops(number, accesses, missing_symbols, missing_records, report))
 
         compared += segment.acq_compared
         for seq, values in segment.acq_figures:

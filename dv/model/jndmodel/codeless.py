@@ -38,7 +38,7 @@ RUN_OFFSETS = (regs.MON_CTRL, regs.MON_AID, regs.MON_CHIP_RATIO, regs.MON_CARR_R
                regs.MON_CARR_OFFSET, regs.MON_SPACING, regs.MON_SUBCARRIER)
 LOOP_OFFSETS = (regs.MON_PLL_K1, regs.MON_PLL_K2, regs.MON_SLL_K1, regs.MON_SLL_TAP, regs.MON_PRES_THR,
                 regs.MON_ASYM_THR, regs.MON_POWER_MIN, regs.MON_ALARM_MASK)
-READ_ONLY = (regs.MON_STATUS, regs.MON_RECORD_COUNT, regs.MON_BREAK_COUNT)
+READ_ONLY = (regs.MON_STATUS, regs.MON_RECORD_COUNT, regs.MON_BREAK_COUNT, regs.MON_DROP_COUNT)
 MASKS = {
     regs.MON_CTRL: regs.MON_CTRL_MASK, regs.MON_AID: regs.MON_AID_MASK, regs.MON_CHIP_RATIO: 0xFFFF,
     regs.MON_CARR_RATIO: 0xFFFF, regs.MON_CODE_OFFSET: MASK32, regs.MON_CARR_OFFSET: MASK32,
@@ -710,7 +710,8 @@ def check_reads(accesses, result):
         if access.cmd not in ("R", "RV") or access.resp != "OKAY":
             continue
         offset = access.addr - regs.CODELESS_WINDOW
-        if offset not in READ_ONLY:
+        # MON_DROP_COUNT belongs to the symbol FIFO, which judges it
+        if offset not in READ_ONLY or offset == regs.MON_DROP_COUNT:
             continue
         high = access.sample
         low = (access.cycle - defs.CLK_PER_SAMPLE * READ_LAG) // defs.CLK_PER_SAMPLE

@@ -164,35 +164,46 @@ SYMBOL_FIFO_RECORDS = 64
 SYMBOL_PUSH_SAMPLES = 88
 # A symbol pushed this close before a queue stop may still wait in the FIFO when the stop lands
 SYMBOL_DRAIN_SAMPLES = 200
+# Entry 0 of a monitor record is offered within the record bound of its end, and 25 entries follow
+MONITOR_ENTRIES = defs.MON_ENTRIES
+RECORD_PUSH_SAMPLES = (defs.MON_RECORD_BOUND + 8 * defs.MON_ENTRIES) // defs.CLK_PER_SAMPLE + 2
 
 
 @dataclass
 class SymbolFifo:
-    """Symbols that the symbol FIFO drops while its queue is stopped or waits for ring space.
+    """Symbols and monitor records that the symbol FIFO drops while its queue is stopped or waits for ring space.
 
     An enabled queue writes a symbol at once when it fits the ring (the space from READ_IDX to the end
     of the last record started, plus the record, is less than RING_SIZE). Otherwise, or while the queue
-    is stopped, symbols collect in the FIFO until it holds SYMBOL_FIFO_RECORDS, and every later one is
-    dropped. Waiting symbols go out as soon as the queue is enabled or READ_IDX frees space. A symbol
-    whose place depends on timing the model does not follow is listed in `ambiguous`, and the case
-    must keep such symbols apart. `waiting` holds the symbols still in the FIFO at the end. Monitor entries share the FIFO and the ring but are not followed
-    here, so a case that fills the FIFO keeps the monitor off.
+    is stopped, entries collect in the FIFO until its SYMBOL_FIFO_RECORDS places are taken, and every
+    later symbol is dropped. A monitor record is admitted whole when at least MONITOR_ENTRIES places
+    are free at its entry 0, and is dropped whole otherwise. Waiting entries go out as soon as the
+    queue is enabled or READ_IDX frees space. A symbol or record whose fate depends on timing the
+    model does not follow is listed in `ambiguous`, and the case must keep such pushes apart.
+    `waiting` holds the symbols still in the FIFO at the end and `records_waiting` the monitor
+    records. A memory too slow to free places is not followed here.
     """
 
     dropped: list = field(default_factory=list)
+    dropped_records: list = field(default_factory=list)
     ambiguous: list = field(default_factory=list)
     waiting: list = field(default_factory=list)
+    records_waiting: list = field(default_factory=list)
 
     @classmethod
-    def replay(cls, symbols, switches, size=0, read_writes=()):
+    def replay(cls, symbols, switches, size=0, read_writes=(), records=()):
+        """symbols: dicts with sample and channel; records: the n_end of every monitor record."""
         fifo = cls()
         host = sorted([(sample, 0, "enable", value) for sample, value in switches]
                       + [(sample, 0, "read", value) for sample, value in read_writes])
         stops = [sample for sample, enable in switches if not enable]
-        events = sorted(host + [(s["sample"], 1, "symbol", s) for s in symbols],
+        events = sorted(host + [(s["sample"], 1, "symbol", s) for s in symbols]
+                        + [(n_end, 2, "record", n_end) for n_end in records],
                         key=lambda e: (e[0], e[1], e[3]["channel"] if e[2] == "symbol" else 0))
+        symbol_windows = [(s["sample"], s["sample"] + SYMBOL_PUSH_SAMPLES) for s in symbols]
+        record_windows = [(n_end, n_end + RECORD_PUSH_SAMPLES) for n_end in records]
         enabled = False
-        held = fifo.waiting
+        held = []
         write_end = 0
         read_idx = 0
         previous = None
@@ -207,6 +218,9 @@ class SymbolFifo:
                 held.pop(0)
                 previous = None
 
+        def overlaps(lo, hi, windows):
+            return sum(1 for a, b in windows if a <= hi and lo <= b)
+
         for sample, _, kind, value in events:
             if kind == "enable":
                 if value and not enabled:
@@ -218,12 +232,36 @@ class SymbolFifo:
                 read_idx = value
                 drain()
                 continue
+            if kind == "record":
+                lo, hi = sample, sample + RECORD_PUSH_SAMPLES
+                near_host = any(lo - 1 <= when <= hi + 1 for when, _, _, _ in host)
+                near_stop = any(stop - SYMBOL_DRAIN_SAMPLES <= sample <= stop for stop in stops)
+                # written at once only if the queue takes every entry as it comes
+                straight = enabled and not held and (not size or (write_end - read_idx) % size
+                                                     + MONITOR_ENTRIES * SYMBOL_BYTES < size)
+                free = SYMBOL_FIFO_RECORDS - len(held)
+                close = overlaps(lo - SYMBOL_PUSH_SAMPLES, hi, symbol_windows)
+                if (near_host and not straight) or near_stop or \
+                        (not straight and abs(free - MONITOR_ENTRIES) <= close):
+                    fifo.ambiguous.append(({"sample": sample, "channel": None}, "monitor record admitted or "
+                                           "dropped by timing the model does not follow"))
+                if straight:
+                    write_end = (write_end + MONITOR_ENTRIES * SYMBOL_BYTES) % size if size else write_end
+                elif free >= MONITOR_ENTRIES:
+                    held.extend({"record": sample, "index": k} for k in range(MONITOR_ENTRIES))
+                    drain()
+                else:
+                    fifo.dropped_records.append(sample)
+                continue
             symbol = value
             near_host = any(when - 1 <= sample <= when + SYMBOL_PUSH_SAMPLES + 1 for when, _, _, _ in host)
             near_stop = any(stop - SYMBOL_DRAIN_SAMPLES <= sample <= stop for stop in stops)
             straight = enabled and not held and fits()
             if (near_host and not straight) or near_stop:
                 fifo.ambiguous.append((symbol, "pushed close to a queue setting"))
+            elif not straight and SYMBOL_FIFO_RECORDS - len(held) <= MONITOR_ENTRIES \
+                    and overlaps(sample, sample + SYMBOL_PUSH_SAMPLES, record_windows):
+                fifo.ambiguous.append((symbol, "pushed close to a monitor record with the FIFO nearly full"))
             if straight:
                 write_end = (write_end + SYMBOL_BYTES) % size if size else write_end
                 continue
@@ -238,14 +276,25 @@ class SymbolFifo:
                                                "that fills the FIFO"))
             previous = None
             fifo.dropped.append(symbol)
+        fifo.waiting = [entry for entry in held if "channel" in entry]
+        fifo.records_waiting = sorted({entry["record"] for entry in held if "record" in entry})
         return fifo
 
     def keys(self):
         return {(s["sample"], s["channel"]) for s in self.dropped}
 
     def count_at(self, sample):
-        """Drops known by `sample`, or None where a drop may or may not have been counted yet."""
+        """Drops known by `sample` (symbols and whole monitor records), or None where one may or may
+        not have been counted yet."""
         if any(s["sample"] <= sample <= s["sample"] + SYMBOL_PUSH_SAMPLES + 1 for s in self.dropped):
             return None
-        return sum(1 for s in self.dropped if s["sample"] < sample)
+        if any(n_end <= sample <= n_end + RECORD_PUSH_SAMPLES + 1 for n_end in self.dropped_records):
+            return None
+        return (sum(1 for s in self.dropped if s["sample"] < sample)
+                + sum(1 for n_end in self.dropped_records if n_end < sample))
 
+    def records_count_at(self, sample):
+        """Monitor records dropped by `sample`, or None where one may or may not have been counted yet."""
+        if any(n_end <= sample <= n_end + RECORD_PUSH_SAMPLES + 1 for n_end in self.dropped_records):
+            return None
+        return sum(1 for n_end in self.dropped_records if n_end < sample)

@@ -19,7 +19,7 @@ from .blanker import BlankerWrite
 from .cond import CondSamples, CondSetting, FeInput, condition, front_chain, read_fe
 from .engine import ChannelSim, Command, TapRecord
 from .hostreads import ReadModel
-from .meas import SYMBOL_PUSH_SAMPLES, RecordSet, RingStream, SymbolFifo
+from .meas import RECORD_PUSH_SAMPLES, SYMBOL_PUSH_SAMPLES, RecordSet, RingStream, SymbolFifo
 from .notch import NotchWrite
 
 COND_APPLY_DELAY = 2
@@ -324,6 +324,7 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
     phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
     engines = num_engines or param_int(params, "num_engines", defs.MAX_ENGINES)
     codeless = bool(param_int(params, "codeless", 1))
+    memory_drops = bool(param_int(params, "memory_drops", 0))
     fes = [read_fe(os.path.join(case_dir, f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
     marks = [float(v) for v in params.get("time_mark", [])]
     segments = read_host_log(host_log or os.path.join(case_dir, "host_log.txt"))
@@ -339,7 +340,7 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
         seg_bursts = [b for b in (bursts or []) if b.segment == number]
         stamps = (acq_stamps or {}).get(number)
         results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker,
-                                       codeless, seg_bursts, stamps))
+                                       codeless, seg_bursts, stamps, memory_drops))
     return Expected(results, params, segments)
 
 
@@ -395,7 +396,7 @@ def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample
 
 
 def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker=True, codeless=True,
-                    seg_bursts=(), stamps=None):
+                    seg_bursts=(), stamps=None, memory_drops=False):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
@@ -472,7 +473,6 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
                 result.problems.append(f"host_log line {access.line}: shadow write to ch {ch} answered OKAY "
                                        f"while the model has a commit or restart pending at sample {access.sample}")
 
-    _check_symbol_fifo(segment, host.queues[defs.Q_SYM], result)
     if seg_bursts:
         problems, notes = queues.check_reads(segment.accesses, host.queues, seg_bursts,
                                              queues.record_sizes(monitor_entries=bool(writes)))
@@ -496,6 +496,8 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
         for text in result.monitor.ambiguous:
             result.problems.append(f"monitor: {text}; the case must keep such writes apart")
         result.problems.extend(check_reads(segment.accesses, result.monitor))
+    ends = [r.n_end for r in result.monitor.records] if result.monitor is not None else []
+    _check_symbol_fifo(segment, host.queues[defs.Q_SYM], result, ends, judge_reads=not memory_drops)
 
     # time marks of this segment, in segment cycles
     seg_marks = []
@@ -509,7 +511,7 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
             windows.setdefault(attempt.channel, []).append((attempt.lo, attempt.latest))
     _check_channel_reads(segment, sims, result, windows)
     _check_counter_reads(segment, sims, loops, result)
-    _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result)
+    _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result, memory_drops)
     _check_input_reads(segment, seg_fes, seg_phases, marks, result)
     _check_front_reads(segment, traces, result)
     for seq, epoch in enumerate(epochs):
@@ -526,23 +528,29 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     return result
 
 
-def _check_symbol_fifo(segment, queue, result):
-    """Symbols dropped by a stopped or waiting symbol queue, and the queue's DROP_COUNT reads."""
-    fifo = SymbolFifo.replay(result.symbols, queue.switches, queue.size, queue.read_writes)
+def _check_symbol_fifo(segment, queue, result, record_ends=(), judge_reads=True):
+    """Symbols and monitor records dropped by a stopped or waiting symbol queue, and the DROP_COUNT
+    and MON_DROP_COUNT reads."""
+    fifo = SymbolFifo.replay(result.symbols, queue.switches, queue.size, queue.read_writes, record_ends)
     result.symbol_fifo = fifo
     if queue.switches:
         first = queue.switches[0][0]
         for symbol, why in fifo.ambiguous:
             if symbol["sample"] >= first:
-                result.problems.append(f"symbol of channel {symbol['channel']} at sample {symbol['sample']} {why}; "
-                                       "the case must keep such symbols apart")
-    address = regs.queue(defs.Q_SYM, regs.Q_DROP_COUNT)
+                what = "monitor record" if symbol["channel"] is None else f"symbol of channel {symbol['channel']}"
+                result.problems.append(f"{what} at sample {symbol['sample']} {why}; "
+                                       "the case must keep such pushes apart")
+    if not judge_reads:
+        return
+    counters = ((regs.queue(defs.Q_SYM, regs.Q_DROP_COUNT), "symbol queue DROP_COUNT", fifo.count_at),
+                (regs.CODELESS_WINDOW + regs.MON_DROP_COUNT, "MON_DROP_COUNT", fifo.records_count_at))
     for access in segment.accesses:
-        if access.cmd in ("R", "RV") and access.resp == "OKAY" and access.addr == address:
-            expected = fifo.count_at(access.sample)
-            if expected is not None and access.data != expected:
-                result.problems.append(f"host_log line {access.line}: symbol queue DROP_COUNT read {access.data} at "
-                                       f"sample {access.sample}, model expects {expected}")
+        for address, name, count_at in counters:
+            if access.cmd in ("R", "RV") and access.resp == "OKAY" and access.addr == address:
+                expected = count_at(access.sample)
+                if expected is not None and access.data != expected:
+                    result.problems.append(f"host_log line {access.line}: {name} read {access.data} at "
+                                           f"sample {access.sample}, model expects {expected}")
 
 
 def _check_shadow_reads(shadow_reads, acquisition, sims, result):
@@ -768,12 +776,14 @@ def _interrupt_events(segment, sims, loops, seg_fes, marks, traces):
     return events
 
 
-def _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result):
+def _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result, memory_drops=False):
     """INT_STATUS bits of events on the sample grid, where no event or clear lies close to the read."""
     events = _interrupt_events(segment, sims, loops, seg_fes, marks, traces)
     # the acquisition queue raises the same event, so it is followed only without acquisition records
-    if result.symbol_fifo is not None and result.acq is None:
-        events[regs.INT_QUEUE_FULL] = ([s["sample"] for s in result.symbol_fifo.dropped], SYMBOL_PUSH_SAMPLES + 1)
+    if result.symbol_fifo is not None and result.acq is None and not memory_drops:
+        drops = [s["sample"] for s in result.symbol_fifo.dropped] + result.symbol_fifo.dropped_records
+        events[regs.INT_QUEUE_FULL] = (drops, RECORD_PUSH_SAMPLES + 1 if result.symbol_fifo.dropped_records
+                                       else SYMBOL_PUSH_SAMPLES + 1)
     cleared = {bit: -10 for bit in events}
     for access in segment.accesses:
         if access.resp != "OKAY" or access.addr != regs.REG_INT_STATUS:

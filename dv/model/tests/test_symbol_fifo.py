@@ -1,4 +1,4 @@
-from jndmodel.meas import SYMBOL_FIFO_RECORDS, SYMBOL_PUSH_SAMPLES, SymbolFifo
+from jndmodel.meas import RECORD_PUSH_SAMPLES, SYMBOL_FIFO_RECORDS, SYMBOL_PUSH_SAMPLES, SymbolFifo
 
 
 def symbols(first, count, spacing, channels=5):
@@ -40,3 +40,32 @@ def test_full_ring_waits_and_the_fifo_fills_behind_it():
     fifo = SymbolFifo.replay(stream, [(100, True)], size=256, read_writes=[(50, 0), (free, 240)])
     assert [s["sample"] for s in fifo.dropped] == [1000 + 140 * k for k in range(15 + SYMBOL_FIFO_RECORDS, 86)]
     assert not fifo.ambiguous
+
+
+def test_monitor_record_needs_room_for_all_its_entries():
+    # After 20 symbols a record finds 44 free places and takes 26 of them, so symbols drop sooner.
+    # After 45 it finds 19, is dropped whole, and the symbols after it still find room.
+    stream = symbols(1000, 50, 140)
+    end = 1000 + 140 * 19 + 60
+    fifo = SymbolFifo.replay(stream, [(100, True), (200, False)], records=[end])
+    assert fifo.dropped_records == [] and fifo.records_waiting == [end]
+    assert [s["sample"] for s in fifo.dropped] == [1000 + 140 * k for k in range(SYMBOL_FIFO_RECORDS - 26, 50)]
+    later = 1000 + 140 * 45 + 60
+    fifo = SymbolFifo.replay(stream, [(100, True), (200, False)], records=[later])
+    assert fifo.dropped_records == [later] and not fifo.records_waiting
+    assert fifo.dropped == []
+    assert fifo.count_at(later + RECORD_PUSH_SAMPLES + 2) == 1
+    assert fifo.records_count_at(later + 10) is None
+
+
+def test_record_at_the_edge_of_room_is_ambiguous():
+    stream = symbols(1000, 50, 140)
+    # 38 symbols held leave exactly 26 places, and the next symbol may come first
+    end = 1000 + 140 * 38 - 20
+    fifo = SymbolFifo.replay(stream, [(100, True), (200, False)], records=[end])
+    assert any(entry["channel"] is None for entry, _ in fifo.ambiguous)
+
+
+def test_enabled_queue_writes_records_at_once():
+    fifo = SymbolFifo.replay(symbols(1000, 100, 50), [(100, True)], records=[1500, 3000, 4500])
+    assert fifo.dropped_records == [] and fifo.dropped == [] and not fifo.ambiguous
