@@ -44,7 +44,9 @@ Modules
    * - ``loop``
      - CORDIC, discriminators, filters, lock detectors, C/N0, sync jobs, ladder, updates and symbols
    * - ``meas``
-     - measurement record sets, symbol records, ring streams
+     - measurement record sets, symbol records, ring streams, and the symbol FIFO of a stopped or waiting queue with the admission of monitor records
+   * - ``queues``
+     - each queue's halts, ``Q_STATUS`` and ``WRITE_IDX``, followed from the bursts in memory and the host's queue writes
    * - ``codeless``
      - the codeless monitor: runs, derived timing, the 21 squaring delays, the loop update, flags, monitor records and the reads of its window
    * - ``top``
@@ -255,11 +257,22 @@ What is not modelled
 
 AGC statistics and the histogram, PPS, the ``irq`` lines, the queue-driven
 interrupt bits (``MONITOR_ALARM`` among them, which the codeless cases check
-themselves), the queue registers written by hardware,
-``LAST_DUMP`` and the loop debug window are not modelled. Records of a queue
-enabled more than once in one reset segment are compared only for the last
-configuration. Monitor entries dropped by a full symbol FIFO are not modelled,
-so a case must keep the FIFO from filling. A loop or alarm setting written
+themselves), ``LAST_DUMP`` and the loop debug window are not modelled. Records
+of a queue enabled more than once in one reset segment are compared only for
+the last configuration.
+
+The symbol FIFO is followed while its queue is stopped or waits for ring
+space. There a symbol takes a free place, and a monitor record is admitted
+whole when at least 26 places are free at its entry 0 and dropped whole
+otherwise, so the model gives ``DROP_COUNT`` and ``MON_DROP_COUNT``. A push
+whose fate depends on timing the model does not follow (close to a queue
+write, or a record meeting symbols with about 26 places free) is reported as a
+problem of the case. Behind memory stalls alone the model cannot tell which
+pushes find the FIFO full, because places are held until the memory answers.
+A case then sets ``memory_drops``, stops its channels and the monitor, and
+reads both counters once the FIFO has drained. Every record in memory must
+still be whole and equal to the model, and the counters must equal the
+symbols and monitor records that are missing from memory. A loop or alarm setting written
 while an update may be computed (order free) is reported as a problem of the
 case. An
 LFSR code is generated chip by chip at about two million chips a second, so a
@@ -287,8 +300,9 @@ signal generator is ``2*C/N0*T``, the blanker blanks from ``PRE`` before to
 ``POST`` after a crossing with windows that merge and survive a guard write,
 compares by multiplication, trains for ``4*2^k`` periods and settles its
 estimate where the fixed-point update says, never tests upstream-blanked
-samples, saturates its count with one event and counts duty per window, recovers
-from a low estimate after reset, after a ``FLOOR_SHIFT`` change and after a
+samples, saturates its count with one event and counts duty per window, trains
+on every write that sets ``EN`` from clear (once when ``TRAIN`` comes with it),
+recovers from a low estimate after a training on a silent input, after a ``FLOOR_SHIFT`` change and after a
 step up in noise exactly when the excess count fills (missing strobes outside a
 window holding it), follows a literal sample-by-sample reading of the steps on
 random input with writes, never fills the excess count with one DME pair or
