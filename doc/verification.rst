@@ -203,7 +203,9 @@ JOBS=2``) under a load of 60 to 85 from other jobs, and
 FILTER='^top_(reg|e5b|sym|dma|ho|stop|lock_loss|acq_queue_full|sec128)'
 JOBS=2`` under a load of 30 to 60 from other jobs. In an earlier run of the
 same list under a lighter load the five cases before ``top_sym_ring_full``
-took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
+took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them. The five rows from
+``top_decerr_queues`` on come from runs of ``make test`` with ``JOBS=2``, one
+or two cases at a time, under a load of 30 to 60 from other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -582,13 +584,17 @@ took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
      - read against a continuous write stream
      - 49 s
    * - ``top_acq_priority_symbols``
-     - Three locked channels and the codeless monitor fill the stopped symbol queue with 34 entries (one whole monitor record among them) while eight acquisition records wait in the stopped queue 2, then both queues are enabled, queue 1 first: no acquisition burst may start before the burst that writes the last waiting entry. Records against the model. Fails, see "Known issues"
+     - Three locked channels and the codeless monitor fill the stopped symbol queue with 34 entries (one whole monitor record among them) while eight acquisition records wait in the stopped queue 2, then both queues are enabled, queue 1 first: no acquisition burst starts before the burst that writes the last waiting entry. Records against the model
      - acquisition bursts behind symbol and monitor entries
-     - 61 s
+     - 59 s
    * - ``top_blanker_enable_untrained``
      - All four blankers enabled in the first writes after reset with no ``TRAIN`` and no floor write, with DME pulse pairs 20 dB over the noise on inputs 0 and 1 and a channel tracked on each: the pair inside input 0's training period is let through, later pulses are blanked, no sample outside a pulse's guard window is blanked in the model, and no dump of the design carries more blanked samples than its integration has inside the windows. Dumps and the record set against the model
      - enable without a training step, pulse inside the training period
      - 66 s
+   * - ``top_symbol_fifo_stalls``
+     - 63 locked channels on seven satellites dump within 30 samples of each other every 698 samples, and the monitor, aided by a 64th channel on a 200-chip code, ends a record every 1,100 samples. The symbol queue stays enabled, and only the memory (600-cycle latency, 50% B stalls, one record per burst) fills the FIFO. Every monitor record in memory is whole and equal to the model, records and symbols are dropped (4 records written and 1 dropped whole, 69 symbols dropped, in the run timed here), and after the channels and the monitor are stopped and the FIFO has drained, ``DROP_COUNT`` and ``MON_DROP_COUNT`` equal what is missing from memory, with ``MON_RECORD_COUNT``, ``QUEUE_FULL`` and no halt
+     - FIFO full behind memory stalls alone, monitor record admitted and dropped whole
+     - 67 s
 
 Targets measured at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -936,8 +942,8 @@ the table cover the same point below the top level.
      - ``top_64ch_epoch``, ``top_64ch_stress`` and ``top_units_reset`` at 200 cycles, stalls in most cases, ``top_queue_backpressure``, error responses on each queue in ``top_axi_error``, ``top_dma_error_symbols`` and ``top_dma_error_acq``, DECERR on all three in ``top_decerr_queues``
      - The model follows each queue's halts, ``Q_STATUS`` and ``WRITE_IDX`` from the bursts in memory and the host's queue writes, and leaves alone a read within 16 cycles of a response, a clear or an enable.
    * - Every record in memory compared with the model
-     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records. The model drops the symbols that the FIFO cannot hold while the symbol queue is stopped or waits for ring space, and judges that queue's ``DROP_COUNT`` and the ``QUEUE_FULL`` event (``top_sym_fifo_full``, ``top_sym_ring_full``).
-     - A record due within the last 9,000 cycles of a run may be missing without failing. The model follows symbol drops only while the symbol queue is stopped or waits for ring space, not a FIFO that fills behind memory stalls alone, and it counts no monitor entries in that FIFO or ring.
+     - ``python3 -m jndmodel.check`` in every ``model`` check: measurement sets, symbols, monitor records and acquisition records. The model drops the symbols and whole monitor records that the FIFO cannot hold while the symbol queue is stopped or waits for ring space, and judges that queue's ``DROP_COUNT``, ``MON_DROP_COUNT`` and the ``QUEUE_FULL`` event (``top_sym_fifo_full``, ``top_sym_ring_full``). Behind memory stalls alone the drop counts must equal what is missing from memory (``top_symbol_fifo_stalls``).
+     - A record due within the last 9,000 cycles of a run may be missing without failing. Behind memory stalls the model checks the drops by their number, not which pushes they hit. No top-level case fills a stopped symbol queue with the monitor on.
    * - Default simulator and Verilator, assertions on, fixed seeds
      - Every case in the default simulator with the bound checkers. ``top_reg_smoke_verilator``, ``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator`` under Verilator.
      - Only three top-level cases run under Verilator in ``make test``. The others run under Verilator in ``make coverage``.
@@ -998,8 +1004,7 @@ tests that it names are listed in ``dv/known_issues.txt``. The longest
 case, ``top_dme_snr``, took 368 s in the full run and reached its 900 s limit
 under a load of about 80, so on a busy machine it can fail by time alone. Not
 covered at the top level are accumulator saturation (covered on the engine
-bench), the loop debug data word, a symbol FIFO filled by memory stalls alone,
-DECERR responses, and epochs closer than 4,096 samples. The open points of the
+bench), the loop debug data word and epochs closer than 4,096 samples. The open points of the
 table above apply as well. Under Verilator with coverage on, ``top_dme_snr``
 ran past its time limit (see Line and branch coverage), so that run adds
 nothing to the coverage figures.
@@ -2080,6 +2085,18 @@ tests chosen passed.
    * - ``top_e5b_doppler_rate``
      - pass
      - 35.3
+   * - ``top_decerr_queues``
+     - pass
+     - 81.9
+   * - ``top_read_under_writes``
+     - pass
+     - 50.0
+   * - ``top_acq_priority_symbols``
+     - pass
+     - 50.6
+   * - ``top_blanker_enable_untrained``
+     - pass
+     - 70.7
 
 The rows of ``top_acq_flush_waiting`` and ``top_acq_flush_twice`` come from a
 later run of ``make test FILTER='^top_acq' JOBS=2`` on a busy machine, in which
@@ -2095,4 +2112,6 @@ FILTER='^top_e5b_doppler_rate$' JOBS=2`` under a load of about 10. An earlier
 run of the case alone under a load of about 50, beside a Verilator build, took
 163 s. Under Verilator, with its build
 already made, the same case passed in 178 s (158 s of processor time) under a
-load of 10 to 30.
+load of 10 to 30. The rows from ``top_decerr_queues`` on come from one run of
+the symbol, monitor, DMA and blanker cases (``make test`` with ``JOBS=2``, 25
+tests, all passed) under a load of about 50 from other jobs.
