@@ -2097,6 +2097,9 @@ tests chosen passed.
    * - ``top_blanker_enable_untrained``
      - pass
      - 70.7
+   * - ``top_symbol_fifo_stalls``
+     - pass
+     - 95.6
 
 The rows of ``top_acq_flush_waiting`` and ``top_acq_flush_twice`` come from a
 later run of ``make test FILTER='^top_acq' JOBS=2`` on a busy machine, in which
@@ -2112,6 +2115,8 @@ FILTER='^top_e5b_doppler_rate$' JOBS=2`` under a load of about 10. An earlier
 run of the case alone under a load of about 50, beside a Verilator build, took
 163 s. Under Verilator, with its build
 already made, the same case passed in 178 s (158 s of processor time) under a
-load of 10 to 30. The rows from ``top_decerr_queues`` on come from one run of
-the symbol, monitor, DMA and blanker cases (``make test`` with ``JOBS=2``, 25
-tests, all passed) under a load of about 50 from other jobs.
+load of 10 to 30. The four rows from ``top_decerr_queues`` on come from one
+run of the symbol, monitor, DMA and blanker cases (``make test`` with
+``JOBS=2``, 25 tests, all passed) under a load of about 50 from other jobs, and
+the row of ``top_symbol_fifo_stalls`` from a run of the 21 cases that read
+queue registers, all passed, under the same load.
