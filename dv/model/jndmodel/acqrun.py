@@ -26,6 +26,10 @@ ACCESS_SLACK = 2
 # The specification gives no time for a flushed request's record, so where memory holds none the
 # model allows the queue's slack after the request in progress
 FLUSHED_RECORD_SAMPLES = RECORD_SLACK_CYCLES // defs.CLK_PER_SAMPLE
+# Cycles either side of a logged write answer within which the engine may see the write
+ABORT_SLACK_CYCLES = 2
+# An abort seen up to this many cycles after the pop gives a record with stamp 0
+POP_TO_START_CYCLES = 6
 
 
 def offset_of(addr):
@@ -40,6 +44,8 @@ class Pushed:
     request: acq.Request
     sample: int
     line: int
+    cycle: int = None
+    templates: list = None
     stamp: int = None
     start: int = None
     end_lo: int = None
@@ -59,6 +65,7 @@ class Pushed:
     points: tuple = None
     result: acq.Search = None
     written: int = None
+    popped_abort: bool = False
 
 
 @dataclass
@@ -132,8 +139,12 @@ class AcqReplay:
     """Requests, refusals, records and handoff attempts of one reset segment."""
 
     def __init__(self, accesses, samples, memory, records, end_sample, log2n_max=LOG2N_MAX, num_engines=8,
-                 record_cycles=None, stamps=None):
+                 record_cycles=None, stamps=None, flat_peaks=()):
         self.stamps = stamps or {}
+        # A code whose chip spans many points has a correlation peak that falls by a fraction of a dB
+        # over tens of lags. For these requests any lag whose model value lies within the tolerance of
+        # the peak is taken, as the FFT's rounding decides among them.
+        self.flat_peaks = set(flat_peaks)
         self.accesses = accesses
         self.samples = samples
         self.memory = memory
@@ -149,6 +160,7 @@ class AcqReplay:
         self.attempts = []
         # A template word reads 0, and a handoff copies 0, until it is written after reset
         self.templates = [0] * (defs.ACQ_TPL_COUNT * defs.ACQ_TPL_WORDS)
+        self.template_writes = []
         self.by_seq = {}
         for offset, words in records:
             fields = acq.unpack_record(words)
@@ -185,11 +197,14 @@ class AcqReplay:
                 if ok:
                     template_addr = access.data & ((1 << defs.ACQ_TPL_ADDR_W) - 1)
             elif write and offset == regs.ACQ_TPL_DATA:
+                if access.resp in ("OKAY", "SLVERR") and access.strb == 0xF:
+                    self.template_writes.append((access, template_addr // defs.ACQ_TPL_WORDS))
+                # a refused write leaves the word and the address alone
                 if ok:
                     self.templates[template_addr] = access.data
                     template_addr = (template_addr + 1) % len(self.templates)
             elif write and offset == regs.ACQ_PUSH:
-                events.append(("push", access.sample, access, acq.Request(dict(staging))))
+                events.append(("push", access.sample, access, acq.Request(dict(staging)), list(self.templates)))
             elif write and offset == regs.ACQ_CTRL:
                 if access.resp != "OKAY":
                     self.problems.append(f"host_log line {access.line}: ACQ_CTRL write answered {access.resp}")
@@ -219,7 +234,7 @@ class AcqReplay:
             kind = event[0]
             if kind != "push":
                 continue
-            _, sample, access, request = event
+            _, sample, access, request, templates = event
             if access.resp not in ("OKAY", "SLVERR"):
                 continue
             reason = request.refusal(0, self.log2n_max)
@@ -232,7 +247,7 @@ class AcqReplay:
                 continue
             if reason is not None:
                 self.problems.append(f"host_log line {access.line}: push accepted, but the model refuses it ({reason})")
-            pushed = Pushed(seq, request, sample, access.line)
+            pushed = Pushed(seq, request, sample, access.line, access.cycle, templates)
             self.pushed.append(pushed)
             seq += 1
         self.events = events
@@ -246,6 +261,8 @@ class AcqReplay:
         mcode = [e[1] for e in self.events if e[0] == "mcode"]
         previous_end = (-10, -10)
         last_started = None
+        # abort writes that have already aborted a request
+        used = set()
         for pushed in self.pushed:
             request = pushed.request
             # an abort of the request before this one shows that request still in progress at that write
@@ -257,10 +274,17 @@ class AcqReplay:
             earliest = max(pushed.sample + 1, previous_end[0])
             latest = max(pushed.sample + 3, previous_end[1] + 3)
             flush = next((a for a in flushes if a.line > pushed.line), None)
-            if self._removed(pushed, flush, earliest, latest, fields, busy_line):
+            popped = None
+            if fields is not None and fields["status"] == defs.ACQ_ABORTED and fields["stamp"] == 0:
+                popped = self._pop_abort(pushed, ctrl, previous_end, used)
+            if self._removed(pushed, flush, earliest, latest, fields, busy_line, popped is not None):
                 previous_end = self._flushed(pushed, flush, earliest, previous_end, entry)
                 continue
             last_started = pushed
+            if popped is not None:
+                used.add(popped.line)
+                previous_end = self._aborted_at_pop(pushed, popped, entry)
+                continue
             if request.invalid:
                 pushed.status = defs.ACQ_INVALID
                 pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_INVALID)
@@ -309,9 +333,14 @@ class AcqReplay:
                     self.problems.append(f"request {pushed.seq}: record written at cycle {written}, before its "
                                          f"snapshot can end (sample {snapshot_end})")
                 pushed.end_hi = min(pushed.end_hi, written // defs.CLK_PER_SAMPLE + 1)
+            first_cycle = defs.CLK_PER_SAMPLE * pushed.start
             abort_writes = [a for s, a in ctrl
-                            if a.data >> regs.ACTRL_ABORT & 1 and pushed.start <= s <= pushed.end_hi]
+                            if a.data >> regs.ACTRL_ABORT & 1 and a.line > pushed.line and a.line not in used
+                            and a.cycle >= first_cycle - ABORT_SLACK_CYCLES and s <= pushed.end_hi]
             aborts = [a.sample for a in abort_writes]
+            # the pop is at most POP_TO_START_CYCLES before the earliest start, so these surely came after it
+            after_pop = [a for a in abort_writes
+                         if a.cycle > first_cycle + defs.CLK_PER_SAMPLE - 1 - POP_TO_START_CYCLES + ABORT_SLACK_CYCLES]
             # cache lookup at the start, insert at the end of the transform
             if cache.known:
                 pushed.cached = cache.lookup(request)
@@ -320,6 +349,8 @@ class AcqReplay:
                     self.problems.append(f"request {pushed.seq}: aborted, but no abort was written while it ran")
                 pushed.aborted_at = aborts[0] if aborts else None
                 pushed.abort_line = abort_writes[0].line if abort_writes else None
+                if abort_writes:
+                    used.add(abort_writes[0].line)
                 pushed.status = defs.ACQ_ABORTED
                 pushed.end_lo = min(pushed.end_lo, aborts[0]) if aborts else pushed.start
                 pushed.end_hi = min(pushed.end_hi, (aborts[0] if aborts else pushed.end_hi)
@@ -338,9 +369,9 @@ class AcqReplay:
                     self._lose_cache(cache, pushed.start)
                 previous_end = (pushed.end_lo, pushed.end_hi)
                 continue
-            if aborts and aborts[0] < snapshot_end:
-                self.problems.append(f"request {pushed.seq}: an abort at sample {aborts[0]} came during its snapshot, "
-                                     f"but its record has status {fields['status']}")
+            if after_pop and after_pop[0].sample < snapshot_end:
+                self.problems.append(f"request {pushed.seq}: an abort at cycle {after_pop[0].cycle} came after its pop "
+                                     f"and before its snapshot ended, but its record has status {fields['status']}")
             if cache.known and not pushed.cached:
                 # A memory-code write after the lookup removes the new entry if it holds a memory code,
                 # whether the transform has finished or not, and that follows from the writes below. One
@@ -360,21 +391,25 @@ class AcqReplay:
             previous_end = (pushed.end_lo, pushed.end_hi)
         self.cache = cache
 
-    def _removed(self, pushed, flush, earliest, latest, fields, busy_line=None):
+    def _removed(self, pushed, flush, earliest, latest, fields, busy_line=None, popped=False):
         """Whether a flush removed the request from the FIFO before it started.
 
         It did when the flush came before the request could start, or no later than an abort of the
         request before it (that request was then still in progress, and a flush written with the abort
         removes the waiting requests). It did not when the request had to start before the flush. In
-        between the specification lets either happen, and the record tells which.
+        between the specification lets either happen, and the record tells which. An aborted record
+        with stamp 0 that no sure flush explains may also come from an abort at the pop (popped).
         """
         seen = fields is not None and fields["status"] == defs.ACQ_ABORTED and fields["stamp"] == 0
         sure = flush is not None and (flush.sample + ACCESS_SLACK < earliest
                                       or (busy_line is not None and flush.line <= busy_line))
         possible = flush is not None and flush.sample <= latest + ACCESS_SLACK
+        if seen and popped and not sure:
+            return False
         if seen and not possible:
             if flush is None:
-                self.problems.append(f"request {pushed.seq}: aborted with stamp 0, but no flush followed its push")
+                self.problems.append(f"request {pushed.seq}: aborted with stamp 0, but neither a flush nor an abort "
+                                     "near its pop followed its push")
             else:
                 self.problems.append(f"request {pushed.seq}: aborted with stamp 0, but it had to start by sample "
                                      f"{latest}, before the flush at sample {flush.sample}")
@@ -409,6 +444,47 @@ class AcqReplay:
             pushed.end_hi = written // defs.CLK_PER_SAMPLE + 1
         else:
             pushed.end_hi = max(removed_at, previous_end[1]) + FLUSHED_RECORD_SAMPLES
+        return (pushed.end_lo, pushed.end_hi)
+
+    def _pop_abort(self, pushed, ctrl, previous_end, used):
+        """The abort write that can have met the pop of this request, or None.
+
+        The pop follows the push and the previous record. An abort seen from the pop to five cycles
+        after it aborts the request before it starts, so its record has stamp 0.
+        """
+        clk = defs.CLK_PER_SAMPLE
+        pop_lo = max(pushed.cycle, clk * previous_end[0]) - ABORT_SLACK_CYCLES
+        pop_hi = clk * max(pushed.sample + ACCESS_SLACK, previous_end[1] + ACCESS_SLACK) + ABORT_SLACK_CYCLES
+        for _, access in ctrl:
+            if not access.data >> regs.ACTRL_ABORT & 1 or access.line < pushed.line or access.line in used:
+                continue
+            if pop_lo <= access.cycle <= pop_hi + POP_TO_START_CYCLES - 1:
+                return access
+        return None
+
+    def _aborted_at_pop(self, pushed, abort, entry):
+        """A request aborted between its pop and its start: no stamp, no search, no cache change."""
+        clk = defs.CLK_PER_SAMPLE
+        request = pushed.request
+        pushed.popped_abort = True
+        pushed.status = defs.ACQ_ABORTED
+        pushed.aborted_at = abort.sample
+        pushed.abort_line = abort.line
+        pushed.leave_lo = max(0, abort.cycle - POP_TO_START_CYCLES - ABORT_SLACK_CYCLES) // clk
+        pushed.leave_hi = abort.sample
+        pushed.end_lo = abort.sample
+        pushed.end_hi = abort.sample + (3 * request.size + 200) // clk + 2
+        pushed.expected = acq.expected_record(request, pushed.seq, defs.ACQ_ABORTED)
+        written = self.record_cycles.get(entry[0]) if entry else None
+        if written is not None:
+            pushed.written = written
+            limit = abort.cycle + 3 * request.size + 200 + RECORD_SLACK_CYCLES
+            if written > limit:
+                self.problems.append(f"request {pushed.seq}: aborted at its pop, but its record was written at "
+                                     f"cycle {written}, more than 3N + 200 cycles (and {RECORD_SLACK_CYCLES} for "
+                                     f"the queue) after the abort at cycle {abort.cycle}")
+            pushed.end_hi = min(pushed.end_hi, written // clk + 1)
+        self.notes.append(f"request {pushed.seq}: aborted before its start by the abort on host_log line {abort.line}")
         return (pushed.end_lo, pushed.end_hi)
 
     def _next_start(self, pushed):
@@ -490,7 +566,8 @@ class AcqReplay:
             if result.found and request.ho_en:
                 ho = acq.handoff(request, pushed.stamp, result.fine, result.shift, result.lag)
                 base = defs.ACQ_TPL_WORDS * request.template
-                template = self.templates[base:base + defs.ACQ_TPL_WORDS]
+                # the guard keeps the template as it stood at the push
+                template = pushed.templates[base:base + defs.ACQ_TPL_WORDS]
                 words = acq.handoff_words(template, ho)
                 pushed.attempt = Attempt(pushed, request.ho_channel, pushed.end_lo, pushed.end_hi, words,
                                          ho.start_sample)
@@ -557,15 +634,20 @@ class AcqReplay:
             if pushed.expected is None:
                 self.problems.append(f"request {pushed.seq}: the model has no expectation for its record")
                 continue
+            result = getattr(pushed, "result", None)
+            flat = pushed.seq in self.flat_peaks and result is not None
+            if flat:
+                pushed.expected.free = tuple(pushed.expected.free) + ("lag",)
             diffs, values = acq.compare_record(pushed.expected, pushed.record)
+            if flat:
+                diffs += self._flat_lag(pushed)
             compared += 1
             if diffs:
                 self.problems.append(f"request {pushed.seq} (pushed on host_log line {pushed.line}): " + "; ".join(diffs))
-            result = getattr(pushed, "result", None)
             if result is not None and pushed.status in (defs.ACQ_FOUND, defs.ACQ_NOT_FOUND, defs.ACQ_TARGET_BUSY,
                                                          defs.ACQ_REFUSED):
                 for name, margin in (("cell", result.cell_margin_db), ("lag", result.lag_margin_db)):
-                    if margin < 0.5:
+                    if margin < 0.5 and not (flat and name == "lag"):
                         self.problems.append(f"request {pushed.seq}: the model's runner-up {name} is within "
                                              f"{margin:.2f} dB of the peak, so the case cannot decide it")
                 if result.threshold_margin_db < 0.5:
@@ -577,6 +659,17 @@ class AcqReplay:
             for pushed in missing[drops_allowed:]:
                 self.problems.append(f"request {pushed.seq} (host_log line {pushed.line}) has no record in memory")
         return compared, figures
+
+    def _flat_lag(self, pushed, tolerance_db=0.5):
+        """The record's lag on a flat peak: its model value within the tolerance of the peak."""
+        lag = acq.unpack_record(pushed.record)["lag"]
+        row = self.surfaces[pushed.seq][pushed.result.cell]
+        if lag >= len(row) or row[lag] <= 0:
+            return [f"lag {lag} lies outside the surface or on a zero"]
+        error = 10 * np.log10(row[lag] / pushed.result.peak)
+        if error < -tolerance_db:
+            return [f"lag {lag} is {error:+.2f} dB from the model's flat peak at lag {pushed.result.lag}"]
+        return []
 
     def _check_order(self, drops_allowed):
         """Records in the ring in sequence order, and with nothing dropped, exactly the first ones pushed.
@@ -736,6 +829,36 @@ class AcqReplay:
             held[0] += sure_held
             held[1] += maybe_held
         return tuple(waiting), tuple(held)
+
+    def check_templates(self):
+        """Every ACQ_TPL_DATA write's answer against the template guards (interface.rst, acquisition window).
+
+        A request with HO_EN set guards its template from its push until its record is pushed, or
+        until a flush removes it. The record's push is known only within the request's end window.
+        """
+        for access, template in self.template_writes:
+            sure = possible = None
+            for pushed in self.pushed:
+                request = pushed.request
+                if not request.ho_en or request.template != template or pushed.line > access.line:
+                    continue
+                if pushed.flush_line is not None:
+                    guarded = access.line < pushed.flush_line
+                    if guarded:
+                        sure = sure or pushed
+                        possible = possible or pushed
+                    continue
+                if pushed.end_lo is None or access.sample < pushed.end_lo - ACCESS_SLACK:
+                    sure = sure or pushed
+                if pushed.end_hi is None or access.sample <= pushed.end_hi + ACCESS_SLACK:
+                    possible = possible or pushed
+            if access.resp == "OKAY" and sure is not None:
+                self.problems.append(f"host_log line {access.line}: write to template {template} answered OKAY, but "
+                                     f"request {sure.seq} (pushed on line {sure.line}) names it with HO_EN set and "
+                                     "has no record yet")
+            elif access.resp == "SLVERR" and possible is None:
+                self.problems.append(f"host_log line {access.line}: write to template {template} answered SLVERR, but "
+                                     "no request that names it with HO_EN set waits or is in progress")
 
     def check_fifo(self):
         """Every push's answer against the requests held when it was written (interface.rst, Requests).

@@ -324,6 +324,8 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
     phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
     engines = num_engines or param_int(params, "num_engines", defs.MAX_ENGINES)
     codeless = bool(param_int(params, "codeless", 1))
+    # acquisition requests whose peak is flat over several lags, by sequence number
+    flat_peaks = {int(value) for value in params.get("acq_flat_peak", [])}
     fes = [read_fe(os.path.join(case_dir, f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
     marks = [float(v) for v in params.get("time_mark", [])]
     segments = read_host_log(host_log or os.path.join(case_dir, "host_log.txt"))
@@ -339,7 +341,7 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
         seg_bursts = [b for b in (bursts or []) if b.segment == number]
         stamps = (acq_stamps or {}).get(number)
         results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker,
-                                       codeless, seg_bursts, stamps))
+                                       codeless, seg_bursts, stamps, flat_peaks))
     return Expected(results, params, segments)
 
 
@@ -358,14 +360,15 @@ def acq_records(queue, seg_bursts):
     return stream.records, cycles
 
 
-def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result, stamps=None):
+def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result, stamps=None,
+                        flat_peaks=()):
     records, completing = acq_records(host.queues[defs.Q_ACQ], seg_bursts)
     pushes = [a for a in segment.accesses if a.addr == regs.ACQ_WINDOW + regs.ACQ_PUSH]
     if not pushes and not records:
         return None
     cycles = {offset: burst.aw_cycle for offset, burst in completing.items() if burst.aw_cycle is not None}
     run = acqrun.AcqReplay(segment.accesses, samples, memory, records, end_sample, num_engines=engines,
-                           stamps=stamps, record_cycles=cycles).run()
+                           stamps=stamps, record_cycles=cycles, flat_peaks=flat_peaks).run()
     run.resolve()
     run.plan_handoffs()
     result.acq = run
@@ -395,7 +398,7 @@ def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample
 
 
 def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker=True, codeless=True,
-                    seg_bursts=(), stamps=None):
+                    seg_bursts=(), stamps=None, flat_peaks=()):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
     reads = ReadModel()
@@ -431,7 +434,7 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     cache = CodeCache()
     memory = TimedMemory(host.memory_log)
     acquisition = _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result,
-                                      stamps)
+                                      stamps, flat_peaks)
     captures = {}
     sims = {}
     loops = {}
@@ -477,6 +480,7 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     if acquisition is not None:
         acquisition.finish()
         acquisition.check_fifo()
+        acquisition.check_templates()
         acquisition.check_reads()
         drops = [a.data for a in segment.accesses if a.cmd in ("R", "RV") and a.resp == "OKAY"
                  and a.addr == regs.queue(defs.Q_ACQ, regs.Q_DROP_COUNT)]
