@@ -216,6 +216,31 @@ as a ``START`` with the handoff's words. A read of that channel's ``STATE``
 inside the window is not judged. Status and counter reads of the window are
 judged only where no request can be in progress.
 
+The pop of a request cannot be seen at the ports, so the replay knows it only
+to within the eight cycles of a sample. An aborted record with stamp 0 needs
+a flush that removed the request or an unused abort write that can have met
+its pop, that is, from the pop to five cycles after it. A stamped record that
+is not aborted must have no abort that surely came after its pop and before
+its snapshot ended. Each abort write aborts one request at most. The replay
+allows two cycles between the logged answer of a write and the cycle in which
+the engine sees it. ``top_acq_abort_on_pop`` pins the pop down further by
+sweeping the abort one cycle at a time over runs that are otherwise the same.
+
+A template is guarded from the push of a request that names it with
+``HO_EN`` set until that request's record, which the replay knows within the
+request's end window, or until a flush removes the request. A write to
+``ACQ_TPL_DATA`` that is answered OKAY while the template is surely guarded,
+or SLVERR while no request can guard it, is a mismatch. A refused write
+changes neither the word nor ``ACQ_TPL_ADDR``, and a handoff copies the
+template as it stood at the push.
+
+A code whose chips span hundreds of points (a code of two chips, for
+example) has a correlation peak that falls by a few hundredths of a dB per
+lag, so the FFT's rounding decides the lag. A case lists such requests by
+sequence number in ``acq_flat_peak`` of ``params.txt``. For them the record's
+lag is taken when the model's surface there is within 0.5 dB of its peak, and
+the runner-up lag is not reported.
+
 ``acq.surface`` is the floating-point reference of the search (ideal mixing,
 no fixed point). The self-tests compare it with the correlation written out
 as a sum, and use it for the two-period case of the review (DR-15).

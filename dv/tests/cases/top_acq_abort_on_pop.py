@@ -25,10 +25,10 @@ POP_AFTER_ABORT = 6142
 # after the access before it, and a queue register read 5 after it. With k such reads after a wait for
 # sample s the second abort is answered in cycle 8s + 7 + 5k, which reaches every cycle.
 FILLER_CYCLES = 5
-# Seed n puts the second abort n - 3 cycles from the expected pop. The sweep covers one cycle before
-# the pop to one after the start with a cycle to spare at either end.
-SEEDS = range(1, 11)
-PLACEMENT_BASE = -3
+# Seed n puts the second abort n - 5 cycles from the expected pop. The sweep covers one cycle before
+# the pop to one after the start with two cycles to spare at either end.
+SEEDS = range(1, 13)
+PLACEMENT_BASE = -5
 # Every seed plays the same samples, so that the runs are the same cycle for cycle up to the second abort
 NOISE_SEED = 5
 

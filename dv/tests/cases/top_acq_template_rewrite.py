@@ -16,7 +16,7 @@ LOG2N = 12
 DOPPLER_HZ = 2300.0
 PILOT = (0x0C5A, 0x1E3F)
 DATA = (0x0471, 0x2B09)
-CHANNEL = 9
+CHANNEL = 5
 TEMPLATE = 1
 OTHER_TEMPLATE = 2
 PUSH = 300
@@ -93,7 +93,7 @@ def build(case):
     case.w(tpl_addr, tpl_address(TEMPLATE, defs.CTX_TAPS_LO))
     case.we(tpl_data, NEW_TAPS_LO)
     case.r(tpl_addr, tpl_address(TEMPLATE, defs.CTX_TAPS_LO))
-    acqcase.await_record(case, STAMP + 2 * ONE + 400)
+    acqcase.poll(case, acqcase.window(regs.ACQ_DONE_COUNT), 2, 0xFFFFFFFF, STAMP + 2 * ONE + 400)
 
     case.comment("the channel started from the words that stood at the push")
     case.r(case.channel_reg(CHANNEL, defs.CTX_CODE_LEN), CODE_LEN)
