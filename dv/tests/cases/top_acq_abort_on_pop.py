@@ -18,17 +18,16 @@ DOPPLER_HZ = 1700.0
 PUSH = 300
 STAMP = PUSH + 3
 FIRST_ABORT = STAMP + 3 * SIZE // 2 + 300
-# Cycles from the first abort's answer to the pop of request 1, placed from the stamp of request 1 and
-# the sweep below
-POP_AFTER_ABORT = 6142
+# Answer cycles from the first abort to the pop of request 1, as the sweep below found it
+POP_AFTER_ABORT = 6141
 # Without the host's skew an access to the acquisition window is answered 7 cycles after its wait or 8
 # after the access before it, and a queue register read 5 after it. With k such reads after a wait for
 # sample s the second abort is answered in cycle 8s + 7 + 5k, which reaches every cycle.
 FILLER_CYCLES = 5
-# Seed n puts the second abort n - 5 cycles from the expected pop. The sweep covers one cycle before
-# the pop to one after the start with two cycles to spare at either end.
+# Seed n puts the second abort n - 4 cycles from the pop, so the sweep runs from three cycles before the
+# pop to two after the start and leaves room for a pop that moves by two cycles.
 SEEDS = range(1, 13)
-PLACEMENT_BASE = -5
+PLACEMENT_BASE = -4
 # Every seed plays the same samples, so that the runs are the same cycle for cycle up to the second abort
 NOISE_SEED = 5
 
