@@ -1,4 +1,4 @@
-// Twiddle multiplier between two radix-2^2 pairs, nine cycles long. From the
+// Twiddle multiplier between two radix-2^2 pairs, eight cycles long. From the
 // point's position in the frame we form its twiddle exponent, fold the angle
 // into the first eighth of the circle, read cosine and sine from the ROM and
 // unfold them. Each output rail is then one carry-save sum of digit rows,
@@ -25,7 +25,7 @@ module jnd_acq_fft_tw #(
 );
 
   localparam integer POS_W = LOG2N_MAX;
-  localparam integer LATENCY = 9;
+  localparam integer LATENCY = 8;
 
   // Angles count in 2^15 steps per turn, as the ROM does
   localparam integer ANGLE_W = 15;
@@ -36,7 +36,9 @@ module jnd_acq_fft_tw #(
   localparam integer ROUND_W = PROD_W - (COEF_W - 1);
   localparam integer DIGITS = COEF_W / 2;
   localparam integer ROWS = 2 * DIGITS + 1;
-  localparam integer TREE = 3 * ROWS - 4;
+  localparam integer SAVED = 6;
+  localparam integer TREE = 3 * ROWS - 3 * SAVED + SAVED;
+  localparam integer LAST_TREE = 3 * SAVED - 4;
 
   // Three times the data is made in two halves over stages 2 and 3
   localparam integer THRICE_LOW = MULT_W / 2;
@@ -321,18 +323,16 @@ module jnd_acq_fft_tw #(
     end
   endfunction
 
-  // Stage 5: the rows of each output rail and their carry-save sum. Three
-  // rows at a time become two, taken in order from a queue that the results
-  // join, which gives a tree of about seven adder levels.
+  // Stages 5 and 6: the rows of each output rail and their carry-save sum.
+  // Three rows at a time become two, taken in order from a queue that the
+  // results join. Stage 5 stops at six rows, and stage 6 takes them to two
+  // and adds the bits below the rounding point, which only give a carry.
   reg [PROD_W-1:0] tw_tree[0:1][0:TREE-1];
   reg [1:0] tw_negatives[0:1];
   integer rail;
   integer term;
   integer place;
   integer step;
-  integer output_rail;
-  integer add_rail;
-  integer part_rail;
 
   always @(*) begin
     for (rail = 0; rail < 2; rail = rail + 1) begin
@@ -346,7 +346,7 @@ module jnd_acq_fft_tw #(
       end
       tw_tree[rail][ROWS-1] = ({{(PROD_W - 2) {1'b0}}, tw_negatives[rail]} + {{(PROD_W - 1) {1'b0}}, 1'b1}) <<
           (COEF_W - 2);
-      for (step = 0; step < ROWS - 2; step = step + 1) begin
+      for (step = 0; step < ROWS - SAVED; step = step + 1) begin
         tw_tree[rail][ROWS+2*step] = tw_tree[rail][3*step] ^ tw_tree[rail][3*step+1] ^ tw_tree[rail][3*step+2];
         tw_tree[rail][ROWS+2*step+1] = ((tw_tree[rail][3*step] & tw_tree[rail][3*step+1]) |
             (tw_tree[rail][3*step] & tw_tree[rail][3*step+2]) |
@@ -355,18 +355,24 @@ module jnd_acq_fft_tw #(
     end
   end
 
-  reg [PROD_W-1:0] tw_sum_s5[0:1];
-  reg [PROD_W-1:0] tw_carry_s5[0:1];
+  reg [PROD_W-1:0] tw_rows_s5[0:1][0:SAVED-1];
+  integer output_rail;
+  integer output_row;
 
   always @(posedge clk) begin
     for (output_rail = 0; output_rail < 2; output_rail = output_rail + 1) begin
-      tw_sum_s5[output_rail]   <= tw_tree[output_rail][TREE-2];
-      tw_carry_s5[output_rail] <= tw_tree[output_rail][TREE-1];
+      for (output_row = 0; output_row < SAVED; output_row = output_row + 1) begin
+        tw_rows_s5[output_rail][output_row] <= tw_tree[output_rail][3*(ROWS-SAVED)+output_row];
+      end
     end
   end
 
-  // Stages 6 to 8: the carry-propagate add in three parts. The low part only
-  // gives its carry, since the rounding half is already in the rows.
+  // Stages 6 to 8: the last two carry-save steps and the low part, then the
+  // middle part, then the high part with the saturation
+  reg [PROD_W-1:0] tw_last_tree[0:1][0:LAST_TREE-1];
+  reg [PROD_W-1:0] tw_sum[0:1];
+  reg [PROD_W-1:0] tw_carry[0:1];
+  integer last_step;
   reg [ROUND_LSB:0] tw_low_sum[0:1];
   reg [MIDDLE_W:0] tw_middle_sum[0:1];
   reg [HIGH_W-1:0] tw_high_sum[0:1];
@@ -377,48 +383,63 @@ module jnd_acq_fft_tw #(
   reg [MIDDLE_W-1:0] tw_middle_s7[0:1];
   reg [PROD_W-1:HIGH_LSB] tw_sum_s7[0:1];
   reg [PROD_W-1:HIGH_LSB] tw_carry_s7[0:1];
-  reg [ROUND_W-1:0] tw_round_s8[0:1];
+  integer add_rail;
 
   always @(*) begin
     for (add_rail = 0; add_rail < 2; add_rail = add_rail + 1) begin
-      tw_low_sum[add_rail] = {1'b0, tw_sum_s5[add_rail][ROUND_LSB-1:0]} + {1'b0, tw_carry_s5[add_rail][ROUND_LSB-1:0]};
+      for (last_step = 0; last_step < SAVED; last_step = last_step + 1) begin
+        tw_last_tree[add_rail][last_step] = tw_rows_s5[add_rail][last_step];
+      end
+      for (last_step = 0; last_step < SAVED - 2; last_step = last_step + 1) begin
+        tw_last_tree[add_rail][SAVED+2*last_step] = tw_last_tree[add_rail][3*last_step] ^
+            tw_last_tree[add_rail][3*last_step+1] ^ tw_last_tree[add_rail][3*last_step+2];
+        tw_last_tree[add_rail][SAVED+2*last_step+1] = ((tw_last_tree[add_rail][3*last_step] &
+            tw_last_tree[add_rail][3*last_step+1]) | (tw_last_tree[add_rail][3*last_step] &
+            tw_last_tree[add_rail][3*last_step+2]) | (tw_last_tree[add_rail][3*last_step+1] &
+            tw_last_tree[add_rail][3*last_step+2])) << 1;
+      end
+      tw_sum[add_rail] = tw_last_tree[add_rail][LAST_TREE-2];
+      tw_carry[add_rail] = tw_last_tree[add_rail][LAST_TREE-1];
+      tw_low_sum[add_rail] = {1'b0, tw_sum[add_rail][ROUND_LSB-1:0]} + {1'b0, tw_carry[add_rail][ROUND_LSB-1:0]};
       tw_middle_sum[add_rail] = {1'b0, tw_sum_s6[add_rail][HIGH_LSB-1:ROUND_LSB]} +
           {1'b0, tw_carry_s6[add_rail][HIGH_LSB-1:ROUND_LSB]} + {{MIDDLE_W{1'b0}}, tw_low_carry_s6[add_rail]};
-      tw_high_sum[add_rail] = tw_sum_s7[add_rail] + tw_carry_s7[add_rail] + {{(HIGH_W - 1) {1'b0}}, tw_middle_carry_s7[add_rail]};
+      tw_high_sum[add_rail] = tw_sum_s7[add_rail] + tw_carry_s7[add_rail] +
+          {{(HIGH_W - 1) {1'b0}}, tw_middle_carry_s7[add_rail]};
     end
   end
+
+  integer part_rail;
 
   always @(posedge clk) begin
     for (part_rail = 0; part_rail < 2; part_rail = part_rail + 1) begin
       tw_low_carry_s6[part_rail]    <= tw_low_sum[part_rail][ROUND_LSB];
-      tw_sum_s6[part_rail]          <= tw_sum_s5[part_rail][PROD_W-1:ROUND_LSB];
-      tw_carry_s6[part_rail]        <= tw_carry_s5[part_rail][PROD_W-1:ROUND_LSB];
+      tw_sum_s6[part_rail]          <= tw_sum[part_rail][PROD_W-1:ROUND_LSB];
+      tw_carry_s6[part_rail]        <= tw_carry[part_rail][PROD_W-1:ROUND_LSB];
       tw_middle_carry_s7[part_rail] <= tw_middle_sum[part_rail][MIDDLE_W];
       tw_middle_s7[part_rail]       <= tw_middle_sum[part_rail][MIDDLE_W-1:0];
       tw_sum_s7[part_rail]          <= tw_sum_s6[part_rail][PROD_W-1:HIGH_LSB];
       tw_carry_s7[part_rail]        <= tw_carry_s6[part_rail][PROD_W-1:HIGH_LSB];
-      tw_round_s8[part_rail]        <= {tw_high_sum[part_rail], tw_middle_s7[part_rail]};
     end
   end
 
   // Points that pass exactly
-  reg [DATA_W-1:0] tw_re_q[5:8];
-  reg [DATA_W-1:0] tw_im_q[5:8];
-  reg [8:5] tw_unity_q;
+  reg [DATA_W-1:0] tw_re_q[5:7];
+  reg [DATA_W-1:0] tw_im_q[5:7];
+  reg [7:5] tw_unity_q;
   integer stage;
 
   always @(posedge clk) begin
     tw_re_q[5] <= tw_re_s4;
     tw_im_q[5] <= tw_im_s4;
     tw_unity_q[5] <= tw_unity_s4;
-    for (stage = 6; stage <= 8; stage = stage + 1) begin
+    for (stage = 6; stage <= 7; stage = stage + 1) begin
       tw_re_q[stage] <= tw_re_q[stage-1];
       tw_im_q[stage] <= tw_im_q[stage-1];
       tw_unity_q[stage] <= tw_unity_q[stage-1];
     end
   end
 
-  // Stage 9: saturate, or pass the point
+  // Stage 8 ends with the saturation, or passes the point
   function [DATA_W-1:0] clamp;
     input [ROUND_W-1:0] value;
     begin
@@ -431,12 +452,12 @@ module jnd_acq_fft_tw #(
   endfunction
 
   always @(posedge clk) begin
-    if (tw_unity_q[8]) begin
-      tw_out_re <= tw_re_q[8];
-      tw_out_im <= tw_im_q[8];
+    if (tw_unity_q[7]) begin
+      tw_out_re <= tw_re_q[7];
+      tw_out_im <= tw_im_q[7];
     end else begin
-      tw_out_re <= clamp(tw_round_s8[0]);
-      tw_out_im <= clamp(tw_round_s8[1]);
+      tw_out_re <= clamp({tw_high_sum[0], tw_middle_s7[0]});
+      tw_out_im <= clamp({tw_high_sum[1], tw_middle_s7[1]});
     end
   end
 
