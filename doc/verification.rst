@@ -200,9 +200,11 @@ same list under a lighter load the five cases before ``top_sym_ring_full``
 took 6 to 22 s, ``top_sym_fifo_full`` 18.7 s of them.
 The rows of ``top_acq_abort_on_pop``, ``top_acq_template_rewrite`` and
 ``top_acq_two_chips`` come from a run of ``make test FILTER='^top_acq_'
-JOBS=2`` under a load of about 40, in which all 22 acquisition cases passed in
-27 minutes 26 seconds. ``top_acq_abort_on_pop`` runs its twelve placements
-one after another, about 77 s each.
+JOBS=2`` under a load of 30 to 45, in which all 22 acquisition cases passed in
+23 minutes 57 seconds. ``top_acq_abort_on_pop`` runs its twelve placements
+one after another, about 30 s each. In an earlier run on a more loaded machine,
+before the latest changes to the FFT pipelines, all 22 passed as well and the
+three took 923 s, 50 s and 84 s.
 
 .. list-table::
    :header-rows: 1
@@ -413,17 +415,17 @@ one after another, about 77 s each.
      - acquisition bursts before and after a set
      - 24 s
    * - ``top_acq_abort_on_pop``
-     - On the one-engine build, request 0 aborted in its search with two requests waiting, and a second abort placed across the pop of request 1, one cycle further in each of twelve runs that are otherwise the same cycle for cycle. Before the pop request 1 is found, from the pop to five cycles after it its record is aborted with stamp 0, and from its start on it is aborted with its stamp. Every record against the model in each run, and the twelve outcomes against the abort table, with exactly six placements giving stamp 0
+     - On the one-engine build, request 0 aborted in its search with two requests waiting, and a second abort placed across the pop of request 1, one cycle further in each of twelve runs that are otherwise the same cycle for cycle. Before the pop request 1 is found, from the pop to five cycles after it its record is aborted with stamp 0, and from its start on it is aborted with its stamp. Every record against the model in each run, and the twelve outcomes against the abort table, with exactly six placements giving stamp 0. On the RTL before the abort was held, the aborts in the pop cycle and the next were lost, every run passed on its own, and the sweep failed with four placements giving stamp 0
      - abort and the pop of a request
-     - 923 s
+     - 355 s
    * - ``top_acq_template_rewrite``
-     - On the one-engine build, a search without handoff and behind it a request that hands off to channel 5 with template 1. Writes to template 1 while that request waits and while it runs answer SLVERR and keep the word and ``ACQ_TPL_ADDR``, a write to template 2 goes ahead, the channel starts from the words that stood at the push (shadow words read back), and template 1 takes a write after the record, against the model
+     - On the one-engine build, a search without handoff and behind it a request that hands off to channel 5 with template 1. Writes to template 1 while that request waits and while it runs answer SLVERR and keep the word and ``ACQ_TPL_ADDR``, a write to template 2 goes ahead, the channel starts from the words that stood at the push (shadow words read back), and template 1 takes a write after the record, against the model. The RTL before the guard failed it at the first rewrite
      - template write and a request that names the template
-     - 50 s
+     - 41 s
    * - ``top_acq_two_chips``
      - ``CODE_LEN`` of 1 (two chips, 1,024 points a chip) and a strong signal of the same code at N = 4,096 over two segments, whose line spectrum gives the largest products: found on a chip edge of the signal, with peak and second peak within 0.5 dB of the model. The peak is flat over tens of lags, so the model takes any lag within 0.5 dB of its peak. Before the spectrum product and inverse FFT were widened, the peak was 16.0 dB below the model's
      - largest spectrum products
-     - 84 s
+     - 56 s
    * - ``top_codeless_smoke``
      - The monitor aided by a tracked channel whose pilot it squares away: the window, the framing of every record entry in the symbol ring, the record cadence and the shape peaking at the prompt
      - 
@@ -2020,13 +2022,13 @@ tests chosen passed.
      - 23.5
    * - ``top_acq_abort_on_pop``
      - pass (added later, see below)
-     - 923.3
+     - 355.3
    * - ``top_acq_template_rewrite``
      - pass (added later, see below)
-     - 50.2
+     - 41.1
    * - ``top_acq_two_chips``
      - pass (added later, see below)
-     - 84.4
+     - 55.6
    * - ``top_reg_smoke_verilator``
      - pass (timed again, with the build, three at a time under a load of about 70)
      - 409
