@@ -1641,6 +1641,8 @@ def scenario_template_guard(args):
     check(pushes[3]["sample"] + 1 <= d_fields["stamp"] <= pushes[3]["sample"] + 3,
           "request D: stamp %d for a push at sample %d" % (d_fields["stamp"], pushes[3]["sample"]))
     expect_short_record(log["rec"][4], request, 4, ABORTED, "request E (flushed)")
+
+
 def scenario_strong_sizes(args):
     """A strong Gold-code signal at every size from 4,096 to 32,768 points on
     a full-size build, one input per size, each searched over one segment.
