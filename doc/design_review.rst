@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work against the requirements and the plan
 alone. Concrete cases were worked through it, and only faults that could be
 shown were reported. A second reading of the plan
-against the requirements added DR-14 to DR-18. Each row gives the failing case,
+against the requirements added DR-14 to DR-18, and a reading of the finished
+RTL added DR-19 to DR-25. Each row gives the failing case,
 its severity, the fix now in the specification, and the test or run that covers
 it. Test names are those of ``dv/tests.list``, and a row whose test does not
 exist yet says so.
@@ -72,7 +73,7 @@ exist yet says so.
      - The jitter test's own sampling error was about 8% of a 15% window.
      - medium
      - A fixed seed set chosen before the first run, 2,000 updates each, dumps computed in lockstep from the RTL's rates.
-     - ``loop_pll_jitter``
+     - ``loop_jitter``
    * - DR-12
      - The code-FFT cache stayed valid after the memory-code RAM was rewritten.
      - low
@@ -108,3 +109,38 @@ exist yet says so.
      - high
      - Commits apply only at pilot dumps, which restart all seven accumulators, and the first-dump flag goes to the first pilot dump.
      - ``engine_commit_in_data``
+   * - DR-19
+     - The spectrum product was shifted by a fixed amount per size and clipped to a 12-bit inverse FFT input. A code of two chips, whose line spectrum gives the largest products, came out with its peak 12.9 dB below the model's, and the second peak of an 8k search sat 0.35 dB from NumPy.
+     - high
+     - The product is exact, rounded by 8 bits at every size and saturated to 20 bits, and the inverse FFT keeps 29 bits. The twiddle multipliers and butterflies were pipelined to hold the clock.
+     - ``acq_unit_two_chips``, ``acq_unit_strong_sizes`` (every size from 4,096 to 32,768), ``top_acq_two_chips``, ``top_acq_dr10``, and the ``fft_*`` bench with the engine's own product as inverse input
+   * - DR-20
+     - An abort written in the two cycles in which the control pops and reads a request was ignored, so that request ran to its record.
+     - medium
+     - The abort is held until the control can act on it. The specification gives the record for every cycle of the abort counted from the pop, and a request aborted before it starts carries stamp 0.
+     - ``acq_unit_abort_sweep`` (every cycle from one before the pop to past the first snapshot sample), ``top_acq_abort_on_pop``
+   * - DR-21
+     - A handoff template could be rewritten while a request that names it waited in the FIFO, so a channel started from words that the request never saw.
+     - medium
+     - A write to a template named by a waiting or running request with ``HO_EN`` answers SLVERR and changes nothing until that request's record is pushed.
+     - ``acq_unit_template_guard``, ``acq_unit_templates``, ``top_acq_template_rewrite``
+   * - DR-22
+     - A monitor record spans 26 symbol-queue entries, and an entry that met a full symbol FIFO was dropped on its own, so memory could hold a record with holes.
+     - medium
+     - A record is admitted only with room for all 26 entries, counting places already reserved, and holds the rest as a reservation. A record that does not fit is dropped whole and counted in ``DROP_COUNT`` and ``MON_DROP_COUNT``.
+     - ``top_symbol_fifo_stalls`` (the FIFO filled by memory stalls alone), ``codeless_record_drops``, and the DMA bench with a full FIFO before every entry position
+   * - DR-23
+     - The blanker's floor estimate resets to 0, so an enabled blanker zeroed every sample for at least 8,192 samples unless software trained it first.
+     - medium
+     - A ``BLANK_CTRL`` write that sets ``EN`` from clear starts a training period of ``4 * 2^k`` samples in which nothing is blanked and the floor is learned.
+     - ``front_blanker_enable_trains``, ``top_blanker_enable_untrained``
+   * - DR-24
+     - The queue proof stopped at depth 21, while the commit of a record written again after an error response comes in cycle 25, so that commit was checked by simulation alone.
+     - low
+     - The harness rings start where the first record no longer crosses 4 KB, so the commit comes in cycle 23. Each queue alone is proved to 24 cycles, a cover shows both commits reached, and the two queues together stay proved to 21.
+     - ``make formal`` (``dma_queues_meas``, ``dma_queues_sym``, ``dma_queues_reach``, ``dma_queues``)
+   * - DR-25
+     - With symbol and monitor entries waiting, acquisition bursts went out in the cycles in which the symbol queue was preparing its next burst, against the stated priority.
+     - medium
+     - A queue that prepares a burst with data waiting holds the lower queues off, as the AXI4 master section now states.
+     - ``top_acq_priority_symbols``
