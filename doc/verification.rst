@@ -461,28 +461,23 @@ Invariants and corner cases
    "The codes against galois's LFSR and Berlekamp-Massey","``codegen_lfsr_galois``"
    "Cycle watchdog in every test, a time-out fails","``tb_top.sv`` in every case"
 
-Tests being added
-~~~~~~~~~~~~~~~~~
-
-The checks below close points that the tables above leave open. Their tests
-are not in ``dv/tests.list`` of the tree that this document describes, and
-each row takes its final test name when it is.
+Review findings from the RTL and new top-level points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. csv-table::
    :header: "Feature", "Check", "Test"
    :widths: 26 50 24
 
-   "Acquisition unit","An abort at every step of a search, and the template guard",""
-   "Acquisition unit","Strong signals at every FFT size",""
-   "Acquisition at the top level","An abort that meets a pop of the request FIFO","``top_acq_abort_on_pop``"
-   "Acquisition at the top level","A template rewritten between requests","``top_acq_template_rewrite``"
-   "Acquisition at the top level","A code of two chips or a strong signal through the whole block",""
-   "Blanker","Enable with pulse trains on the unit bench, and enable before the floor is trained at the top level","``front_blanker_enable_trains``, ``top_blanker_enable_untrained``"
-   "Queues","The symbol FIFO under memory stalls alone","``top_symbol_fifo_stalls``"
-   "Queues","DECERR on each queue",""
-   "Queues","Acquisition queue priority against symbols and monitor records",""
-   "Host interface","A host read into a continuous write stream",""
-   "Sign-off","Gate-level test of the synthesized netlist and the layout targets",""
+   "Acquisition unit","An abort at every cycle from one before a pop to past the first snapshot sample, 112 requests each with one record by the abort table, and the template guard on every template around waits, runs, copies and flushes","``acq_unit_abort_sweep``, ``acq_unit_template_guard``"
+   "Acquisition unit","A strong Gold-code signal at every size from 4,096 to 32,768 points, peak and second peak against NumPy within 0.5 dB (worst 0.042 dB), and a two-chip code","``acq_unit_strong_sizes``, ``acq_unit_two_chips``"
+   "Acquisition at the top level","A second abort placed one cycle further along in each of 12 runs, from 3 cycles before a pop to 2 after its start, each run against the model and all 12 against the abort table","``top_acq_abort_on_pop``"
+   "Acquisition at the top level","Template rewrites while a request waits and runs answer SLVERR and keep the word and the address, another template is written, the channel starts from the old words","``top_acq_template_rewrite``"
+   "Acquisition at the top level","A two-chip code with a strong signal at N = 4,096 over two segments, peak and second peak against the model","``top_acq_two_chips``"
+   "Blanker","Enable after reset with pulses and noise on the unit bench, and at the top level all four blankers enabled in the first writes after reset with DME pairs and a tracked channel on each: nothing outside a pulse's guard window blanked after training","``front_blanker_enable_trains``, ``top_blanker_enable_untrained``"
+   "Queues","The symbol FIFO filled by memory stalls alone (600-cycle latency, 50% B stalls) with 63 locked channels and the monitor: every monitor record in memory whole, drops counted in ``DROP_COUNT`` and ``MON_DROP_COUNT``","``top_symbol_fifo_stalls``, ``codeless_record_drops``"
+   "Queues","DECERR on one burst of each queue with all three busy","``top_decerr_queues``"
+   "Queues","Acquisition records behind 34 waiting symbol and monitor entries","``top_acq_priority_symbols``"
+   "Host interface","66 reads into a stream of 1,500 back-to-back writes, each within the specification's 520 cycles, then 11 reads into the idle slave within 260","``top_read_under_writes``"
 
 Design review findings
 ----------------------
@@ -510,6 +505,13 @@ top level they are checked as follows.
    "DR-14","``engine_warm_sec3``, and at the top level ``top_symbols_e5b``, whose warm starts at secondary positions 88 and 53 of 100 with 20-epoch integration shorten the first integrations"
    "DR-15","``top_acq_dr15_32k``"
    "DR-16 to DR-18","``loop_cases``, ``engine_pilot_in_data`` and ``engine_commit_in_data`` on the unit benches"
+   "DR-19","``top_acq_two_chips``, ``top_acq_dr10``, and ``acq_unit_strong_sizes`` on the unit bench"
+   "DR-20","``top_acq_abort_on_pop``"
+   "DR-21","``top_acq_template_rewrite``"
+   "DR-22","``top_symbol_fifo_stalls``"
+   "DR-23","``top_blanker_enable_untrained``"
+   "DR-24","``make formal``, not a test"
+   "DR-25","``top_acq_priority_symbols``"
 
 Stated targets
 --------------
@@ -558,17 +560,23 @@ run in every test that builds the unit.
    "The scheduler serves each dumping channel exactly once within the bound","``loop_scheduler``, 4 channels, bound 48 cycles","unbounded (PDR)","``jnd_loop_chk``: ``a_served_sva`` (528 cycles at 64 channels), ``a_issue_once_sva``, ``a_issue_full``, ``a_issue_interval``","``loop_sched``"
    "Context swaps lose or duplicate no sample","``engine_context``, one engine","unbounded (PDR)","``jnd_corr_engine_chk``: ``a_slot_each_sample``, ``a_once``, ``a_no_extra``","``engine_basic``"
    "Shadow contexts apply only at dump boundaries","``engine_context``","unbounded (PDR)","``jnd_corr_engine_chk``: ``a_apply_at_dump``","``engine_commit_pending_dump``"
-   "The queues lose nothing under AXI backpressure","``dma_queues``, 4-word measurement and 2-record symbol FIFOs, two bursts outstanding","21 cycles (bounded model check)","``jnd_dma_chk``: ``a_write_position``, ``a_commit_position``, ``a_ready_space``, ``a_drop_full``, ``a_take_in_order``, ``a_read_in_order``, ``a_burst_place``, ``a_write_index``, ``a_commit_once``, ``a_commit_read``","``host_dma_s1``, ``top_queue_backpressure``"
+   "The queues lose nothing under AXI backpressure","``dma_queues``: 2-word measurement records in a 4-word FIFO, a 2-entry symbol FIFO, two bursts outstanding, rings of 48 and 40 bytes at 0x0FE8 and 0x2FE8. ``dma_queues_meas`` and ``dma_queues_sym``: the same harness with one queue. ``dma_queues_reach``: cover of the rewrite commits","both queues 21 cycles, each queue alone 24 cycles (bounded, abc bmc3). The rewrite commit is reached in cycle 23","``jnd_dma_chk``: ``a_write_position``, ``a_commit_position``, ``a_ready_space``, ``a_drop_full``, ``a_take_in_order``, ``a_read_in_order``, ``a_burst_place``, ``a_write_index``, ``a_commit_once``, ``a_commit_read``","``host_dma_s1``, ``top_queue_backpressure``"
    "The resampler adds to its point sums only after a start since reset (mutant M045)","``acq_snap_sums``","unbounded (PDR)","``jnd_acq_chk``: ``a_sums_after_start``","``acq_unit_search``"
 
 The proofs and their twins do not watch quite the same signals. The shadow
 proof ties an apply to the pilot dump record that the channel posted to its
 mailbox, while ``a_apply_at_dump`` ties it to the dump flag of the slot's
 stage 0. ``jnd_dma_chk`` compares against its own counts of words accepted,
-sent, read and committed, where the queue harness numbers the data words. A
-cover run of the queue harness writes a record again after a cleared halt in
-cycle 19 but commits it only in cycle 25, past the depth, so that commit is
-checked by the DMA bench and ``jnd_dma_chk`` alone.
+sent, read and committed, where the queue harness numbers the data words. The
+harness rings start where the first record no longer crosses 4 KB, so that a
+record written again after an error response and a cleared halt commits in
+cycle 23 at the earliest (``dma_queues_reach`` reaches it for both queues).
+The proofs of each queue alone, to 24 cycles, take that commit in. The two
+queues together, and so their grant order and the routing of B responses
+between them, are proved to 21 cycles only, and ``abc pdr`` did not decide the
+unbounded proof. The harness has no monitor records, so the reservation of a
+monitor record in the symbol FIFO is checked by the bound checkers and
+simulation alone.
 
 ``a_slot_each_sample``, ``a_issue_once_sva`` and ``a_sums_after_start`` were
 added as twins of the proofs, and each was run once against a fault on a copy
