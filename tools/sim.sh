@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Simulation front end used by every bench: sim.sh --top TB --seed N [--two-state SEED] [--large] [--] FILES/OPTIONS...
+# Simulation front end used by every bench: sim.sh --top TB --seed N [--two-state SEED] [--large] [--gate] [--] FILES/OPTIONS...
 # SIM=poppy (default) or SIM=verilator. SIM_JOBS=N limits Verilator's compile jobs,
 # SIM_COVERAGE_DIR=DIR builds with line and user coverage and writes one file per run there.
 # SIM_COVERAGE_BUILD=DIR shares one build per key in DIR, and SIM_BUILD_ONLY=1 only builds.
@@ -8,6 +8,7 @@ top=tb
 seed=1
 two_state=""
 large=""
+gate=""
 build="${BUILD:-build}/sim"
 args=()
 while [ $# -gt 0 ]; do
@@ -16,6 +17,7 @@ while [ $# -gt 0 ]; do
     --seed) seed="$2"; shift 2 ;;
     --two-state) two_state="$2"; shift 2 ;;
     --large) large=1; shift ;;
+    --gate) gate=1; shift ;;
     --build) build="$2"; shift 2 ;;
     --) shift; args+=("$@"); break ;;
     *) args+=("$1"); shift ;;
@@ -28,9 +30,20 @@ case "${SIM:-poppy}" in
     if [ -n "$two_state" ]; then
       extra+=(--two-state="random:$two_state" --two-state-module "${TWO_STATE_MODULE:-jnd_top}")
     fi
+
+    # A netlist runs on the cells' functional models, with their specify blocks
+    # and timing checks off, from X
+    if [ -n "$gate" ]; then
+      extra+=(-nospecify --threads "${SIM_JOBS:-2}" --build-threads "${SIM_JOBS:-2}")
+    fi
     exec poppy sim --top "$top" --seed "$seed" "${extra[@]}" "${args[@]}"
     ;;
   verilator)
+    if [ -n "$gate" ]; then
+      echo "sim.sh: netlist runs need the four-state simulator, SIM=poppy" >&2
+      exit 2
+    fi
+
     # Verilator's own plus options go to the compiler, every other plusarg to
     # the simulation binary
     compile_args=()

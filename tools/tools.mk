@@ -160,3 +160,60 @@ define pnr_recipe
 	  SYNTH_NETLIST_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v \
 	  VERILOG_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v
 endef
+
+# Gate-level runs of the synthesized netlist, in Poppy from X, on the PDK's
+# functional cell models with the specify blocks off. The netlist holds only
+# RVT cells, whose functions are the same at every corner.
+GATE_CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+GATE_CELL_MODELS := $(addprefix $(GATE_CELL_DIR)/, \
+	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+GATE_TEST_TIMEOUT ?= 10800
+GATE_RESET_TIMEOUT ?= 1800
+GATE_WORK = $(abspath $(BUILD))/gate
+
+# Wall-clock time and peak memory of one command, when GNU time is there
+gate_timed = $$([ -x /usr/bin/time ] && echo "/usr/bin/time -f gate-usage:%e:%M -o $(1)")
+gate_usage = if [ -s $(1) ]; then awk -F: '/^gate-usage/ {printf "%s: %.0f s, peak memory %.2f GB\n", "$(2)", $$2, $$3 / 1048576}' $(1); fi
+
+#   $(call gate_test_recipe,CASE,NETLIST)
+define gate_test_recipe
+	@$(call need_tool,poppy)
+	@$(call need_tool,timeout)
+	@test -n "$(FLOW_HOME)" || { echo "gate_test: FLOW_HOME is not set"; exit 1; }
+	@test -f $(2) || { echo "gate_test: netlist $(2) is missing (make synth writes it)"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@echo "gate_test: case $(1) on $(2)"
+	@status=0; rm -f $(GATE_WORK)/test.usage; \
+	SIM=poppy BUILD=$(BUILD) GATE_CELL_MODELS="$(GATE_CELL_MODELS)" \
+	  timeout --kill-after=60 $(GATE_TEST_TIMEOUT) $(call gate_timed,$(GATE_WORK)/test.usage) \
+	  dv/gate/run_case.sh $(1) $(abspath $(2)) || status=$$?; \
+	$(call gate_usage,$(GATE_WORK)/test.usage,gate_test); \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then echo "gate_test: time limit of $(GATE_TEST_TIMEOUT) s reached"; fi; \
+	if [ $$status -ne 0 ]; then echo "gate_test: FAIL (exit $$status)"; exit 1; fi; \
+	echo "gate_test: PASS"
+endef
+
+#   $(call gate_reset_recipe,NETLIST)
+define gate_reset_recipe
+	@$(call need_tool,poppy)
+	@$(call need_tool,timeout)
+	@test -n "$(FLOW_HOME)" || { echo "gate_reset: FLOW_HOME is not set"; exit 1; }
+	@test -f $(1) || { echo "gate_reset: netlist $(1) is missing (make synth writes it)"; exit 1; }
+	@for model in $(GATE_CELL_MODELS); do test -f $$model || { echo "gate_reset: $$model is missing"; exit 1; }; done
+	@rm -rf $(GATE_WORK)/reset && mkdir -p $(GATE_WORK)/reset
+	@echo "gate_reset: reset from X on $(1)"
+	@python3 dv/gate/port_table.py $(1) dv/gate/outputs.txt $(GATE_WORK)/reset/gate_outputs.svh
+	@status=0; \
+	(cd $(GATE_WORK)/reset && SIM=poppy timeout --kill-after=60 $(GATE_RESET_TIMEOUT) \
+	  $(call gate_timed,$(GATE_WORK)/reset/usage) $(abspath tools/sim.sh) --top tb_gate_reset --seed 1 --gate \
+	  --build $(GATE_WORK)/reset/sim -- --timescale 1ns/1ps $(GATE_CELL_MODELS) -F $(abspath $(RTL_DIR))/jnd_macros.f \
+	  $(abspath $(1)) +incdir+$(GATE_WORK)/reset +incdir+$(abspath $(RTL_DIR))/include $(abspath dv/gate/tb_gate_reset.sv)) \
+	  > $(GATE_WORK)/reset/run.log 2>&1 || status=$$?; \
+	grep -E '^(ERROR|FATAL|reset:|power-up:)|TEST (PASSED|FAILED)|error' $(GATE_WORK)/reset/run.log | head -n 40 || true; \
+	$(call gate_usage,$(GATE_WORK)/reset/usage,gate_reset); \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then echo "gate_reset: time limit of $(GATE_RESET_TIMEOUT) s reached"; fi; \
+	if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(GATE_WORK)/reset/run.log; then \
+	  echo "gate_reset: FAIL (exit $$status, log in $(GATE_WORK)/reset/run.log)"; exit 1; fi; \
+	echo "gate_reset: PASS"
+endef
