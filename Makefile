@@ -32,6 +32,8 @@ help:
 	@echo "  coverage   line and branch coverage per unit under Verilator, and the checkers' cover points"
 	@echo "  figures    the tests that measure the stated targets, and their figures"
 	@echo "  synth      full-size synthesis of $(TOP) with timing reports in $(BUILD)/synth"
+	@echo "  gate_test  top-level case GATE_CASE=$(GATE_CASE) on the synthesized netlist GATE_NETLIST"
+	@echo "  gate_reset reset of the synthesized netlist from X, every control output known after it"
 	@echo "  pnr        layout of one unit, PNR_TOP=$(PNR_TOP) (outside CI)"
 	@echo "  mutants    mutant runs for MUTANT_UNITS (now: '$(MUTANT_UNITS)')"
 	@echo "  check_tools  fails unless every tool that CI runs is installed"
@@ -131,6 +133,19 @@ synth:
 
 pnr:
 	$(pnr_recipe)
+
+# Gate-level checks of the netlist that synth writes. Neither runs synthesis
+# itself, so a missing netlist fails.
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GATE_CASE ?= top_e5b_track
+
+.PHONY: gate_test gate_reset
+
+gate_test:
+	$(call gate_test_recipe,$(GATE_CASE),$(GATE_NETLIST))
+
+gate_reset:
+	$(call gate_reset_recipe,$(GATE_NETLIST))
 
 # Mutants
 mutants:
