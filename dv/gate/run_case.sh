@@ -42,14 +42,13 @@ for check in checks:
 json.dump(kept, open(path, "w"))
 PYTHON
 
-# The netlist's top is renamed, so that the shell can stand as jnd_top with its parameters
+# The netlist's top is renamed, so that the shell can stand as jnd_top with its
+# parameters. The copy is made again on every run, to avoid a stale one.
 copy="$build/gate/netlist/jnd_top_netlist.v"
 mkdir -p "$(dirname "$copy")"
-if [ ! -f "$copy" ] || [ "$netlist" -nt "$copy" ]; then
-  sed '0,/^module jnd_top(/s//module jnd_top_netlist(/' "$netlist" >"$copy.tmp"
-  grep -q '^module jnd_top_netlist(' "$copy.tmp" || { echo "FAIL $name: no module jnd_top in $netlist"; exit 1; }
-  mv "$copy.tmp" "$copy"
-fi
+sed '0,/^module jnd_top(/s//module jnd_top_netlist(/' "$netlist" >"$copy.tmp"
+grep -q '^module jnd_top_netlist(' "$copy.tmp" || { echo "FAIL $name: no module jnd_top in $netlist"; exit 1; }
+mv "$copy.tmp" "$copy"
 
 sources=(
   $GATE_CELL_MODELS -F "$rtl/jnd_macros.f" "$copy" "$gate/jnd_top_netlist_shell.sv"
