@@ -59,8 +59,13 @@ module jnd_top #(
   // The netlist is the default build, so the testbench must ask for exactly that
   generate
     if (NOTCH_EN != 1 || CODELESS_EN != 1 || NUM_ENGINES != 8 || ACQ_LOG2N_MAX != 15) begin : g_wrong_build
-      $error("jnd_top netlist: the netlist is the default build, NOTCH_EN %0d CODELESS_EN %0d NUM_ENGINES %0d ACQ_LOG2N_MAX %0d asked for",
-             NOTCH_EN, CODELESS_EN, NUM_ENGINES, ACQ_LOG2N_MAX);
+      $error(
+          "jnd_top netlist: the netlist is the default build, NOTCH_EN %0d CODELESS_EN %0d NUM_ENGINES %0d ACQ_LOG2N_MAX %0d asked for",
+          NOTCH_EN,
+          CODELESS_EN,
+          NUM_ENGINES,
+          ACQ_LOG2N_MAX
+      );
     end
   endgenerate
 

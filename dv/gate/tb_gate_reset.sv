@@ -129,7 +129,8 @@ module tb_gate_reset;
 
   task automatic fail(string port, string rule, string value);
     errors++;
-    if (errors <= REPORT_LIMIT) $display("ERROR cycle %0d: %s is %s, must be %s", cycle, port, value, rule);
+    if (errors <= REPORT_LIMIT)
+      $display("ERROR cycle %0d: %s is %s, must be %s", cycle, port, value, rule);
   endtask
 
   `define GATE_QUIET(port) \
@@ -172,7 +173,8 @@ module tb_gate_reset;
     #(SETTLE);
     if (!in_reset && rst_n === 1'b1) begin
       if (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0)
-        fail("m_axi_awvalid/wvalid", "0 with every queue disabled", $sformatf("%b%b", m_axi_awvalid, m_axi_wvalid));
+        fail("m_axi_awvalid/wvalid", "0 with every queue disabled", $sformatf(
+             "%b%b", m_axi_awvalid, m_axi_wvalid));
       if (pps !== 1'b0) fail("pps", "0 with PPS disabled", $sformatf("%b", pps));
       if (irq !== 4'd0) fail("irq", "0 with every interrupt disabled", $sformatf("%b", irq));
     end
@@ -180,15 +182,15 @@ module tb_gate_reset;
 
   // First accesses: a write to the read-only ID register and a read of it,
   // both presented from the cycle in which rst_n rises
-  bit         aw_done = 1'b0;
-  bit         w_done = 1'b0;
-  bit         ar_done = 1'b0;
-  longint     ar_cycle = -1;
-  longint     b_cycle = -1;
-  longint     r_cycle = -1;
-  logic [1:0] b_resp;
-  logic [1:0] r_resp;
-  logic [31:0] r_data;
+  bit            aw_done = 1'b0;
+  bit            w_done = 1'b0;
+  bit            ar_done = 1'b0;
+  longint        ar_cycle = -1;
+  longint        b_cycle = -1;
+  longint        r_cycle = -1;
+  logic   [ 1:0] b_resp;
+  logic   [ 1:0] r_resp;
+  logic   [31:0] r_data;
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
@@ -224,10 +226,31 @@ module tb_gate_reset;
   function automatic int count_unknown();
     logic [255:0] outputs;
     int count = 0;
-    outputs = {s_axil_awready, s_axil_wready, s_axil_bresp, s_axil_bvalid, s_axil_arready, s_axil_rdata,
-               s_axil_rresp, s_axil_rvalid, m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
-               m_axi_awcache, m_axi_awprot, m_axi_awvalid, m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wvalid,
-               m_axi_bready, pps, irq};
+    outputs = {
+      s_axil_awready,
+      s_axil_wready,
+      s_axil_bresp,
+      s_axil_bvalid,
+      s_axil_arready,
+      s_axil_rdata,
+      s_axil_rresp,
+      s_axil_rvalid,
+      m_axi_awid,
+      m_axi_awaddr,
+      m_axi_awlen,
+      m_axi_awsize,
+      m_axi_awburst,
+      m_axi_awcache,
+      m_axi_awprot,
+      m_axi_awvalid,
+      m_axi_wdata,
+      m_axi_wstrb,
+      m_axi_wlast,
+      m_axi_wvalid,
+      m_axi_bready,
+      pps,
+      irq
+    };
     foreach (outputs[bit_index]) count += int'($isunknown(outputs[bit_index]));
     return count;
   endfunction
@@ -296,10 +319,12 @@ module tb_gate_reset;
     end
     if (r_cycle >= 0 && b_cycle >= 0 && r_cycle <= b_cycle) begin
       errors++;
-      $display("ERROR read issued with a write answered at cycle %0d, before the write's %0d", r_cycle, b_cycle);
+      $display("ERROR read issued with a write answered at cycle %0d, before the write's %0d",
+               r_cycle, b_cycle);
     end
-    $display("reset: %0d checks in reset, %0d in all, read accepted at cycle %0d, write answered at %0d, read at %0d",
-             reset_checks, checks, ar_cycle, b_cycle, r_cycle);
+    $display(
+        "reset: %0d checks in reset, %0d in all, read accepted at cycle %0d, write answered at %0d, read at %0d",
+        reset_checks, checks, ar_cycle, b_cycle, r_cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
