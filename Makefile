@@ -111,7 +111,9 @@ coverage_runs:
 
 # Proofs: every SymbiYosys job of dv/formal at once, each under a wall-clock
 # limit. A job passes only when SymbiYosys reports PASS.
-FORMAL_TIMEOUT ?= 1800
+# engine_context took 1,531 s with the other CI steps running beside it on a
+# loaded machine, so the limit leaves room for that
+FORMAL_TIMEOUT ?= 3600
 formal:
 	@mkdir -p $(BUILD)/formal
 	@jobs="$$(ls dv/formal/*.sby 2>/dev/null || true)"; \

@@ -545,7 +545,7 @@ Proofs
 
 ``make formal`` runs the SymbiYosys jobs of ``dv/formal`` side by side. A job
 passes only when SymbiYosys ends with PASS, and one still running after
-``FORMAL_TIMEOUT`` seconds (1,800 by default) is stopped and fails. Each job
+``FORMAL_TIMEOUT`` seconds (3,600 by default) is stopped and fails. Each job
 takes one unit at a small size, with the parts it does not need cut out and
 their outputs left free. The proof tools read immediate assertions only, so a
 harness keeps its bookkeeping (served flags, wait counts, expected ring
