@@ -68,7 +68,6 @@ module jnd_notch_section (
   localparam integer PH_STEP = 0;
   localparam integer PH_DELTA = 1;
   localparam integer PH_DELTA_ROUND = 2;
-  localparam integer PH_ROTATE = 3;
   localparam integer PH_ROTATE_ROUND = 4;
   localparam integer PH_COEF = 5;
   localparam integer PH_LOAD = 7;
@@ -303,12 +302,15 @@ module jnd_notch_section (
         table_sin_q <= table_sin;
         delta_q <= delta_rounded[DELTA_W-1:0];
       end
-      if (notch_step[PH_ROTATE]) begin
-        rot_sin_high_q <= table_sin_q * delta_high;
-        rot_cos_high_q <= table_cos_q * delta_high;
-        rot_sin_low_q  <= table_sin_q * delta_low + ROT_HALF;
-        rot_cos_low_q  <= table_cos_q * delta_low + ROT_HALF;
-      end
+
+      // The step products run free, without an enable, to keep the enable
+      // mux off the multipliers. Their operands change only at the end of
+      // phase 2, so the values taken in phase 4 are those of phase 3.
+      rot_sin_high_q <= table_sin_q * delta_high;
+      rot_cos_high_q <= table_cos_q * delta_high;
+      rot_sin_low_q  <= table_sin_q * delta_low + ROT_HALF;
+      rot_cos_low_q  <= table_cos_q * delta_low + ROT_HALF;
+
       if (notch_step[PH_ROTATE_ROUND]) begin
         rot_sin_round_q <= rot_sin_rounded[NOTCH_COEF_W-1:0];
         rot_cos_round_q <= rot_cos_rounded[NOTCH_COEF_W-1:0];
