@@ -6,9 +6,9 @@ proc usage {message} {
 }
 
 # Options
-array set option {-threads 1 -macro-libs {} -stages {}}
+array set option {-threads 1 -macro-libs {} -stages {} -parameters {}}
 foreach {name value} $argv {
-  if {$name ni {-top -list -sdc -out -threads -libs -macro-libs -stages}} {
+  if {$name ni {-top -list -sdc -out -threads -libs -macro-libs -stages -parameters}} {
     usage "unknown option $name"
   }
   set option($name) $value
@@ -61,6 +61,9 @@ set sources {}
 set include_dirs {}
 set parameters {}
 read_file_list $option(-list)
+foreach assignment $option(-parameters) {
+  lappend parameters $assignment
+}
 if {[llength $sources] == 0} {
   usage "$option(-list) names no sources"
 }

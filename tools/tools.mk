@@ -148,15 +148,86 @@ define synth_recipe
 endef
 
 # Layout of one unit under OpenROAD-flow-scripts, with our synthesis netlist
-# and the layout tool in place of openroad
+# and the layout tool in place of openroad. Synthesis keeps its stages for the
+# equivalence check. A negative slack in synthesis does not stop the layout,
+# because the routed timing signs the unit off.
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_TOP)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/jundiai_$(PNR_TOP)/base
 define pnr_recipe
+	@$(call need_tool,$(SYNTH_TOOL))
 	@$(call need_tool,$(PNR_TOOL))
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	$(call synth_recipe,$(PNR_TOP),$(RTL_DIR)/jnd_default.f,$(PNR_WORK)/synth)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(PNR_WORK) PNR_TOP=$(PNR_TOP) NUM_CORES=$(JOBS) \
-	  OPENROAD_EXE=$$(command -v laypnr) \
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)/synth
+	@date +%s > $(PNR_WORK)/start_time
+	@echo "pnr: $(PNR_TOP) $(PNR_PARAMETERS) into $(PNR_WORK), $(PNR_JOBS) threads"
+	@status=0; \
+	gatesyn --no-guess tools/synth.tcl -top $(PNR_TOP) -list $(RTL_DIR)/jnd_default.f \
+	  -parameters "$(PNR_PARAMETERS)" -sdc syn/constraints.sdc -out $(PNR_WORK)/synth \
+	  -stages $(PNR_WORK)/synth/stages -threads $(PNR_JOBS) \
+	  -libs "$(SYNTH_CELL_LIBS)" -macro-libs "$(SYNTH_MACRO_LIBS)" \
+	  > $(PNR_WORK)/synth/synth.log 2>&1 || status=$$?; \
+	grep -E '^(Warning|ERROR)|FLOW-04[0-2]|worst setup slack' $(PNR_WORK)/synth/synth.log || true; \
+	if [ $$status -ne 0 ] && ! { [ $$status -eq 1 ] && grep -q '^setup is missed' $(PNR_WORK)/synth/synth.log; }; then \
+	  tail -n 20 $(PNR_WORK)/synth/synth.log; echo "pnr: synthesis failed (exit $$status)"; exit 1; fi
+	@status=0; \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(PNR_WORK) PNR_TOP=$(PNR_TOP) NUM_CORES=$(PNR_JOBS) \
+	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) \
 	  SYNTH_NETLIST_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v \
-	  VERILOG_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v
+	  VERILOG_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
+	echo $$(( $$(date +%s) - $$(cat $(PNR_WORK)/start_time) )) > $(PNR_WORK)/run_seconds; \
+	if [ $$status -ne 0 ]; then tail -n 40 $(PNR_WORK)/flow.log; \
+	  echo "pnr: $(PNR_TOP) failed (exit $$status, see $(PNR_WORK)/flow.log)"; exit 1; fi; \
+	sed -n '/^Log  *Elapsed/,/^Total/p' $(PNR_WORK)/flow.log | tail -n 1; \
+	echo "pnr: $(PNR_TOP) done in $$(cat $(PNR_WORK)/run_seconds) s"
+endef
+
+# Equivalence of the routed netlist of PNR_TOP with its RTL, the macros compared
+# at their pins as black boxes. eqcheck refuses inputs in its working folder and
+# paths through links, so the inputs are copied one folder below it. Where the
+# reference has x, undriven nets or case pragmas, the findings call for
+# golden_x: dont_care, and the recipe says so when it sets it.
+EQ_TOOL := eqcheck
+LEC_WORK = $(PNR_WORK)/lec
+LEC_WALL_SECONDS ?= 3600
+define lec_recipe
+	@$(call need_tool,$(SYNTH_TOOL))
+	@$(call need_tool,$(EQ_TOOL))
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "lec: $(PNR_TOP) has no routed netlist, run make pnr first"; exit 1; }
+	@test -d $(PNR_WORK)/synth/stages || { echo "lec: $(PNR_TOP) has no synthesis stages"; exit 1; }
+	@rm -rf $(LEC_WORK) && mkdir -p $(LEC_WORK)/in
+	@date +%s > $(LEC_WORK)/start_time
+	@gatesyn --no-guess ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
+	  $(addprefix --blackbox ,$(MACRO_NAMES)) $(addprefix -G ,$(PNR_PARAMETERS)) \
+	  --findings $(LEC_WORK)/in/findings.txt -o $(LEC_WORK)/in/reference.v \
+	  -F $(RTL_DIR)/jnd_default.f -F $(RTL_DIR)/jnd_macros.f > $(LEC_WORK)/reference.log 2>&1 || \
+	  { tail -n 20 $(LEC_WORK)/reference.log; echo "lec: the reference of $(PNR_TOP) was not written"; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(LEC_WORK)/in/routed.v
+	@cp -r $(PNR_WORK)/synth/stages $(LEC_WORK)/in/stages
+	@x_kinds=$$(grep -E -o '^(x|z|undriven|full_case|parallel_case) ' $(LEC_WORK)/in/findings.txt | sort -u | tr -d '\n' || true); \
+	libs=""; for lib in $(SYNTH_CELL_LIBS); do libs="$$libs$${libs:+, }'$$lib'"; done; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/reference.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	  echo "liberty_files: [$$libs]"; \
+	  echo "mode: replace"; \
+	  if [ -n "$$x_kinds" ]; then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(LEC_WALL_SECONDS)"; \
+	  echo "report_json: 'report.json'"; \
+	} > $(LEC_WORK)/job.yaml; \
+	if [ -n "$$x_kinds" ]; then echo "lec: the reference has $$x_kinds, so golden_x is dont_care"; fi
+	@echo "lec: $(PNR_TOP), routed netlist against the RTL in $(LEC_WORK)"
+	@status=0; \
+	(cd $(LEC_WORK) && $(EQ_TOOL) --config job.yaml > eqcheck.log 2>&1) || status=$$?; \
+	echo $$(( $$(date +%s) - $$(cat $(LEC_WORK)/start_time) )) > $(LEC_WORK)/run_seconds; \
+	grep -E 'Verdict|error' $(LEC_WORK)/eqcheck.log | tail -n 5 || true; \
+	if [ $$status -eq 0 ]; then echo "pass" > $(LEC_WORK)/verdict; \
+	else echo "fail (exit $$status)" > $(LEC_WORK)/verdict; fi; \
+	echo "lec: $(PNR_TOP) $$(cat $(LEC_WORK)/verdict) in $$(cat $(LEC_WORK)/run_seconds) s"; \
+	[ $$status -eq 0 ]
 endef
