@@ -10,7 +10,7 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 TOP := jnd_top
 BUILDS := default no_notch no_codeless minimal
-PNR_TOP ?= jnd_cond
+PNR_TOP ?= jnd_timebase
 FILTER ?=
 
 # Units whose mutants run in CI
@@ -21,7 +21,7 @@ include dv/bench/front/bench.mk
 
 LINT_EXTRA_LISTS = -F $(RTL_DIR)/jnd_macros.f -F $(RTL_DIR)/jnd_checkers.f
 
-.PHONY: help lint test elab formal coverage synth pnr mutants figures check_tools print-%
+.PHONY: help lint test elab formal coverage synth pnr lec pnr_report mutants figures check_tools print-%
 
 help:
 	@echo "Targets:"
@@ -32,7 +32,9 @@ help:
 	@echo "  coverage   line and branch coverage per unit under Verilator, and the checkers' cover points"
 	@echo "  figures    the tests that measure the stated targets, and their figures"
 	@echo "  synth      full-size synthesis of $(TOP) with timing reports in $(BUILD)/synth"
-	@echo "  pnr        layout of one unit, PNR_TOP=$(PNR_TOP) (outside CI)"
+	@echo "  pnr        layout of one unit, PNR_TOP=$(PNR_TOP) (outside CI; units: $(PNR_UNITS))"
+	@echo "  lec        equivalence of the routed netlist of PNR_TOP with its RTL"
+	@echo "  pnr_report cells, area, slack per corner, routing and equivalence of every laid-out unit"
 	@echo "  mutants    mutant runs for MUTANT_UNITS (now: '$(MUTANT_UNITS)')"
 	@echo "  check_tools  fails unless every tool that CI runs is installed"
 	@echo "  bench_lib_ram_sp bench_lib_ram_1r1w bench_lib_sync bench_lib_shape_errors"
@@ -129,8 +131,23 @@ formal:
 synth:
 	$(call synth_recipe,$(TOP),$(RTL_DIR)/jnd_default.f,$(BUILD)/synth)
 
+# Layout, unit by unit. The time base and the measurement latch, the host and
+# the DMA, and the engine and the code RAMs sit side by side in jnd_top, so each
+# is laid out alone. The front end is laid out with its four chains.
+PNR_UNITS := jnd_timebase jnd_meas jnd_front jnd_corr_engine jnd_code_ram jnd_loop \
+	jnd_acq jnd_host jnd_dma jnd_codeless
+PNR_PARAMETERS_jnd_acq := LOG2N_MAX=15
+PNR_PARAMETERS = $(PNR_PARAMETERS_$(PNR_TOP))
+PNR_JOBS ?= 4
+
 pnr:
 	$(pnr_recipe)
+
+lec:
+	$(lec_recipe)
+
+pnr_report:
+	@python3 syn/pnr_report.py --work $(BUILD)/pnr $(PNR_UNITS)
 
 # Mutants
 mutants:

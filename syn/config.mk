@@ -6,7 +6,13 @@ export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = jundiai_$(PNR_TOP)
 export SDC_FILE = $(DESIGN_DIR)/constraints.sdc
 
+# Seven other jobs share the machine, so a layout takes four threads at most
+export NUM_CORES ?= 4
+
 # Corners and RAM macros
+# The flow's single-corner steps (power grid, resizer defaults) run at the slow
+# corner. Both corners are timed and repaired.
+export CORNER = WC
 export CORNERS = WC BC
 export JND_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_2048x39 \
 	fakeregfile_64x64 fakeregfile_128x64
@@ -18,6 +24,12 @@ export MACRO_PLACE_HALO = 2 2
 
 # The fakeram macros have no layout, so their cells stay empty in the GDS
 export GDS_ALLOW_EMPTY = fake.*
+
+# Timing hooks
+# The reset port is a false path until the design is placed (see
+# constraints.sdc), and the hook before clock tree synthesis takes it back.
+export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
 
 # Floorplan
 export CORE_UTILIZATION = 40

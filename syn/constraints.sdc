@@ -29,3 +29,14 @@ set time_mark_ports [get_ports -quiet time_mark]
 if {[llength $time_mark_ports] > 0} {
   set_false_path -from $time_mark_ports
 }
+
+# Reset before placement
+# The reset fans out to every register and is only buffered once the design is
+# placed, so recovery and removal figures taken earlier describe an unbuffered
+# net and would send synthesis and the resizer after it. We cut the reset port
+# here and reset_timing.tcl takes the cut back before clock tree synthesis, so
+# the placed and routed timing checks recovery and removal in full.
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
