@@ -29,9 +29,24 @@ export GDS_ALLOW_EMPTY = fake.*
 # The reset port is a false path until the design is placed (see
 # constraints.sdc), and the hook before clock tree synthesis takes it back.
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
 
 # Floorplan
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+
+# Per-unit floorplans
+# The acquisition engine is mostly RAM macros (88 of them, about 244,000 um2 of
+# its 281,000), so its core is filled further, and the wider halo leaves
+# channels for the pins along the macro edges.
+ifeq ($(PNR_TOP),jnd_acq)
+export CORE_UTILIZATION = 50
+export MACRO_PLACE_HALO = 5 5
+endif
+
+# The host has 3,657 pins and little logic, so its die is sized for the pins
+ifeq ($(PNR_TOP),jnd_host)
+export CORE_UTILIZATION = 15
+endif
