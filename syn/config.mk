@@ -20,7 +20,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(JND_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(JND_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# Each fakeram and fakeregfile has a pin on every M4 track of one edge, so a
+# macro needs a channel of about 10 um on each side for the router to reach them
+export MACRO_PLACE_HALO = 10 10
 
 # The fakeram macros have no layout, so their cells stay empty in the GDS
 export GDS_ALLOW_EMPTY = fake.*
@@ -39,11 +41,9 @@ export PLACE_DENSITY = 0.55
 
 # Per-unit floorplans
 # The acquisition engine is mostly RAM macros (88 of them, about 244,000 um2 of
-# its 281,000), so its core is filled further, and the wider halo leaves
-# channels for the pins along the macro edges.
+# its 281,000), and their halos need room beyond the macros themselves
 ifeq ($(PNR_TOP),jnd_acq)
-export CORE_UTILIZATION = 50
-export MACRO_PLACE_HALO = 5 5
+export CORE_UTILIZATION = 35
 endif
 
 # The host has 3,657 pins and little logic, so its die is sized for the pins
