@@ -23,6 +23,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Each fakeram and fakeregfile has a pin on every M4 track of one edge, so a
 # macro needs a channel of about 10 um on each side for the router to reach them
 export MACRO_PLACE_HALO = 10 10
+export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
+	-target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_OPTIONS)
 
 # The fakeram macros have no layout, so their cells stay empty in the GDS
 export GDS_ALLOW_EMPTY = fake.*
@@ -40,13 +42,25 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 
 # Per-unit floorplans
-# The acquisition engine is mostly RAM macros (88 of them, about 244,000 um2 of
-# its 281,000), and their halos need room beyond the macros themselves
+# Units with RAM macros get a larger core, because the halos take several
+# times the area of the small macros themselves. The acquisition engine is
+# mostly macros (88 of them, about 244,000 um2 of its 281,000). The host has
+# 3,657 pins and little logic, so its die is sized for the pins.
 ifeq ($(PNR_TOP),jnd_acq)
 export CORE_UTILIZATION = 35
 endif
-
-# The host has 3,657 pins and little logic, so its die is sized for the pins
+ifeq ($(PNR_TOP),jnd_corr_engine)
+export CORE_UTILIZATION = 35
+endif
+ifeq ($(PNR_TOP),jnd_dma)
+export CORE_UTILIZATION = 25
+endif
+ifeq ($(PNR_TOP),jnd_code_ram)
+export CORE_UTILIZATION = 20
+endif
+ifeq ($(PNR_TOP),jnd_meas)
+export CORE_UTILIZATION = 15
+endif
 ifeq ($(PNR_TOP),jnd_host)
 export CORE_UTILIZATION = 15
 endif
