@@ -152,6 +152,10 @@ endef
 # equivalence check. A negative slack in synthesis does not stop the layout,
 # because the routed timing signs the unit off.
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_TOP)
+# laypnr's macro placer narrows the halos where room is short, which left
+# 0.8 um between two rows of RAM pins on the DMA. These options keep the halo
+# in full on every side and stop the run rather than narrow it.
+PNR_MACRO_PLACER_OPTIONS := -use_full_halo -keep_gaps
 PNR_RESULTS = $(PNR_WORK)/results/asap7/jundiai_$(PNR_TOP)/base
 define pnr_recipe
 	@$(call need_tool,$(SYNTH_TOOL))
@@ -172,6 +176,7 @@ define pnr_recipe
 	@status=0; \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(PNR_WORK) PNR_TOP=$(PNR_TOP) NUM_CORES=$(PNR_JOBS) \
+	  PNR_MACRO_PLACER_OPTIONS="$(PNR_MACRO_PLACER_OPTIONS)" \
 	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) \
 	  SYNTH_NETLIST_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v \
 	  VERILOG_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
