@@ -20,8 +20,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(JND_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(JND_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# Each fakeram and fakeregfile has a pin on every M4 track of one edge, so a
-# macro needs a channel of about 10 um on each side for the router to reach them
+# Every fakeram and fakeregfile has all its pins on M4 along one edge (the
+# fakeregfile on every track), so a macro needs a channel of about 10 um on each
+# side for the router to reach them
 export MACRO_PLACE_HALO = 10 10
 export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
 	-target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_OPTIONS)
