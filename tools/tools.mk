@@ -209,7 +209,7 @@ define lec_recipe
 	  { tail -n 20 $(LEC_WORK)/reference.log; echo "lec: the reference of $(PNR_TOP) was not written"; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(LEC_WORK)/in/routed.v
 	@cp -r $(PNR_WORK)/synth/stages $(LEC_WORK)/in/stages
-	@x_kinds=$$(grep -E -o '^(x|z|undriven|full_case|parallel_case) ' $(LEC_WORK)/in/findings.txt | sort -u | tr -d '\n' || true); \
+	@x_kinds=$$(grep -E -o '^(x|z|undriven|full_case|parallel_case) ' $(LEC_WORK)/in/findings.txt | awk '{print $$1}' | sort -u | paste -s -d ' ' || true); \
 	libs=""; for lib in $(SYNTH_CELL_LIBS); do libs="$$libs$${libs:+, }'$$lib'"; done; \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
