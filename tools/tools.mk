@@ -189,7 +189,10 @@ endef
 
 # Equivalence of the routed netlist of PNR_TOP with its RTL, the macros compared
 # at their pins as black boxes. eqcheck refuses inputs in its working folder and
-# paths through links, so the inputs are copied one folder below it. Where the
+# paths through links, so the inputs are copied one folder below it. The stage
+# netlists get the box declarations appended, since eqcheck drops every stage
+# that instantiates a macro it cannot find, and the check of the loop had not
+# ended after 20 minutes without them. Where the
 # reference has x, undriven nets or case pragmas, the findings call for
 # golden_x: dont_care, and the recipe says so when it sets it.
 EQ_TOOL := eqcheck
@@ -209,6 +212,7 @@ define lec_recipe
 	  { tail -n 20 $(LEC_WORK)/reference.log; echo "lec: the reference of $(PNR_TOP) was not written"; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(LEC_WORK)/in/routed.v
 	@cp -r $(PNR_WORK)/synth/stages $(LEC_WORK)/in/stages
+	@for stage in $(LEC_WORK)/in/stages/*.v; do cat $(LEC_WORK)/in/reference.v.boxes >> $$stage; done
 	@x_kinds=$$(grep -E -o '^(x|z|undriven|full_case|parallel_case) ' $(LEC_WORK)/in/findings.txt | awk '{print $$1}' | sort -u | paste -s -d ' ' || true); \
 	libs=""; for lib in $(SYNTH_CELL_LIBS); do libs="$$libs$${libs:+, }'$$lib'"; done; \
 	{ echo "input_paths:"; \
