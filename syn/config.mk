@@ -6,7 +6,13 @@ export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = jundiai_$(PNR_TOP)
 export SDC_FILE = $(DESIGN_DIR)/constraints.sdc
 
+# Seven other jobs share the machine, so a layout takes four threads at most
+export NUM_CORES ?= 4
+
 # Corners and RAM macros
+# The flow's single-corner steps (power grid, resizer defaults) run at the slow
+# corner. Both corners are timed and repaired.
+export CORNER = WC
 export CORNERS = WC BC
 export JND_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_2048x39 \
 	fakeregfile_64x64 fakeregfile_128x64
@@ -14,12 +20,48 @@ export ADDITIONAL_LEFS = $(foreach macro,$(JND_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(JND_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# Every fakeram and fakeregfile has all its pins on M4 along one edge (the
+# fakeregfile on every track), so a macro needs a channel of about 10 um on each
+# side for the router to reach them
+export MACRO_PLACE_HALO = 10 10
+export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
+	-target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_OPTIONS)
 
 # The fakeram macros have no layout, so their cells stay empty in the GDS
 export GDS_ALLOW_EMPTY = fake.*
+
+# Timing hooks
+# The reset port is a false path until the design is placed (see
+# constraints.sdc), and the hook before clock tree synthesis takes it back.
+export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
 
 # Floorplan
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+
+# Per-unit floorplans
+# Units with RAM macros get a larger core, because the halos take several
+# times the area of the small macros themselves. The acquisition engine is
+# mostly macros (88 of them, about 244,000 um2 of its 281,000). The host has
+# 3,657 pins and little logic, so its die is sized for the pins.
+ifeq ($(PNR_TOP),jnd_acq)
+export CORE_UTILIZATION = 35
+endif
+ifeq ($(PNR_TOP),jnd_corr_engine)
+export CORE_UTILIZATION = 35
+endif
+ifeq ($(PNR_TOP),jnd_dma)
+export CORE_UTILIZATION = 25
+endif
+ifeq ($(PNR_TOP),jnd_code_ram)
+export CORE_UTILIZATION = 20
+endif
+ifeq ($(PNR_TOP),jnd_meas)
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(PNR_TOP),jnd_host)
+export CORE_UTILIZATION = 15
+endif
