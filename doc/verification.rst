@@ -785,14 +785,42 @@ answer (M035, M038, M039). The acquisition unit's outputs are low and known in
 reset (M042), and the bench's Gold code takes a register-B start that is not
 all ones (M046).
 
+Gate-level checks
+-----------------
+
+``make gate_test`` and ``make gate_reset`` run the netlist that ``make
+synth`` writes in the default simulator, four-state from X, with the PDK's
+cell models without timing and our own RAM models. Neither starts synthesis,
+so a missing netlist fails them, and both need ``TEST PASSED`` in the log.
+
+``make gate_test`` plays ``top_e5b_track`` (``GATE_CASE``) on the netlist
+with every check of the case, the comparison with the model included. The
+bound checkers are left out, because they bind to modules and nets that the
+flat netlist no longer has (the two bound to ``jnd_top`` use internal nets
+too). The AXI4-Lite checker sees only ports and stays on, and so do the
+testbench's own protocol checks on both AXI ports. A case with a ``dumps``
+check would lose it, since the dump probe binds inside the loop processor,
+but ``top_e5b_track`` has none.
+
+``make gate_reset`` runs ``dv/gate/tb_gate_reset.sv``. Inputs and ``rst_n``
+are X for 4 cycles, then ``rst_n`` is low for 16 cycles, and the outputs are
+checked from the first cycle of reset to cycle 2,000 by the rules of
+``dv/gate/outputs.txt``. Every valid and ready, ``m_axi_bready``, ``pps`` and
+``irq`` must be known from cycle 0, the slave's readies and responses and the
+master's valids low in reset, and the fixed AXI fields at their specified
+values. The bench fails unless some output bits were unknown before reset, so
+a run that did not start from X cannot pass. A write and a read of ``ID`` are
+issued as ``rst_n`` rises and must be answered as the specification says.
+``m_axi_wlast`` comes from the DMA's beat buffer, which has no reset, so it is
+judged as data, known only while ``wvalid`` is high.
+
 Known gaps
 ----------
 
 The known-issues list of the block is in ``README.rst``, and the failing tests
 it names are in ``dv/known_issues.txt``. Besides the open points noted under
 each feature, no top-level test checks accumulator saturation (the engine
-bench does), the loop debug data word, a symbol FIFO filled by memory stalls
-alone, DECERR responses or epochs closer than 4,096 samples.
+bench does), the loop debug data word or epochs closer than 4,096 samples.
 
 Run times
 ---------
