@@ -825,21 +825,18 @@ bench does), the loop debug data word or epochs closer than 4,096 samples.
 Run times
 ---------
 
-The figures come from one run of ``.ci/run`` in a fresh clone of the tree
-before the last notch change, on 8 cores while layout runs of the units and a
-gate-level simulation loaded the same machine. The disk filled during the
-coverage runs, so that stage did not complete and CI as a whole was not
-timed.
+The figures come from one run of ``.ci/run`` in a fresh clone of this tree
+with an empty ``HOME``, on 8 cores with no other work on the machine. The
+coverage stage was still running when the figures were taken, so the time of
+the whole run is not given here.
 
 .. csv-table::
    :header: "Step", "Jobs", "Starts", "Wall time"
    :widths: 40 20 20 20
 
-   "``make formal``","7 jobs, one core each","at once","1,531 s (``engine_context``); ``dma_queues`` 1,239 s, ``dma_queues_meas`` 792 s, ``dma_queues_sym`` 771 s, ``dma_queues_reach`` 523 s, ``loop_scheduler`` 428 s, ``acq_snap_sums`` 22 s"
-   "``make lint``, ``make elab``","one core each","at once","both done 1,389 s after the start"
-   "``make mutants``","2","after lint and elab","45 rows, done before ``make test``"
-   "``make coverage_builds``","3 builds of 4 compile jobs","after lint and elab","done after ``make test``"
-   "``make test``","three quarters of the cores","at once","2,371 s, 235 passed and 0 failed"
-   "``make coverage_runs``","every core","after ``make test`` and the builds","not completed (disk full)"
-   "Longest tests of ``make test``","","","``top_acq_abort_on_pop`` 858 s, ``top_dme_snr`` 684 s, ``top_notch_track`` 257 s, ``top_acq_dr15_32k`` 236 s, ``top_dme_snr_2ms`` 235 s"
-   "``.ci/run`` as a whole","8 cores","","not timed"
+   "``make formal``","7 jobs, one core each","at once","717 s (``engine_context``); ``dma_queues`` 437 s, ``dma_queues_meas`` and ``dma_queues_sym`` 300 s each, ``dma_queues_reach`` 217 s, ``loop_scheduler`` 208 s, ``acq_snap_sums`` 9 s"
+   "``make lint``, ``make elab``","one core each","at once","both done 554 s after the start"
+   "``make mutants``","2","after lint and elab","45 passed and 0 failed, done before ``make test``"
+   "``make test``","three quarters of the cores","at once","1,753 s, 235 passed and 0 failed"
+   "``make coverage_builds``, ``make coverage_runs``","3 builds of 4 compile jobs, then every core","after lint and elab, and after ``make test``","not finished when the figures were taken"
+   "Longest tests of ``make test``","","","``top_acq_abort_on_pop`` 537 s, ``top_dme_snr`` 456 s, ``top_acq_dr15_32k`` 212 s, ``top_blank_invariant`` 212 s, ``top_notch_track`` 176 s"
