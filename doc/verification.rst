@@ -649,7 +649,11 @@ The figures below come from the last full coverage run, in one run of
 ``top_e5b_doppler_rate`` and ``top_dme_snr_2ms`` were added and before the
 coverage stage left out ``top_dme_snr`` and took in ``front_blanker_verilator``
 and ``front_notch_verilator``. ``top_dme_snr`` reached its limit in that run
-and wrote no data, so leaving it out changes none of the figures.
+and wrote no data, so leaving it out changes none of the figures. The RTL has
+changed since that run (acquisition FFT widths, abort hold and template guard,
+DMA reservation and priority, blanker training, notch, code generator and
+conditioning), and no coverage run of the current RTL has completed, so the
+figures describe the earlier RTL.
 
 ====================================  ====================  ====================
 Unit                                  Line                  Branch
