@@ -174,6 +174,9 @@ def main():
     build = Path(os.environ.get("BUILD", "build"))
     if not build.is_absolute():
         build = root / build
+    # Under Verilator run_case.sh writes each seed's folder with a _verilator suffix, and the sweep must
+    # read those, not folders a run of the default simulator may have left in the same build
+    suffix = "_verilator" if os.environ.get("SIM") == "verilator" else ""
     failed = []
     for seed in SEEDS:
         result = subprocess.run([str(root / "dv" / "tb" / "run_case.sh"), "top_acq_abort_on_pop", str(seed)],
@@ -181,7 +184,7 @@ def main():
         if result.returncode:
             failed.append(seed)
     try:
-        outcomes = [outcome(build / "cases" / f"top_acq_abort_on_pop_{seed}") for seed in SEEDS]
+        outcomes = [outcome(build / "cases" / f"top_acq_abort_on_pop_{seed}{suffix}") for seed in SEEDS]
         print("PASS sweep: " + check_sweep(outcomes))
     except (acqcase.CheckFailure, OSError) as failure:
         print(f"FAIL sweep: {failure}")
