@@ -167,9 +167,16 @@ def check_sweep(outcomes):
     return f"pop in answer cycle {pop}: {text}"
 
 
-def main():
-    import os
+def run_seed(root, seed):
     import subprocess
+    result = subprocess.run([str(root / "dv" / "tb" / "run_case.sh"), "top_acq_abort_on_pop", str(seed)],
+                            cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    return result.returncode, result.stdout
+
+
+def main():
+    import concurrent.futures
+    import os
     root = Path(__file__).resolve().parents[3]
     build = Path(os.environ.get("BUILD", "build"))
     if not build.is_absolute():
@@ -177,12 +184,17 @@ def main():
     # Under Verilator run_case.sh writes each seed's folder with a _verilator suffix, and the sweep must
     # read those, not folders a run of the default simulator may have left in the same build
     suffix = "_verilator" if os.environ.get("SIM") == "verilator" else ""
+    jobs = max(1, int(os.environ.get("ABORT_ON_POP_JOBS", "3")))
+
+    # seeds side by side, their output in seed order
     failed = []
-    for seed in SEEDS:
-        result = subprocess.run([str(root / "dv" / "tb" / "run_case.sh"), "top_acq_abort_on_pop", str(seed)],
-                                cwd=root)
-        if result.returncode:
-            failed.append(seed)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        runs = pool.map(lambda seed: run_seed(root, seed), SEEDS)
+        for seed, (returncode, output) in zip(SEEDS, runs):
+            print(output, end="", flush=True)
+            if returncode:
+                failed.append(seed)
+
     try:
         outcomes = [outcome(build / "cases" / f"top_acq_abort_on_pop_{seed}{suffix}") for seed in SEEDS]
         print("PASS sweep: " + check_sweep(outcomes))
