@@ -173,18 +173,21 @@ module jnd_codeless_loop (
   reg lp_sll_zero;
 
   // Shared multiplier, signed 17 by 17, in two cycles: the products with the
-  // low and high halves of b, then their sum. An operand pair set in finish
-  // step s gives its product in step s + 3.
+  // two low nibbles and the high half of b, then their sum. An operand pair
+  // set in finish step s gives its product in step s + 3.
   reg signed [16:0] lp_mul_a;
   reg signed [16:0] lp_mul_b;
-  reg signed [25:0] lp_mul_lo;
+  reg signed [21:0] lp_mul_low;
+  reg signed [21:0] lp_mul_mid;
   reg signed [25:0] lp_mul_hi;
   reg signed [33:0] lp_product;
 
   always @(posedge clk) begin
-    lp_mul_lo  <= lp_mul_a * $signed({1'b0, lp_mul_b[7:0]});
-    lp_mul_hi  <= lp_mul_a * $signed(lp_mul_b[16:8]);
-    lp_product <= {{8{lp_mul_lo[25]}}, lp_mul_lo} + {lp_mul_hi, 8'd0};
+    lp_mul_low <= lp_mul_a * $signed({1'b0, lp_mul_b[3:0]});
+    lp_mul_mid <= lp_mul_a * $signed({1'b0, lp_mul_b[7:4]});
+    lp_mul_hi <= lp_mul_a * $signed(lp_mul_b[16:8]);
+    lp_product <= {{12{lp_mul_low[21]}}, lp_mul_low} + {{8{lp_mul_mid[21]}}, lp_mul_mid, 4'd0} +
+        {lp_mul_hi, 8'd0};
   end
 
   // Filter terms: g(e, K, S) = (e * K) << S, taken modulo 2^48

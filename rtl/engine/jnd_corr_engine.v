@@ -71,6 +71,8 @@ module jnd_corr_engine (
   localparam integer DUE_W = 16;
   localparam [SAMPLE_PHASE_W-1:0] LATCH_PHASE = 3'd2;
   localparam [SAMPLE_PHASE_W-1:0] FIRST_SLOT_PHASE = 3'd3;
+  localparam [SLOT_W-1:0] RESET_SLOT = 3'd0 - FIRST_SLOT_PHASE;
+  localparam [SLOT_W-1:0] TICK_SLOT = 3'd1 - FIRST_SLOT_PHASE;
 
   input wire clk;
   input wire rst_n;
@@ -133,6 +135,7 @@ module jnd_corr_engine (
   // the cycle. Samples are latched only once a tick has set the phase, so after
   // a reset of the engine alone no slot runs out of step with the sample grid.
   reg [SAMPLE_PHASE_W-1:0] eng_phase_q;
+  reg [SLOT_W-1:0] eng_slot_s0;
   reg eng_ticked;
   wire [SAMPLE_PHASE_W-1:0] eng_phase = eng_phase_q;
   wire eng_latch = (eng_phase == LATCH_PHASE);
@@ -147,13 +150,19 @@ module jnd_corr_engine (
   reg [NUM_INPUTS*CS_W-1:0] eng_proc_q;
   reg [NUM_INPUTS-1:0] eng_proc_blank;
 
+  // The stage 0 slot (slot 0 in phase 3, slot 7 in phase 2 of the next
+  // sample) is counted in a register of its own, always the phase minus 3.
+  // Synthesis merges the phase registers of the eight engines into one, and
+  // a slot decoded from that register was the latest path of the block.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_phase_q  <= {SAMPLE_PHASE_W{1'b0}};
+      eng_slot_s0  <= RESET_SLOT;
       eng_ticked   <= 1'b0;
       eng_valid_s0 <= 1'b0;
     end else begin
       eng_phase_q <= tb_tick ? 3'd1 : eng_phase_q + 1'b1;
+      eng_slot_s0 <= tb_tick ? TICK_SLOT : eng_slot_s0 + 1'b1;
       if (tb_tick) begin
         eng_ticked <= 1'b1;
       end
@@ -183,8 +192,6 @@ module jnd_corr_engine (
     end
   end
 
-  // Stage 0 slot: phase 3 is slot 0, phase 2 of the next sample slot 7
-  wire [SLOT_W-1:0] eng_slot_s0 = eng_phase - FIRST_SLOT_PHASE;
 
   // Control and pipeline interface
   wire [CH_STATE_W-1:0] eng_state_s0;
@@ -193,7 +200,7 @@ module jnd_corr_engine (
   wire eng_restart_pending_s0;
   wire eng_stage_pending_s0;
   wire eng_held_valid_s0;
-  wire [DUE_W-1:0] eng_held_due_lo_s0;
+  wire eng_held_ready_s0;
   wire [CARR_RATE_W-1:0] eng_held_carr_rate_s0;
   wire [CODE_RATE_W-1:0] eng_held_code_rate_s0;
   wire [STATUS_W-1:0] eng_held_status_s0;
@@ -211,7 +218,7 @@ module jnd_corr_engine (
   wire [CODE_RATE_W-1:0] eng_staged_code_rate_s0;
   wire [CODE_FRAC_W-1:0] eng_staged_frac_s0;
   wire [CARR_START_W-1:0] eng_staged_phase_s0;
-  wire [SAMPLE_COUNT_W-1:0] eng_staged_sample_s0;
+  wire eng_start_due_s0;
   wire [WARM_W-1:0] eng_staged_warm_s0;
   wire [SEC_POS_W-1:0] eng_staged_pilot_red_s0;
   wire [SEC_POS_W-1:0] eng_staged_data_red_s0;
@@ -289,6 +296,7 @@ module jnd_corr_engine (
       .eng_latch              (eng_latch),
       .tb_sample_lo           (tb_sample_count[DUE_W-1:0]),
       .eng_proc_sample        (eng_proc_sample),
+      .eng_latch_sample       (eng_count_q),
       .ctx_wr_valid           (ctx_wr_valid),
       .ctx_wr_ch              (ctx_wr_ch),
       .ctx_wr_word            (ctx_wr_word),
@@ -336,7 +344,7 @@ module jnd_corr_engine (
       .eng_restart_pending_s0 (eng_restart_pending_s0),
       .eng_stage_pending_s0   (eng_stage_pending_s0),
       .eng_held_valid_s0      (eng_held_valid_s0),
-      .eng_held_due_lo_s0     (eng_held_due_lo_s0),
+      .eng_held_ready_s0      (eng_held_ready_s0),
       .eng_held_carr_rate_s0  (eng_held_carr_rate_s0),
       .eng_held_code_rate_s0  (eng_held_code_rate_s0),
       .eng_held_status_s0     (eng_held_status_s0),
@@ -354,7 +362,7 @@ module jnd_corr_engine (
       .eng_staged_code_rate_s0(eng_staged_code_rate_s0),
       .eng_staged_frac_s0     (eng_staged_frac_s0),
       .eng_staged_phase_s0    (eng_staged_phase_s0),
-      .eng_staged_sample_s0   (eng_staged_sample_s0),
+      .eng_start_due_s0       (eng_start_due_s0),
       .eng_staged_warm_s0     (eng_staged_warm_s0),
       .eng_staged_pilot_red_s0(eng_staged_pilot_red_s0),
       .eng_staged_data_red_s0 (eng_staged_data_red_s0),
@@ -382,7 +390,6 @@ module jnd_corr_engine (
   ) u_pipe (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .eng_proc_sample        (eng_proc_sample),
       .eng_proc_sample_next   (eng_proc_sample_next),
       .eng_proc_epoch         (eng_proc_epoch),
       .eng_proc_i             (eng_proc_i),
@@ -396,7 +403,7 @@ module jnd_corr_engine (
       .eng_restart_pending_s0 (eng_restart_pending_s0),
       .eng_stage_pending_s0   (eng_stage_pending_s0),
       .eng_held_valid_s0      (eng_held_valid_s0),
-      .eng_held_due_lo_s0     (eng_held_due_lo_s0),
+      .eng_held_ready_s0      (eng_held_ready_s0),
       .eng_held_carr_rate_s0  (eng_held_carr_rate_s0),
       .eng_held_code_rate_s0  (eng_held_code_rate_s0),
       .eng_held_status_s0     (eng_held_status_s0),
@@ -414,7 +421,7 @@ module jnd_corr_engine (
       .eng_staged_code_rate_s0(eng_staged_code_rate_s0),
       .eng_staged_frac_s0     (eng_staged_frac_s0),
       .eng_staged_phase_s0    (eng_staged_phase_s0),
-      .eng_staged_sample_s0   (eng_staged_sample_s0),
+      .eng_start_due_s0       (eng_start_due_s0),
       .eng_staged_warm_s0     (eng_staged_warm_s0),
       .eng_staged_pilot_red_s0(eng_staged_pilot_red_s0),
       .eng_staged_data_red_s0 (eng_staged_data_red_s0),

@@ -8,13 +8,12 @@ module jnd_engine_context (
     rst_n,
     eng_valid_s0,
     eng_slot_s0,
-    eng_proc_sample,
     eng_state_s0,
     eng_commit_pending_s0,
     eng_restart_pending_s0,
     eng_stage_pending_s0,
     eng_held_valid_s0,
-    eng_held_due_lo_s0,
+    eng_held_ready_s0,
     eng_held_carr_rate_s0,
     eng_held_code_rate_s0,
     eng_held_status_s0,
@@ -30,7 +29,7 @@ module jnd_engine_context (
     eng_staged_taps_s0,
     eng_staged_carr_rate_s0,
     eng_staged_code_rate_s0,
-    eng_staged_sample_s0,
+    eng_start_due_s0,
     eng_staged_warm_s0,
     eng_staged_pilot_red_s0,
     eng_staged_data_red_s0,
@@ -82,7 +81,6 @@ module jnd_engine_context (
 
   localparam integer TAPS_W = NUM_TAPS * TAP_OFF_W;
   localparam integer WARM_W = 20;
-  localparam integer DUE_W = 16;
   localparam [31:0] CODE_DEF_MASK = (32'd1 << CFG_DATA_EN) | (32'd1 << CFG_PILOT_MEM) |
       (32'd1 << CFG_DATA_MEM);
 
@@ -90,13 +88,12 @@ module jnd_engine_context (
   input wire rst_n;
   input wire eng_valid_s0;
   input wire [SLOT_W-1:0] eng_slot_s0;
-  input wire [SAMPLE_COUNT_W-1:0] eng_proc_sample;
   input wire [CH_STATE_W-1:0] eng_state_s0;
   input wire eng_commit_pending_s0;
   input wire eng_restart_pending_s0;
   input wire eng_stage_pending_s0;
   input wire eng_held_valid_s0;
-  input wire [DUE_W-1:0] eng_held_due_lo_s0;
+  input wire eng_held_ready_s0;
   input wire [CARR_RATE_W-1:0] eng_held_carr_rate_s0;
   input wire [CODE_RATE_W-1:0] eng_held_code_rate_s0;
   input wire [STATUS_W-1:0] eng_held_status_s0;
@@ -112,7 +109,7 @@ module jnd_engine_context (
   input wire [TAPS_W-1:0] eng_staged_taps_s0;
   input wire [CARR_RATE_W-1:0] eng_staged_carr_rate_s0;
   input wire [CODE_RATE_W-1:0] eng_staged_code_rate_s0;
-  input wire [SAMPLE_COUNT_W-1:0] eng_staged_sample_s0;
+  input wire eng_start_due_s0;
   input wire [WARM_W-1:0] eng_staged_warm_s0;
   input wire [SEC_POS_W-1:0] eng_staged_pilot_red_s0;
   input wire [SEC_POS_W-1:0] eng_staged_data_red_s0;
@@ -177,15 +174,13 @@ module jnd_engine_context (
   reg [SLOTS_PER_ENGINE-1:0] eng_slot_warm_en;
 
   // Applies on the state at the start of the sample
-  assign eng_start_s0 = (eng_state_s0 == CH_ARMED) && (eng_staged_sample_s0 == eng_proc_sample);
+  assign eng_start_s0 = (eng_state_s0 == CH_ARMED) && eng_start_due_s0;
   wire eng_was_active_s0 = (eng_state_s0 == CH_ACTIVE);
   assign eng_active_s0 = eng_was_active_s0 || eng_start_s0;
   assign eng_pilot_dump_s0 = eng_was_active_s0 && eng_dumped_s0;
   assign eng_restart_s0 = eng_pilot_dump_s0 && eng_restart_pending_s0;
   wire eng_commit_s0 = eng_pilot_dump_s0 && eng_commit_pending_s0 && !eng_restart_pending_s0;
-  wire [DUE_W-1:0] eng_due_age_s0 = eng_proc_sample[DUE_W-1:0] - eng_held_due_lo_s0;
-  wire eng_held_s0 = eng_was_active_s0 && eng_held_valid_s0 && !eng_due_age_s0[DUE_W-1] &&
-      !eng_restart_s0;
+  wire eng_held_s0 = eng_was_active_s0 && eng_held_valid_s0 && eng_held_ready_s0 && !eng_restart_s0;
   wire eng_stage_s0 = eng_pilot_dump_s0 && !eng_restart_s0 &&
       (eng_stage_pending_s0 || (eng_held_s0 && eng_held_stage_valid_s0));
   assign eng_reload_s0 = eng_start_s0 || eng_restart_s0;

@@ -8,6 +8,7 @@ module jnd_engine_ctl (
     eng_latch,
     tb_sample_lo,
     eng_proc_sample,
+    eng_latch_sample,
     ctx_wr_valid,
     ctx_wr_ch,
     ctx_wr_word,
@@ -55,7 +56,7 @@ module jnd_engine_ctl (
     eng_restart_pending_s0,
     eng_stage_pending_s0,
     eng_held_valid_s0,
-    eng_held_due_lo_s0,
+    eng_held_ready_s0,
     eng_held_carr_rate_s0,
     eng_held_code_rate_s0,
     eng_held_status_s0,
@@ -73,7 +74,7 @@ module jnd_engine_ctl (
     eng_staged_code_rate_s0,
     eng_staged_frac_s0,
     eng_staged_phase_s0,
-    eng_staged_sample_s0,
+    eng_start_due_s0,
     eng_staged_warm_s0,
     eng_staged_pilot_red_s0,
     eng_staged_data_red_s0,
@@ -110,6 +111,7 @@ module jnd_engine_ctl (
   input wire eng_latch;
   input wire [DUE_W-1:0] tb_sample_lo;
   input wire [SAMPLE_COUNT_W-1:0] eng_proc_sample;
+  input wire [SAMPLE_COUNT_W-1:0] eng_latch_sample;
 
   input wire ctx_wr_valid;
   input wire [CHANNEL_W-1:0] ctx_wr_ch;
@@ -162,7 +164,7 @@ module jnd_engine_ctl (
   output wire eng_restart_pending_s0;
   output wire eng_stage_pending_s0;
   output wire eng_held_valid_s0;
-  output wire [DUE_W-1:0] eng_held_due_lo_s0;
+  output wire eng_held_ready_s0;
   output wire [CARR_RATE_W-1:0] eng_held_carr_rate_s0;
   output wire [CODE_RATE_W-1:0] eng_held_code_rate_s0;
   output wire [STATUS_W-1:0] eng_held_status_s0;
@@ -180,7 +182,7 @@ module jnd_engine_ctl (
   output wire [CODE_RATE_W-1:0] eng_staged_code_rate_s0;
   output wire [CODE_FRAC_W-1:0] eng_staged_frac_s0;
   output wire [CARR_START_W-1:0] eng_staged_phase_s0;
-  output wire [SAMPLE_COUNT_W-1:0] eng_staged_sample_s0;
+  output wire eng_start_due_s0;
   output wire [WARM_W-1:0] eng_staged_warm_s0;
   output wire [SEC_POS_W-1:0] eng_staged_pilot_red_s0;
   output wire [SEC_POS_W-1:0] eng_staged_data_red_s0;
@@ -338,6 +340,9 @@ module jnd_engine_ctl (
   jnd_engine_slots u_slots (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .eng_latch               (eng_latch),
+      .eng_latch_sample        (eng_latch_sample),
+      .eng_proc_sample_lo      (eng_proc_sample[DUE_W-1:0]),
       .eng_valid_s0            (eng_valid_s0),
       .eng_slot_s0             (eng_slot_s0),
       .eng_activate_s0         (eng_activate_s0),
@@ -384,7 +389,7 @@ module jnd_engine_ctl (
       .eng_restart_pending_s0  (eng_restart_pending_s0),
       .eng_stage_pending_s0    (eng_stage_pending_s0),
       .eng_held_valid_s0       (eng_held_valid_s0),
-      .eng_held_due_lo_s0      (eng_held_due_lo_s0),
+      .eng_held_ready_s0       (eng_held_ready_s0),
       .eng_held_carr_rate_s0   (eng_held_carr_rate_s0),
       .eng_held_code_rate_s0   (eng_held_code_rate_s0),
       .eng_held_status_s0      (eng_held_status_s0),
@@ -402,7 +407,7 @@ module jnd_engine_ctl (
       .eng_staged_code_rate_s0 (eng_staged_code_rate_s0),
       .eng_staged_frac_s0      (eng_staged_frac_s0),
       .eng_staged_phase_s0     (eng_staged_phase_s0),
-      .eng_staged_sample_s0    (eng_staged_sample_s0),
+      .eng_start_due_s0        (eng_start_due_s0),
       .eng_staged_warm_s0      (eng_staged_warm_s0),
       .eng_staged_pilot_red_s0 (eng_staged_pilot_red_s0),
       .eng_staged_data_red_s0  (eng_staged_data_red_s0),

@@ -7,7 +7,6 @@
 module jnd_engine_pipe (
     clk,
     rst_n,
-    eng_proc_sample,
     eng_proc_sample_next,
     eng_proc_epoch,
     eng_proc_i,
@@ -21,7 +20,7 @@ module jnd_engine_pipe (
     eng_restart_pending_s0,
     eng_stage_pending_s0,
     eng_held_valid_s0,
-    eng_held_due_lo_s0,
+    eng_held_ready_s0,
     eng_held_carr_rate_s0,
     eng_held_code_rate_s0,
     eng_held_status_s0,
@@ -39,7 +38,7 @@ module jnd_engine_pipe (
     eng_staged_code_rate_s0,
     eng_staged_frac_s0,
     eng_staged_phase_s0,
-    eng_staged_sample_s0,
+    eng_start_due_s0,
     eng_staged_warm_s0,
     eng_staged_pilot_red_s0,
     eng_staged_data_red_s0,
@@ -103,7 +102,6 @@ module jnd_engine_pipe (
 
   input wire clk;
   input wire rst_n;
-  input wire [SAMPLE_COUNT_W-1:0] eng_proc_sample;
   input wire [SAMPLE_COUNT_W-1:0] eng_proc_sample_next;
   input wire eng_proc_epoch;
   input wire [NUM_INPUTS*CS_W-1:0] eng_proc_i;
@@ -118,7 +116,7 @@ module jnd_engine_pipe (
   input wire eng_restart_pending_s0;
   input wire eng_stage_pending_s0;
   input wire eng_held_valid_s0;
-  input wire [DUE_W-1:0] eng_held_due_lo_s0;
+  input wire eng_held_ready_s0;
   input wire [CARR_RATE_W-1:0] eng_held_carr_rate_s0;
   input wire [CODE_RATE_W-1:0] eng_held_code_rate_s0;
   input wire [STATUS_W-1:0] eng_held_status_s0;
@@ -136,7 +134,7 @@ module jnd_engine_pipe (
   input wire [CODE_RATE_W-1:0] eng_staged_code_rate_s0;
   input wire [CODE_FRAC_W-1:0] eng_staged_frac_s0;
   input wire [CARR_START_W-1:0] eng_staged_phase_s0;
-  input wire [SAMPLE_COUNT_W-1:0] eng_staged_sample_s0;
+  input wire eng_start_due_s0;
   input wire [WARM_W-1:0] eng_staged_warm_s0;
   input wire [SEC_POS_W-1:0] eng_staged_pilot_red_s0;
   input wire [SEC_POS_W-1:0] eng_staged_data_red_s0;
@@ -303,13 +301,12 @@ module jnd_engine_pipe (
       .rst_n                  (rst_n),
       .eng_valid_s0           (eng_valid_s0),
       .eng_slot_s0            (eng_slot_s0),
-      .eng_proc_sample        (eng_proc_sample),
       .eng_state_s0           (eng_state_s0),
       .eng_commit_pending_s0  (eng_commit_pending_s0),
       .eng_restart_pending_s0 (eng_restart_pending_s0),
       .eng_stage_pending_s0   (eng_stage_pending_s0),
       .eng_held_valid_s0      (eng_held_valid_s0),
-      .eng_held_due_lo_s0     (eng_held_due_lo_s0),
+      .eng_held_ready_s0      (eng_held_ready_s0),
       .eng_held_carr_rate_s0  (eng_held_carr_rate_s0),
       .eng_held_code_rate_s0  (eng_held_code_rate_s0),
       .eng_held_status_s0     (eng_held_status_s0),
@@ -325,7 +322,7 @@ module jnd_engine_pipe (
       .eng_staged_taps_s0     (eng_staged_taps_s0),
       .eng_staged_carr_rate_s0(eng_staged_carr_rate_s0),
       .eng_staged_code_rate_s0(eng_staged_code_rate_s0),
-      .eng_staged_sample_s0   (eng_staged_sample_s0),
+      .eng_start_due_s0       (eng_start_due_s0),
       .eng_staged_warm_s0     (eng_staged_warm_s0),
       .eng_staged_pilot_red_s0(eng_staged_pilot_red_s0),
       .eng_staged_data_red_s0 (eng_staged_data_red_s0),

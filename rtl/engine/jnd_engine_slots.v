@@ -6,6 +6,9 @@
 module jnd_engine_slots (
     clk,
     rst_n,
+    eng_latch,
+    eng_latch_sample,
+    eng_proc_sample_lo,
     eng_valid_s0,
     eng_slot_s0,
     eng_activate_s0,
@@ -52,7 +55,7 @@ module jnd_engine_slots (
     eng_restart_pending_s0,
     eng_stage_pending_s0,
     eng_held_valid_s0,
-    eng_held_due_lo_s0,
+    eng_held_ready_s0,
     eng_held_carr_rate_s0,
     eng_held_code_rate_s0,
     eng_held_status_s0,
@@ -70,7 +73,7 @@ module jnd_engine_slots (
     eng_staged_code_rate_s0,
     eng_staged_frac_s0,
     eng_staged_phase_s0,
-    eng_staged_sample_s0,
+    eng_start_due_s0,
     eng_staged_warm_s0,
     eng_staged_pilot_red_s0,
     eng_staged_data_red_s0,
@@ -94,6 +97,9 @@ module jnd_engine_slots (
 
   input wire clk;
   input wire rst_n;
+  input wire eng_latch;
+  input wire [SAMPLE_COUNT_W-1:0] eng_latch_sample;
+  input wire [DUE_W-1:0] eng_proc_sample_lo;
   input wire eng_valid_s0;
   input wire [SLOT_W-1:0] eng_slot_s0;
   input wire eng_activate_s0;
@@ -140,7 +146,7 @@ module jnd_engine_slots (
   output wire eng_restart_pending_s0;
   output wire eng_stage_pending_s0;
   output wire eng_held_valid_s0;
-  output wire [DUE_W-1:0] eng_held_due_lo_s0;
+  output wire eng_held_ready_s0;
   output wire [CARR_RATE_W-1:0] eng_held_carr_rate_s0;
   output wire [CODE_RATE_W-1:0] eng_held_code_rate_s0;
   output wire [STATUS_W-1:0] eng_held_status_s0;
@@ -158,7 +164,7 @@ module jnd_engine_slots (
   output wire [CODE_RATE_W-1:0] eng_staged_code_rate_s0;
   output wire [CODE_FRAC_W-1:0] eng_staged_frac_s0;
   output wire [CARR_START_W-1:0] eng_staged_phase_s0;
-  output wire [SAMPLE_COUNT_W-1:0] eng_staged_sample_s0;
+  output wire eng_start_due_s0;
   output wire [WARM_W-1:0] eng_staged_warm_s0;
   output wire [SEC_POS_W-1:0] eng_staged_pilot_red_s0;
   output wire [SEC_POS_W-1:0] eng_staged_data_red_s0;
@@ -197,6 +203,8 @@ module jnd_engine_slots (
   endfunction
 
   // Per-slot registers, flattened for the muxes
+  wire [SLOTS_PER_ENGINE-1:0] eng_start_due_flat;
+  wire [SLOTS_PER_ENGINE-1:0] eng_held_ready_flat;
   wire [SLOTS_PER_ENGINE-1:0] eng_stage_pending_flat;
   wire [SLOTS_PER_ENGINE*DUE_W-1:0] eng_held_due_flat;
   wire [SLOTS_PER_ENGINE*UP_W-1:0] eng_held_data_flat;
@@ -209,6 +217,11 @@ module jnd_engine_slots (
   wire [SLOTS_PER_ENGINE*CARR_START_W-1:0] eng_staged_phase_flat;
   wire [SLOTS_PER_ENGINE*WARM_W-1:0] eng_staged_warm_flat;
   wire [SLOTS_PER_ENGINE*2*SEC_POS_W-1:0] eng_staged_red_flat;
+
+  // Samples for the compares of the next stage 0
+  wire [DUE_W-1:0] eng_sample_lo_next = eng_latch ? eng_latch_sample[DUE_W-1:0] :
+      eng_proc_sample_lo;
+  wire eng_shadow_sample_due = (eng_shadow_sample == eng_latch_sample);
 
   genvar slot;
   generate
@@ -235,6 +248,8 @@ module jnd_engine_slots (
       reg [2*SEC_POS_W-1:0] eng_staged_red_q;
       reg [31:0] eng_staged_sec_q;
       reg [DUE_W-1:0] eng_dump_lo_q;
+      reg eng_start_due_q;
+      reg eng_held_ready_q;
 
       reg [CH_STATE_W-1:0] eng_state_d;
       reg [GEN_W-1:0] eng_gen_d;
@@ -334,6 +349,26 @@ module jnd_engine_slots (
         end
       end
 
+      // Stage 0 compares, made a cycle ahead on the values that stage 0
+      // will see. The staged sample and the processed sample change only at
+      // the latch, and the due sample of a held update with the intake.
+      wire eng_staged_write = eng_hold_hit && (eng_hold_op != CMD_STOP);
+      wire [DUE_W-1:0] eng_held_due_next = eng_intake_hit ? eng_intake_due_s2 : eng_held_due_q;
+      wire [DUE_W-1:0] eng_held_age_next = eng_sample_lo_next - eng_held_due_next;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          eng_start_due_q  <= 1'b0;
+          eng_held_ready_q <= 1'b0;
+        end else begin
+          if (eng_latch) begin
+            eng_start_due_q <= eng_staged_write ? eng_shadow_sample_due :
+                (eng_staged_sample_q == eng_latch_sample);
+          end
+          eng_held_ready_q <= !eng_held_age_next[DUE_W-1];
+        end
+      end
+
       // Data registers, meaningful only under their flags
       always @(posedge clk) begin
         if (eng_intake_hit) begin
@@ -379,6 +414,8 @@ module jnd_engine_slots (
       assign eng_gen_flat[GEN_W*slot+:GEN_W] = eng_gen_q;
       assign eng_commit_flat[slot] = eng_commit_q;
       assign eng_restart_flat[slot] = eng_restart_q;
+      assign eng_start_due_flat[slot] = eng_start_due_q;
+      assign eng_held_ready_flat[slot] = eng_held_ready_q;
       assign eng_stage_pending_flat[slot] = eng_stage_pending_q;
       assign eng_held_valid_flat[slot] = eng_held_valid_q;
       assign eng_held_due_flat[DUE_W*slot+:DUE_W] = eng_held_due_q;
@@ -405,7 +442,7 @@ module jnd_engine_slots (
   assign eng_restart_pending_s0 = eng_restart_flat[eng_slot_s0];
   assign eng_stage_pending_s0 = eng_stage_pending_flat[eng_slot_s0];
   assign eng_held_valid_s0 = eng_held_valid_flat[eng_slot_s0];
-  assign eng_held_due_lo_s0 = eng_held_due_flat[DUE_W*eng_slot_s0+:DUE_W];
+  assign eng_held_ready_s0 = eng_held_ready_flat[eng_slot_s0];
 
   wire [UP_W-1:0] eng_held_data_s0 = eng_held_data_flat[UP_W*eng_slot_s0+:UP_W];
   wire [2*SEC_POS_W-1:0] eng_held_red_s0 = eng_held_red_flat[2*SEC_POS_W*eng_slot_s0+:2*SEC_POS_W];
@@ -429,7 +466,7 @@ module jnd_engine_slots (
   assign eng_staged_code_rate_s0 = eng_staged_code_flat[CODE_RATE_W*eng_slot_s0+:CODE_RATE_W];
   assign eng_staged_frac_s0 = eng_staged_frac_flat[CODE_FRAC_W*eng_slot_s0+:CODE_FRAC_W];
   assign eng_staged_phase_s0 = eng_staged_phase_flat[CARR_START_W*eng_slot_s0+:CARR_START_W];
-  assign eng_staged_sample_s0 = eng_staged_sample_flat[SAMPLE_COUNT_W*eng_slot_s0+:SAMPLE_COUNT_W];
+  assign eng_start_due_s0 = eng_start_due_flat[eng_slot_s0];
   assign eng_staged_warm_s0 = eng_staged_warm_flat[WARM_W*eng_slot_s0+:WARM_W];
   assign eng_staged_pilot_red_s0 = eng_staged_red_s0[0+:SEC_POS_W];
   assign eng_staged_data_red_s0 = eng_staged_red_s0[SEC_POS_W+:SEC_POS_W];

@@ -43,14 +43,11 @@ module jnd_notch_section (
   localparam integer GRAD_LOW_W = RESULT_LOW_W + 1 + GRAD_TAP_W;
   localparam integer DELTA_PRODUCT_W = NOTCH_RESIDUAL_W + 17;
   localparam integer DELTA_W = 9;
-  localparam integer DELTA_LOW_W = 4;
   localparam integer ROT_PRODUCT_W = NOTCH_COEF_W + DELTA_W;
-  localparam integer ROT_HIGH_W = NOTCH_COEF_W + DELTA_W - DELTA_LOW_W;
-  localparam integer ROT_LOW_W = NOTCH_COEF_W + DELTA_LOW_W + 1;
 
   localparam signed [SUM_W-1:0] SUM_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
   localparam signed [DELTA_PRODUCT_W-1:0] DELTA_HALF = 1 <<< (NOTCH_DELTA_SHIFT - 1);
-  localparam signed [ROT_LOW_W:0] ROT_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
+  localparam signed [ROT_PRODUCT_W-1:0] ROT_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
   localparam signed [ERR_W-1:0] OUT_HALF = 1 <<< (NOTCH_STATE_FRAC - 1);
   localparam signed [16:0] TWO_PI = NOTCH_TWO_PI[16:0];
   localparam signed [FEED_W:0] STATE_HIGH = (1 <<< (NOTCH_STATE_W - 1)) - 1;
@@ -95,6 +92,13 @@ module jnd_notch_section (
       join_slices = {top, {(2 * SLICE_W) {1'b0}}}
           + {{(SUM_W - SLICE_SUM_W - SLICE_W) {middle[SLICE_SUM_W-1]}}, middle, {SLICE_W{1'b0}}}
           + {{(SUM_W - SLICE_SUM_W) {bottom[SLICE_SUM_W-1]}}, bottom};
+    end
+  endfunction
+
+  function signed [ROT_PRODUCT_W-1:0] widen_row;
+    input signed [NOTCH_COEF_W-1:0] value;
+    begin
+      widen_row = {{(ROT_PRODUCT_W - NOTCH_COEF_W) {value[NOTCH_COEF_W-1]}}, value};
     end
   endfunction
 
@@ -210,10 +214,10 @@ module jnd_notch_section (
   reg signed [NOTCH_COEF_W-1:0] table_sin_q;
   reg signed [DELTA_PRODUCT_W-1:0] delta_product_q;
   reg signed [DELTA_W-1:0] delta_q;
-  reg signed [ROT_HIGH_W-1:0] rot_sin_high_q;
-  reg signed [ROT_HIGH_W-1:0] rot_cos_high_q;
-  reg signed [ROT_LOW_W:0] rot_sin_low_q;
-  reg signed [ROT_LOW_W:0] rot_cos_low_q;
+  reg signed [NOTCH_COEF_W-1:0] rot_sin_row_q[0:DELTA_W-1];
+  reg signed [NOTCH_COEF_W-1:0] rot_cos_row_q[0:DELTA_W-1];
+  reg signed [ROT_PRODUCT_W-1:0] rot_sin_sum;
+  reg signed [ROT_PRODUCT_W-1:0] rot_cos_sum;
   reg signed [NOTCH_COEF_W-1:0] rot_sin_round_q;
   reg signed [NOTCH_COEF_W-1:0] rot_cos_round_q;
   reg signed [NOTCH_COEF_W-1:0] coef_cos_q;
@@ -231,25 +235,29 @@ module jnd_notch_section (
   wire signed [ROT_PRODUCT_W-1:0] rot_sin_rounded;
   wire signed [ROT_PRODUCT_W-1:0] rot_cos_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [DELTA_W-DELTA_LOW_W-1:0] delta_high;
-  wire signed [DELTA_LOW_W:0] delta_low;
+  integer row;
+  integer delta_bit;
 
   assign table_index = freq_q[NOTCH_FREQ_W-1-:NOTCH_TABLE_W];
   assign residual = {
     ~freq_q[NOTCH_FREQ_W-NOTCH_TABLE_W-1], freq_q[NOTCH_FREQ_W-NOTCH_TABLE_W-2-:NOTCH_RESIDUAL_W-1]
   };
   assign delta_rounded = (delta_product_q + DELTA_HALF) >>> NOTCH_DELTA_SHIFT;
-  assign delta_high = delta_q[DELTA_W-1:DELTA_LOW_W];
-  assign delta_low = {1'b0, delta_q[DELTA_LOW_W-1:0]};
-  // The rounding half rides on the low product, so the round stage is one add
-  assign rot_sin_rounded = $signed(
-      {rot_sin_high_q, {DELTA_LOW_W{1'b0}}}
-          + {{(ROT_PRODUCT_W - ROT_LOW_W - 1) {rot_sin_low_q[ROT_LOW_W]}}, rot_sin_low_q}
-  ) >>> NOTCH_COEF_FRAC;
-  assign rot_cos_rounded = $signed(
-      {rot_cos_high_q, {DELTA_LOW_W{1'b0}}}
-          + {{(ROT_PRODUCT_W - ROT_LOW_W - 1) {rot_cos_low_q[ROT_LOW_W]}}, rot_cos_low_q}
-  ) >>> NOTCH_COEF_FRAC;
+  assign rot_sin_rounded = rot_sin_sum >>> NOTCH_COEF_FRAC;
+  assign rot_cos_rounded = rot_cos_sum >>> NOTCH_COEF_FRAC;
+
+  // Sum of the rows with the rounding half, the row of the sign bit of delta
+  // weighted -2^8
+  always @(*) begin
+    rot_sin_sum = ROT_HALF;
+    rot_cos_sum = ROT_HALF;
+    for (row = 0; row < DELTA_W - 1; row = row + 1) begin
+      rot_sin_sum = rot_sin_sum + (widen_row(rot_sin_row_q[row]) <<< row);
+      rot_cos_sum = rot_cos_sum + (widen_row(rot_cos_row_q[row]) <<< row);
+    end
+    rot_sin_sum = rot_sin_sum - (widen_row(rot_sin_row_q[DELTA_W-1]) <<< (DELTA_W - 1));
+    rot_cos_sum = rot_cos_sum - (widen_row(rot_cos_row_q[DELTA_W-1]) <<< (DELTA_W - 1));
+  end
 
   always @(*) begin
     case (quadrant_q)
@@ -281,10 +289,10 @@ module jnd_notch_section (
       table_sin_q     <= {NOTCH_COEF_W{1'b0}};
       delta_product_q <= {DELTA_PRODUCT_W{1'b0}};
       delta_q         <= {DELTA_W{1'b0}};
-      rot_sin_high_q  <= {ROT_HIGH_W{1'b0}};
-      rot_cos_high_q  <= {ROT_HIGH_W{1'b0}};
-      rot_sin_low_q   <= {(ROT_LOW_W + 1) {1'b0}};
-      rot_cos_low_q   <= {(ROT_LOW_W + 1) {1'b0}};
+      for (delta_bit = 0; delta_bit < DELTA_W; delta_bit = delta_bit + 1) begin
+        rot_sin_row_q[delta_bit] <= {NOTCH_COEF_W{1'b0}};
+        rot_cos_row_q[delta_bit] <= {NOTCH_COEF_W{1'b0}};
+      end
       rot_sin_round_q <= {NOTCH_COEF_W{1'b0}};
       rot_cos_round_q <= {NOTCH_COEF_W{1'b0}};
       coef_cos_q      <= {NOTCH_COEF_W{1'b0}};
@@ -303,13 +311,15 @@ module jnd_notch_section (
         delta_q <= delta_rounded[DELTA_W-1:0];
       end
 
-      // The step products run free, without an enable, to keep the enable
-      // mux off the multipliers. Their operands change only at the end of
-      // phase 2, so the values taken in phase 4 are those of phase 3.
-      rot_sin_high_q <= table_sin_q * delta_high;
-      rot_cos_high_q <= table_cos_q * delta_high;
-      rot_sin_low_q  <= table_sin_q * delta_low + ROT_HALF;
-      rot_cos_low_q  <= table_cos_q * delta_low + ROT_HALF;
+      // The step products are split into a row of the table value for
+      // each bit of delta, and phase 4 adds the rows up with the rounding.
+      // A multiply in one cycle missed the clock behind the fanout of delta.
+      // The rows run free, without an enable. Their operands change only at
+      // the end of phase 2, so the rows taken in phase 4 are those of phase 3.
+      for (delta_bit = 0; delta_bit < DELTA_W; delta_bit = delta_bit + 1) begin
+        rot_sin_row_q[delta_bit] <= delta_q[delta_bit] ? table_sin_q : {NOTCH_COEF_W{1'b0}};
+        rot_cos_row_q[delta_bit] <= delta_q[delta_bit] ? table_cos_q : {NOTCH_COEF_W{1'b0}};
+      end
 
       if (notch_step[PH_ROTATE_ROUND]) begin
         rot_sin_round_q <= rot_sin_rounded[NOTCH_COEF_W-1:0];
