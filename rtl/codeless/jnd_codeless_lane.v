@@ -294,17 +294,15 @@ module jnd_codeless_lane #(
     lane_sat_v4     <= lane_sat_v3 || (!lane_end_v3 && (lane_over_i || lane_over_q));
   end
 
-  // Products in two parts: the 17 by 8 and 17 by 9 (16 by 8 and 16 by 8)
-  // products in stage 4 and their sums in stage 5, because a whole product in
-  // one cycle misses the clock
+  // Products in four parts, one for each nibble of the second factor with its
+  // top part signed, in stage 4 and their sums in stage 5, because a whole
+  // product in one cycle misses the clock
   reg                    lane_valid_v5;
   reg        [      2:0] lane_group_v5;
   reg                    lane_square_v5;
   reg                    lane_clear_v5;
-  reg signed [     25:0] lane_re_lo_v5;
-  reg signed [     25:0] lane_re_hi_v5;
-  reg signed [     24:0] lane_ab_lo_v5;
-  reg signed [     24:0] lane_ab_hi_v5;
+  reg signed [     21:0] lane_re_part_v5[0:3];
+  reg signed [     20:0] lane_ab_part_v5[0:3];
   reg        [SUM_W-1:0] lane_sum_r_v5;
   reg        [SUM_W-1:0] lane_sum_i_v5;
   reg                    lane_sat_v5;
@@ -321,10 +319,14 @@ module jnd_codeless_lane #(
     lane_group_v5  <= lane_group_v4;
     lane_square_v5 <= lane_square_v4;
     lane_clear_v5  <= lane_clear_v4;
-    lane_re_lo_v5  <= lane_sum_ab_v4 * $signed({1'b0, lane_diff_ab_v4[7:0]});
-    lane_re_hi_v5  <= lane_sum_ab_v4 * $signed(lane_diff_ab_v4[16:8]);
-    lane_ab_lo_v5  <= lane_a_v4 * $signed({1'b0, lane_b_v4[7:0]});
-    lane_ab_hi_v5  <= lane_a_v4 * $signed(lane_b_v4[15:8]);
+    lane_re_part_v5[0] <= lane_sum_ab_v4 * $signed({1'b0, lane_diff_ab_v4[3:0]});
+    lane_re_part_v5[1] <= lane_sum_ab_v4 * $signed({1'b0, lane_diff_ab_v4[7:4]});
+    lane_re_part_v5[2] <= lane_sum_ab_v4 * $signed({1'b0, lane_diff_ab_v4[11:8]});
+    lane_re_part_v5[3] <= lane_sum_ab_v4 * $signed(lane_diff_ab_v4[16:12]);
+    lane_ab_part_v5[0] <= lane_a_v4 * $signed({1'b0, lane_b_v4[3:0]});
+    lane_ab_part_v5[1] <= lane_a_v4 * $signed({1'b0, lane_b_v4[7:4]});
+    lane_ab_part_v5[2] <= lane_a_v4 * $signed({1'b0, lane_b_v4[11:8]});
+    lane_ab_part_v5[3] <= lane_a_v4 * $signed(lane_b_v4[15:12]);
     lane_sum_r_v5  <= lane_sum_r_v4;
     lane_sum_i_v5  <= lane_sum_i_v4;
     lane_sat_v5    <= lane_sat_v4;
@@ -332,8 +334,12 @@ module jnd_codeless_lane #(
 
   // Both products fit 32 bits, since |a*a - b*b| and |a*b| stay below 2^30
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [33:0] lane_re_full = {{8{lane_re_lo_v5[25]}}, lane_re_lo_v5} + {lane_re_hi_v5, 8'd0};
-  wire signed [32:0] lane_ab_full = {{8{lane_ab_lo_v5[24]}}, lane_ab_lo_v5} + {lane_ab_hi_v5, 8'd0};
+  wire signed [33:0] lane_re_full = {{12{lane_re_part_v5[0][21]}}, lane_re_part_v5[0]} +
+      {{8{lane_re_part_v5[1][21]}}, lane_re_part_v5[1], 4'd0} +
+      {{4{lane_re_part_v5[2][21]}}, lane_re_part_v5[2], 8'd0} + {lane_re_part_v5[3], 12'd0};
+  wire signed [32:0] lane_ab_full = {{12{lane_ab_part_v5[0][20]}}, lane_ab_part_v5[0]} +
+      {{8{lane_ab_part_v5[1][20]}}, lane_ab_part_v5[1], 4'd0} +
+      {{4{lane_ab_part_v5[2][20]}}, lane_ab_part_v5[2], 8'd0} + {lane_ab_part_v5[3], 12'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg lane_valid_v6;

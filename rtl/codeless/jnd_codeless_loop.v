@@ -173,21 +173,21 @@ module jnd_codeless_loop (
   reg lp_sll_zero;
 
   // Shared multiplier, signed 17 by 17, in two cycles: the products with the
-  // two low nibbles and the high half of b, then their sum. An operand pair
-  // set in finish step s gives its product in step s + 3.
+  // three low nibbles and the signed top five bits of b, then their sum. An
+  // operand pair set in finish step s gives its product in step s + 3.
   reg signed [16:0] lp_mul_a;
   reg signed [16:0] lp_mul_b;
-  reg signed [21:0] lp_mul_low;
-  reg signed [21:0] lp_mul_mid;
-  reg signed [25:0] lp_mul_hi;
+  reg signed [21:0] lp_mul_part[0:3];
   reg signed [33:0] lp_product;
 
   always @(posedge clk) begin
-    lp_mul_low <= lp_mul_a * $signed({1'b0, lp_mul_b[3:0]});
-    lp_mul_mid <= lp_mul_a * $signed({1'b0, lp_mul_b[7:4]});
-    lp_mul_hi <= lp_mul_a * $signed(lp_mul_b[16:8]);
-    lp_product <= {{12{lp_mul_low[21]}}, lp_mul_low} + {{8{lp_mul_mid[21]}}, lp_mul_mid, 4'd0} +
-        {lp_mul_hi, 8'd0};
+    lp_mul_part[0] <= lp_mul_a * $signed({1'b0, lp_mul_b[3:0]});
+    lp_mul_part[1] <= lp_mul_a * $signed({1'b0, lp_mul_b[7:4]});
+    lp_mul_part[2] <= lp_mul_a * $signed({1'b0, lp_mul_b[11:8]});
+    lp_mul_part[3] <= lp_mul_a * $signed(lp_mul_b[16:12]);
+    lp_product <= {{12{lp_mul_part[0][21]}}, lp_mul_part[0]} +
+        {{8{lp_mul_part[1][21]}}, lp_mul_part[1], 4'd0} +
+        {{4{lp_mul_part[2][21]}}, lp_mul_part[2], 8'd0} + {lp_mul_part[3], 12'd0};
   end
 
   // Filter terms: g(e, K, S) = (e * K) << S, taken modulo 2^48

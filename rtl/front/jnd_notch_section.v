@@ -30,6 +30,7 @@ module jnd_notch_section (
   localparam integer NIBBLE_W = SLICE_W / 2;
   localparam integer NIBBLES = 2 * 3;
   localparam integer NIBBLE_PRODUCT_W = NOTCH_COEF_W + NIBBLE_W + 1;
+  localparam integer TOP_PRODUCT_W = NOTCH_COEF_W + 2;
   localparam integer PARTIAL_W = NOTCH_COEF_W + SLICE_W + 1;
   localparam integer SLICE_SUM_W = PARTIAL_W + 1;
   localparam integer SUM_W = PRODUCT_W + 1;
@@ -109,6 +110,18 @@ module jnd_notch_section (
     begin
       pair = $signed({high, {NIBBLE_W{1'b0}}}) +
           $signed({{NIBBLE_W{low[NIBBLE_PRODUCT_W-1]}}, low});
+    end
+  endfunction
+
+  // The top slice, with the product of the two sign bits weighted by 2^6
+  function signed [PARTIAL_W-1:0] pair_top;
+    input signed [TOP_PRODUCT_W-1:0] top;
+    input signed [NIBBLE_PRODUCT_W-1:0] high;
+    input signed [NIBBLE_PRODUCT_W-1:0] low;
+    begin
+      pair_top = $signed({
+        {(PARTIAL_W - TOP_PRODUCT_W - NIBBLE_W - 2) {top[TOP_PRODUCT_W-1]}}, top, {(NIBBLE_W + 2) {1'b0}}
+      }) + pair(high, low);
     end
   endfunction
 
@@ -341,6 +354,10 @@ module jnd_notch_section (
   reg signed  [NIBBLE_PRODUCT_W-1:0] part_si_q     [0:NIBBLES-1];
   reg signed  [NIBBLE_PRODUCT_W-1:0] part_sr_q     [0:NIBBLES-1];
   reg signed  [NIBBLE_PRODUCT_W-1:0] part_ci_q     [0:NIBBLES-1];
+  reg signed  [   TOP_PRODUCT_W-1:0] part_cr_top_q;
+  reg signed  [   TOP_PRODUCT_W-1:0] part_si_top_q;
+  reg signed  [   TOP_PRODUCT_W-1:0] part_sr_top_q;
+  reg signed  [   TOP_PRODUCT_W-1:0] part_ci_top_q;
   reg signed  [     SLICE_SUM_W-1:0] slice_i_q     [        0:2];
   reg signed  [     SLICE_SUM_W-1:0] slice_q_q     [        0:2];
   // Bits below the rounding shift are dropped
@@ -370,6 +387,8 @@ module jnd_notch_section (
   reg                                input_flag_q;
   wire signed [          NIBBLE_W:0] state_i_nibble[0:NIBBLES-1];
   wire signed [          NIBBLE_W:0] state_q_nibble[0:NIBBLES-1];
+  wire signed [                 1:0] state_i_top;
+  wire signed [                 1:0] state_q_top;
   wire signed [            FEED_W:0] drive_i;
   wire signed [            FEED_W:0] drive_q;
   // Only the bits above the rounding shift are kept
@@ -384,8 +403,11 @@ module jnd_notch_section (
   wire signed [             W_W-1:0] pole_i;
   wire signed [             W_W-1:0] pole_q;
 
-  // The state in six 4-bit nibbles, the top one signed, so that each
-  // rotation product is 16 x 5 bits. Pairs of nibbles make the three slices.
+  // The state in six 4-bit nibbles, so that each rotation product is 16 x 5
+  // bits. Pairs of nibbles make the three slices. The upper two bits of the
+  // top nibble, which hold the sign, get 16 x 2 products of their own,
+  // because the products of the signed nibble were the latest paths of the
+  // notch, behind the fanout of the sign bit.
   genvar nibble;
   generate
     for (nibble = 0; nibble < NIBBLES - 1; nibble = nibble + 1) begin : g_nibble
@@ -393,12 +415,10 @@ module jnd_notch_section (
       assign state_q_nibble[nibble] = {1'b0, rotate_q_q[nibble*NIBBLE_W+:NIBBLE_W]};
     end
   endgenerate
-  assign state_i_nibble[NIBBLES-1] = {
-    rotate_i_q[NOTCH_STATE_W-1], rotate_i_q[NOTCH_STATE_W-1-:NIBBLE_W]
-  };
-  assign state_q_nibble[NIBBLES-1] = {
-    rotate_q_q[NOTCH_STATE_W-1], rotate_q_q[NOTCH_STATE_W-1-:NIBBLE_W]
-  };
+  assign state_i_nibble[NIBBLES-1] = {3'b000, rotate_i_q[NOTCH_STATE_W-3-:2]};
+  assign state_q_nibble[NIBBLES-1] = {3'b000, rotate_q_q[NOTCH_STATE_W-3-:2]};
+  assign state_i_top = rotate_i_q[NOTCH_STATE_W-1-:2];
+  assign state_q_top = rotate_q_q[NOTCH_STATE_W-1-:2];
   assign drive_i = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {input_i_q[CS_W-1]}}, input_i_q, {NOTCH_STATE_FRAC{1'b0}}}
       + {feed_i_q[FEED_W-1], feed_i_q};
   assign drive_q = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {input_q_q[CS_W-1]}}, input_q_q, {NOTCH_STATE_FRAC{1'b0}}}
@@ -429,6 +449,10 @@ module jnd_notch_section (
         part_sr_q[part] <= {NIBBLE_PRODUCT_W{1'b0}};
         part_ci_q[part] <= {NIBBLE_PRODUCT_W{1'b0}};
       end
+      part_cr_top_q <= {TOP_PRODUCT_W{1'b0}};
+      part_si_top_q <= {TOP_PRODUCT_W{1'b0}};
+      part_sr_top_q <= {TOP_PRODUCT_W{1'b0}};
+      part_ci_top_q <= {TOP_PRODUCT_W{1'b0}};
       for (slice = 0; slice < 3; slice = slice + 1) begin
         slice_i_q[slice] <= {SLICE_SUM_W{1'b0}};
         slice_q_q[slice] <= {SLICE_SUM_W{1'b0}};
@@ -480,7 +504,11 @@ module jnd_notch_section (
         part_sr_q[part] <= coef_sin_q * state_i_nibble[part];
         part_ci_q[part] <= coef_cos_q * state_q_nibble[part];
       end
-      for (slice = 0; slice < 3; slice = slice + 1) begin
+      part_cr_top_q <= coef_cos_q * state_i_top;
+      part_si_top_q <= coef_sin_q * state_q_top;
+      part_sr_top_q <= coef_sin_q * state_i_top;
+      part_ci_top_q <= coef_cos_q * state_q_top;
+      for (slice = 0; slice < 2; slice = slice + 1) begin
         slice_i_q[slice] <= pair(
             part_cr_q[2*slice+1], part_cr_q[2*slice]
         ) - pair(
@@ -492,11 +520,21 @@ module jnd_notch_section (
             part_ci_q[2*slice+1], part_ci_q[2*slice]
         );
       end
-      sum_i_q  <= join_slices(slice_i_q[2][SLICE_SUM_W-2:0], slice_i_q[1], slice_i_q[0]) + SUM_HALF;
-      sum_q_q  <= join_slices(slice_q_q[2][SLICE_SUM_W-2:0], slice_q_q[1], slice_q_q[0]) + SUM_HALF;
+      slice_i_q[2] <= pair_top(
+          part_cr_top_q, part_cr_q[NIBBLES-1], part_cr_q[NIBBLES-2]
+      ) - pair_top(
+          part_si_top_q, part_si_q[NIBBLES-1], part_si_q[NIBBLES-2]
+      );
+      slice_q_q[2] <= pair_top(
+          part_sr_top_q, part_sr_q[NIBBLES-1], part_sr_q[NIBBLES-2]
+      ) + pair_top(
+          part_ci_top_q, part_ci_q[NIBBLES-1], part_ci_q[NIBBLES-2]
+      );
+      sum_i_q <= join_slices(slice_i_q[2][SLICE_SUM_W-2:0], slice_i_q[1], slice_i_q[0]) + SUM_HALF;
+      sum_q_q <= join_slices(slice_q_q[2][SLICE_SUM_W-2:0], slice_q_q[1], slice_q_q[0]) + SUM_HALF;
 
-      rot_i_q  <= rot_next_i;
-      rot_q_q  <= rot_next_q;
+      rot_i_q <= rot_next_i;
+      rot_q_q <= rot_next_q;
       pole_i_q <= pole_i;
       pole_q_q <= pole_q;
       feed_i_q <= {rot_i_q[W_W-1], rot_i_q} - {pole_i_q[W_W-1], pole_i_q};
