@@ -128,7 +128,7 @@ free. A visit is an eight-stage read-modify-write:
    * - 3
      - chip sums added and saturated, written; ``a + b`` and ``a - b``
    * - 4, 5
-     - ``(a + b)(a - b)`` and ``a*b``, each as two products with halves of one operand, then their sum
+     - ``(a + b)(a - b)`` and ``a*b``, each as four products with the nibbles of one operand, then their sum
    * - 6, 7
      - integration sums added in 24-bit halves, saturated and written
 
@@ -156,7 +156,8 @@ and is done after 49 cycles. The magnitudes feed two running sums for
 ``ASYM`` and the registers that the flags and the SLL need, so no table of 21
 magnitudes is kept. A 22nd CORDIC
 run gives the SLL angle. The filters and the three flag products share one
-17 by 17 multiplier over eleven steps, each product in two cycles. In the
+17 by 17 multiplier over eleven steps, each product in two cycles (four
+products with the nibbles of one operand, then their sum). In the
 unit bench the record's entry 0 left at most 1,217 cycles after the tick of
 ``n_end``, against the bound of 2,048, and the update's apply sample is
 decided 2,066 cycles after that tick.

@@ -94,12 +94,35 @@ set its phase, because a reset of the engine alone can end anywhere in a sample.
      - Dump record, which reaches the mailbox a cycle later, and the spacing
        event.
 
-Stage 0 holds no adder wider than 16 bits, and every later stage holds at most
-one 32-bit add or a 6 by 5 bit multiply. The 48-bit carrier add is split over
-stages 1 and 2. The accumulator add is a carry select: the wipe-off product has
-11 bits, so stage 4 prepares the upper 21 bits of each accumulator plus and
-minus one with their limit flags, and stage 5 adds only the low 11 bits and
-picks the upper part or the saturated value.
+Stage 0 holds no adder wider than 8 bits and no wide compare, and every later
+stage holds at most one 32-bit add or a 6 by 5 bit multiply. The 48-bit
+carrier add is split over stages 1 and 2. The accumulator add is a carry
+select: the wipe-off product has 11 bits, so stage 4 prepares the upper 21
+bits of each accumulator plus and minus one with their limit flags, and stage
+5 adds only the low 11 bits and picks the upper part or the saturated value.
+
+Stage 0 reads two flags per slot in place of the compares behind them. Each is
+made a cycle ahead, from the values that stage 0 will see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Flag
+     - Set when
+   * - ``eng_start_due_q``
+     - the staged start sample equals the sample being latched. It is made at
+       every latch, from the staged sample that a decided command writes in
+       that cycle or else the one held.
+   * - ``eng_held_ready_q``
+     - the due sample of the held update is not later than the processed
+       sample, by the sign of their 16-bit difference. It is made every
+       cycle, from the next processed sample and an intake write.
+
+The stage 0 slot is also a register of its own, equal to the phase minus 3.
+Synthesis merges the phase registers of the eight engines into one, and a slot
+decoded from it, with the 64-bit start compare in stage 0 behind it, missed
+450 MHz before layout by 68.7 ps at the pending flags of the slots.
 
 Integration and dumps
 ---------------------
@@ -327,11 +350,12 @@ channel posted a pilot dump (shadow contexts apply only at dump boundaries).
 The proof is unbounded. After the split into modules the job passed in 7
 minutes 47 seconds of processor time, run alone as ``make formal`` runs it.
 
-The engine was synthesized within the full-size top (``make synth``, one run)
-at the slow corner for 450 MHz. Before layout its tightest endpoints have +75
-ps of setup slack, in the code generator's window write-back, and the tightest
-in the engine's own modules +138 ps, at the start-lead check. The tap and the
-spacing logic are not among the 100 worst endpoints of the block. The carrier
+The engine was synthesized within the full-size top (``make synth``, one run
+of this tree) at the slow corner for 450 MHz. Before layout its tightest
+endpoints have +99 ps of setup slack, in the reduced offsets of the update
+intake, and the start-lead check has +101 ps. No endpoint of stage 0, the code
+generator, the tap or the spacing logic is among the 100 worst of the block,
+which reach +131.5 ps. The carrier
 cycle count plus and minus one are both registered in stage 2, and stage 3 only
 selects one by the sign of the rate. The start-lead check works on a copy of
 ``m`` taken in the cycle before phase 4, because synthesis merges the engines'

@@ -253,12 +253,13 @@ register in phase 0, so no path runs from the port to the state.
 The filter state, 24 bits per rail, must be rotated by ``c + js`` once per
 sample. The rotation runs free on every cycle, without enables, behind a copy
 of the state: 16 x 5 products of the coefficients and 4-bit nibbles of the
-state, the three slice sums (each one 4-operand add), the full sum with
-rounding, ``w`` with ``w >>> R``, and the feedback ``w - (w >>> R)``. The
-coefficients change at the end of phase 5 and the state at the end of phase
-3, so ``w`` has settled by phase 2 and the feedback by phase 3, and ``w``
-holds until the end of phase 0 of the next period. The copy of the state
-keeps the fanout of the state registers off the multipliers.
+state, with the two sign bits of the top nibble in 16 x 2 products of their
+own, the three slice sums (a 4-operand add, 6 operands in the top slice), the
+full sum with rounding, ``w`` with ``w >>> R``, and the feedback
+``w - (w >>> R)``. The coefficients change at the end of phase 5 and the state
+at the end of phase 3, so ``w`` has settled by phase 2 and the feedback by
+phase 3, and ``w`` holds until the end of phase 0 of the next period. The copy
+of the state keeps the fanout of the state registers off the multipliers.
 
 .. list-table::
    :header-rows: 1
@@ -278,10 +279,10 @@ keeps the fanout of the state registers off the multipliers.
      - quadrant signs of the table values, ``delta`` rounding
    * - 3
      - new state (saturated, held at ``w`` on a blanked sample, 0 when disabled)
-     - ``Sn * delta``, ``Cn * delta``, each as two 16 x 5 products, the rounding half added to the low one
+     - ``Sn * delta``, ``Cn * delta``, each as nine rows, the table value or 0 for each bit of ``delta``
    * - 4
      - output ``sat6((v - w + 128) >>> 8)``
-     - rounding of both products
+     - sum of the rows with the rounding half, for both products
    * - 5
      - gradient products of the high and low 3 bits of each output rail
      - ``c``, ``s``, loaded straight into the filter
@@ -468,6 +469,19 @@ conditioning, the AGC sum behind the fanout of its restart register, at 30
 ps. That path is not in the blanker or the notch and was left as it is. Its
 slack was 48, 30 and 172 ps in three runs that changed only the notch. We tried a second copy of the state for the
 sine products, to halve the fanout, but synthesis merges the two copies.
+
+In the full-size synthesis of the block (``make synth``) the step products
+then missed the clock by 45 ps, behind the fanout of ``delta`` into the two
+16 x 5 products of each coefficient. Phase 3 now only registers nine rows per
+product, the table value or 0 for each bit of ``delta``, and the round of
+phase 4 adds them up with the rounding half, so the coefficients are the same
+bit for bit. After that change the products of the signed top nibble of the
+rotation were the notch's worst paths, at 17 ps, behind the fanout of the
+sign bit of the state copy. The two upper bits of that nibble now have 16 x 2
+products of their own, which the top slice adds with a weight of 2^6.
+In the run of the block with both changes no endpoint of the notch is among
+the 100 worst, which reach +131.5 ps, and the block's worst setup slack before
+layout is +83.5 ps, outside the front end.
 
 The blanker's products and its floor update met the clock once their
 registers ran free of enables.
