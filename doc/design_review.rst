@@ -38,12 +38,12 @@ exist yet says so.
      - The data prompt shared the pilot's long integration, so a 20 ms E5b channel summed five 4 ms symbols.
      - high
      - The data prompt has its own integration and posts data-only dumps.
-     - ``engine_pilot_in_data`` (engine bench), ``loop_cases``, ``top_symbols_warm``. The top-level test uses four-epoch pilot and two-epoch data integration on short codes, not the 20 ms and 4 ms of E5b.
+     - ``engine_pilot_in_data`` (engine bench), ``loop_cases``, ``top_symbols_warm`` (four-epoch pilot and two-epoch data integration), and ``top_symbols_e5b`` and ``top_symbols_l5``, which keep the E5b and L5 ratios of 20 pilot epochs to 4 and 10 data epochs on 255-chip codes.
    * - DR-5
      - An armed channel counted as idle, so a second handoff or a host start overwrote it.
      - medium
      - Idle, armed and active states. Armed is busy, and host shadow writes during a handoff load answer SLVERR.
-     - ``engine_start_lead``, ``top_channel_commands`` for the host side. At the acquisition unit, ``acq_unit_regs`` checks that a busy or refused target is reported in the record, and ``top_acq_dr5`` hands off through the host to an idle, an armed and an active channel and inside the lead, with host commands to the armed channel answered SLVERR.
+     - ``engine_start_lead``, ``top_channel_commands`` for the host side. At the acquisition unit, ``acq_unit_regs`` checks that a busy or refused target is reported in the record, and ``top_acq_dr5`` hands off through the host to an idle, an armed and an active channel and inside the lead, with host commands to the armed channel answered SLVERR. ``top_ho_host_access`` makes shadow writes, commands and reads to a channel while a handoff loads it.
    * - DR-6
      - Strobe phases changed at every reset without trace.
      - medium
@@ -58,7 +58,7 @@ exist yet says so.
      - Sync and lock could not be reached at the top level in CI time.
      - high
      - Sync corner cases on the loop bench with back-to-back dumps, short codes or warm starts at the top level.
-     - ``loop_sync`` (4-, 20-, 100- and 128-chip codes, bit sync and a 128-chip wrap during bit sync), ``top_sec128_sync`` (sync and bit sync reached by the loop at the top level over a 128-chip secondary code), and the run times in ``doc/verification.rst``
+     - ``loop_sync`` (4-, 20-, 100- and 128-chip codes, bit sync and a 128-chip wrap during bit sync), ``top_sec128_sync`` (sync and bit sync reached by the loop at the top level over a 128-chip secondary code), ``top_symbols_e5b`` and ``top_symbols_l5`` (warm starts), and the run times in ``doc/verification.rst``
    * - DR-9
      - The code-RAM arbiter was oversubscribed at 2 chips per sample.
      - medium
@@ -88,12 +88,12 @@ exist yet says so.
      - A warm start at secondary position 3 of 100 with 20-epoch integrations dumps at 23, 43 and so on, never on a secondary boundary. A stage change that waits for such a boundary never comes, and the data sums straddle symbols.
      - high
      - An integration also ends when its code's secondary position returns to 0, so the first ones are shortened and the rest align. Stage and wipe changes apply at the next pilot dump, whatever the position.
-     - ``engine_warm_sec3``, and loss of lock in ``loop_cases``
+     - ``engine_warm_sec3``, loss of lock in ``loop_cases``, and ``top_symbols_e5b``, whose warm starts at secondary positions 88 and 53 of 100 with 20-epoch integrations shorten the first ones
    * - DR-15
      - A 32,768-point acquisition of L5-I whose snapshot starts halfway through secondary chip 5 has a reversal in the middle of every segment. The true peak cancels and side peaks about 740 Hz away pass the test.
      - high
      - Each segment spans two primary periods with the replica zero-padded over the second, only one period of lags is searched, and segments step by one period.
-     - ``top_acq_dr15_32k`` (L5-I with its 10-chip secondary code and the snapshot starting halfway through secondary chip 5: the true Doppler and lag are found, while one-period segments on the same points pick another cell, 9.1 dB lower in the model).
+     - ``top_acq_dr15_32k`` (L5-I with its 10-chip secondary code and the snapshot starting halfway through secondary chip 5: the true Doppler and lag are found, while one-period segments on the same points pick another cell, 9.1 dB lower in the model, as the case's check printed in the ``make figures`` run of this tree).
    * - DR-16
      - A two-quadrant PLL that locked at 180 degrees reads about plus or minus pi after wipe-on, and the loop is kicked half a cycle as integration lengthens.
      - high

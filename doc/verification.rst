@@ -378,9 +378,9 @@ engine, to keep them short.
    "``top_acq_dr12``","A memory-code write between two requests for one code forces a new transform (DR-12)",""
    "``top_acq_reset``","Reset in mid-search: no record, every acquisition register cleared, a clean search after it","first access to the acquisition window after reset"
 
-A code of two chips (``CODE_LEN`` of 1) is clipped at the inverse FFT's
-12-bit input, so its peak is 12.9 dB below the model's
-(``acq_unit_two_chips``, a known issue).
+A code of two chips (``CODE_LEN`` of 1) gives the largest spectrum products.
+Its peak is checked against the model at the top level
+(``top_acq_two_chips``) and on the unit bench (``acq_unit_two_chips``).
 
 Blanker and notch
 ~~~~~~~~~~~~~~~~~
@@ -438,7 +438,8 @@ is the block's only reset, so there is no reset of one domain alone to test.
 
 The random-start cases (``top_smoke_random_init``, ``top_track_random_init``,
 ``top_acq_random_init``, ``top_units_random_init``, and on the unit benches
-the cases named ``*_random_start``, ``*_random_init``, ``*_rand`` and
+the cases named ``*_random_start``, ``*_random_init``, ``*_rand``,
+``front_timebase_random``, ``front_cond_random``, ``front_meas_random`` and
 ``codegen_start_reload_x``) run in the default simulator with every flop and
 memory of the unit or block under test started from a random two-state value,
 and must pass the same checks as a start from a known state.
@@ -469,7 +470,7 @@ Review findings from the RTL and new top-level points
    :widths: 26 50 24
 
    "Acquisition unit","An abort at every cycle from one before a pop to past the first snapshot sample, 112 requests each with one record by the abort table, and the template guard on every template around waits, runs, copies and flushes","``acq_unit_abort_sweep``, ``acq_unit_template_guard``"
-   "Acquisition unit","A strong Gold-code signal at every size from 4,096 to 32,768 points, peak and second peak against NumPy within 0.5 dB (worst 0.042 dB), and a two-chip code","``acq_unit_strong_sizes``, ``acq_unit_two_chips``"
+   "Acquisition unit","A strong Gold-code signal at every size from 4,096 to 32,768 points, peak and second peak against NumPy within 0.5 dB (worst 0.042 dB in ``make test``), and a two-chip code","``acq_unit_strong_sizes``, ``acq_unit_two_chips``"
    "Acquisition at the top level","A second abort placed one cycle further along in each of 12 runs, from 3 cycles before a pop to 2 after its start, each run against the model and all 12 against the abort table","``top_acq_abort_on_pop``"
    "Acquisition at the top level","Template rewrites while a request waits and runs answer SLVERR and keep the word and the address, another template is written, the channel starts from the old words","``top_acq_template_rewrite``"
    "Acquisition at the top level","A two-chip code with a strong signal at N = 4,096 over two segments, peak and second peak against the model","``top_acq_two_chips``"
@@ -517,12 +518,13 @@ Stated targets
 --------------
 
 ``make figures`` runs the tests that measure the stated targets and prints
-their figures. The README gives the results of the last run. The measurement
-epoch figure is the cycle of the last B response of the set minus eight times
-the epoch sample, failed above 9,000. The dump-to-NCO latency is not visible
-at the ports, so ``top_dump_nco`` checks that every one of 64 coincident
-updates is in force on the apply sample and none was late, which bounds the
-latency by 84 samples plus the slot offset, 679 cycles.
+their figures. The README gives the figures of the last run of ``make
+figures`` on this tree. The measurement epoch figure is the cycle of the last
+B response of the set minus eight times the epoch sample, failed above 9,000.
+The dump-to-NCO latency is not visible at the ports, so ``top_dump_nco``
+checks that every one of 64 coincident updates is in force on the apply
+sample and none was late, which bounds the latency by 84 samples plus the
+slot offset, 679 cycles.
 
 .. csv-table::
    :header: "Target", "Limit", "Test"
@@ -766,10 +768,10 @@ M045    acq_snap        datapath  equivalent (PDR, ``acq_snap_sums``)           
 M046    acq_code        datapath  killed by a changed bench start               ``acq_unit_cache``
 ======  ==============  ========  ============================================  ==============================
 
-Of the 46 rows, 36 are killed, 9 proved equivalent and one waived. The
-outcomes of M031 to M034 are those of the last CI run, in which every row
-passed. The reasons of the equivalent and waived rows are in
-``dv/mutants/verdicts.tsv``. M014 sets the code generator's started flags to
+Of the 46 rows, 36 are killed, 9 proved equivalent and one waived. In the
+CI run of this tree given under Run times, ``make mutants`` passed all 45
+rows that it runs, since the waived row is not run. The reasons of the
+equivalent and waived rows are in ``dv/mutants/verdicts.tsv``. M014 sets the code generator's started flags to
 ones in reset. A flag is read only with the slot's ready bit, and the load
 that raises ready clears the flag, so we expect no test to see it. The
 induction step of its proof was still undecided after 18 minutes, so the row
