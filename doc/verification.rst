@@ -427,7 +427,7 @@ Reset and random start
 
    "``top_reset_traffic``","A reset while master bursts are outstanding and a host read is in flight, quiet ports in reset, the first access after release in cycle 0, reset values, and a clean record set after reprogramming","reset with bursts dropped, access lost"
    "``top_units_reset``","Two resets with the blanker, both notch sections, an acquisition request (in the search, then in the snapshot) and the monitor all busy and master bursts in flight: a notch read and an acquisition write cut, each unit's window as the first access after a release, then everything set up again, records, monitor and acquisition records and dumps of all three periods against the model","all units busy at a reset"
-   "``top_units_random_init``","Every unit at work from a random initial state: blanker, notches, acquisition, monitor, tracking and measurements against the model","random start with every unit"
+   "``top_units_random_init``","From a random initial state: a blanker, the two notches of one input, an acquisition search without handoff, the monitor, tracking and measurements, all against the model","random start with the blanker, notch, acquisition and monitor at work"
 
 The bench's protocol checks test quiet ports in reset and an access in the
 first cycle after every reset of every case. The first access to each unit
@@ -443,6 +443,15 @@ the cases named ``*_random_start``, ``*_random_init``, ``*_rand``,
 ``codegen_start_reload_x``) run in the default simulator with every flop and
 memory of the unit or block under test started from a random two-state value,
 and must pass the same checks as a start from a known state.
+
+The top-level random-start cases leave some features idle. None of them
+checks the conditioning's DC removal or mixer, a memory code, a handoff, the
+time mark or PPS at work, so those start from a random state only on their
+unit benches (``front_cond_random``, ``codegen_start_reload_x``,
+``acq_unit_search_random_init`` and ``front_timebase_random``). None reaches
+secondary-code or bit synchronization either. Under Verilator every flop and
+memory starts from random values drawn from the case's seed, and the coverage
+stage runs the top-level cases that way.
 
 Invariants and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
