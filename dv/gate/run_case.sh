@@ -42,28 +42,25 @@ for check in checks:
 json.dump(kept, open(path, "w"))
 PYTHON
 
-# The netlist's top is renamed, so that the shell can stand as jnd_top with its
-# parameters. The copy is made again on every run, to avoid a stale one.
-copy="$build/gate/netlist/jnd_top_netlist.v"
-mkdir -p "$(dirname "$copy")"
-sed '0,/^module jnd_top(/s//module jnd_top_netlist(/' "$netlist" >"$copy.tmp"
-grep -q '^module jnd_top_netlist(' "$copy.tmp" || { echo "FAIL $name: no module jnd_top in $netlist"; exit 1; }
-mv "$copy.tmp" "$copy"
-
+# The netlist and the cells go into a library of their own, and the config
+# takes the netlist's jnd_top for the shell's instance, so the netlist is read
+# in place however large it is
+grep -q '^module jnd_top(' "$netlist" || { echo "FAIL $name: no module jnd_top in $netlist"; exit 1; }
 sources=(
-  $GATE_CELL_MODELS -F "$rtl/jnd_macros.f" "$copy" "$gate/jnd_top_netlist_shell.sv"
-  "$rtl/checkers/jnd_axil_chk.sv"
+  -work netlist $GATE_CELL_MODELS -F "$rtl/jnd_macros.f" "$netlist"
+  -work work "$gate/jnd_top_netlist_shell.sv" "$rtl/checkers/jnd_axil_chk.sv"
   "$tb/tb_pkg.sv" "$tb/tb_fe.sv" "$tb/tb_axi_mem.sv" "$tb/tb_axil_host.sv" "$tb/tb_top.sv"
+  "$gate/jnd_gate_cfg.sv"
 )
 extra=()
 if [ "$two_state" != "-" ]; then
   extra=(--two-state "$two_state")
-  export TWO_STATE_MODULE=jnd_top_netlist
+  export TWO_STATE_MODULE=jnd_top
 fi
 
 status=0
 start=$(date +%s)
-(cd "$case_dir" && "$root/tools/sim.sh" --top tb_top --seed "$sim_seed" --gate --build "$build/gate/sim" \
+(cd "$case_dir" && "$root/tools/sim.sh" --top jnd_gate_cfg --seed "$sim_seed" --gate --build "$build/gate/sim" \
   ${extra[@]+"${extra[@]}"} -- "${sources[@]}") >"$case_dir/sim.log" 2>&1 || status=$?
 echo "simulation: $(($(date +%s) - start)) s, exit $status"
 grep -E "ERROR|Error|FATAL|TEST (PASSED|FAILED)|watchdog|^case |^end at" "$case_dir/sim.log" | head -n 40 || true
