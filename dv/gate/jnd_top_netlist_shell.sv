@@ -69,9 +69,7 @@ module jnd_top #(
     end
   endgenerate
 
-  // This jnd_top is the netlist's own, compiled into the library netlist and
-  // bound here by jnd_gate_cfg, so that the netlist is read where it lies
-  jnd_top u_netlist (
+  jnd_top_netlist u_netlist (
       .clk(clk),
       .rst_n(rst_n),
       .fe_strobe(fe_strobe),

@@ -42,26 +42,33 @@ for check in checks:
 json.dump(kept, open(path, "w"))
 PYTHON
 
-# The netlist and the cells go into a library of their own, and the config
-# takes the netlist's jnd_top for the shell's instance, so the netlist is read
-# in place however large it is
+# The netlist's top is renamed on its way into the simulator, so that the shell
+# can stand as jnd_top with its parameters. A named pipe carries the renamed
+# text, so the netlist is read where it lies and no copy of it is kept.
 grep -q '^module jnd_top(' "$netlist" || { echo "FAIL $name: no module jnd_top in $netlist"; exit 1; }
+pipe="$case_dir/jnd_top_netlist.v"
+mkfifo "$pipe"
+sed '0,/^module jnd_top(/s//module jnd_top_netlist(/' "$netlist" >"$pipe" &
+rename_pid=$!
+
 sources=(
-  -work netlist $GATE_CELL_MODELS -F "$rtl/jnd_macros.f" "$netlist"
-  -work work "$gate/jnd_top_netlist_shell.sv" "$rtl/checkers/jnd_axil_chk.sv"
+  $GATE_CELL_MODELS -F "$rtl/jnd_macros.f" "$pipe" "$gate/jnd_top_netlist_shell.sv"
+  "$rtl/checkers/jnd_axil_chk.sv"
   "$tb/tb_pkg.sv" "$tb/tb_fe.sv" "$tb/tb_axi_mem.sv" "$tb/tb_axil_host.sv" "$tb/tb_top.sv"
-  "$gate/jnd_gate_cfg.sv"
 )
 extra=()
 if [ "$two_state" != "-" ]; then
   extra=(--two-state "$two_state")
-  export TWO_STATE_MODULE=jnd_top
+  export TWO_STATE_MODULE=jnd_top_netlist
 fi
 
 status=0
 start=$(date +%s)
-(cd "$case_dir" && "$root/tools/sim.sh" --top jnd_gate_cfg --seed "$sim_seed" --gate --build "$build/gate/sim" \
+(cd "$case_dir" && "$root/tools/sim.sh" --top tb_top --seed "$sim_seed" --gate --build "$build/gate/sim" \
   ${extra[@]+"${extra[@]}"} -- "${sources[@]}") >"$case_dir/sim.log" 2>&1 || status=$?
+# A simulator that stopped before it read the pipe leaves the rename waiting
+kill "$rename_pid" 2>/dev/null || true
+rm -f "$pipe"
 echo "simulation: $(($(date +%s) - start)) s, exit $status"
 grep -E "ERROR|Error|FATAL|TEST (PASSED|FAILED)|watchdog|^case |^end at" "$case_dir/sim.log" | head -n 40 || true
 if [ "$status" -ne 0 ] || ! grep -q "TEST PASSED" "$case_dir/sim.log"; then
