@@ -792,10 +792,12 @@ all ones (M046).
 Gate-level checks
 -----------------
 
-``make gate_test`` and ``make gate_reset`` run the netlist that ``make
-synth`` writes in the default simulator, four-state from X, with the PDK's
-cell models without timing and our own RAM models. Neither starts synthesis,
-so a missing netlist fails them, and both need ``TEST PASSED`` in the log.
+``make gate_test`` and ``make gate_reset`` run a synthesized netlist of the
+whole default build in the default simulator, four-state from X, with the
+PDK's cell models without timing and our own RAM models. The netlist is the
+one that ``make synth`` writes unless ``GATE_NETLIST`` names another, and it
+is read where it lies. Neither target starts synthesis, so a missing netlist
+fails them, and both need ``TEST PASSED`` in the log.
 
 ``make gate_test`` plays ``top_e5b_track`` (``GATE_CASE``) on the netlist
 with every check of the case, the comparison with the model included. The
@@ -804,7 +806,10 @@ flat netlist no longer has (the two bound to ``jnd_top`` use internal nets
 too). The AXI4-Lite checker sees only ports and stays on, and so do the
 testbench's own protocol checks on both AXI ports. A case with a ``dumps``
 check would lose it, since the dump probe binds inside the loop processor,
-but ``top_e5b_track`` has none.
+but ``top_e5b_track`` has none. The testbench instantiates ``jnd_top`` with
+parameters, so ``dv/gate/jnd_top_netlist_shell.sv`` takes that name and the
+netlist's own top is renamed as the simulator reads it, through a named pipe
+rather than a copy of the file.
 
 ``make gate_reset`` runs ``dv/gate/tb_gate_reset.sv``. Inputs and ``rst_n``
 are X for 4 cycles, then ``rst_n`` is low for 16 cycles, and the outputs are
@@ -817,6 +822,18 @@ a run that did not start from X cannot pass. A write and a read of ``ID`` are
 issued as ``rst_n`` rises and must be answered as the specification says.
 ``m_axi_wlast`` comes from the DMA's beat buffer, which has no reset, so it is
 judged as data, known only while ``wvalid`` is high.
+
+The runs below were made one at a time or two side by side on the shared
+8-core machine while other work was running, so their times are only a
+guide. Memory is the peak resident size of the run.
+
+.. csv-table::
+   :header: "Target", "Netlist", "Result", "Wall time", "Peak memory"
+   :widths: 16 36 24 12 12
+
+   "``make synth``","full size, RTL of this tree","1,466,888 cells written, setup missed by 68.7 ps","575 s","4.4 GB"
+   "``make gate_reset``","that of ``make synth`` above","passed, 146 output bits unknown before reset","119 s","2.5 GB"
+   "``make gate_test``","that of ``make synth`` above","passed, 4 of 4 checks","1,057 s","2.8 GB"
 
 Known gaps
 ----------
