@@ -30,6 +30,7 @@ module jnd_notch_section (
   localparam integer NIBBLE_W = SLICE_W / 2;
   localparam integer NIBBLES = 2 * 3;
   localparam integer NIBBLE_PRODUCT_W = NOTCH_COEF_W + NIBBLE_W + 1;
+  localparam integer TOP_PRODUCT_W = NOTCH_COEF_W + 2;
   localparam integer PARTIAL_W = NOTCH_COEF_W + SLICE_W + 1;
   localparam integer SLICE_SUM_W = PARTIAL_W + 1;
   localparam integer SUM_W = PRODUCT_W + 1;
@@ -43,14 +44,11 @@ module jnd_notch_section (
   localparam integer GRAD_LOW_W = RESULT_LOW_W + 1 + GRAD_TAP_W;
   localparam integer DELTA_PRODUCT_W = NOTCH_RESIDUAL_W + 17;
   localparam integer DELTA_W = 9;
-  localparam integer DELTA_LOW_W = 4;
   localparam integer ROT_PRODUCT_W = NOTCH_COEF_W + DELTA_W;
-  localparam integer ROT_HIGH_W = NOTCH_COEF_W + DELTA_W - DELTA_LOW_W;
-  localparam integer ROT_LOW_W = NOTCH_COEF_W + DELTA_LOW_W + 1;
 
   localparam signed [SUM_W-1:0] SUM_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
   localparam signed [DELTA_PRODUCT_W-1:0] DELTA_HALF = 1 <<< (NOTCH_DELTA_SHIFT - 1);
-  localparam signed [ROT_LOW_W:0] ROT_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
+  localparam signed [ROT_PRODUCT_W-1:0] ROT_HALF = 1 <<< (NOTCH_COEF_FRAC - 1);
   localparam signed [ERR_W-1:0] OUT_HALF = 1 <<< (NOTCH_STATE_FRAC - 1);
   localparam signed [16:0] TWO_PI = NOTCH_TWO_PI[16:0];
   localparam signed [FEED_W:0] STATE_HIGH = (1 <<< (NOTCH_STATE_W - 1)) - 1;
@@ -98,6 +96,13 @@ module jnd_notch_section (
     end
   endfunction
 
+  function signed [ROT_PRODUCT_W-1:0] widen_row;
+    input signed [NOTCH_COEF_W-1:0] value;
+    begin
+      widen_row = {{(ROT_PRODUCT_W - NOTCH_COEF_W) {value[NOTCH_COEF_W-1]}}, value};
+    end
+  endfunction
+
   // Two nibble products of one slice, the high one weighted by 2^4
   function signed [PARTIAL_W-1:0] pair;
     input signed [NIBBLE_PRODUCT_W-1:0] high;
@@ -105,6 +110,18 @@ module jnd_notch_section (
     begin
       pair = $signed({high, {NIBBLE_W{1'b0}}}) +
           $signed({{NIBBLE_W{low[NIBBLE_PRODUCT_W-1]}}, low});
+    end
+  endfunction
+
+  // The top slice, with the product of the two sign bits weighted by 2^6
+  function signed [PARTIAL_W-1:0] pair_top;
+    input signed [TOP_PRODUCT_W-1:0] top;
+    input signed [NIBBLE_PRODUCT_W-1:0] high;
+    input signed [NIBBLE_PRODUCT_W-1:0] low;
+    begin
+      pair_top = $signed({
+        {(PARTIAL_W - TOP_PRODUCT_W - NIBBLE_W - 2) {top[TOP_PRODUCT_W-1]}}, top, {(NIBBLE_W + 2) {1'b0}}
+      }) + pair(high, low);
     end
   endfunction
 
@@ -210,10 +227,10 @@ module jnd_notch_section (
   reg signed [NOTCH_COEF_W-1:0] table_sin_q;
   reg signed [DELTA_PRODUCT_W-1:0] delta_product_q;
   reg signed [DELTA_W-1:0] delta_q;
-  reg signed [ROT_HIGH_W-1:0] rot_sin_high_q;
-  reg signed [ROT_HIGH_W-1:0] rot_cos_high_q;
-  reg signed [ROT_LOW_W:0] rot_sin_low_q;
-  reg signed [ROT_LOW_W:0] rot_cos_low_q;
+  reg signed [NOTCH_COEF_W-1:0] rot_sin_row_q[0:DELTA_W-1];
+  reg signed [NOTCH_COEF_W-1:0] rot_cos_row_q[0:DELTA_W-1];
+  reg signed [ROT_PRODUCT_W-1:0] rot_sin_sum;
+  reg signed [ROT_PRODUCT_W-1:0] rot_cos_sum;
   reg signed [NOTCH_COEF_W-1:0] rot_sin_round_q;
   reg signed [NOTCH_COEF_W-1:0] rot_cos_round_q;
   reg signed [NOTCH_COEF_W-1:0] coef_cos_q;
@@ -231,25 +248,29 @@ module jnd_notch_section (
   wire signed [ROT_PRODUCT_W-1:0] rot_sin_rounded;
   wire signed [ROT_PRODUCT_W-1:0] rot_cos_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [DELTA_W-DELTA_LOW_W-1:0] delta_high;
-  wire signed [DELTA_LOW_W:0] delta_low;
+  integer row;
+  integer delta_bit;
 
   assign table_index = freq_q[NOTCH_FREQ_W-1-:NOTCH_TABLE_W];
   assign residual = {
     ~freq_q[NOTCH_FREQ_W-NOTCH_TABLE_W-1], freq_q[NOTCH_FREQ_W-NOTCH_TABLE_W-2-:NOTCH_RESIDUAL_W-1]
   };
   assign delta_rounded = (delta_product_q + DELTA_HALF) >>> NOTCH_DELTA_SHIFT;
-  assign delta_high = delta_q[DELTA_W-1:DELTA_LOW_W];
-  assign delta_low = {1'b0, delta_q[DELTA_LOW_W-1:0]};
-  // The rounding half rides on the low product, so the round stage is one add
-  assign rot_sin_rounded = $signed(
-      {rot_sin_high_q, {DELTA_LOW_W{1'b0}}}
-          + {{(ROT_PRODUCT_W - ROT_LOW_W - 1) {rot_sin_low_q[ROT_LOW_W]}}, rot_sin_low_q}
-  ) >>> NOTCH_COEF_FRAC;
-  assign rot_cos_rounded = $signed(
-      {rot_cos_high_q, {DELTA_LOW_W{1'b0}}}
-          + {{(ROT_PRODUCT_W - ROT_LOW_W - 1) {rot_cos_low_q[ROT_LOW_W]}}, rot_cos_low_q}
-  ) >>> NOTCH_COEF_FRAC;
+  assign rot_sin_rounded = rot_sin_sum >>> NOTCH_COEF_FRAC;
+  assign rot_cos_rounded = rot_cos_sum >>> NOTCH_COEF_FRAC;
+
+  // Sum of the rows with the rounding half, the row of the sign bit of delta
+  // weighted -2^8
+  always @(*) begin
+    rot_sin_sum = ROT_HALF;
+    rot_cos_sum = ROT_HALF;
+    for (row = 0; row < DELTA_W - 1; row = row + 1) begin
+      rot_sin_sum = rot_sin_sum + (widen_row(rot_sin_row_q[row]) <<< row);
+      rot_cos_sum = rot_cos_sum + (widen_row(rot_cos_row_q[row]) <<< row);
+    end
+    rot_sin_sum = rot_sin_sum - (widen_row(rot_sin_row_q[DELTA_W-1]) <<< (DELTA_W - 1));
+    rot_cos_sum = rot_cos_sum - (widen_row(rot_cos_row_q[DELTA_W-1]) <<< (DELTA_W - 1));
+  end
 
   always @(*) begin
     case (quadrant_q)
@@ -281,10 +302,10 @@ module jnd_notch_section (
       table_sin_q     <= {NOTCH_COEF_W{1'b0}};
       delta_product_q <= {DELTA_PRODUCT_W{1'b0}};
       delta_q         <= {DELTA_W{1'b0}};
-      rot_sin_high_q  <= {ROT_HIGH_W{1'b0}};
-      rot_cos_high_q  <= {ROT_HIGH_W{1'b0}};
-      rot_sin_low_q   <= {(ROT_LOW_W + 1) {1'b0}};
-      rot_cos_low_q   <= {(ROT_LOW_W + 1) {1'b0}};
+      for (delta_bit = 0; delta_bit < DELTA_W; delta_bit = delta_bit + 1) begin
+        rot_sin_row_q[delta_bit] <= {NOTCH_COEF_W{1'b0}};
+        rot_cos_row_q[delta_bit] <= {NOTCH_COEF_W{1'b0}};
+      end
       rot_sin_round_q <= {NOTCH_COEF_W{1'b0}};
       rot_cos_round_q <= {NOTCH_COEF_W{1'b0}};
       coef_cos_q      <= {NOTCH_COEF_W{1'b0}};
@@ -303,13 +324,15 @@ module jnd_notch_section (
         delta_q <= delta_rounded[DELTA_W-1:0];
       end
 
-      // The step products run free, without an enable, to keep the enable
-      // mux off the multipliers. Their operands change only at the end of
-      // phase 2, so the values taken in phase 4 are those of phase 3.
-      rot_sin_high_q <= table_sin_q * delta_high;
-      rot_cos_high_q <= table_cos_q * delta_high;
-      rot_sin_low_q  <= table_sin_q * delta_low + ROT_HALF;
-      rot_cos_low_q  <= table_cos_q * delta_low + ROT_HALF;
+      // The step products are split into a row of the table value for
+      // each bit of delta, and phase 4 adds the rows up with the rounding.
+      // A multiply in one cycle missed the clock behind the fanout of delta.
+      // The rows run free, without an enable. Their operands change only at
+      // the end of phase 2, so the rows taken in phase 4 are those of phase 3.
+      for (delta_bit = 0; delta_bit < DELTA_W; delta_bit = delta_bit + 1) begin
+        rot_sin_row_q[delta_bit] <= delta_q[delta_bit] ? table_sin_q : {NOTCH_COEF_W{1'b0}};
+        rot_cos_row_q[delta_bit] <= delta_q[delta_bit] ? table_cos_q : {NOTCH_COEF_W{1'b0}};
+      end
 
       if (notch_step[PH_ROTATE_ROUND]) begin
         rot_sin_round_q <= rot_sin_rounded[NOTCH_COEF_W-1:0];
@@ -331,6 +354,10 @@ module jnd_notch_section (
   reg signed  [NIBBLE_PRODUCT_W-1:0] part_si_q     [0:NIBBLES-1];
   reg signed  [NIBBLE_PRODUCT_W-1:0] part_sr_q     [0:NIBBLES-1];
   reg signed  [NIBBLE_PRODUCT_W-1:0] part_ci_q     [0:NIBBLES-1];
+  reg signed  [   TOP_PRODUCT_W-1:0] part_cr_top_q;
+  reg signed  [   TOP_PRODUCT_W-1:0] part_si_top_q;
+  reg signed  [   TOP_PRODUCT_W-1:0] part_sr_top_q;
+  reg signed  [   TOP_PRODUCT_W-1:0] part_ci_top_q;
   reg signed  [     SLICE_SUM_W-1:0] slice_i_q     [        0:2];
   reg signed  [     SLICE_SUM_W-1:0] slice_q_q     [        0:2];
   // Bits below the rounding shift are dropped
@@ -360,6 +387,8 @@ module jnd_notch_section (
   reg                                input_flag_q;
   wire signed [          NIBBLE_W:0] state_i_nibble[0:NIBBLES-1];
   wire signed [          NIBBLE_W:0] state_q_nibble[0:NIBBLES-1];
+  wire signed [                 1:0] state_i_top;
+  wire signed [                 1:0] state_q_top;
   wire signed [            FEED_W:0] drive_i;
   wire signed [            FEED_W:0] drive_q;
   // Only the bits above the rounding shift are kept
@@ -374,8 +403,11 @@ module jnd_notch_section (
   wire signed [             W_W-1:0] pole_i;
   wire signed [             W_W-1:0] pole_q;
 
-  // The state in six 4-bit nibbles, the top one signed, so that each
-  // rotation product is 16 x 5 bits. Pairs of nibbles make the three slices.
+  // The state in six 4-bit nibbles, so that each rotation product is 16 x 5
+  // bits. Pairs of nibbles make the three slices. The upper two bits of the
+  // top nibble, which hold the sign, get 16 x 2 products of their own,
+  // because the products of the signed nibble were the latest paths of the
+  // notch, behind the fanout of the sign bit.
   genvar nibble;
   generate
     for (nibble = 0; nibble < NIBBLES - 1; nibble = nibble + 1) begin : g_nibble
@@ -383,12 +415,10 @@ module jnd_notch_section (
       assign state_q_nibble[nibble] = {1'b0, rotate_q_q[nibble*NIBBLE_W+:NIBBLE_W]};
     end
   endgenerate
-  assign state_i_nibble[NIBBLES-1] = {
-    rotate_i_q[NOTCH_STATE_W-1], rotate_i_q[NOTCH_STATE_W-1-:NIBBLE_W]
-  };
-  assign state_q_nibble[NIBBLES-1] = {
-    rotate_q_q[NOTCH_STATE_W-1], rotate_q_q[NOTCH_STATE_W-1-:NIBBLE_W]
-  };
+  assign state_i_nibble[NIBBLES-1] = {3'b000, rotate_i_q[NOTCH_STATE_W-3-:2]};
+  assign state_q_nibble[NIBBLES-1] = {3'b000, rotate_q_q[NOTCH_STATE_W-3-:2]};
+  assign state_i_top = rotate_i_q[NOTCH_STATE_W-1-:2];
+  assign state_q_top = rotate_q_q[NOTCH_STATE_W-1-:2];
   assign drive_i = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {input_i_q[CS_W-1]}}, input_i_q, {NOTCH_STATE_FRAC{1'b0}}}
       + {feed_i_q[FEED_W-1], feed_i_q};
   assign drive_q = {{(FEED_W + 1 - CS_W - NOTCH_STATE_FRAC) {input_q_q[CS_W-1]}}, input_q_q, {NOTCH_STATE_FRAC{1'b0}}}
@@ -419,6 +449,10 @@ module jnd_notch_section (
         part_sr_q[part] <= {NIBBLE_PRODUCT_W{1'b0}};
         part_ci_q[part] <= {NIBBLE_PRODUCT_W{1'b0}};
       end
+      part_cr_top_q <= {TOP_PRODUCT_W{1'b0}};
+      part_si_top_q <= {TOP_PRODUCT_W{1'b0}};
+      part_sr_top_q <= {TOP_PRODUCT_W{1'b0}};
+      part_ci_top_q <= {TOP_PRODUCT_W{1'b0}};
       for (slice = 0; slice < 3; slice = slice + 1) begin
         slice_i_q[slice] <= {SLICE_SUM_W{1'b0}};
         slice_q_q[slice] <= {SLICE_SUM_W{1'b0}};
@@ -470,7 +504,11 @@ module jnd_notch_section (
         part_sr_q[part] <= coef_sin_q * state_i_nibble[part];
         part_ci_q[part] <= coef_cos_q * state_q_nibble[part];
       end
-      for (slice = 0; slice < 3; slice = slice + 1) begin
+      part_cr_top_q <= coef_cos_q * state_i_top;
+      part_si_top_q <= coef_sin_q * state_q_top;
+      part_sr_top_q <= coef_sin_q * state_i_top;
+      part_ci_top_q <= coef_cos_q * state_q_top;
+      for (slice = 0; slice < 2; slice = slice + 1) begin
         slice_i_q[slice] <= pair(
             part_cr_q[2*slice+1], part_cr_q[2*slice]
         ) - pair(
@@ -482,11 +520,21 @@ module jnd_notch_section (
             part_ci_q[2*slice+1], part_ci_q[2*slice]
         );
       end
-      sum_i_q  <= join_slices(slice_i_q[2][SLICE_SUM_W-2:0], slice_i_q[1], slice_i_q[0]) + SUM_HALF;
-      sum_q_q  <= join_slices(slice_q_q[2][SLICE_SUM_W-2:0], slice_q_q[1], slice_q_q[0]) + SUM_HALF;
+      slice_i_q[2] <= pair_top(
+          part_cr_top_q, part_cr_q[NIBBLES-1], part_cr_q[NIBBLES-2]
+      ) - pair_top(
+          part_si_top_q, part_si_q[NIBBLES-1], part_si_q[NIBBLES-2]
+      );
+      slice_q_q[2] <= pair_top(
+          part_sr_top_q, part_sr_q[NIBBLES-1], part_sr_q[NIBBLES-2]
+      ) + pair_top(
+          part_ci_top_q, part_ci_q[NIBBLES-1], part_ci_q[NIBBLES-2]
+      );
+      sum_i_q <= join_slices(slice_i_q[2][SLICE_SUM_W-2:0], slice_i_q[1], slice_i_q[0]) + SUM_HALF;
+      sum_q_q <= join_slices(slice_q_q[2][SLICE_SUM_W-2:0], slice_q_q[1], slice_q_q[0]) + SUM_HALF;
 
-      rot_i_q  <= rot_next_i;
-      rot_q_q  <= rot_next_q;
+      rot_i_q <= rot_next_i;
+      rot_q_q <= rot_next_q;
       pole_i_q <= pole_i;
       pole_q_q <= pole_q;
       feed_i_q <= {rot_i_q[W_W-1], rot_i_q} - {pole_i_q[W_W-1], pole_i_q};
