@@ -823,17 +823,21 @@ issued as ``rst_n`` rises and must be answered as the specification says.
 ``m_axi_wlast`` comes from the DMA's beat buffer, which has no reset, so it is
 judged as data, known only while ``wvalid`` is high.
 
-The runs below were made one at a time or two side by side on the shared
-8-core machine while other work was running, so their times are only a
-guide. Memory is the peak resident size of the run.
+The netlist of this tree comes from one ``make synth`` run on its RTL. The
+rows of earlier RTL ran on the tree before the last engine, notch and
+codeless timing changes, and their netlist is that of the ``make synth`` row.
+Every run shared the 8-core machine with other work, so the times are only a
+guide. Memory is the peak resident size of the largest process of the run.
 
 .. csv-table::
    :header: "Target", "Netlist", "Result", "Wall time", "Peak memory"
    :widths: 16 36 24 12 12
 
-   "``make synth``","full size, RTL of this tree","1,466,888 cells written, setup missed by 68.7 ps","575 s","4.4 GB"
-   "``make gate_reset``","that of ``make synth`` above","passed, 146 output bits unknown before reset","119 s","2.5 GB"
-   "``make gate_test``","that of ``make synth`` above","passed, 4 of 4 checks","1,057 s","2.8 GB"
+   "``make gate_test``","``make synth`` of this tree","passed, 4 of 4 checks","990 s","2.8 GB"
+   "``make gate_reset``","``make synth`` of this tree","passed, 146 output bits unknown before reset","137 s","2.6 GB"
+   "``make synth``","earlier RTL","1,466,888 cells written, setup missed by 68.7 ps","575 s","4.4 GB"
+   "``make gate_test``","earlier RTL","passed, 4 of 4 checks","1,057 s","2.8 GB"
+   "``make gate_reset``","earlier RTL","passed, 146 output bits unknown before reset","119 s","2.5 GB"
 
 Known gaps
 ----------
