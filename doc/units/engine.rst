@@ -120,9 +120,10 @@ made a cycle ahead, from the values that stage 0 will see:
        cycle, from the next processed sample and an intake write.
 
 The stage 0 slot is also a register of its own, equal to the phase minus 3.
-Synthesis merges the phase registers of the eight engines into one, and a slot
-decoded from it, with the 64-bit start compare in stage 0 behind it, missed
-450 MHz before layout by 68.7 ps at the pending flags of the slots.
+Synthesis merges the phase registers of the eight engines into one, so a slot
+decoded from it drives logic in every engine. With the 64-bit start compare in
+stage 0 behind it, that path missed 450 MHz before layout at the pending flags
+of the slots.
 
 Integration and dumps
 ---------------------
