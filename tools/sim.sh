@@ -97,6 +97,12 @@ case "${SIM:-poppy}" in
     key="$(printf '%s\n' "${options[@]}" ${compile_args[@]+"${compile_args[@]}"} | sha1sum | cut -c1-12)"
     obj="${SIM_COVERAGE_BUILD:-$build}/obj_${top}_$key"
     mkdir -p "$obj"
+
+    # The test list's scheduler starts the coverage run of a test once every
+    # build named in its build step's note is complete
+    if [ -n "${SIM_COVERAGE_BUILD:-}" ] && [ -n "${SIM_BUILD_NOTE:-}" ]; then
+      echo "$obj" >>"$SIM_BUILD_NOTE"
+    fi
     exec 9>"$obj.lock"
     if [ -n "${SIM_BUILD_ONLY:-}" ] && [ -n "${SIM_COVERAGE_BUILD:-}" ]; then
       flock -n 9 || { echo "sim.sh: $obj is being built by another run"; exit 3; }

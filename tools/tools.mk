@@ -63,6 +63,7 @@ sim_verilate = verilator --binary --timing --assert \
 	--x-assign unique --x-initial unique -Mdir $(call sim_object,$(1),$(2),$(3)) --top-module $(2) -o sim $(3)
 sim_build = ($(call need_tool,verilator) && mkdir -p $(1) $(SIM_COVERAGE_DIR) && \
 	$(if $(SIM_COVERAGE_BUILD),mkdir -p $(SIM_COVERAGE_BUILD) && \
+	  { [ -z "$${SIM_BUILD_NOTE:-}" ] || echo $(call sim_object,$(1),$(2),$(3)) >> "$$SIM_BUILD_NOTE"; } && \
 	  ($(if $(SIM_BUILD_ONLY),{ flock -n 9 || exit 0; },flock 9) && { test -f $(call sim_object,$(1),$(2),$(3)).built || \
 	    { $(call sim_verilate,$(1),$(2),$(3)) && touch $(call sim_object,$(1),$(2),$(3)).built; }; }) \
 	  9>$(call sim_object,$(1),$(2),$(3)).lock,$(call sim_verilate,$(1),$(2),$(3))))
@@ -75,13 +76,17 @@ endif
 
 # Line and branch coverage: the tests of COVERAGE_FILTER under Verilator with
 # coverage on, their data merged, annotated sources and the summary per unit.
-# The build pass makes every distinct build once, and the run pass runs the
-# tests against them, so that a test's wall-clock limit covers its run and not
-# a build. Every run gets a data folder of its own, and the summary fails a run
-# that passed without writing data. The run pass starts the runs in falling
-# order of their times in make test's results (COVERAGE_ORDER) where it finds
-# them.
+# Every test has a build step, which makes its bench's build once and stops,
+# and its run waits for that build alone, so the runs of one bench go ahead
+# while other benches build, and a test's wall-clock limit covers its run and
+# not a build. COVERAGE_BUILD_JOBS build steps go at once, each with
+# COVERAGE_SIM_JOBS compile jobs, beside JOBS runs. Every run gets a data
+# folder of its own, and the summary fails a run that passed without writing
+# data. The runs start in falling order of their times in make test's results
+# (COVERAGE_ORDER) where it finds them. coverage_builds and coverage_runs do
+# the two halves one after the other.
 COVERAGE_WORK = $(BUILD)/coverage
+COVERAGE_BUILD_JOBS ?= 1
 COVERAGE_SIM_JOBS ?= $(JOBS)
 COVERAGE_ORDER ?= $(BUILD)/tests/results.tsv
 # The builds take over ten gigabytes, so they are deleted at the end unless
@@ -94,8 +99,42 @@ define coverage_pass
 	  --data $(abspath $(COVERAGE_WORK))/data $(2) > $(COVERAGE_WORK)/$(1).list || true; \
 	SIM=verilator SIM_JOBS=$(COVERAGE_SIM_JOBS) SIM_COVERAGE_BUILD=$(abspath $(COVERAGE_WORK))/sim \
 	  python3 dv/run_tests.py --list $(COVERAGE_WORK)/$(1).list --known dv/known_issues.txt \
-	  --build $(COVERAGE_WORK)/tests --jobs $(JOBS) > $(COVERAGE_WORK)/$(1).log 2>&1 || true; \
+	  --build $(COVERAGE_WORK)/tests --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
+	  > $(COVERAGE_WORK)/$(1).log 2>&1 || true; \
 	grep '^error' $(COVERAGE_WORK)/$(1).log || true
+endef
+
+coverage_order = $(if $(wildcard $(COVERAGE_ORDER)),--order $(COVERAGE_ORDER))
+
+define coverage_report
+	@data=$$(find $(COVERAGE_WORK)/data -name '*.dat' -size +0 | sort); \
+	echo "coverage: $$(echo "$$data" | grep -c . || true) data files"; \
+	rm -f $(COVERAGE_WORK)/merged.dat; \
+	if [ -n "$$data" ] && verilator_coverage --write $(COVERAGE_WORK)/merged.dat $$data \
+	    > $(COVERAGE_WORK)/merge.log 2>&1; then \
+	  verilator_coverage --annotate $(COVERAGE_WORK)/annotated $(COVERAGE_WORK)/merged.dat \
+	    > $(COVERAGE_WORK)/annotate.log 2>&1 || cat $(COVERAGE_WORK)/annotate.log; \
+	else \
+	  cat $(COVERAGE_WORK)/merge.log 2>/dev/null || true; \
+	fi; \
+	status=0; \
+	python3 dv/coverage/coverage_summary.py $(COVERAGE_WORK)/merged.dat \
+	  --runs $(COVERAGE_WORK)/tests/tests/results.tsv --run-data $(COVERAGE_WORK)/data \
+	  --known dv/known_issues.txt --misses $(COVERAGE_WORK)/missed.txt || status=$$?; \
+	echo "coverage: annotated sources in $(COVERAGE_WORK)/annotated"; \
+	if [ -z "$(COVERAGE_KEEP)" ]; then rm -rf $(COVERAGE_WORK)/sim; fi; \
+	exit $$status
+endef
+
+define coverage_recipe
+	@$(call need_tool,verilator)
+	@$(call need_tool,verilator_coverage)
+	@rm -rf $(COVERAGE_WORK) && mkdir -p $(COVERAGE_WORK)/data $(COVERAGE_WORK)/sim
+	@start=$$(date +%s); \
+	$(call coverage_pass,tests,--with-builds $(coverage_order)); \
+	rm -rf $(COVERAGE_WORK)/data/build_pass; \
+	echo "coverage: builds and runs done in $$(( $$(date +%s) - start )) s"
+	$(coverage_report)
 endef
 
 define coverage_build_recipe
@@ -112,25 +151,9 @@ define coverage_run_recipe
 	@$(call need_tool,verilator_coverage)
 	@mkdir -p $(COVERAGE_WORK)/data $(COVERAGE_WORK)/sim
 	@start=$$(date +%s); \
-	$(call coverage_pass,tests,$(if $(wildcard $(COVERAGE_ORDER)),--order $(COVERAGE_ORDER))); \
-	echo "coverage: run pass done in $$(( $$(date +%s) - start )) s"; \
-	data=$$(find $(COVERAGE_WORK)/data -name '*.dat' -size +0 | sort); \
-	echo "coverage: $$(echo "$$data" | grep -c . || true) data files"; \
-	rm -f $(COVERAGE_WORK)/merged.dat; \
-	if [ -n "$$data" ] && verilator_coverage --write $(COVERAGE_WORK)/merged.dat $$data \
-	    > $(COVERAGE_WORK)/merge.log 2>&1; then \
-	  verilator_coverage --annotate $(COVERAGE_WORK)/annotated $(COVERAGE_WORK)/merged.dat \
-	    > $(COVERAGE_WORK)/annotate.log 2>&1 || cat $(COVERAGE_WORK)/annotate.log; \
-	else \
-	  cat $(COVERAGE_WORK)/merge.log 2>/dev/null || true; \
-	fi; \
-	status=0; \
-	python3 dv/coverage/coverage_summary.py $(COVERAGE_WORK)/merged.dat \
-	  --runs $(COVERAGE_WORK)/tests/tests/results.tsv --run-data $(COVERAGE_WORK)/data \
-	  --known dv/known_issues.txt --misses $(COVERAGE_WORK)/missed.txt || status=$$?; \
-	echo "coverage: $$(( $$(date +%s) - start )) s, annotated sources in $(COVERAGE_WORK)/annotated"; \
-	if [ -z "$(COVERAGE_KEEP)" ]; then rm -rf $(COVERAGE_WORK)/sim; fi; \
-	exit $$status
+	$(call coverage_pass,tests,$(coverage_order)); \
+	echo "coverage: run pass done in $$(( $$(date +%s) - start )) s"
+	$(coverage_report)
 endef
 
 # Elaboration check: the whole default build through synthesis' lint mode,
