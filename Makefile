@@ -27,12 +27,13 @@ LINT_EXTRA_LISTS = -F $(RTL_DIR)/jnd_macros.f -F $(RTL_DIR)/jnd_checkers.f
 help:
 	@echo "Targets:"
 	@echo "  lint       Verilator -Wall and slang on each shipped build ($(BUILDS))"
-	@echo "  test       every test of dv/tests.list (FILTER=REGEX to pick some, EXCLUDE=REGEX to leave some out, JOBS=N)"
+	@echo "  test       every test of dv/tests.list but those tagged figures (FILTER=REGEX to pick some,"
+	@echo "             EXCLUDE=REGEX to leave some out, LEAVE_COVERED=1 for the set of CI, JOBS=N)"
 	@echo "  elab       synthesis' lint mode on the default build: no latch, loop, undriven or multiply driven net"
 	@echo "  formal     every SymbiYosys job in dv/formal"
 	@echo "  coverage   line and branch coverage per unit under Verilator, and the checkers' cover points"
 	@echo "  coverage_builds, coverage_runs"
-	@echo "             the two passes of coverage, the second against the builds of the first"
+	@echo "             the builds of coverage alone, then the runs against them"
 	@echo "  figures    the tests that measure the stated targets, and their figures"
 	@echo "  synth      full-size synthesis of $(TOP) with timing reports in $(BUILD)/synth"
 	@echo "  gate_test  top-level case GATE_CASE=$(GATE_CASE) on the synthesized netlist GATE_NETLIST"
@@ -50,43 +51,58 @@ print-%:
 	@echo '$($*)'
 
 # Lint
+# The builds run side by side, each with Verilator and then slang, and the
+# results print in the order of BUILDS
 lint:
 	@mkdir -p $(BUILD)/lint
-	@status=0; \
+	@out=$(BUILD)/lint; rm -f $$out/*.status; \
 	for build in $(BUILDS); do \
-	  list=$(RTL_DIR)/jnd_$$build.f; \
-	  if [ ! -f $$list ]; then echo "lint $$build: $$list is missing"; status=1; continue; fi; \
-	  extra="$(LINT_EXTRA_LISTS)"; \
-	  if grep -q 'jnd_notch\.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_checkers_notch.f"; fi; \
-	  if grep -q 'jnd_codeless.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_codeless_checkers.f"; fi; \
-	  if verilator --lint-only -Wall --top-module $(TOP) -F $$list $$extra \
-	      > $(BUILD)/lint/$$build.verilator.log 2>&1; then \
-	    echo "lint $$build: verilator PASS"; \
-	  else \
-	    grep -v '^- ' $(BUILD)/lint/$$build.verilator.log || true; \
-	    echo "lint $$build: verilator FAIL"; status=1; \
-	  fi; \
-	  if slang --top $(TOP) -Wextra -Werror --error-limit 0 -F $$list $$extra \
-	      > $(BUILD)/lint/$$build.slang.log 2>&1; then \
-	    echo "lint $$build: slang PASS"; \
-	  else \
-	    cat $(BUILD)/lint/$$build.slang.log; \
-	    echo "lint $$build: slang FAIL"; status=1; \
-	  fi; \
+	  ( list=$(RTL_DIR)/jnd_$$build.f; \
+	    if [ ! -f $$list ]; then echo "lint $$build: $$list is missing" > $$out/$$build.result; echo 1 > $$out/$$build.status; exit 0; fi; \
+	    extra="$(LINT_EXTRA_LISTS)"; \
+	    if grep -q 'jnd_notch\.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_checkers_notch.f"; fi; \
+	    if grep -q 'jnd_codeless.f' $$list; then extra="$$extra -F $(RTL_DIR)/jnd_codeless_checkers.f"; fi; \
+	    status=0; : > $$out/$$build.result; \
+	    if verilator --lint-only -Wall --top-module $(TOP) -F $$list $$extra \
+	        > $$out/$$build.verilator.log 2>&1; then \
+	      echo "lint $$build: verilator PASS" >> $$out/$$build.result; \
+	    else \
+	      grep -v '^- ' $$out/$$build.verilator.log >> $$out/$$build.result || true; \
+	      echo "lint $$build: verilator FAIL" >> $$out/$$build.result; status=1; \
+	    fi; \
+	    if slang --top $(TOP) -Wextra -Werror --error-limit 0 -F $$list $$extra \
+	        > $$out/$$build.slang.log 2>&1; then \
+	      echo "lint $$build: slang PASS" >> $$out/$$build.result; \
+	    else \
+	      cat $$out/$$build.slang.log >> $$out/$$build.result; \
+	      echo "lint $$build: slang FAIL" >> $$out/$$build.result; status=1; \
+	    fi; \
+	    echo $$status > $$out/$$build.status ) & \
+	done; \
+	wait; \
+	status=0; \
+	for build in $(BUILDS); do \
+	  cat $$out/$$build.result 2>/dev/null || echo "lint $$build: no result"; \
+	  [ "$$(cat $$out/$$build.status 2>/dev/null)" = 0 ] || status=1; \
 	done; \
 	exit $$status
 
-# Tests
+# Tests: every test of the list but those tagged figures. LEAVE_COVERED=1 also
+# leaves out the tests that the coverage runs take under Verilator, as CI does,
+# but for the random-start tests and those tagged four_state.
+LEAVE_COVERED ?=
 test:
 	@python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \
-	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)') $(if $(EXCLUDE),--exclude '$(EXCLUDE)')
+	  --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)') $(if $(EXCLUDE),--exclude '$(EXCLUDE)') \
+	  $(if $(LEAVE_COVERED),--leave-covered '$(COVERAGE_FILTER)')
 
-# Measured targets: runs the tests that measure them and prints their figures
+# Measured targets: runs the tests that measure them, those tagged figures
+# among them, and prints their figures
 FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|codegen_mc_streams|top_dme_snr|top_codeless_jitter|acq_unit_32k|top_acq_dr15_32k
 figures:
 	@mkdir -p $(BUILD); status=0; \
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \
-	  --jobs $(JOBS) --filter '^($(FIGURE_TESTS))$$' > $(BUILD)/figures.log || status=$$?; \
+	  --jobs $(JOBS) --figures --filter '^($(FIGURE_TESTS))$$' > $(BUILD)/figures.log || status=$$?; \
 	grep -h -E '^FIGURE|^sched: |^jitter: aggregate|^worst next-word' $(BUILD)/tests/*.log || true; \
 	tail -n 1 $(BUILD)/figures.log; exit $$status
 
@@ -96,14 +112,12 @@ elab:
 
 # Line and branch coverage: every top-level case and the unit benches, under
 # Verilator. Left out are fft_checker_probe, which breaks the port rules on
-# purpose, and two tests that take longer than their time limits under
-# Verilator: front_cond_first_window (2^27 cycles) and top_dme_snr (10 ms of
-# signal), whose DME path top_dme_snr_2ms runs here instead. A copy of a test
-# that only sets SIM=verilator is run as that test.
-COVERAGE_FILTER ?= ^(?!front_cond_first_window$$)(?!fft_checker_probe$$)(?!top_dme_snr$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_|fft_|acq_|codeless_)
+# purpose, front_cond_first_window, whose 2^27 cycles take longer than its time
+# limit under Verilator, and the tests tagged figures. A copy of a test that
+# only sets SIM=verilator is run as that test.
+COVERAGE_FILTER ?= ^(?!front_cond_first_window$$)(?!fft_checker_probe$$)(top_|lib_ram_|lib_sync_|front_|engine_|codegen_|loop_|host_|fft_|acq_|codeless_)
 coverage:
-	$(coverage_build_recipe)
-	$(coverage_run_recipe)
+	$(coverage_recipe)
 
 coverage_builds:
 	$(coverage_build_recipe)

@@ -211,7 +211,7 @@ def main():
         print("Runs:")
         for name, good, detail in runs:
             verdicts.judge(name, good, detail)
-        print()
+        print(f"runs: {verdicts.passed} passed, {verdicts.failed} failed\n")
 
     try:
         points = read_points(args.data)
