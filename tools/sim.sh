@@ -112,7 +112,13 @@ case "${SIM:-poppy}" in
     if [ -z "${SIM_COVERAGE_BUILD:-}" ] || [ ! -f "$obj.built" ]; then
       verilator "${options[@]}" -j "${SIM_JOBS:-$(nproc)}" -Mdir "$obj" ${compile_args[@]+"${compile_args[@]}"} >"$obj.log" 2>&1 ||
         { cat "$obj.log"; exit 2; }
-      [ -z "${SIM_COVERAGE_BUILD:-}" ] || touch "$obj.built"
+
+      # A coverage build is never rebuilt, so only its binary is kept. The
+      # precompiled headers alone take over 200 MB a build.
+      if [ -n "${SIM_COVERAGE_BUILD:-}" ]; then
+        find "$obj" -mindepth 1 ! -name "V$top" -delete
+        touch "$obj.built"
+      fi
     fi
     if [ -n "${SIM_COVERAGE_BUILD:-}" ]; then flock -u 9; else flock -s 9; fi
 

@@ -46,7 +46,8 @@ else ifeq ($(SIM),verilator)
 # SIM_JOBS limits the compile jobs of one build. SIM_COVERAGE_DIR, when set, adds line
 # and user coverage in a build folder of its own and writes one data file per run there.
 # SIM_COVERAGE_BUILD, set by the coverage target, holds one build per top and sources,
-# made by the first run that needs it and never rebuilt within the coverage run.
+# made by the first run that needs it and never rebuilt within the coverage run, so
+# only its binary is kept.
 # SIM_BUILD_ONLY stops every bench after its build, and a bench whose build another
 # run has under way stops at once.
 SIM_JOBS ?= $(shell nproc)
@@ -65,7 +66,8 @@ sim_build = ($(call need_tool,verilator) && mkdir -p $(1) $(SIM_COVERAGE_DIR) &&
 	$(if $(SIM_COVERAGE_BUILD),mkdir -p $(SIM_COVERAGE_BUILD) && \
 	  { [ -z "$${SIM_BUILD_NOTE:-}" ] || echo $(call sim_object,$(1),$(2),$(3)) >> "$$SIM_BUILD_NOTE"; } && \
 	  ($(if $(SIM_BUILD_ONLY),{ flock -n 9 || exit 0; },flock 9) && { test -f $(call sim_object,$(1),$(2),$(3)).built || \
-	    { $(call sim_verilate,$(1),$(2),$(3)) && touch $(call sim_object,$(1),$(2),$(3)).built; }; }) \
+	    { $(call sim_verilate,$(1),$(2),$(3)) && find $(call sim_object,$(1),$(2),$(3)) -mindepth 1 ! -name sim -delete && \
+	      touch $(call sim_object,$(1),$(2),$(3)).built; }; }) \
 	  9>$(call sim_object,$(1),$(2),$(3)).lock,$(call sim_verilate,$(1),$(2),$(3))))
 sim_run = $(if $(SIM_BUILD_ONLY),{ echo "built and not run"; exit 3; },$(call sim_object,$(1),$(2),$(3))/sim \
 	+verilator+seed+$(4) +verilator+rand+reset+2 \
