@@ -177,36 +177,78 @@ compiled at ``-O0``, but for the code that runs every cycle, which gets
    :header: "Target", "Tests"
    :widths: 22 78
 
-   "``make test``","Every line of ``dv/tests.list`` in the default simulator, with the ten copies whose names end in ``_verilator`` under Verilator. The random-start cases (``two_state``) run here."
-   "``make coverage``","Every test that ``COVERAGE_FILTER`` picks, under Verilator with assertions and coverage on, as ``NAME_coverage``. A copy that only sets ``SIM=verilator`` on another picked test runs as that test."
-   "``make figures``","The tests of ``FIGURE_TESTS`` in the default simulator, with their figures printed."
+   "``make test``","Every line of ``dv/tests.list`` but those tagged ``figures``, in the default simulator, with the ten copies whose names end in ``_verilator`` under Verilator. With ``LEAVE_COVERED=1``, as in CI, only the tests that the coverage pass does not run under Verilator, the random-start tests and those tagged ``four_state``."
+   "``make coverage``","Every test that ``COVERAGE_FILTER`` picks but those tagged ``figures``, under Verilator with assertions and coverage on, as ``NAME_coverage``. A copy that only sets ``SIM=verilator`` on another picked test runs as that test."
+   "``make figures``","The tests of ``FIGURE_TESTS`` in the default simulator, those tagged ``figures`` among them, with their figures printed."
    "``make formal``, ``make mutants``","The SymbiYosys jobs of ``dv/formal``, and each mutant row's test on a changed copy of the RTL."
 
-``.ci/run`` runs ``make test`` without the ``_verilator`` copies, because the
-coverage stage runs the same cases under Verilator with assertions on. Eight
-of the copies (``engine_basic_verilator``, ``codeless_echo_verilator``, the
-three ``fft_*_verilator`` and ``top_reg_smoke_verilator``,
-``top_e5b_track_verilator`` and ``top_64ch_epoch_verilator``) repeat a test
-of the list, so CI runs them as that test's coverage run.
-``front_blanker_verilator`` and ``front_notch_verilator`` use seeds of their
-own and run there under their own names. Three tests stay out of the coverage
-stage and run in the default simulator alone:
+A line of ``dv/tests.list`` may end in ``| tags=NAME``. A test tagged
+``figures`` runs in ``make figures`` alone, and one tagged ``four_state``
+stays in CI's default-simulator run although the coverage pass runs it too.
 
-* ``front_cond_first_window``, whose 2^27 cycles took 124 s under Verilator
-  without coverage, over its limit of 120 s,
-* ``top_dme_snr``, whose 10 ms of signal did not end within its 900 s limit
-  under coverage. ``top_dme_snr_2ms`` runs the same channels, pulse statistics,
-  blanker settings and SNR rule over 20 epochs in its place. The 10 ms case
-  stays in ``make test``, because it measures the stated target over the
-  stated length and holds the only top-level check of two tones in one notch,
-* ``fft_checker_probe``, which breaks the FFT's port rules on purpose.
+In CI most tests run once, in one simulator. ``.ci/run`` runs ``make test``
+with ``LEAVE_COVERED=1``, and ``dv/run_tests.py`` then works out the coverage
+pass's list from ``COVERAGE_FILTER`` and leaves out every test on it, so
+that those run only under Verilator, with assertions on, in the coverage
+pass. Three kinds of test stay in the default simulator:
 
-``.ci/run`` starts ``make test`` on three quarters of the cores together with
-the proofs, lint and the elaboration check. The mutants (two at a time) and
-the coverage builds start when lint and the elaboration check are done, and
-the coverage runs when ``make test`` and the builds are done, longest first by
-the times of ``make test``. ``dv/tests.list`` starts with its six longest
-cases, so that they do not end ``make test``.
+* The random-start tests. A test counts as one when its command passes
+  ``--two-state`` or sets ``TWO_STATE`` or ``RANDOM_INIT``, when the recipe of
+  its make target passes ``--two-state``, or when its top-level case
+  definition sets ``two_state``. These also run in the coverage pass.
+* The tests tagged ``four_state``: ``top_reg_smoke``, ``top_e5b_track``,
+  ``top_64ch_epoch`` and ``top_acq_handoff``. Verilator is two-state, so the
+  unknown-value assertions of the checkers and the testbench (AXI write data
+  and strobes, AXI-Lite read data, the front-end chain, acquisition results
+  and handoff words) can fail only in the default simulator, which starts
+  every flop and RAM word at X. These four cases take every unit from
+  power-up to the ports, and the first three are the cases that the list
+  already runs in both simulators. They also run in the coverage pass.
+* The tests that the coverage pass leaves out: ``model_selftest``,
+  ``lib_shape_errors``, ``front_cond_first_window``, whose 2^27 cycles took
+  124 s under Verilator without coverage, over its limit of 120 s, and
+  ``fft_checker_probe``, which breaks the FFT's port rules on purpose.
+
+Eight of the ``_verilator`` copies (``engine_basic_verilator``,
+``codeless_echo_verilator``, the three ``fft_*_verilator`` and
+``top_reg_smoke_verilator``, ``top_e5b_track_verilator`` and
+``top_64ch_epoch_verilator``) repeat a test of the list, so CI runs them as
+that test's coverage run. ``front_blanker_verilator`` and
+``front_notch_verilator`` use seeds of their own and run in the coverage pass
+under their own names.
+
+.. csv-table::
+   :header: "Where in CI", "Tests"
+   :widths: 28 72
+
+   "Default simulator and Verilator","The 18 random-start tests (``*_random_init``, ``*_random_start``, ``*_random`` of the front-end benches, ``loop_sched_rand``, ``codegen_start_reload_x``) and the four ``four_state`` cases"
+   "Default simulator only","``model_selftest``, ``lib_shape_errors``, ``front_cond_first_window``, ``fft_checker_probe``"
+   "Verilator only, in the coverage pass","Every other test, the ``_verilator`` copies included"
+   "Not in CI, ``make figures`` only","``top_dme_snr``"
+
+The last line of ``.ci/run`` counts every test once. ``dv/run_tests.py
+--tally`` gives a test that ran in both simulators the worse verdict of its
+two runs, gives a copy the verdict of the run it stands for, and fails a test
+that lacks a run in either place where it should have one. The coverage pass's other checks (totals, cover
+points and exclusions) are counted apart from its runs.
+
+``top_dme_snr`` measures the stated SNR target over the stated 10 ms and is
+tagged ``figures``, because its 10 ms of signal did not end within its 900 s
+limit under coverage and took 456 s in the default simulator.
+``top_dme_snr_2ms`` runs the same channels, pulse statistics, blanker
+settings and SNR rule over 20 epochs in ``make test`` and in the coverage
+pass. Note that the 10 ms case also holds the only top-level check of two
+tones in one notch, so in CI two tones are checked by the notch bench alone
+(``front_notch_tones``).
+
+``.ci/run`` starts the coverage pass first, because it is the longest step.
+Its build steps go two at a time with half the cores each, and each test's
+run starts on any of the cores as soon as its own build is complete. The
+proofs, lint with its four builds side by side, the elaboration check and
+``make test`` on two cores start beside it, and the mutants (two at a time)
+once lint and the elaboration check are done. ``dv/tests.list`` starts with
+its longest cases and with one case of each of the four top-level builds, so
+that the long runs and the large builds start first.
 
 Features and the tests that check them
 --------------------------------------
@@ -591,19 +633,23 @@ seen to fire only on a small harness that drives the checker alone.
 Line and branch coverage
 ------------------------
 
-``make coverage`` runs the tests of ``COVERAGE_FILTER`` under Verilator in two
-passes, also available as ``make coverage_builds`` and ``make
-coverage_runs``. The build pass makes every distinct build once with
-``--coverage-line --coverage-user``. The top-level cases share four builds (the
-default build with eight engines and with one, and the builds without notches
-and without the monitor), while the engine, code
-generator, acquisition, FFT and loop benches name their case's files in
-defines and so build once per case. The run pass runs every test against
-those builds, so a test's wall-clock limit covers its run and not its build,
-and each run writes its data into a folder of its own. ``loop_jitter`` builds
-within its own run, because it feeds the simulation through named pipes and
-would wait forever on a simulation that stops after its build. The target then
-merges the data with ``verilator_coverage``, writes annotated sources to
+``make coverage`` runs the tests of ``COVERAGE_FILTER`` under Verilator with
+``--coverage-line --coverage-user``. Every test has a build step, which makes
+its bench's build and stops, and a run, which waits for that build alone and
+then runs against it, so a test's wall-clock limit covers its run and not its
+build. The top-level cases share four builds (the default build with eight
+engines and with one, and the builds without notches and without the
+monitor), while the engine, code generator, acquisition, FFT and loop benches
+name their case's files in defines and so build once per case. A build is
+made once, and a build step that finds its build under way elsewhere stops
+at once. ``COVERAGE_BUILD_JOBS`` build steps go at a time, each with
+``COVERAGE_SIM_JOBS`` compile jobs, beside ``JOBS`` runs, so the runs of the
+first benches go ahead while the others still build. ``make coverage_builds``
+and ``make coverage_runs`` do the two halves one after the other. Each run
+writes its data into a folder of its own. ``loop_jitter`` builds within its
+own run, because it feeds the simulation through named pipes and would wait
+forever on a simulation that stops after its build. The target then merges
+the data with ``verilator_coverage``, writes annotated sources to
 ``$BUILD/coverage/annotated`` and the missed points to
 ``$BUILD/coverage/missed.txt``, and prints the summary of
 ``dv/coverage/coverage_summary.py``.
@@ -830,17 +876,17 @@ Run times
 ---------
 
 The figures come from one run of ``.ci/run`` in a fresh clone of this tree
-with an empty ``HOME``, on 8 cores with no other work on the machine. The
-coverage stage was still running when the figures were taken, so the time of
-the whole run is not given here.
+with an empty ``HOME``, on 8 cores with no other work on the machine. No run
+of ``.ci/run`` with this step order has been timed yet.
 
 .. csv-table::
    :header: "Step", "Jobs", "Starts", "Wall time"
    :widths: 40 20 20 20
 
-   "``make formal``","7 jobs, one core each","at once","717 s (``engine_context``); ``dma_queues`` 437 s, ``dma_queues_meas`` and ``dma_queues_sym`` 300 s each, ``dma_queues_reach`` 217 s, ``loop_scheduler`` 208 s, ``acq_snap_sums`` 9 s"
-   "``make lint``, ``make elab``","one core each","at once","both done 554 s after the start"
-   "``make mutants``","2","after lint and elab","45 passed and 0 failed, done before ``make test``"
-   "``make test``","three quarters of the cores","at once","1,753 s, 235 passed and 0 failed"
-   "``make coverage_builds``, ``make coverage_runs``","3 builds of 4 compile jobs, then every core","after lint and elab, and after ``make test``","not finished when the figures were taken"
-   "Longest tests of ``make test``","","","``top_acq_abort_on_pop`` 537 s, ``top_dme_snr`` 456 s, ``top_acq_dr15_32k`` 212 s, ``top_blank_invariant`` 212 s, ``top_notch_track`` 176 s"
+   "``make coverage``","2 build steps of half the cores each, runs on every core","at once","not measured yet"
+   "``make formal``","7 jobs, one core each","at once","not measured yet"
+   "``make lint``, ``make elab``","4 builds side by side, and one core","at once","not measured yet"
+   "``make test`` with ``LEAVE_COVERED=1``","2","at once","not measured yet"
+   "``make mutants``","2","after lint and elab","not measured yet"
+   "Whole run","","","not measured yet"
+   "Longest runs of the coverage pass","","","not measured yet"
