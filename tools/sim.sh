@@ -70,6 +70,11 @@ case "${SIM:-poppy}" in
     # That code at -O1 adds about a minute to the build and runs four times faster.
     if [ -n "$large" ]; then
       options+=(--output-split-cfuncs 300 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+    elif [ -n "${SIM_COVERAGE_BUILD:-}" ]; then
+      # A coverage build of a unit bench splits its functions too, which keeps the
+      # same coverage points. The acquisition bench then took 195 s of processor
+      # time to build instead of 485 s, and its run 10% longer.
+      options+=(--output-split-cfuncs 2000)
     fi
     coverage_run=()
     if [ -n "${SIM_COVERAGE_DIR:-}" ]; then
