@@ -247,8 +247,9 @@ run starts on any of the cores as soon as its own build is complete. The
 proofs, lint with its four builds side by side, the elaboration check and
 ``make test`` on two cores start beside it, and the mutants (two at a time)
 once lint and the elaboration check are done. ``dv/tests.list`` starts with
-its longest cases and with one case of each of the four top-level builds, so
-that the long runs and the large builds start first.
+its longest cases and with one case of each of the four top-level builds,
+followed by the acquisition bench, whose builds are the largest of the unit
+benches, so that the long runs and the large builds start first.
 
 Features and the tests that check them
 --------------------------------------
@@ -640,8 +641,11 @@ then runs against it, so a test's wall-clock limit covers its run and not its
 build. The top-level cases share four builds (the default build with eight
 engines and with one, and the builds without notches and without the
 monitor), while the engine, code generator, acquisition, FFT and loop benches
-name their case's files in defines and so build once per case. A build is
-made once, and a build step that finds its build under way elsewhere stops
+name their case's files in defines and so build once per case. The unit
+benches' coverage builds split their C++ functions, as the top-level build
+does, which changes no coverage point but more than halves the build of the
+acquisition bench (``tools/README.rst`` gives the figures). A build is made
+once, and a build step that finds its build under way elsewhere stops
 at once. ``COVERAGE_BUILD_JOBS`` build steps go at a time, each with
 ``COVERAGE_SIM_JOBS`` compile jobs, beside ``JOBS`` runs, so the runs of the
 first benches go ahead while the others still build. ``make coverage_builds``
