@@ -60,7 +60,8 @@ sim_key = $(shell printf '%s\n' $(1) $(2) | sha1sum | cut -c1-12)
 sim_object = $(if $(SIM_COVERAGE_BUILD),$(SIM_COVERAGE_BUILD)/obj_$(2)_$(call sim_key,$(2),$(3)),$(1)/verilator$(if $(SIM_COVERAGE_DIR),_coverage))
 sim_verilate = verilator --binary --timing --assert \
 	-Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR --timescale $(SIM_TIMESCALE) \
-	$(if $(SIM_COVERAGE_DIR),--coverage-line --coverage-user) -j $(SIM_JOBS) \
+	$(if $(SIM_COVERAGE_DIR),--coverage-line --coverage-user) $(if $(SIM_COVERAGE_BUILD),--output-split-cfuncs 2000) \
+	-j $(SIM_JOBS) \
 	--x-assign unique --x-initial unique -Mdir $(call sim_object,$(1),$(2),$(3)) --top-module $(2) -o sim $(3)
 sim_build = ($(call need_tool,verilator) && mkdir -p $(1) $(SIM_COVERAGE_DIR) && \
 	$(if $(SIM_COVERAGE_BUILD),mkdir -p $(SIM_COVERAGE_BUILD) && \
