@@ -70,6 +70,11 @@ case "${SIM:-poppy}" in
     # That code at -O1 adds about a minute to the build and runs four times faster.
     if [ -n "$large" ]; then
       options+=(--output-split-cfuncs 300 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+    elif [ -n "${SIM_COVERAGE_BUILD:-}" ]; then
+      # A coverage build of a unit bench splits its functions too, which keeps the
+      # same coverage points. The acquisition bench then took 195 s of processor
+      # time to build instead of 485 s, and its run 10% longer.
+      options+=(--output-split-cfuncs 2000)
     fi
     coverage_run=()
     if [ -n "${SIM_COVERAGE_DIR:-}" ]; then
@@ -97,6 +102,12 @@ case "${SIM:-poppy}" in
     key="$(printf '%s\n' "${options[@]}" ${compile_args[@]+"${compile_args[@]}"} | sha1sum | cut -c1-12)"
     obj="${SIM_COVERAGE_BUILD:-$build}/obj_${top}_$key"
     mkdir -p "$obj"
+
+    # The test list's scheduler starts the coverage run of a test once every
+    # build named in its build step's note is complete
+    if [ -n "${SIM_COVERAGE_BUILD:-}" ] && [ -n "${SIM_BUILD_NOTE:-}" ]; then
+      echo "$obj" >>"$SIM_BUILD_NOTE"
+    fi
     exec 9>"$obj.lock"
     if [ -n "${SIM_BUILD_ONLY:-}" ] && [ -n "${SIM_COVERAGE_BUILD:-}" ]; then
       flock -n 9 || { echo "sim.sh: $obj is being built by another run"; exit 3; }
@@ -106,7 +117,13 @@ case "${SIM:-poppy}" in
     if [ -z "${SIM_COVERAGE_BUILD:-}" ] || [ ! -f "$obj.built" ]; then
       verilator "${options[@]}" -j "${SIM_JOBS:-$(nproc)}" -Mdir "$obj" ${compile_args[@]+"${compile_args[@]}"} >"$obj.log" 2>&1 ||
         { cat "$obj.log"; exit 2; }
-      [ -z "${SIM_COVERAGE_BUILD:-}" ] || touch "$obj.built"
+
+      # A coverage build is never rebuilt, so only its binary is kept. The
+      # precompiled headers alone take over 200 MB a build.
+      if [ -n "${SIM_COVERAGE_BUILD:-}" ]; then
+        find "$obj" -mindepth 1 ! -name "V$top" -delete
+        touch "$obj.built"
+      fi
     fi
     if [ -n "${SIM_COVERAGE_BUILD:-}" ]; then flock -u 9; else flock -s 9; fi
 
