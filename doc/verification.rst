@@ -480,7 +480,8 @@ write in ``top_units_reset``) and the notch (``top_units_reset``). ``rst_n``
 is the block's only reset, so there is no reset of one domain alone to test.
 
 The random-start cases (``top_smoke_random_init``, ``top_track_random_init``,
-``top_acq_random_init``, ``top_units_random_init``, and on the unit benches
+``top_acq_random_init``, ``top_units_random_init``,
+``top_sec128_sync_random_init``, and on the unit benches
 the cases named ``*_random_start``, ``*_random_init``, ``*_rand``,
 ``front_timebase_random``, ``front_cond_random``, ``front_meas_random`` and
 ``codegen_start_reload_x``) run in the default simulator with every flop and
@@ -491,8 +492,10 @@ The top-level random-start cases leave some features idle. None of them
 checks the conditioning's DC removal or mixer, a memory code, a handoff, the
 time mark or PPS at work, so those start from a random state only on their
 unit benches (``front_cond_random``, ``codegen_start_reload_x``,
-``acq_unit_search_random_init`` and ``front_timebase_random``). None reaches
-secondary-code or bit synchronization either. Under Verilator every flop and
+``acq_unit_search_random_init`` and ``front_timebase_random``).
+Secondary-code and bit synchronization start from a random state in
+``top_sec128_sync_random_init``, which is ``top_sec128_sync`` with every flop
+and memory of the block started from random values. Under Verilator every flop and
 memory starts from random values drawn from the case's seed, and the coverage
 stage runs the top-level cases that way.
 
