@@ -18,12 +18,12 @@ if [ -n "${RANDOM_INIT:-}" ]; then
   export TWO_STATE_MODULE=jnd_corr_engine
 fi
 
-tools/sim.sh --top tb_engine --seed "$seed" --build "$work" "${random_init[@]}" -- \
+tools/sim.sh --top tb_engine --seed "$seed" --build "${BUILD:-build}/engine/sim" "${random_init[@]}" -- \
   --timescale 1ns/1ps \
   +incdir+"$rtl/include" -F "$rtl/jnd_lib.f" -F "$rtl/jnd_macros.f" \
   "$rtl"/code/jnd_code_*.v "$rtl"/engine/jnd_*.v \
   "$rtl/checkers/jnd_corr_engine_chk.sv" "$bench/engine_binds.sv" "$bench/tb_engine.sv" \
-  +define+ENGINE_CASE=\"$work\" 2>&1 | tee "$work/sim.log"
+  +ENGINE_CASE="$work" 2>&1 | tee "$work/sim.log"
 
 grep -q '^SIM DONE' "$work/sim.log" || { echo "engine $case_name: simulation did not finish"; exit 1; }
 python3 "$bench/engine_bench.py" check "$case_name" "$work"

@@ -223,11 +223,9 @@ module tb_engine;
     logic [63:0] wide;
     logic [31:0] word;
 
-`ifdef ENGINE_CASE
-    case_dir = `ENGINE_CASE;
-`else
-    $fatal(1, "tb_engine: define ENGINE_CASE as the case directory");
-`endif
+    if (!$value$plusargs("ENGINE_CASE=%s", case_dir)) begin
+      $fatal(1, "tb_engine: give the case directory as +ENGINE_CASE=DIR");
+    end
 
     for (int n = 0; n < MAX_SAMPLES; n++) begin
       epoch_flag[n] = 1'b0;
