@@ -338,11 +338,11 @@ def sim_command(direction, log2n_max, work, seed, two_state, max_cycles):
                "+define+FFT_LOG2N_MAX=%d" % log2n_max,
                "+define+FFT_IN_W=%d" % IN_W[direction],
                "+define+FFT_OUT_W=%d" % OUT_W[direction],
-               '+define+FFT_STIM="%s"' % stim,
-               '+define+FFT_LOG="%s"' % log,
-               "+define+FFT_MAX_CYCLES=%d" % max_cycles]
+               "+FFT_STIM=" + stim,
+               "+FFT_LOG=" + log,
+               "+FFT_MAX_CYCLES=%d" % max_cycles]
     command = [os.path.join(ROOT, "tools", "sim.sh"), "--top", "tb_fft", "--seed", str(seed),
-               "--build", os.path.join(work, "sim")]
+               "--build", build_dir("sim")]
     env = dict(os.environ)
     if two_state is not None:
         command += ["--two-state", str(two_state)]

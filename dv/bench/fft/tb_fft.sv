@@ -4,8 +4,8 @@
 //   R          reset this cycle  L n  frame size (no cycle) D    flush until idle
 //   E          end
 // The log holds S (input step: P point or F flush), O (output point), X (reset)
-// and B (busy fell) lines, each with its cycle. Defines: FFT_FORWARD, FFT_LOG2N_MAX, FFT_IN_W, FFT_OUT_W,
-// FFT_STIM, FFT_LOG and FFT_MAX_CYCLES.
+// and B (busy fell) lines, each with its cycle. Defines: FFT_FORWARD, FFT_LOG2N_MAX, FFT_IN_W, FFT_OUT_W.
+// Plusargs: +FFT_STIM=FILE, +FFT_LOG=FILE and +FFT_MAX_CYCLES=N.
 `timescale 1ns / 1ps
 module tb_fft;
 
@@ -13,7 +13,6 @@ module tb_fft;
   localparam integer LOG2N_MAX = `FFT_LOG2N_MAX;
   localparam integer IN_W = `FFT_IN_W;
   localparam integer OUT_W = `FFT_OUT_W;
-  localparam longint MAX_CYCLES = `FFT_MAX_CYCLES;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -79,6 +78,9 @@ module tb_fft;
   endgenerate
 
   longint cycle = 0;
+  longint max_cycles;
+  string stim_path;
+  string log_path;
   integer log_fd;
   integer stim_fd;
   reg busy_seen = 1'b0;
@@ -87,7 +89,7 @@ module tb_fft;
 
   // Cycle watchdog
   always @(posedge clk) begin
-    if (cycle > MAX_CYCLES) begin
+    if (cycle > max_cycles) begin
       $error("tb_fft: watchdog expired at cycle %0d", cycle);
       $fatal(1, "watchdog");
     end
@@ -125,8 +127,13 @@ module tb_fft;
     integer value;
     integer scanned;
     longint drain_start;
-    log_fd  = $fopen(`FFT_LOG, "w");
-    stim_fd = $fopen(`FFT_STIM, "r");
+
+    if (!$value$plusargs("FFT_STIM=%s", stim_path)) $fatal(1, "tb_fft: give +FFT_STIM=FILE");
+    if (!$value$plusargs("FFT_LOG=%s", log_path)) $fatal(1, "tb_fft: give +FFT_LOG=FILE");
+    if (!$value$plusargs("FFT_MAX_CYCLES=%d", max_cycles)) $fatal(1, "tb_fft: give +FFT_MAX_CYCLES=N");
+
+    log_fd  = $fopen(log_path, "w");
+    stim_fd = $fopen(stim_path, "r");
     if (log_fd == 0 || stim_fd == 0) begin
       $fatal(1, "tb_fft: cannot open the stimulus or the log");
     end
