@@ -141,13 +141,13 @@ def run(scenario, work, seed, two_state=None):
                os.path.join(HERE, "acq_tpl_meet.sv"),
                os.path.join(HERE, "tb_acq.sv"),
                "+define+ACQ_LOG2N_MAX=%d" % scenario.log2n_max,
-               "+define+ACQ_MAX_CYCLES=%d" % scenario.max_cycles,
-               '+define+ACQ_SCRIPT="%s"' % os.path.join(work, "script.txt"),
-               '+define+ACQ_SAMPLES="%s"' % os.path.join(work, "samples.txt"),
-               '+define+ACQ_MCODE="%s"' % os.path.join(work, "mcode.txt"),
-               '+define+ACQ_LOG="%s"' % os.path.join(work, "log.txt")]
+               "+ACQ_MAX_CYCLES=%d" % scenario.max_cycles,
+               "+ACQ_SCRIPT=" + os.path.join(work, "script.txt"),
+               "+ACQ_SAMPLES=" + os.path.join(work, "samples.txt"),
+               "+ACQ_MCODE=" + os.path.join(work, "mcode.txt"),
+               "+ACQ_LOG=" + os.path.join(work, "log.txt")]
     command = [os.path.join(ROOT, "tools", "sim.sh"), "--top", "tb_acq", "--seed", str(seed),
-               "--build", os.path.join(work, "sim")]
+               "--build", os.path.join(os.path.dirname(os.path.abspath(work)), "sim")]
     env = dict(os.environ)
     if two_state is not None:
         command += ["--two-state", str(two_state)]

@@ -6,9 +6,6 @@ module tb_acq;
 `ifndef ACQ_LOG2N_MAX
   `define ACQ_LOG2N_MAX 12
 `endif
-`ifndef ACQ_MAX_CYCLES
-  `define ACQ_MAX_CYCLES 2000000
-`endif
 
   localparam int LOG2N_MAX = `ACQ_LOG2N_MAX;
   localparam int MC_DEPTH = 1024;
@@ -16,7 +13,7 @@ module tb_acq;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
-  longint max_cycles = `ACQ_MAX_CYCLES;
+  longint max_cycles;
   int errors = 0;
   int log_fd;
 
@@ -283,22 +280,12 @@ module tb_acq;
     logic [31:0] value_b;
     logic [63:0] value_word;
 
-    script_path = "";
-    sample_path = "";
-    log_path = "";
-    mcode_path = "";
-`ifdef ACQ_SCRIPT
-    script_path = `ACQ_SCRIPT;
-`endif
-`ifdef ACQ_SAMPLES
-    sample_path = `ACQ_SAMPLES;
-`endif
-`ifdef ACQ_LOG
-    log_path = `ACQ_LOG;
-`endif
-`ifdef ACQ_MCODE
-    mcode_path = `ACQ_MCODE;
-`endif
+    if (!$value$plusargs("ACQ_SCRIPT=%s", script_path)) $fatal(1, "give +ACQ_SCRIPT=FILE");
+    if (!$value$plusargs("ACQ_SAMPLES=%s", sample_path)) $fatal(1, "give +ACQ_SAMPLES=FILE");
+    if (!$value$plusargs("ACQ_MCODE=%s", mcode_path)) $fatal(1, "give +ACQ_MCODE=FILE");
+    if (!$value$plusargs("ACQ_LOG=%s", log_path)) $fatal(1, "give +ACQ_LOG=FILE");
+    if (!$value$plusargs("ACQ_MAX_CYCLES=%d", max_cycles)) $fatal(1, "give +ACQ_MAX_CYCLES=N");
+
     script_fd = $fopen(script_path, "r");
     sample_fd = $fopen(sample_path, "r");
     log_fd = $fopen(log_path, "w");
@@ -308,9 +295,7 @@ module tb_acq;
     for (int word = 0; word < MC_DEPTH; word++) begin
       mc_image[word] = '0;
     end
-    if (mcode_path != "") begin
-      $readmemh(mcode_path, mc_image);
-    end
+    $readmemh(mcode_path, mc_image);
 
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
