@@ -600,10 +600,9 @@ def main():
                f"{rtl}/code/jnd_code_ram_bank.v", f"{rtl}/code/jnd_code_ram.v",
                f"{rtl}/checkers/jnd_code_gen_chk.sv", f"{rtl}/checkers/jnd_code_ram_chk.sv",
                str(BENCH / "codegen_binds.sv"), str(BENCH / "tb_codegen.sv"),
-               f'+define+CODEGEN_SCRIPT="{script}"', f'+define+CODEGEN_LOG="{log_path}"',
-               f"+define+CODEGEN_WATCHDOG={watchdog}"]
+               f"+script={script}", f"+log={log_path}", f"+watchdog={watchdog}"]
     command = [str(ROOT / "tools" / "sim.sh"), "--top", "tb_codegen", "--seed", str(args.seed),
-               "--build", str(build / "sim")]
+               "--build", str(build.parent / "sim")]
     env = dict(os.environ)
     if args.two_state is not None:
         command += ["--two-state", str(args.two_state)]

@@ -9,7 +9,7 @@ module tb_codegen;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
-  longint watchdog = 4_000_000;
+  longint watchdog;
   int errors = 0;
 
   always #1 clk = ~clk;
@@ -538,24 +538,9 @@ module tb_codegen;
     int count;
     logic [63:0] values[16];
 
-    // Paths come as macros, because not every simulator run takes plusargs
-    script_path = "";
-    log_path = "";
-`ifdef CODEGEN_SCRIPT
-    script_path = `CODEGEN_SCRIPT;
-`endif
-`ifdef CODEGEN_LOG
-    log_path = `CODEGEN_LOG;
-`endif
-`ifdef CODEGEN_WATCHDOG
-    watchdog = `CODEGEN_WATCHDOG;
-`endif
-    void'($value$plusargs("script=%s", script_path));
-    void'($value$plusargs("log=%s", log_path));
-    void'($value$plusargs("watchdog=%d", watchdog));
-    if (script_path == "" || log_path == "") begin
-      $fatal(1, "no script or log path given");
-    end
+    if (!$value$plusargs("script=%s", script_path)) $fatal(1, "give +script=FILE");
+    if (!$value$plusargs("log=%s", log_path)) $fatal(1, "give +log=FILE");
+    if (!$value$plusargs("watchdog=%d", watchdog)) $fatal(1, "give +watchdog=CYCLES");
     if ($value$plusargs("seed=%d", seed)) begin
       $display("seed %0d", seed);
     end
