@@ -337,17 +337,17 @@ def sim_command(direction, log2n_max, work, seed, two_state, max_cycles):
     defines = ["+define+FFT_FORWARD=%d" % (1 if direction == "fwd" else 0),
                "+define+FFT_LOG2N_MAX=%d" % log2n_max,
                "+define+FFT_IN_W=%d" % IN_W[direction],
-               "+define+FFT_OUT_W=%d" % OUT_W[direction],
-               "+FFT_STIM=" + stim,
-               "+FFT_LOG=" + log,
-               "+FFT_MAX_CYCLES=%d" % max_cycles]
+               "+define+FFT_OUT_W=%d" % OUT_W[direction]]
+    plusargs = ["+FFT_STIM=" + stim,
+                "+FFT_LOG=" + log,
+                "+FFT_MAX_CYCLES=%d" % max_cycles]
     command = [os.path.join(ROOT, "tools", "sim.sh"), "--top", "tb_fft", "--seed", str(seed),
                "--build", build_dir("sim")]
     env = dict(os.environ)
     if two_state is not None:
         command += ["--two-state", str(two_state)]
         env["TWO_STATE_MODULE"] = "jnd_acq_fft_dif" if direction == "fwd" else "jnd_acq_fft_dit"
-    return command + ["--"] + sources + defines, env
+    return command + ["--"] + sources + defines + plusargs, env
 
 
 def run_sim(direction, log2n_max, work, seed, two_state, max_cycles):
