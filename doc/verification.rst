@@ -654,8 +654,11 @@ its bench's build and stops, and a run, which waits for that build alone and
 then runs against it, so a test's wall-clock limit covers its run and not its
 build. The top-level cases share four builds (the default build with eight
 engines and with one, and the builds without notches and without the
-monitor), while the engine, code generator, acquisition, FFT and loop benches
-name their case's files in defines and so build once per case. The unit
+monitor). The engine, code generator, acquisition and FFT benches take their
+case's files and cycle limits as plusargs, so their cases share one build per
+set of build parameters (one engine, one code generator, four acquisition and
+eight FFT builds). The loop bench still names its files in defines and builds
+once per case. The unit
 benches' coverage builds split their C++ functions, as the top-level build
 does, which changes no coverage point but more than halves the build of the
 acquisition bench (``tools/README.rst`` gives the figures). A build is made
