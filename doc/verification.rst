@@ -398,6 +398,7 @@ Blanker and notch
    "``top_blank_reset_pulse``","Reset inside a blanked burst, the blanker registers read as reset in the first cycle after it, and the rest of the burst blanked in the new period","first access to the blanker window after reset"
    "``top_blank_write_pulse``","Guard, enable, threshold and floor writes while a pulse is blanked, and the saturation event of ``BLANK_COUNT``","write while blanking, count saturation"
    "``top_notch_track``","One tone, a swept tone, a tone between blanked pulses, and eight satellites under a tone: convergence from the frequency registers, suppression and the SNR gain against the model","notch sweep, notch behind the blanker"
+   "``top_notch_two_tones``","Tones at 7.5 MHz and -4.0 MHz on one input over 1.8 ms, with the sections started at +1 and -1 MHz: one section within 20 kHz of each tone from sample 50,000 on and each tone suppressed by 20 dB, with the frequency reads, the tone channels and a satellite channel under the tones against the model","two tones in one notch"
    "``top_notch_build_e5b``","``top_e5b_track`` on the build without notches: ``CAPS``, the notch window unmapped, ``FE_DELAY`` unchanged",""
    "``top_notch_build_cond``","``top_cond_track`` on the build without notches",""
 
