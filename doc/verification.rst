@@ -237,8 +237,10 @@ tagged ``figures``, because its 10 ms of signal did not end within its 900 s
 limit under coverage and took 456 s in the default simulator.
 ``top_dme_snr_2ms`` runs the same channels, pulse statistics, blanker
 settings and SNR rule over 20 epochs in ``make test`` and in the coverage
-pass. Note that the 10 ms case also holds the only top-level check of two
-tones in one notch, so in CI two tones are checked by the notch bench alone
+pass. The 10 ms case also checks two tones in the two sections of one notch
+from estimates of 0, so in CI two tones are checked at the top level by
+``top_notch_two_tones``, whose sections start near their tones (at +1 and -1
+MHz) to converge within 1.8 ms, and by the notch bench
 (``front_notch_tones``).
 
 ``.ci/run`` starts the coverage pass first, because it is the longest step.
