@@ -704,12 +704,19 @@ judged by the totals, and the summary names every unit below 90% as well.
 ``dv/coverage/exclusions.txt`` leaves out the following, each with its reason
 in the file.
 
+The saturating arms of the notch state are no longer excluded. With ``R``
+clamped to 2 to 8 the state stays within about 2^22 after reset, which
+``jnd_notch_chk`` asserts on every update (``a_state_in_range``). The
+coverage runs of ``top_acq_abort_on_pop`` still reach both arms, because its
+Verilator runs start every flop from a random value and the unreset notch
+datapath clocks those values through the state's saturation while ``rst_n``
+is low. Those counts come from reset alone, not from a state in use.
+
 .. csv-table::
    :header: "Place", "Reason"
    :widths: 34 66
 
    "``rtl/lib/sim/*.v``","Simulation models of the PDK's RAM macros, which are not taped out"
-   "``jnd_notch_section.v`` lines 79 to 82","The saturating arms of the notch state. With ``R`` clamped to 2 to 8 the state stays within about 2^22, which ``jnd_notch_chk`` asserts (``a_state_in_range``)"
    "``jnd_acq_record.v`` lines 36 and 37","Value shifts of 8 and 7 need a peak of 2^38 or more, but a surface value is the sum of at most 63 terms below 2^32"
    "``jnd_acq_prod.v`` line 109","The code transform never holds -32,768"
    "``jnd_acq_handoff.v`` line 326","Default arm of a reset state register that only takes named states"
