@@ -45,7 +45,7 @@ export PLACE_DENSITY = 0.55
 # Per-unit floorplans
 # Units with RAM macros get a larger core, because the halos take several
 # times the area of the small macros themselves. The acquisition engine is
-# mostly macros (88 of them, about 244,000 um2 of its 281,000). The host has
+# mostly macros (104 of them, about 285,000 um2 of its 326,000). The host has
 # 3,657 pins and little logic, so its die is sized for the pins.
 ifeq ($(PNR_TOP),jnd_acq)
 export CORE_UTILIZATION = 35
