@@ -211,15 +211,20 @@ endef
 # Equivalence of the routed netlist of PNR_TOP with its RTL, the macros compared
 # at their pins as black boxes. eqcheck refuses inputs in its working folder and
 # paths through links, so the inputs are copied one folder below it. The stage
-# netlists get the box declarations appended, since eqcheck drops every stage
+# netlists get the box declarations added, since eqcheck drops every stage
 # that instantiates a macro it cannot find, and the check of the loop had not
-# ended after 20 minutes without them. Where the
-# reference has x, undriven nets or case pragmas, the findings call for
-# golden_x: dont_care, and the recipe says so when it sets it.
+# ended after 20 minutes without them. Each stage is one gzip member, and
+# eqcheck refuses bytes behind it, so stage_boxes.py writes the boxes inside.
+# Where the reference has x, undriven nets or case pragmas, the findings call
+# for golden_x: dont_care, and the recipe says so when it sets it.
 EQ_TOOL := eqcheck
 LEC_WORK = $(PNR_WORK)/lec
 LEC_WALL_SECONDS ?= 3600
-define lec_recipe
+# Job keys left to the tool's defaults unless set
+LEC_THREADS ?=
+LEC_RSS_GB ?=
+LEC_SEARCH ?=
+define lec_eqcheck_recipe
 	@$(call need_tool,$(SYNTH_TOOL))
 	@$(call need_tool,$(EQ_TOOL))
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "lec: $(PNR_TOP) has no routed netlist, run make pnr first"; exit 1; }
@@ -233,7 +238,7 @@ define lec_recipe
 	  { tail -n 20 $(LEC_WORK)/reference.log; echo "lec: the reference of $(PNR_TOP) was not written"; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(LEC_WORK)/in/routed.v
 	@cp -r $(PNR_WORK)/synth/stages $(LEC_WORK)/in/stages
-	@for stage in $(LEC_WORK)/in/stages/*.v; do cat $(LEC_WORK)/in/reference.v.boxes >> $$stage; done
+	@python3 tools/stage_boxes.py $(LEC_WORK)/in/reference.v.boxes $(LEC_WORK)/in/stages/*.v
 	@x_kinds=$$(grep -E -o '^(x|z|undriven|full_case|parallel_case) ' $(LEC_WORK)/in/findings.txt | awk '{print $$1}' | sort -u | paste -s -d ' ' || true); \
 	libs=""; for lib in $(SYNTH_CELL_LIBS); do libs="$$libs$${libs:+, }'$$lib'"; done; \
 	{ echo "input_paths:"; \
@@ -248,6 +253,9 @@ define lec_recipe
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(LEC_WALL_SECONDS)"; \
+	  $(if $(LEC_THREADS),echo "threads: $(LEC_THREADS)";) \
+	  $(if $(LEC_RSS_GB),echo "budget_rss_gb: $(LEC_RSS_GB)";) \
+	  $(if $(LEC_SEARCH),echo "search: $(LEC_SEARCH)";) \
 	  echo "report_json: 'report.json'"; \
 	} > $(LEC_WORK)/job.yaml; \
 	if [ -n "$$x_kinds" ]; then echo "lec: the reference has $$x_kinds, so golden_x is dont_care"; fi
@@ -261,6 +269,50 @@ define lec_recipe
 	echo "lec: $(PNR_TOP) $$(cat $(LEC_WORK)/verdict) in $$(cat $(LEC_WORK)/run_seconds) s"; \
 	[ $$status -eq 0 ]
 endef
+
+# Open stand-in for eqcheck, used where eqcheck gives no answer within the
+# machine (LEC_ENGINE_<unit> = open). Yosys writes the RTL and the routed
+# netlist as AIGER with the macros turned inside out at their pins, and ABC's
+# dsec proves the two sequentially equal from the state with every register
+# at 0. Each step runs under a memory limit of LEC_OPEN_MEMORY_KB. Only the
+# line "Networks are equivalent" with exit 0 passes.
+LEC_ENGINE_jnd_acq := open
+LEC_ENGINE ?= $(or $(LEC_ENGINE_$(PNR_TOP)),eqcheck)
+LEC_OPEN_MEMORY_KB ?= 7500000
+LEC_OPEN_SETTINGS = LEC_TOP=$(PNR_TOP) LEC_MACRO_MODELS="$(abspath $(MACRO_MODELS))" \
+	LEC_FILE_LIST=$(abspath $(RTL_DIR))/jnd_default.f LEC_PARAMETERS="$(PNR_PARAMETERS)" \
+	LEC_LIBS="$(SYNTH_CELL_LIBS)" LEC_NETLIST=$(PNR_RESULTS)/6_final.v
+# $(call lec_open_side,SIDE)
+lec_open_side = (ulimit -v $(LEC_OPEN_MEMORY_KB); $(LEC_OPEN_SETTINGS) LEC_SIDE=$(1) LEC_OUT=$(LEC_WORK)/$(1).aig \
+	timeout $(LEC_WALL_SECONDS) yosys -q -l $(LEC_WORK)/$(1).log -c $(abspath syn/lec_aiger.tcl) \
+	> /dev/null 2>&1; echo $$? > $(LEC_WORK)/$(1).exit)
+define lec_open_recipe
+	@$(call need_tool,yosys)
+	@$(call need_tool,yosys-abc)
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "lec: $(PNR_TOP) has no routed netlist, run make pnr first"; exit 1; }
+	@rm -rf $(LEC_WORK) && mkdir -p $(LEC_WORK)
+	@date +%s > $(LEC_WORK)/start_time
+	@echo "lec: $(PNR_TOP), routed netlist against the RTL with Yosys and ABC in $(LEC_WORK)"
+	@$(call lec_open_side,rtl) & $(call lec_open_side,netlist) & wait; \
+	for side in rtl netlist; do \
+	  if [ "$$(cat $(LEC_WORK)/$$side.exit)" != 0 ] || [ ! -s $(LEC_WORK)/$$side.aig ]; then \
+	    grep -E '^ERROR' $(LEC_WORK)/$$side.log | tail -n 5 || true; \
+	    echo "fail ($$side side not written)" > $(LEC_WORK)/verdict; fi; \
+	done
+	@status=0; \
+	if [ ! -f $(LEC_WORK)/verdict ]; then \
+	  (cd $(LEC_WORK) && ulimit -v $(LEC_OPEN_MEMORY_KB) && \
+	    timeout $(LEC_WALL_SECONDS) yosys-abc -c "dsec -v -r -m rtl.aig netlist.aig" > dsec.log 2>&1) || status=$$?; \
+	  grep -E 'Networks are|UNDECIDED|Time' $(LEC_WORK)/dsec.log | tail -n 3 || true; \
+	  if [ $$status -eq 0 ] && grep -q 'Networks are equivalent' $(LEC_WORK)/dsec.log; then echo "pass" > $(LEC_WORK)/verdict; \
+	  else echo "fail (exit $$status)" > $(LEC_WORK)/verdict; fi; \
+	fi; \
+	echo $$(( $$(date +%s) - $$(cat $(LEC_WORK)/start_time) )) > $(LEC_WORK)/run_seconds; \
+	echo "lec: $(PNR_TOP) $$(cat $(LEC_WORK)/verdict) in $$(cat $(LEC_WORK)/run_seconds) s"; \
+	[ "$$(cat $(LEC_WORK)/verdict)" = pass ]
+endef
+
+lec_recipe = $(if $(filter open,$(LEC_ENGINE)),$(lec_open_recipe),$(lec_eqcheck_recipe))
 
 # Gate-level runs of the synthesized netlist, in Poppy from X, on the PDK's
 # functional cell models with the specify blocks off. The netlist holds only
