@@ -1,9 +1,4 @@
-# One side of the open equivalence check, written as AIGER for ABC
-#
-# Run as `yosys -c syn/lec_aiger.tcl` with LEC_SIDE set to rtl or netlist.
-# Both sides end the same way: the RAM macros turned inside out at their pins
-# (outputs become inputs, inputs become outputs, named instance.pin), resets
-# made synchronous, and every register starting at 0 as the RTL sees it.
+# One side of the open equivalence check as AIGER, chosen by LEC_SIDE (rtl or netlist)
 
 yosys -import
 
@@ -52,10 +47,10 @@ if {$side eq "rtl"} {
 }
 tee -o $out.cells.txt stat
 
-# Macro pins become ports
+# Macro outputs become inputs and macro inputs outputs, named instance.pin
 expose -evert $top/t:fake*
 
-# Down to an and-inverter graph
+# Down to an and-inverter graph, with the resets made synchronous
 async2sync
 dffunmap
 techmap
