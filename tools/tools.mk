@@ -270,15 +270,18 @@ define lec_eqcheck_recipe
 	[ $$status -eq 0 ]
 endef
 
-# Open stand-in for eqcheck, used where eqcheck gives no answer within the
-# machine (LEC_ENGINE_<unit> = open). Yosys writes the RTL and the routed
-# netlist as AIGER with the macros turned inside out at their pins, and ABC's
-# dsec proves the two sequentially equal from the state with every register
-# at 0. Each step runs under a memory limit of LEC_OPEN_MEMORY_KB. Only the
-# line "Networks are equivalent" with exit 0 passes.
-LEC_ENGINE_jnd_acq := open
-LEC_ENGINE ?= $(or $(LEC_ENGINE_$(PNR_TOP)),eqcheck)
+# Open stand-in for eqcheck (LEC_ENGINE=open), for a unit on which eqcheck
+# gives no answer within the machine. Yosys writes the RTL and the routed
+# netlist as AIGER with the macros turned inside out at their pins, and ABC
+# proves the two sequentially equal from the state with every register at 0.
+# Each step runs under a memory limit of LEC_OPEN_MEMORY_KB. Only the line
+# "Networks are equivalent" with exit 0 passes.
+LEC_ENGINE ?= eqcheck
 LEC_OPEN_MEMORY_KB ?= 7500000
+# dsec gave no answer on the acquisition engine after 40 minutes of processor
+# time. The newer signal correspondence (&scorr) refines its classes in about
+# 12 minutes and leaves the rest of the miter to dprove.
+LEC_OPEN_ABC = miter rtl.aig netlist.aig; print_stats; &get; &scorr -v; &put; print_stats; dprove -v -r -m
 LEC_OPEN_SETTINGS = LEC_TOP=$(PNR_TOP) LEC_MACRO_MODELS="$(abspath $(MACRO_MODELS))" \
 	LEC_FILE_LIST=$(abspath $(RTL_DIR))/jnd_default.f LEC_PARAMETERS="$(PNR_PARAMETERS)" \
 	LEC_LIBS="$(SYNTH_CELL_LIBS)" LEC_NETLIST=$(PNR_RESULTS)/6_final.v
@@ -302,9 +305,9 @@ define lec_open_recipe
 	@status=0; \
 	if [ ! -f $(LEC_WORK)/verdict ]; then \
 	  (cd $(LEC_WORK) && ulimit -v $(LEC_OPEN_MEMORY_KB) && \
-	    timeout $(LEC_WALL_SECONDS) yosys-abc -c "dsec -v -r -m rtl.aig netlist.aig" > dsec.log 2>&1) || status=$$?; \
-	  grep -E 'Networks are|UNDECIDED|Time' $(LEC_WORK)/dsec.log | tail -n 3 || true; \
-	  if [ $$status -eq 0 ] && grep -q 'Networks are equivalent' $(LEC_WORK)/dsec.log; then echo "pass" > $(LEC_WORK)/verdict; \
+	    timeout $(LEC_WALL_SECONDS) stdbuf -oL yosys-abc -c "$(LEC_OPEN_ABC)" > abc.log 2>&1) || status=$$?; \
+	  grep -E 'Networks are|UNDECIDED|Time' $(LEC_WORK)/abc.log | tail -n 3 || true; \
+	  if [ $$status -eq 0 ] && grep -q 'Networks are equivalent' $(LEC_WORK)/abc.log; then echo "pass" > $(LEC_WORK)/verdict; \
 	  else echo "fail (exit $$status)" > $(LEC_WORK)/verdict; fi; \
 	fi; \
 	echo $$(( $$(date +%s) - $$(cat $(LEC_WORK)/start_time) )) > $(LEC_WORK)/run_seconds; \
