@@ -721,44 +721,39 @@ is low. Those counts come from reset alone, not from a state in use.
    "``jnd_acq_prod.v`` line 109","The code transform never holds -32,768"
    "``jnd_acq_handoff.v`` line 326","Default arm of a reset state register that only takes named states"
 
-The figures below come from the last full coverage run, in one run of
-``.ci/run`` in a fresh clone with an empty ``HOME``, before
-``top_e5b_doppler_rate`` and ``top_dme_snr_2ms`` were added and before the
-coverage stage left out ``top_dme_snr`` and took in ``front_blanker_verilator``
-and ``front_notch_verilator``. ``top_dme_snr`` reached its limit in that run
-and wrote no data, so leaving it out changes none of the figures. The RTL has
-changed since that run (acquisition FFT widths, abort hold and template guard,
-DMA reservation and priority, blanker training, notch, code generator and
-conditioning), and no coverage run of the current RTL has completed, so the
-figures describe the earlier RTL.
+The figures below come from the coverage pass of one run of ``.ci/run`` in a
+fresh clone of this tree (at the commit before the two-tone case's time limit
+was raised) with an empty ``HOME``, on 8 cores with no other work on the
+machine. The RTL has not changed since that run.
 
 ====================================  ====================  ====================
 Unit                                  Line                  Branch
 ====================================  ====================  ====================
-acquisition (``acq``)                 99.9% (2,390/2,393)   100.0% (546/546)
+acquisition (``acq``)                 99.9% (2,422/2,424)   100.0% (566/566)
 blanker                               100.0% (36/36)        100.0% (82/82)
-code generator (``code``)             100.0% (68/68)        99.4% (165/166)
-codeless monitor                      99.6% (222/223)       96.9% (281/290)
+code generator (``code``)             100.0% (68/68)        99.4% (169/170)
+codeless monitor                      99.6% (223/224)       97.6% (285/292)
 conditioning (``cond``)               100.0% (69/69)        100.0% (68/68)
-engine                                99.4% (163/164)       98.9% (259/262)
+engine                                99.4% (164/165)       98.9% (271/274)
 front-end chain (``jnd_front``)       100.0% (7/7)          100.0% (4/4)
-host and DMA (``host``)               98.5% (198/201)       98.7% (229/232)
+host and DMA (``host``)               98.6% (205/208)       98.8% (237/240)
 wrappers (``lib``)                    100.0% (7/7)          100.0% (16/16)
-loop                                  92.8% (181/195)       98.0% (492/502)
+loop                                  94.4% (184/195)       99.0% (497/502)
 measurement (``meas``)                100.0% (8/8)          100.0% (40/40)
-notch                                 100.0% (35/35)        100.0% (52/52)
-timebase                              100.0% (11/11)        98.0% (96/98)
+notch                                 100.0% (45/45)        100.0% (60/60)
+timebase                              100.0% (11/11)        99.0% (97/98)
 top                                   100.0% (3/3)          100.0% (4/4)
-total                                 99.4% (3,398/3,420)   98.8% (2,334/2,362)
+total                                 99.5% (3,452/3,470)   99.2% (2,396/2,416)
 ====================================  ====================  ====================
 
 Both totals pass, and no unit is below 90%. The loop is lowest in lines,
-because 13 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` and a
-few states of the sync engine were never reached. Every cover point of the
-checkers was hit, and the target passed 251 checks. ``acq_unit_two_chips``
-failed as it does in the default simulator, and is listed. The cover points of
-the feature tables are checked by each case's own checks, not counted by
-this target.
+because 11 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` were
+never reached, with a few branches of the sync engine. Every cover point of
+the checkers was hit and every exclusion was used. Of the 234 runs, 233
+passed. ``top_notch_two_tones`` reached the 360 s limit it had then, under
+coverage beside the other runs, and its limit is now the default 900 s. The
+cover points of the feature tables are checked by each case's own checks, not
+counted by this target.
 
 Mutants
 -------
