@@ -24,6 +24,8 @@ module jnd_loop #(
     output wire [       127:0] sym_data,
     output wire                loop_lock_loss,
     output wire [         5:0] loop_lock_loss_ch,
+    output wire                loop_dd_fallback,
+    output wire [         5:0] loop_dd_fallback_ch,
 
     // Profiles
     input  wire        prof_wr_valid,
@@ -77,6 +79,10 @@ module jnd_loop #(
   );
 
   assign mbox_rd_valid = sched_issue;
+
+  // Double-delta fallback event, not raised until the discriminator is in
+  assign loop_dd_fallback = 1'b0;
+  assign loop_dd_fallback_ch = 6'd0;
   assign mbox_rd_ch    = sched_ch;
 
   // Profiles
