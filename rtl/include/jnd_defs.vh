@@ -286,6 +286,24 @@ localparam integer ST_SYNCED = 7;
 localparam integer ST_CN0_LSB = 8;
 localparam integer CN0_W = 8;
 
+// Loop profiles: word numbers and the double-delta fields
+localparam integer PROF_WORDS = 16;
+localparam integer PROF_TAPS = 8;
+localparam integer PROF_LADDER = 11;
+localparam integer PROF_DD_K1 = 14;
+localparam integer PROF_DD_K2 = 15;
+localparam integer TAPS_OUTER_EARLY_LSB = 12;
+localparam integer TAPS_OUTER_LATE_LSB = 16;
+localparam integer TAPS_DD_EN = 24;
+localparam integer LADDER_DD_COUNT_LSB = 16;
+localparam integer LADDER_CL_THR_LSB = 24;
+
+// Loop state word: DDU and DN sit in the spare top bits of word 7
+localparam integer LOOP_STATE_DDU = 247;
+localparam integer LOOP_STATE_DN_LSB = 248;
+localparam integer DD_COUNT_W = 8;
+localparam integer LOOP_DBG_DD_WORD = 25;
+
 // Channel context words (32-bit word index inside a channel window)
 localparam integer CTX_WORDS = 32;
 localparam integer CTX_WORD_W = 5;

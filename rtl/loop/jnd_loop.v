@@ -1,7 +1,7 @@
 // Loop processor: closes the carrier and code loops of all 64 channels.
 // The scheduler issues one full mailbox per eight-cycle frame, the datapath
 // reads the dump and the channel's loop state in the frame's first cycle and
-// writes the state back 92 cycles later, always on frame phase 4. The other six
+// writes the state back 100 cycles later, always on frame phase 4. The other six
 // RAM cycles of a frame serve the host debug window and the sync engine, which
 // correlates sign histories off the update path.
 module jnd_loop #(
@@ -80,16 +80,13 @@ module jnd_loop #(
 
   assign mbox_rd_valid = sched_issue;
 
-  // Double-delta fallback event, not raised until the discriminator is in
-  assign loop_dd_fallback = 1'b0;
-  assign loop_dd_fallback_ch = 6'd0;
   assign mbox_rd_ch    = sched_ch;
 
   // Profiles
   reg [31:0] prof_mem[0:127];
   wire [2:0] dp_prof_sel;
   wire [2:0] sync_prof_sel;
-  reg [447:0] dp_prof_words;
+  reg [PROF_WORDS*32-1:0] dp_prof_words;
   integer word_index;
   integer read_index;
 
@@ -104,7 +101,7 @@ module jnd_loop #(
   end
 
   always @(*) begin
-    for (read_index = 0; read_index < 14; read_index = read_index + 1) begin
+    for (read_index = 0; read_index < PROF_WORDS; read_index = read_index + 1) begin
       dp_prof_words[read_index*32+:32] = prof_mem[{dp_prof_sel, read_index[3:0]}];
     end
   end
@@ -176,13 +173,19 @@ module jnd_loop #(
       .ram_rdata(ram_rdata)
   );
 
-  // Debug window
+  // Debug window. Word 7 hides DDU and DN in its top bits, which word 25 shows.
   wire [31:0] state_words[0:31];
   genvar state_index;
   generate
     for (state_index = 0; state_index < 32; state_index = state_index + 1) begin : g_state_word
-      if (state_index < 24) begin : g_word
+      if (state_index == 7) begin : g_seed
+        assign state_words[state_index] = {9'd0, ram_rdata[state_index*32+:23]};
+      end else if (state_index < 24) begin : g_word
         assign state_words[state_index] = ram_rdata[state_index*32+:32];
+      end else if (state_index == LOOP_DBG_DD_WORD) begin : g_dd
+        assign state_words[state_index] = {
+          16'd0, ram_rdata[LOOP_STATE_DN_LSB+:DD_COUNT_W], 7'd0, ram_rdata[LOOP_STATE_DDU]
+        };
       end else begin : g_none
         assign state_words[state_index] = 32'd0;
       end
@@ -211,10 +214,10 @@ module jnd_loop #(
       dbg_word_q <= dbg_rd_word;
     end
     if (dbg_read_q) begin
-      if (dbg_word_q < 8'd24) begin
-        dbg_data_q <= state_words[dbg_word_q[4:0]];
-      end else if (dbg_word_q == 8'd24) begin
+      if (dbg_word_q == 8'd24) begin
         dbg_data_q <= {31'd0, loop_valid_q[dbg_ch_q]};
+      end else if (dbg_word_q < 8'd32) begin
+        dbg_data_q <= state_words[dbg_word_q[4:0]];
       end else begin
         dbg_data_q <= 32'd0;
       end
@@ -241,35 +244,37 @@ module jnd_loop #(
       .DR_WIDTH(DR_WIDTH),
       .UP_WIDTH(UP_WIDTH)
   ) u_dp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .dp_issue         (sched_issue),
-      .dp_issue_ch      (sched_ch),
-      .dp_issue_vflag   (loop_valid_q[sched_ch]),
-      .dp_state_rdata   (ram_rdata),
-      .dp_dump_data     (mbox_rd_data),
-      .dp_prof_sel      (dp_prof_sel),
-      .dp_prof_words    (dp_prof_words),
-      .dp_sync_ch       (dp_sync_ch),
-      .sync_look_done   (sync_look_done),
-      .sync_look_found  (sync_look_found),
-      .sync_look_poff   (sync_look_poff),
-      .sync_look_doff   (sync_look_doff),
-      .sync_look_pol    (sync_look_pol),
-      .sync_look_gen    (sync_look_gen),
-      .sync_look_busy   (sync_busy[dp_sync_ch]),
-      .dp_sync_launch   (dp_sync_launch),
-      .dp_sync_clear    (dp_sync_clear),
-      .dp_sync_launch_ch(dp_sync_launch_ch),
-      .dp_wr_valid      (dp_wr_valid),
-      .dp_wr_ch         (dp_wr_ch),
-      .dp_wr_data       (dp_wr_data),
-      .upd_valid        (upd_valid),
-      .upd_data         (upd_data),
-      .sym_valid        (sym_valid),
-      .sym_data         (sym_data),
-      .loop_lock_loss   (loop_lock_loss),
-      .loop_lock_loss_ch(loop_lock_loss_ch)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dp_issue           (sched_issue),
+      .dp_issue_ch        (sched_ch),
+      .dp_issue_vflag     (loop_valid_q[sched_ch]),
+      .dp_state_rdata     (ram_rdata),
+      .dp_dump_data       (mbox_rd_data),
+      .dp_prof_sel        (dp_prof_sel),
+      .dp_prof_words      (dp_prof_words),
+      .dp_sync_ch         (dp_sync_ch),
+      .sync_look_done     (sync_look_done),
+      .sync_look_found    (sync_look_found),
+      .sync_look_poff     (sync_look_poff),
+      .sync_look_doff     (sync_look_doff),
+      .sync_look_pol      (sync_look_pol),
+      .sync_look_gen      (sync_look_gen),
+      .sync_look_busy     (sync_busy[dp_sync_ch]),
+      .dp_sync_launch     (dp_sync_launch),
+      .dp_sync_clear      (dp_sync_clear),
+      .dp_sync_launch_ch  (dp_sync_launch_ch),
+      .dp_wr_valid        (dp_wr_valid),
+      .dp_wr_ch           (dp_wr_ch),
+      .dp_wr_data         (dp_wr_data),
+      .upd_valid          (upd_valid),
+      .upd_data           (upd_data),
+      .sym_valid          (sym_valid),
+      .sym_data           (sym_data),
+      .loop_lock_loss     (loop_lock_loss),
+      .loop_lock_loss_ch  (loop_lock_loss_ch),
+      .loop_dd_fallback   (loop_dd_fallback),
+      .loop_dd_fallback_ch(loop_dd_fallback_ch)
   );
 
   // Sync engine

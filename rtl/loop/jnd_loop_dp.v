@@ -1,8 +1,8 @@
 // Loop datapath: one issued dump in, one update, symbol and state write out.
 // Issues come at least eight cycles apart, so a plain register holds its value
 // for eight cycles; values read later also go into eight-entry arrays indexed by
-// a three-bit issue tag and are fetched a cycle before use, and values read 64
-// cycles or more after their write use 16-entry arrays. This module runs the
+// a three-bit issue tag and are fetched a cycle before use, and values read more
+// than 64 cycles after their write use 16-entry arrays. This module runs the
 // tags, captures the state word and the dump, and derives in cycle 3 the values
 // of the issue after the pull-in defaults; its submodules do the rest.
 module jnd_loop_dp #(
@@ -21,7 +21,7 @@ module jnd_loop_dp #(
 
     // Profile of the dump
     output wire [  2:0] dp_prof_sel,
-    input  wire [447:0] dp_prof_words,
+    input  wire [511:0] dp_prof_words,
 
     // Sync engine
     output wire [5:0] dp_sync_ch,
@@ -47,12 +47,14 @@ module jnd_loop_dp #(
     output wire                sym_valid,
     output wire [       127:0] sym_data,
     output wire                loop_lock_loss,
-    output wire [         5:0] loop_lock_loss_ch
+    output wire [         5:0] loop_lock_loss_ch,
+    output wire                loop_dd_fallback,
+    output wire [         5:0] loop_dd_fallback_ch
 );
 
   `include "jnd_defs.vh"
 
-  localparam integer DEPTH = 92;
+  localparam integer DEPTH = 100;
 
   // Issue valid and tag pipelines
   // lp_valid[k] and lp_tag16[k] belong to the issue that is in its cycle k
@@ -156,7 +158,7 @@ module jnd_loop_dp #(
 
   wire [3:0] lp_tag_s3 = lp_tag16[3];
   wire [3:0] lp_tag_s43 = lp_tag16[43];
-  wire [3:0] lp_tag_s91 = lp_tag16[91];
+  wire [3:0] lp_tag_s99 = lp_tag16[99];
   wire dp_state_valid_s3 = lp_vflag_s1[lp_tag_s3[2:0]];
   wire dp_default_s3 = dp_pilot_s3 && (dp_first_s3 || !dp_state_valid_s3);
 
@@ -172,6 +174,8 @@ module jnd_loop_dp #(
   wire [6:0] dp_sdoff_s3 = dp_default_s3 ? dp_doff_s3 : lp_state_s2[427+:7];
   wire [7:0] dp_count_s3 = dp_default_s3 ? 8'd0 : lp_state_s2[434+:8];
   wire [7:0] dp_fill_s3 = dp_default_s3 ? 8'd0 : lp_state_s2[448+:8];
+  wire dp_ddu_s3 = dp_default_s3 ? 1'b0 : lp_state_s2[LOOP_STATE_DDU];
+  wire [7:0] dp_dn_s3 = dp_default_s3 ? 8'd0 : lp_state_s2[LOOP_STATE_DN_LSB+:DD_COUNT_W];
   wire [127:0] dp_hp_s3 = dp_default_s3 ? 128'd0 : lp_state_s2[512+:128];
   wire [127:0] dp_hd_s3 = dp_default_s3 ? 128'd0 : lp_state_s2[640+:128];
 
@@ -202,14 +206,15 @@ module jnd_loop_dp #(
   wire [31:0] dp_cw_s3 = dp_default_s3 ? 32'd0 : lp_state_s2[352+:32];
 
   // ---------------------------------------------------------------------
-  // Discriminators, cycles 3 to 74
+  // Discriminators, cycles 3 to 82
   wire [15:0] disc_i16_s5;
   wire [15:0] disc_q16_s5;
   wire [15:0] disc_i16_s6;
   wire [15:0] disc_q16_s6;
   wire [15:0] disc_ep16_s36;
   wire [15:0] disc_ef16_s42;
-  wire [15:0] disc_ec16_s74;
+  wire [15:0] disc_ec16_s82;
+  wire disc_dd_sel_s47;
   wire disc_fll_ind_s43;
   wire [15:0] disc_lock_counts_s42;
   wire ladder_fll_run_s42;
@@ -224,6 +229,8 @@ module jnd_loop_dp #(
       .dp_pq_s3            (dp_pq_s3),
       .dp_four_s3          (dp_four_s3),
       .dp_prof_s3          (dp_prof_words[447:256]),
+      .dp_ladder_s3        (dp_ladder_s3),
+      .dp_dn_s3            (dp_dn_s3),
       .ladder_fll_run_s42  (ladder_fll_run_s42),
       .disc_i16_s5         (disc_i16_s5),
       .disc_q16_s5         (disc_q16_s5),
@@ -231,7 +238,8 @@ module jnd_loop_dp #(
       .disc_q16_s6         (disc_q16_s6),
       .disc_ep16_s36       (disc_ep16_s36),
       .disc_ef16_s42       (disc_ef16_s42),
-      .disc_ec16_s74       (disc_ec16_s74),
+      .disc_ec16_s82       (disc_ec16_s82),
+      .disc_dd_sel_s47     (disc_dd_sel_s47),
       .disc_fll_ind_s43    (disc_fll_ind_s43),
       .disc_lock_counts_s42(disc_lock_counts_s42)
   );
@@ -281,9 +289,11 @@ module jnd_loop_dp #(
       .flt_c       (dp_c_s3),
       .flt_seed    (dp_seed_s3),
       .flt_gains   (dp_prof_words[255:0]),
+      .flt_dd_gains(dp_prof_words[PROF_DD_K1*32+:64]),
+      .flt_dd_sel  (disc_dd_sel_s47),
       .flt_ep16    (disc_ep16_s36),
       .flt_ef16    (disc_ef16_s42),
-      .flt_ec      (disc_ec16_s74),
+      .flt_ec      (disc_ec16_s82),
       .flt_carr_out(flt_carr_out),
       .flt_code_out(flt_code_out),
       .flt_f1_next (flt_f1_next),
@@ -292,24 +302,27 @@ module jnd_loop_dp #(
   );
 
   // ---------------------------------------------------------------------
-  // Tracking ladder, histories and sync, cycle 43
-  wire [  1:0] ladder_state_s91;
-  wire [  7:0] ladder_count_s91;
-  wire [  7:0] ladder_fill_s91;
-  wire [127:0] ladder_hp_s91;
-  wire [127:0] ladder_hd_s91;
-  wire         ladder_prev_s91;
-  wire         ladder_spol_s91;
-  wire [  6:0] ladder_spoff_s91;
-  wire [  6:0] ladder_sdoff_s91;
-  wire         ladder_loss_s91;
-  wire         ladder_launch_s91;
-  wire [ 15:0] ladder_status_s91;
-  wire [ 15:0] ladder_stage_s91;
-  wire         ladder_pilot_s91;
-  wire [  6:0] ladder_poff_s91;
-  wire [  6:0] ladder_doff_s91;
-  wire [  7:0] ladder_gen_s91;
+  // Tracking ladder, histories and sync, cycles 43 and 47
+  wire [  1:0] ladder_state_s99;
+  wire [  7:0] ladder_count_s99;
+  wire [  7:0] ladder_fill_s99;
+  wire [127:0] ladder_hp_s99;
+  wire [127:0] ladder_hd_s99;
+  wire         ladder_prev_s99;
+  wire         ladder_spol_s99;
+  wire [  6:0] ladder_spoff_s99;
+  wire [  6:0] ladder_sdoff_s99;
+  wire         ladder_loss_s99;
+  wire         ladder_launch_s99;
+  wire [ 15:0] ladder_status_s99;
+  wire [ 15:0] ladder_stage_s99;
+  wire         ladder_pilot_s99;
+  wire [  6:0] ladder_poff_s99;
+  wire [  6:0] ladder_doff_s99;
+  wire [  7:0] ladder_gen_s99;
+  wire         ladder_ddu_s99;
+  wire [  7:0] ladder_dn_s99;
+  wire         ladder_fallback_s99;
 
   assign dp_sync_ch = lp_ch_s1[lp_tag_s43];
 
@@ -335,6 +348,8 @@ module jnd_loop_dp #(
       .dp_gen_s3           (dp_gen_s3),
       .dp_sign_p_s3        (dp_sign_p_s3),
       .dp_sign_d_s3        (dp_sign_d_s3),
+      .dp_ddu_s3           (dp_ddu_s3),
+      .dp_dn_s3            (dp_dn_s3),
       .lock_pll_ind        (lock_pll_ind),
       .lock_cn0            (lock_cn0),
       .disc_fll_ind_s43    (disc_fll_ind_s43),
@@ -346,87 +361,96 @@ module jnd_loop_dp #(
       .sync_look_pol       (sync_look_pol),
       .sync_look_gen       (sync_look_gen),
       .sync_look_busy      (sync_look_busy),
+      .disc_dd_sel_s47     (disc_dd_sel_s47),
       .ladder_fll_run_s42  (ladder_fll_run_s42),
-      .ladder_state_s91    (ladder_state_s91),
-      .ladder_count_s91    (ladder_count_s91),
-      .ladder_fill_s91     (ladder_fill_s91),
-      .ladder_hp_s91       (ladder_hp_s91),
-      .ladder_hd_s91       (ladder_hd_s91),
-      .ladder_prev_s91     (ladder_prev_s91),
-      .ladder_spol_s91     (ladder_spol_s91),
-      .ladder_spoff_s91    (ladder_spoff_s91),
-      .ladder_sdoff_s91    (ladder_sdoff_s91),
-      .ladder_loss_s91     (ladder_loss_s91),
-      .ladder_launch_s91   (ladder_launch_s91),
-      .ladder_status_s91   (ladder_status_s91),
-      .ladder_stage_s91    (ladder_stage_s91),
-      .ladder_pilot_s91    (ladder_pilot_s91),
-      .ladder_poff_s91     (ladder_poff_s91),
-      .ladder_doff_s91     (ladder_doff_s91),
-      .ladder_gen_s91      (ladder_gen_s91)
+      .ladder_state_s99    (ladder_state_s99),
+      .ladder_count_s99    (ladder_count_s99),
+      .ladder_fill_s99     (ladder_fill_s99),
+      .ladder_hp_s99       (ladder_hp_s99),
+      .ladder_hd_s99       (ladder_hd_s99),
+      .ladder_prev_s99     (ladder_prev_s99),
+      .ladder_spol_s99     (ladder_spol_s99),
+      .ladder_spoff_s99    (ladder_spoff_s99),
+      .ladder_sdoff_s99    (ladder_sdoff_s99),
+      .ladder_loss_s99     (ladder_loss_s99),
+      .ladder_launch_s99   (ladder_launch_s99),
+      .ladder_status_s99   (ladder_status_s99),
+      .ladder_stage_s99    (ladder_stage_s99),
+      .ladder_pilot_s99    (ladder_pilot_s99),
+      .ladder_poff_s99     (ladder_poff_s99),
+      .ladder_doff_s99     (ladder_doff_s99),
+      .ladder_gen_s99      (ladder_gen_s99),
+      .ladder_ddu_s99      (ladder_ddu_s99),
+      .ladder_dn_s99       (ladder_dn_s99),
+      .ladder_fallback_s99 (ladder_fallback_s99)
   );
 
   // ---------------------------------------------------------------------
-  // Update, symbol, state write and events, cycle 91
+  // Update, symbol, state write and events, cycle 99
   jnd_loop_wb #(
       .UP_WIDTH(UP_WIDTH)
   ) u_wb (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .wb_valid         (lp_valid),
-      .wb_tag_flat      (lp_tag_flat),
-      .dp_ch_s91        (lp_ch_s1[lp_tag_s91]),
-      .dp_seed_s3       (dp_seed_s3),
-      .dp_data_done_s3  (dp_data_done_s3),
-      .dp_data_full_s3  (dp_data_full_s3),
-      .dp_ppos_s3       (dp_ppos_s3),
-      .dp_dpos_s3       (dp_dpos_s3),
-      .dp_profile_s3    (dp_profile_s3),
-      .dp_bit_sync_s3   (dp_bit_sync_s3),
-      .dp_sec_plen_s3   (dp_sec_plen_s3),
-      .dp_sec_dlen_s3   (dp_sec_dlen_s3),
-      .dp_entry_s3      (dp_entry_s3),
-      .dp_sym_s3        (dp_sym_s3),
-      .disc_i16_s6      (disc_i16_s6),
-      .disc_q16_s6      (disc_q16_s6),
-      .ladder_state_s91 (ladder_state_s91),
-      .ladder_count_s91 (ladder_count_s91),
-      .ladder_fill_s91  (ladder_fill_s91),
-      .ladder_hp_s91    (ladder_hp_s91),
-      .ladder_hd_s91    (ladder_hd_s91),
-      .ladder_prev_s91  (ladder_prev_s91),
-      .ladder_spol_s91  (ladder_spol_s91),
-      .ladder_spoff_s91 (ladder_spoff_s91),
-      .ladder_sdoff_s91 (ladder_sdoff_s91),
-      .ladder_loss_s91  (ladder_loss_s91),
-      .ladder_launch_s91(ladder_launch_s91),
-      .ladder_status_s91(ladder_status_s91),
-      .ladder_stage_s91 (ladder_stage_s91),
-      .ladder_pilot_s91 (ladder_pilot_s91),
-      .ladder_poff_s91  (ladder_poff_s91),
-      .ladder_doff_s91  (ladder_doff_s91),
-      .ladder_gen_s91   (ladder_gen_s91),
-      .flt_carr_out     (flt_carr_out),
-      .flt_code_out     (flt_code_out),
-      .flt_f1_next      (flt_f1_next),
-      .flt_f2_next      (flt_f2_next),
-      .flt_c_next       (flt_c_next),
-      .lock_ld_next     (lock_ld_next),
-      .lock_lp_next     (lock_lp_next),
-      .lock_ca_next     (lock_ca_next),
-      .lock_cw_next     (lock_cw_next),
-      .upd_valid        (upd_valid),
-      .upd_data         (upd_data),
-      .sym_valid        (sym_valid),
-      .sym_data         (sym_data),
-      .dp_wr_valid      (dp_wr_valid),
-      .dp_wr_ch         (dp_wr_ch),
-      .dp_wr_data       (dp_wr_data),
-      .loop_lock_loss   (loop_lock_loss),
-      .loop_lock_loss_ch(loop_lock_loss_ch),
-      .dp_sync_launch   (dp_sync_launch),
-      .dp_sync_clear    (dp_sync_clear),
-      .dp_sync_launch_ch(dp_sync_launch_ch)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wb_valid           (lp_valid),
+      .wb_tag_flat        (lp_tag_flat),
+      .dp_ch_s99          (lp_ch_s1[lp_tag_s99]),
+      .dp_seed_s3         (dp_seed_s3),
+      .dp_data_done_s3    (dp_data_done_s3),
+      .dp_data_full_s3    (dp_data_full_s3),
+      .dp_ppos_s3         (dp_ppos_s3),
+      .dp_dpos_s3         (dp_dpos_s3),
+      .dp_profile_s3      (dp_profile_s3),
+      .dp_bit_sync_s3     (dp_bit_sync_s3),
+      .dp_sec_plen_s3     (dp_sec_plen_s3),
+      .dp_sec_dlen_s3     (dp_sec_dlen_s3),
+      .dp_entry_s3        (dp_entry_s3),
+      .dp_sym_s3          (dp_sym_s3),
+      .disc_i16_s6        (disc_i16_s6),
+      .disc_q16_s6        (disc_q16_s6),
+      .ladder_state_s99   (ladder_state_s99),
+      .ladder_count_s99   (ladder_count_s99),
+      .ladder_fill_s99    (ladder_fill_s99),
+      .ladder_hp_s99      (ladder_hp_s99),
+      .ladder_hd_s99      (ladder_hd_s99),
+      .ladder_prev_s99    (ladder_prev_s99),
+      .ladder_spol_s99    (ladder_spol_s99),
+      .ladder_spoff_s99   (ladder_spoff_s99),
+      .ladder_sdoff_s99   (ladder_sdoff_s99),
+      .ladder_loss_s99    (ladder_loss_s99),
+      .ladder_launch_s99  (ladder_launch_s99),
+      .ladder_status_s99  (ladder_status_s99),
+      .ladder_stage_s99   (ladder_stage_s99),
+      .ladder_pilot_s99   (ladder_pilot_s99),
+      .ladder_poff_s99    (ladder_poff_s99),
+      .ladder_doff_s99    (ladder_doff_s99),
+      .ladder_gen_s99     (ladder_gen_s99),
+      .ladder_ddu_s99     (ladder_ddu_s99),
+      .ladder_dn_s99      (ladder_dn_s99),
+      .ladder_fallback_s99(ladder_fallback_s99),
+      .flt_carr_out       (flt_carr_out),
+      .flt_code_out       (flt_code_out),
+      .flt_f1_next        (flt_f1_next),
+      .flt_f2_next        (flt_f2_next),
+      .flt_c_next         (flt_c_next),
+      .lock_ld_next       (lock_ld_next),
+      .lock_lp_next       (lock_lp_next),
+      .lock_ca_next       (lock_ca_next),
+      .lock_cw_next       (lock_cw_next),
+      .upd_valid          (upd_valid),
+      .upd_data           (upd_data),
+      .sym_valid          (sym_valid),
+      .sym_data           (sym_data),
+      .dp_wr_valid        (dp_wr_valid),
+      .dp_wr_ch           (dp_wr_ch),
+      .dp_wr_data         (dp_wr_data),
+      .loop_lock_loss     (loop_lock_loss),
+      .loop_lock_loss_ch  (loop_lock_loss_ch),
+      .loop_dd_fallback   (loop_dd_fallback),
+      .loop_dd_fallback_ch(loop_dd_fallback_ch),
+      .dp_sync_launch     (dp_sync_launch),
+      .dp_sync_clear      (dp_sync_clear),
+      .dp_sync_launch_ch  (dp_sync_launch_ch)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Carrier and code loop filters of one issue, cycles 3 to 91 after it.
+// Carrier and code loop filters of one issue, cycles 3 to 99 after it.
 // The third-order PLL with FLL assist and the carrier-aided DLL run on
 // 64-bit integrators. Each 64-bit add is split over two cycles and each gain
 // product over three, so a stage holds one 32-bit add or one 16 by 4 product.
@@ -6,14 +6,16 @@ module jnd_loop_filter (
     input  wire         clk,
     // Issue valid and tag of every cycle, of which each unit reads its own
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 91:0] flt_valid,
-    input  wire [367:0] flt_tag_flat,
+    input  wire [ 99:0] flt_valid,
+    input  wire [399:0] flt_tag_flat,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 63:0] flt_f1,
     input  wire [ 63:0] flt_f2,
     input  wire [ 63:0] flt_c,
     input  wire [ 47:0] flt_seed,
     input  wire [255:0] flt_gains,
+    input  wire [ 63:0] flt_dd_gains,
+    input  wire         flt_dd_sel,
     input  wire [ 15:0] flt_ep16,
     input  wire [ 15:0] flt_ef16,
     input  wire [ 15:0] flt_ec,
@@ -28,11 +30,11 @@ module jnd_loop_filter (
 
   // Arrays read more than 64 cycles after their write have 16 entries and take
   // the whole four-bit tag, the others take its low three bits
-  wire [3:0] flt_tag16[0:91];
-  wire [2:0] flt_tag8 [0:91];
+  wire [3:0] flt_tag16[0:99];
+  wire [2:0] flt_tag8 [0:99];
   genvar tag_index;
   generate
-    for (tag_index = 0; tag_index < 92; tag_index = tag_index + 1) begin : g_tag
+    for (tag_index = 0; tag_index < 100; tag_index = tag_index + 1) begin : g_tag
       assign flt_tag16[tag_index] = flt_tag_flat[tag_index*4+:4];
       assign flt_tag8[tag_index]  = flt_tag_flat[tag_index*4+:3];
     end
@@ -55,18 +57,19 @@ module jnd_loop_filter (
   reg [63:0] lp_f2_s41;
   reg [63:0] lp_c_tag_s4[0:15];
   reg [63:0] lp_c_s4;
-  reg [63:0] lp_c_s79;
+  reg [63:0] lp_c_s87;
   reg [47:0] lp_seed_tag_s4[0:7];
   reg [47:0] lp_seed_s4;
   reg [47:0] lp_seed_s53;
-  reg [255:0] lp_pf_tag_s4[0:15];
+  reg [255:0] lp_pf_tag_s4[0:7];
   reg [255:0] lp_pf_s4;
+  reg [63:0] lp_ddg_tag_s4[0:7];
+  reg [63:0] lp_ddg_s4;
   // Fetches of whole profile words; synthesis trims the fields left unread
   /* verilator lint_off UNUSEDSIGNAL */
   reg [255:0] lp_pf_s37;
   reg [255:0] lp_pf_s43;
   reg [255:0] lp_pf_s56;
-  reg [255:0] lp_pf_s75;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [15:0] lp_ep16_s37;
   reg [15:0] lp_ef16_s43;
@@ -78,6 +81,7 @@ module jnd_loop_filter (
       lp_c_s4    <= flt_c;
       lp_seed_s4 <= flt_seed;
       lp_pf_s4   <= flt_gains;
+      lp_ddg_s4  <= flt_dd_gains;
     end
     if (flt_valid[36]) begin
       lp_ep16_s37 <= flt_ep16;
@@ -124,18 +128,18 @@ module jnd_loop_filter (
   reg [32:0] lp_y_lo_s48;
   reg [63:0] lp_f1n_tag_s49 [0:7];
   reg [63:0] lp_f1n_s49;
-  reg [63:0] lp_f1n_s91;
+  reg [63:0] lp_f1n_s99;
   reg [63:0] lp_y_s49;
   reg [32:0] lp_f2n_lo_s50;
   reg [63:0] lp_f2n_tag_s51 [0:7];
   reg [63:0] lp_f2n_s51;
-  reg [63:0] lp_f2n_s91;
+  reg [63:0] lp_f2n_s99;
   reg [32:0] lp_cs_lo_s52;
   reg [63:0] lp_cs_tag_s53  [0:7];
   reg [63:0] lp_cs_s53;
   // The 16 fraction bits fall away in the rate
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [63:0] lp_cs_s91;
+  reg [63:0] lp_cs_s99;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Product of a 16-bit error and a signed gain in three cycles: four 16 by 4
@@ -345,7 +349,7 @@ module jnd_loop_filter (
   reg [47:0] lp_prod_s61;
   reg [47:0] lp_aid_tag_s62[0:7];
   reg [47:0] lp_aid_s62;
-  reg [47:0] lp_aid_s83;
+  reg [47:0] lp_aid_s91;
 
   wire [31:0] carr_out_lo = lp_cs_s53[47:16];
   wire [15:0] carr_out_hi = lp_cs_s53[63:48];
@@ -399,97 +403,116 @@ module jnd_loop_filter (
   end
 
   // ---------------------------------------------------------------------
-  // Cycles 74 to 86: code filter
-
-  reg [15:0] lp_ec_s75;
-  reg [79:0] lp_md1_nib_s76;
-  reg [23:0] lp_md1_lo_s77;
-  reg [23:0] lp_md1_hi_s77;
-  reg [79:0] lp_md2_nib_s76;
-  reg [23:0] lp_md2_lo_s77;
-  reg [23:0] lp_md2_hi_s77;
-  reg [31:0] lp_md1_s78;
-  reg [31:0] lp_md2_s78;
-  reg [63:0] lp_gd1_s79;
-  reg [63:0] lp_gd2_s79;
-  reg [32:0] lp_cn_lo_s80;
-  reg [63:0] lp_cn_tag_s81[0:7];
-  reg [63:0] lp_cn_s81;
-  reg [63:0] lp_cn_s91;
-  reg [32:0] lp_cd_lo_s82;
-  // The 16 fraction bits fall away in the rate
+  // Cycle 47: DLL gains of the discriminator in use
+  // Reads of whole profile words; synthesis trims the fields left unread
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [63:0] lp_cd_s83;
+  wire [255:0] flt_pf_s47 = lp_pf_tag_s4[flt_tag8[47]];
+  wire [63:0] flt_ddg_s47 = lp_ddg_tag_s4[flt_tag8[47]];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [32:0] lp_code_lo_s84;
-  reg [48:0] lp_code_s85;
-  reg [31:0] lp_code_out_s86;
-
-  wire [15:0] kd1 = lp_pf_s75[160+:16];
-  wire [15:0] kd2 = lp_pf_s75[192+:16];
-  wire [4:0] sd1 = lp_pf_s75[176+:5];
-  wire [4:0] sd2 = lp_pf_s75[208+:5];
-  wire [31:0] cd_rate_lo = lp_cd_s83[47:16];
-  wire [31:0] aid_lo = lp_aid_s83[31:0];
-  wire [16:0] cd_rate_hi = {lp_cd_s83[63], lp_cd_s83[63:48]};
-  wire [16:0] aid_hi = {lp_aid_s83[47], lp_aid_s83[47:32]};
-  wire signed [48:0] code_sum = lp_code_s85;
+  reg [41:0] lp_dll_gain_s48;
+  reg [41:0] lp_dll_gain_tag_s48[0:7];
+  reg [41:0] lp_dll_gain_s83;
 
   always @(posedge clk) begin
-    if (flt_valid[74]) begin
-      lp_ec_s75 <= flt_ec;
+    if (flt_valid[47]) begin
+      lp_dll_gain_s48 <= flt_dd_sel ?
+          {flt_ddg_s47[48+:5], flt_ddg_s47[32+:16], flt_ddg_s47[16+:5], flt_ddg_s47[0+:16]} :
+          {flt_pf_s47[208+:5], flt_pf_s47[192+:16], flt_pf_s47[176+:5], flt_pf_s47[160+:16]};
     end
-    if (flt_valid[75]) begin
-      lp_md1_nib_s76 <= part_nibbles(lp_ec_s75, kd1);
-      lp_md2_nib_s76 <= part_nibbles(lp_ec_s75, kd2);
-    end
-    if (flt_valid[76]) begin
-      lp_md1_lo_s77 <= nibble_sum(lp_md1_nib_s76[39:0]);
-      lp_md1_hi_s77 <= nibble_sum(lp_md1_nib_s76[79:40]);
-      lp_md2_lo_s77 <= nibble_sum(lp_md2_nib_s76[39:0]);
-      lp_md2_hi_s77 <= nibble_sum(lp_md2_nib_s76[79:40]);
-    end
-    if (flt_valid[77]) begin
-      lp_md1_s78 <= part_sum(lp_md1_lo_s77, lp_md1_hi_s77);
-      lp_md2_s78 <= part_sum(lp_md2_lo_s77, lp_md2_hi_s77);
-    end
-    if (flt_valid[78]) begin
-      lp_gd1_s79 <= gain_term(lp_md1_s78, sd1);
-      lp_gd2_s79 <= gain_term(lp_md2_s78, sd2);
-    end
-    if (flt_valid[79]) begin
-      lp_cn_lo_s80 <= carry_add(lp_c_s79[31:0], lp_gd2_s79[31:0], 1'b0);
-    end
-    if (flt_valid[80]) begin
-      lp_cn_s81 <= {
-        high_add(lp_c_s79[63:32], lp_gd2_s79[63:32], lp_cn_lo_s80[32]), lp_cn_lo_s80[31:0]
-      };
-    end
-    if (flt_valid[81]) begin
-      lp_cd_lo_s82 <= carry_add(lp_cn_s81[31:0], lp_gd1_s79[31:0], 1'b0);
-    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Cycles 82 to 94: code filter
+
+  reg [15:0] lp_ec_s83;
+  reg [79:0] lp_md1_nib_s84;
+  reg [23:0] lp_md1_lo_s85;
+  reg [23:0] lp_md1_hi_s85;
+  reg [79:0] lp_md2_nib_s84;
+  reg [23:0] lp_md2_lo_s85;
+  reg [23:0] lp_md2_hi_s85;
+  reg [31:0] lp_md1_s86;
+  reg [31:0] lp_md2_s86;
+  reg [63:0] lp_gd1_s87;
+  reg [63:0] lp_gd2_s87;
+  reg [32:0] lp_cn_lo_s88;
+  reg [63:0] lp_cn_tag_s89[0:7];
+  reg [63:0] lp_cn_s89;
+  reg [63:0] lp_cn_s99;
+  reg [32:0] lp_cd_lo_s90;
+  // The 16 fraction bits fall away in the rate
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [63:0] lp_cd_s91;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [32:0] lp_code_lo_s92;
+  reg [48:0] lp_code_s93;
+  reg [31:0] lp_code_out_s94;
+
+  wire [15:0] kd1 = lp_dll_gain_s83[0+:16];
+  wire [4:0] sd1 = lp_dll_gain_s83[16+:5];
+  wire [15:0] kd2 = lp_dll_gain_s83[21+:16];
+  wire [4:0] sd2 = lp_dll_gain_s83[37+:5];
+  wire [31:0] cd_rate_lo = lp_cd_s91[47:16];
+  wire [31:0] aid_lo = lp_aid_s91[31:0];
+  wire [16:0] cd_rate_hi = {lp_cd_s91[63], lp_cd_s91[63:48]};
+  wire [16:0] aid_hi = {lp_aid_s91[47], lp_aid_s91[47:32]};
+  wire signed [48:0] code_sum = lp_code_s93;
+
+  always @(posedge clk) begin
     if (flt_valid[82]) begin
-      lp_cd_s83 <= {
-        high_add(lp_cn_s81[63:32], lp_gd1_s79[63:32], lp_cd_lo_s82[32]), lp_cd_lo_s82[31:0]
-      };
+      lp_ec_s83 <= flt_ec;
     end
     if (flt_valid[83]) begin
-      lp_code_lo_s84 <= carry_add(cd_rate_lo, aid_lo, 1'b0);
+      lp_md1_nib_s84 <= part_nibbles(lp_ec_s83, kd1);
+      lp_md2_nib_s84 <= part_nibbles(lp_ec_s83, kd2);
     end
     if (flt_valid[84]) begin
-      lp_code_s85 <= {cd_rate_hi + aid_hi + {16'd0, lp_code_lo_s84[32]}, lp_code_lo_s84[31:0]};
+      lp_md1_lo_s85 <= nibble_sum(lp_md1_nib_s84[39:0]);
+      lp_md1_hi_s85 <= nibble_sum(lp_md1_nib_s84[79:40]);
+      lp_md2_lo_s85 <= nibble_sum(lp_md2_nib_s84[39:0]);
+      lp_md2_hi_s85 <= nibble_sum(lp_md2_nib_s84[79:40]);
     end
     if (flt_valid[85]) begin
-      lp_code_out_s86 <= (code_sum < 0) ? 32'd0 :
+      lp_md1_s86 <= part_sum(lp_md1_lo_s85, lp_md1_hi_s85);
+      lp_md2_s86 <= part_sum(lp_md2_lo_s85, lp_md2_hi_s85);
+    end
+    if (flt_valid[86]) begin
+      lp_gd1_s87 <= gain_term(lp_md1_s86, sd1);
+      lp_gd2_s87 <= gain_term(lp_md2_s86, sd2);
+    end
+    if (flt_valid[87]) begin
+      lp_cn_lo_s88 <= carry_add(lp_c_s87[31:0], lp_gd2_s87[31:0], 1'b0);
+    end
+    if (flt_valid[88]) begin
+      lp_cn_s89 <= {
+        high_add(lp_c_s87[63:32], lp_gd2_s87[63:32], lp_cn_lo_s88[32]), lp_cn_lo_s88[31:0]
+      };
+    end
+    if (flt_valid[89]) begin
+      lp_cd_lo_s90 <= carry_add(lp_cn_s89[31:0], lp_gd1_s87[31:0], 1'b0);
+    end
+    if (flt_valid[90]) begin
+      lp_cd_s91 <= {
+        high_add(lp_cn_s89[63:32], lp_gd1_s87[63:32], lp_cd_lo_s90[32]), lp_cd_lo_s90[31:0]
+      };
+    end
+    if (flt_valid[91]) begin
+      lp_code_lo_s92 <= carry_add(cd_rate_lo, aid_lo, 1'b0);
+    end
+    if (flt_valid[92]) begin
+      lp_code_s93 <= {cd_rate_hi + aid_hi + {16'd0, lp_code_lo_s92[32]}, lp_code_lo_s92[31:0]};
+    end
+    if (flt_valid[93]) begin
+      lp_code_out_s94 <= (code_sum < 0) ? 32'd0 :
           (code_sum > 49'sh0_0000_7FFF_FFFF) ? CODE_RATE_MAX : code_sum[31:0];
     end
   end
 
-  assign flt_carr_out = lp_cs_s91[63:16];
-  assign flt_code_out = lp_code_out_s86;
-  assign flt_f1_next  = lp_f1n_s91;
-  assign flt_f2_next  = lp_f2n_s91;
-  assign flt_c_next   = lp_cn_s91;
+  assign flt_carr_out = lp_cs_s99[63:16];
+  assign flt_code_out = lp_code_out_s94;
+  assign flt_f1_next  = lp_f1n_s99;
+  assign flt_f2_next  = lp_f2n_s99;
+  assign flt_c_next   = lp_cn_s99;
 
   // Values read more than eight cycles on: tag arrays, and fetches a cycle ahead of use
   always @(posedge clk) begin
@@ -508,8 +531,8 @@ module jnd_loop_filter (
     if (flt_valid[4]) begin
       lp_c_tag_s4[flt_tag16[4]] <= lp_c_s4;
     end
-    if (flt_valid[78]) begin
-      lp_c_s79 <= lp_c_tag_s4[flt_tag16[78]];
+    if (flt_valid[86]) begin
+      lp_c_s87 <= lp_c_tag_s4[flt_tag16[86]];
     end
     if (flt_valid[4]) begin
       lp_seed_tag_s4[flt_tag8[4]] <= lp_seed_s4;
@@ -518,19 +541,23 @@ module jnd_loop_filter (
       lp_seed_s53 <= lp_seed_tag_s4[flt_tag8[52]];
     end
     if (flt_valid[4]) begin
-      lp_pf_tag_s4[flt_tag16[4]] <= lp_pf_s4;
+      lp_pf_tag_s4[flt_tag8[4]]  <= lp_pf_s4;
+      lp_ddg_tag_s4[flt_tag8[4]] <= lp_ddg_s4;
     end
     if (flt_valid[36]) begin
-      lp_pf_s37 <= lp_pf_tag_s4[flt_tag16[36]];
+      lp_pf_s37 <= lp_pf_tag_s4[flt_tag8[36]];
     end
     if (flt_valid[42]) begin
-      lp_pf_s43 <= lp_pf_tag_s4[flt_tag16[42]];
+      lp_pf_s43 <= lp_pf_tag_s4[flt_tag8[42]];
     end
     if (flt_valid[55]) begin
-      lp_pf_s56 <= lp_pf_tag_s4[flt_tag16[55]];
+      lp_pf_s56 <= lp_pf_tag_s4[flt_tag8[55]];
     end
-    if (flt_valid[74]) begin
-      lp_pf_s75 <= lp_pf_tag_s4[flt_tag16[74]];
+    if (flt_valid[48]) begin
+      lp_dll_gain_tag_s48[flt_tag8[48]] <= lp_dll_gain_s48;
+    end
+    if (flt_valid[82]) begin
+      lp_dll_gain_s83 <= lp_dll_gain_tag_s48[flt_tag8[82]];
     end
     if (flt_valid[41]) begin
       lp_gp1_tag_s41[flt_tag8[41]] <= lp_gp1_s41;
@@ -541,32 +568,32 @@ module jnd_loop_filter (
     if (flt_valid[49]) begin
       lp_f1n_tag_s49[flt_tag8[49]] <= lp_f1n_s49;
     end
-    if (flt_valid[90]) begin
-      lp_f1n_s91 <= lp_f1n_tag_s49[flt_tag8[90]];
+    if (flt_valid[98]) begin
+      lp_f1n_s99 <= lp_f1n_tag_s49[flt_tag8[98]];
     end
     if (flt_valid[51]) begin
       lp_f2n_tag_s51[flt_tag8[51]] <= lp_f2n_s51;
     end
-    if (flt_valid[90]) begin
-      lp_f2n_s91 <= lp_f2n_tag_s51[flt_tag8[90]];
+    if (flt_valid[98]) begin
+      lp_f2n_s99 <= lp_f2n_tag_s51[flt_tag8[98]];
     end
     if (flt_valid[53]) begin
       lp_cs_tag_s53[flt_tag8[53]] <= lp_cs_s53;
     end
-    if (flt_valid[90]) begin
-      lp_cs_s91 <= lp_cs_tag_s53[flt_tag8[90]];
+    if (flt_valid[98]) begin
+      lp_cs_s99 <= lp_cs_tag_s53[flt_tag8[98]];
     end
     if (flt_valid[62]) begin
       lp_aid_tag_s62[flt_tag8[62]] <= lp_aid_s62;
     end
-    if (flt_valid[82]) begin
-      lp_aid_s83 <= lp_aid_tag_s62[flt_tag8[82]];
-    end
-    if (flt_valid[81]) begin
-      lp_cn_tag_s81[flt_tag8[81]] <= lp_cn_s81;
-    end
     if (flt_valid[90]) begin
-      lp_cn_s91 <= lp_cn_tag_s81[flt_tag8[90]];
+      lp_aid_s91 <= lp_aid_tag_s62[flt_tag8[90]];
+    end
+    if (flt_valid[89]) begin
+      lp_cn_tag_s89[flt_tag8[89]] <= lp_cn_s89;
+    end
+    if (flt_valid[98]) begin
+      lp_cn_s99 <= lp_cn_tag_s89[flt_tag8[98]];
     end
   end
 

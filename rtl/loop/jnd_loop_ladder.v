@@ -1,14 +1,16 @@
 // Tracking ladder of one issue: the lock and loss counts, the sign histories,
 // the sync result and the stage that the update requests, all decided in cycle
 // 43 from the issue's values of cycle 3 and the lock, FLL and sync results.
-// The decision waits for the update in cycle 91 in eight-entry arrays.
+// In cycle 47 the discriminator choice gives the new DDU and DN and the
+// fallback event. The decisions wait for the update in cycle 99 in eight-entry
+// arrays.
 module jnd_loop_ladder (
     input wire clk,
 
     // Issue valid and tag of every cycle, of which this unit reads its own
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ 91:0] ladder_valid,
-    input wire [367:0] ladder_tag_flat,
+    input wire [ 99:0] ladder_valid,
+    input wire [399:0] ladder_tag_flat,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Issue values in cycle 3
@@ -30,6 +32,8 @@ module jnd_loop_ladder (
     input wire [  7:0] dp_gen_s3,
     input wire         dp_sign_p_s3,
     input wire         dp_sign_d_s3,
+    input wire         dp_ddu_s3,
+    input wire [  7:0] dp_dn_s3,
 
     // Lock, FLL and sync results
     input wire        lock_pll_ind,
@@ -43,34 +47,38 @@ module jnd_loop_ladder (
     input wire        sync_look_pol,
     input wire [ 7:0] sync_look_gen,
     input wire        sync_look_busy,
+    input wire        disc_dd_sel_s47,
 
     output reg         ladder_fll_run_s42,
-    output reg [  1:0] ladder_state_s91,
-    output reg [  7:0] ladder_count_s91,
-    output reg [  7:0] ladder_fill_s91,
-    output reg [127:0] ladder_hp_s91,
-    output reg [127:0] ladder_hd_s91,
-    output reg         ladder_prev_s91,
-    output reg         ladder_spol_s91,
-    output reg [  6:0] ladder_spoff_s91,
-    output reg [  6:0] ladder_sdoff_s91,
-    output reg         ladder_loss_s91,
-    output reg         ladder_launch_s91,
-    output reg [ 15:0] ladder_status_s91,
-    output reg [ 15:0] ladder_stage_s91,
-    output reg         ladder_pilot_s91,
-    output reg [  6:0] ladder_poff_s91,
-    output reg [  6:0] ladder_doff_s91,
-    output reg [  7:0] ladder_gen_s91
+    output reg [  1:0] ladder_state_s99,
+    output reg [  7:0] ladder_count_s99,
+    output reg [  7:0] ladder_fill_s99,
+    output reg [127:0] ladder_hp_s99,
+    output reg [127:0] ladder_hd_s99,
+    output reg         ladder_prev_s99,
+    output reg         ladder_spol_s99,
+    output reg [  6:0] ladder_spoff_s99,
+    output reg [  6:0] ladder_sdoff_s99,
+    output reg         ladder_loss_s99,
+    output reg         ladder_launch_s99,
+    output reg [ 15:0] ladder_status_s99,
+    output reg [ 15:0] ladder_stage_s99,
+    output reg         ladder_pilot_s99,
+    output reg [  6:0] ladder_poff_s99,
+    output reg [  6:0] ladder_doff_s99,
+    output reg [  7:0] ladder_gen_s99,
+    output reg         ladder_ddu_s99,
+    output reg [  7:0] ladder_dn_s99,
+    output reg         ladder_fallback_s99
 );
 
   `include "jnd_defs.vh"
 
-  wire [3:0] ladder_tag16[0:91];
-  wire [2:0] ladder_tag8 [0:91];
+  wire [3:0] ladder_tag16[0:99];
+  wire [2:0] ladder_tag8 [0:99];
   genvar tag_index;
   generate
-    for (tag_index = 0; tag_index < 92; tag_index = tag_index + 1) begin : g_tag
+    for (tag_index = 0; tag_index < 100; tag_index = tag_index + 1) begin : g_tag
       assign ladder_tag16[tag_index] = ladder_tag_flat[tag_index*4+:4];
       assign ladder_tag8[tag_index]  = ladder_tag_flat[tag_index*4+:3];
     end
@@ -134,6 +142,12 @@ module jnd_loop_ladder (
   reg lp_sign_d_s43;
   reg lp_fll_run_tag_s8[0:7];
   reg lp_fll_run_s8;
+  reg lp_ddu_tag_s4[0:7];
+  reg lp_ddu_s4;
+  reg lp_ddu_s47;
+  reg [7:0] lp_dn_tag_s4[0:7];
+  reg [7:0] lp_dn_s4;
+  reg [7:0] lp_dn_s47;
 
   always @(posedge clk) begin
     if (ladder_valid[3]) begin
@@ -155,6 +169,8 @@ module jnd_loop_ladder (
       lp_gen_s4 <= dp_gen_s3;
       lp_sign_p_s4 <= dp_sign_p_s3;
       lp_sign_d_s4 <= dp_sign_d_s3;
+      lp_ddu_s4 <= dp_ddu_s3;
+      lp_dn_s4 <= dp_dn_s3;
     end
     // The FLL runs in pull-in from the second pilot dump on
     if (ladder_valid[7]) begin
@@ -312,6 +328,35 @@ module jnd_loop_ladder (
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Cycle 47: double-delta in use, locked count and fallback
+  reg lp_ddu_tag_s48[0:7];
+  reg lp_ddu_s48;
+  reg [7:0] lp_dn_tag_s48[0:7];
+  reg [7:0] lp_dn_s48;
+  reg lp_fallback_tag_s48[0:7];
+  reg lp_fallback_s48;
+  reg lp_synced_tag_s48[0:7];
+  reg lp_synced_s48;
+
+  wire ladder_locked_s47 = (lp_ladder_s44 == LADDER_LOCKED);
+  wire ladder_ddu_s47 = disc_dd_sel_s47 && ladder_locked_s47;
+
+  always @(posedge clk) begin
+    if (ladder_valid[47]) begin
+      lp_ddu_s48 <= ladder_ddu_s47;
+      if (!ladder_locked_s47) begin
+        lp_dn_s48 <= 8'd0;
+      end else if (lp_dn_s47 == 8'd255) begin
+        lp_dn_s48 <= 8'd255;
+      end else begin
+        lp_dn_s48 <= lp_dn_s47 + 8'd1;
+      end
+      lp_fallback_s48 <= lp_pilot_s43 && lp_ddu_s47 && !ladder_ddu_s47;
+      lp_synced_s48   <= (lp_ladder_s44 == LADDER_SYNC) || (ladder_locked_s47 && !ladder_ddu_s47);
+    end
+  end
+
   // Values read more than eight cycles on: tag arrays, and fetches a cycle ahead of use
   always @(posedge clk) begin
     if (ladder_valid[4]) begin
@@ -333,6 +378,18 @@ module jnd_loop_ladder (
       lp_gen_tag_s4[ladder_tag16[4]] <= lp_gen_s4;
       lp_sign_p_tag_s4[ladder_tag8[4]] <= lp_sign_p_s4;
       lp_sign_d_tag_s4[ladder_tag8[4]] <= lp_sign_d_s4;
+      lp_ddu_tag_s4[ladder_tag8[4]] <= lp_ddu_s4;
+      lp_dn_tag_s4[ladder_tag8[4]] <= lp_dn_s4;
+    end
+    if (ladder_valid[46]) begin
+      lp_ddu_s47 <= lp_ddu_tag_s4[ladder_tag8[46]];
+      lp_dn_s47  <= lp_dn_tag_s4[ladder_tag8[46]];
+    end
+    if (ladder_valid[48]) begin
+      lp_ddu_tag_s48[ladder_tag8[48]] <= lp_ddu_s48;
+      lp_dn_tag_s48[ladder_tag8[48]] <= lp_dn_s48;
+      lp_fallback_tag_s48[ladder_tag8[48]] <= lp_fallback_s48;
+      lp_synced_tag_s48[ladder_tag8[48]] <= lp_synced_s48;
     end
     if (ladder_valid[8]) begin
       lp_fll_run_tag_s8[ladder_tag8[8]] <= lp_fll_run_s8;
@@ -375,24 +432,31 @@ module jnd_loop_ladder (
       lp_status_tag_s44[ladder_tag8[44]] <= lp_status_s44;
       lp_stage_tag_s44[ladder_tag8[44]] <= lp_stage_s44;
     end
-    if (ladder_valid[90]) begin
-      ladder_state_s91 <= lp_ladder_tag_s44[ladder_tag8[90]];
-      ladder_count_s91 <= lp_count_tag_s44[ladder_tag8[90]];
-      ladder_fill_s91 <= lp_fill_tag_s44[ladder_tag8[90]];
-      ladder_hp_s91 <= lp_hp_tag_s44[ladder_tag8[90]];
-      ladder_hd_s91 <= lp_hd_tag_s44[ladder_tag8[90]];
-      ladder_prev_s91 <= lp_prev_tag_s44[ladder_tag8[90]];
-      ladder_spol_s91 <= lp_spol_tag_s44[ladder_tag8[90]];
-      ladder_spoff_s91 <= lp_spoff_tag_s44[ladder_tag8[90]];
-      ladder_sdoff_s91 <= lp_sdoff_tag_s44[ladder_tag8[90]];
-      ladder_loss_s91 <= lp_loss_tag_s44[ladder_tag8[90]];
-      ladder_launch_s91 <= lp_launch_tag_s44[ladder_tag8[90]];
-      ladder_status_s91 <= lp_status_tag_s44[ladder_tag8[90]];
-      ladder_stage_s91 <= lp_stage_tag_s44[ladder_tag8[90]];
-      ladder_pilot_s91 <= lp_pilot_tag_s4[ladder_tag16[90]];
-      ladder_poff_s91 <= lp_poff_tag_s4[ladder_tag16[90]];
-      ladder_doff_s91 <= lp_doff_tag_s4[ladder_tag16[90]];
-      ladder_gen_s91 <= lp_gen_tag_s4[ladder_tag16[90]];
+    if (ladder_valid[98]) begin
+      ladder_state_s99 <= lp_ladder_tag_s44[ladder_tag8[98]];
+      ladder_count_s99 <= lp_count_tag_s44[ladder_tag8[98]];
+      ladder_fill_s99 <= lp_fill_tag_s44[ladder_tag8[98]];
+      ladder_hp_s99 <= lp_hp_tag_s44[ladder_tag8[98]];
+      ladder_hd_s99 <= lp_hd_tag_s44[ladder_tag8[98]];
+      ladder_prev_s99 <= lp_prev_tag_s44[ladder_tag8[98]];
+      ladder_spol_s99 <= lp_spol_tag_s44[ladder_tag8[98]];
+      ladder_spoff_s99 <= lp_spoff_tag_s44[ladder_tag8[98]];
+      ladder_sdoff_s99 <= lp_sdoff_tag_s44[ladder_tag8[98]];
+      ladder_loss_s99 <= lp_loss_tag_s44[ladder_tag8[98]];
+      ladder_launch_s99 <= lp_launch_tag_s44[ladder_tag8[98]];
+      ladder_status_s99 <= {
+        lp_status_tag_s44[ladder_tag8[98]][15:8],
+        lp_synced_tag_s48[ladder_tag8[98]],
+        lp_status_tag_s44[ladder_tag8[98]][6:0]
+      };
+      ladder_stage_s99 <= lp_stage_tag_s44[ladder_tag8[98]];
+      ladder_pilot_s99 <= lp_pilot_tag_s4[ladder_tag16[98]];
+      ladder_poff_s99 <= lp_poff_tag_s4[ladder_tag16[98]];
+      ladder_doff_s99 <= lp_doff_tag_s4[ladder_tag16[98]];
+      ladder_gen_s99 <= lp_gen_tag_s4[ladder_tag16[98]];
+      ladder_ddu_s99 <= lp_ddu_tag_s48[ladder_tag8[98]];
+      ladder_dn_s99 <= lp_dn_tag_s48[ladder_tag8[98]];
+      ladder_fallback_s99 <= lp_fallback_tag_s48[ladder_tag8[98]];
     end
   end
 

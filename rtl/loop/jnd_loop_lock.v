@@ -1,5 +1,5 @@
 // Lock statistics and C/N0 of one issue, cycles 3 to 26 after it, held for
-// the ladder in cycle 43 and the state write in cycle 91.
+// the ladder in cycle 43 and the state write in cycle 99.
 // Narrow-band difference and power, mean amplitude and power are filtered per
 // channel. The PLL lock test compares them by multiplication, and C/N0 is the
 // difference of two table logarithms, so neither needs a divider.
@@ -7,8 +7,8 @@ module jnd_loop_lock (
     input  wire         clk,
     // Issue valid and tag of every cycle, of which each unit reads its own
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 91:0] lock_valid,
-    input  wire [367:0] lock_tag_flat,
+    input  wire [ 99:0] lock_valid,
+    input  wire [399:0] lock_tag_flat,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 31:0] lock_ld,
     input  wire [ 31:0] lock_lp,
@@ -29,11 +29,11 @@ module jnd_loop_lock (
 
   // Arrays read more than 64 cycles after their write have 16 entries and take
   // the whole four-bit tag, the others take its low three bits
-  wire [3:0] lock_tag16[0:91];
-  wire [2:0] lock_tag8 [0:91];
+  wire [3:0] lock_tag16[0:99];
+  wire [2:0] lock_tag8 [0:99];
   genvar tag_index;
   generate
-    for (tag_index = 0; tag_index < 92; tag_index = tag_index + 1) begin : g_tag
+    for (tag_index = 0; tag_index < 100; tag_index = tag_index + 1) begin : g_tag
       assign lock_tag16[tag_index] = lock_tag_flat[tag_index*4+:4];
       assign lock_tag8[tag_index]  = lock_tag_flat[tag_index*4+:3];
     end
@@ -271,17 +271,17 @@ module jnd_loop_lock (
   reg [31:0] lp_scw_s11;
   reg [31:0] lp_ldn_tag_s12 [0:15];
   reg [31:0] lp_ldn_s12;
-  reg [31:0] lp_ldn_s91;
+  reg [31:0] lp_ldn_s99;
   reg [31:0] lp_lpn_tag_s12 [0:15];
   reg [31:0] lp_lpn_s12;
-  reg [31:0] lp_lpn_s91;
+  reg [31:0] lp_lpn_s99;
   reg [31:0] lp_can_tag_s12 [0:15];
   reg [31:0] lp_can_s12;
-  reg [31:0] lp_can_s91;
+  reg [31:0] lp_can_s99;
   reg [31:0] lp_cwn_tag_s12 [0:15];
   reg [31:0] lp_cwn_s12;
   reg [15:0] lp_pll_thr_s12;
-  reg [31:0] lp_cwn_s91;
+  reg [31:0] lp_cwn_s99;
 
   // Difference in halves: {upper with carry, upper without, carry and lower}
   function [48:0] split_sub;
@@ -449,10 +449,10 @@ module jnd_loop_lock (
 
   assign lock_pll_ind = lp_pll_ind_s43;
   assign lock_cn0     = lp_cn0_s43;
-  assign lock_ld_next = lp_ldn_s91;
-  assign lock_lp_next = lp_lpn_s91;
-  assign lock_ca_next = lp_can_s91;
-  assign lock_cw_next = lp_cwn_s91;
+  assign lock_ld_next = lp_ldn_s99;
+  assign lock_lp_next = lp_lpn_s99;
+  assign lock_ca_next = lp_can_s99;
+  assign lock_cw_next = lp_cwn_s99;
 
   // Values read more than eight cycles on: tag arrays, and fetches a cycle ahead of use
   always @(posedge clk) begin
@@ -471,26 +471,26 @@ module jnd_loop_lock (
     if (lock_valid[12]) begin
       lp_ldn_tag_s12[lock_tag16[12]] <= lp_ldn_s12;
     end
-    if (lock_valid[90]) begin
-      lp_ldn_s91 <= lp_ldn_tag_s12[lock_tag16[90]];
+    if (lock_valid[98]) begin
+      lp_ldn_s99 <= lp_ldn_tag_s12[lock_tag16[98]];
     end
     if (lock_valid[12]) begin
       lp_lpn_tag_s12[lock_tag16[12]] <= lp_lpn_s12;
     end
-    if (lock_valid[90]) begin
-      lp_lpn_s91 <= lp_lpn_tag_s12[lock_tag16[90]];
+    if (lock_valid[98]) begin
+      lp_lpn_s99 <= lp_lpn_tag_s12[lock_tag16[98]];
     end
     if (lock_valid[12]) begin
       lp_can_tag_s12[lock_tag16[12]] <= lp_can_s12;
     end
-    if (lock_valid[90]) begin
-      lp_can_s91 <= lp_can_tag_s12[lock_tag16[90]];
+    if (lock_valid[98]) begin
+      lp_can_s99 <= lp_can_tag_s12[lock_tag16[98]];
     end
     if (lock_valid[12]) begin
       lp_cwn_tag_s12[lock_tag16[12]] <= lp_cwn_s12;
     end
-    if (lock_valid[90]) begin
-      lp_cwn_s91 <= lp_cwn_tag_s12[lock_tag16[90]];
+    if (lock_valid[98]) begin
+      lp_cwn_s99 <= lp_cwn_tag_s12[lock_tag16[98]];
     end
     if (lock_valid[26]) begin
       lp_cn0_tag_s26[lock_tag8[26]] <= lp_cn0_s26;
