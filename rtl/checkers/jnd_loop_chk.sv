@@ -25,6 +25,7 @@ module jnd_loop_chk #(
 
   localparam int ISSUE_BOUND = 8 * 64 + 16;
   localparam int UPDATE_BOUND = 110;
+  localparam int UPDATE_LATENCY = 100;
 
   // Scheduler
   a_issue_full :
@@ -120,6 +121,15 @@ module jnd_loop_chk #(
     end
   end
 
+  // Every pilot dump is answered by its update and state write exactly 100
+  // cycles after the issue. The dump record is seen two cycles after the read.
+  a_update_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_d2 && mbox_rd_data[DR_PILOT_DONE]
+      |-> ##(UPDATE_LATENCY - 2) (upd_valid && dp_wr_valid && upd_ch == $past(
+      issue_ch_d2, UPDATE_LATENCY - 2
+  )))
+  else $error("jnd_loop %m: no update %0d cycles after a pilot issue", UPDATE_LATENCY);
+
   // The scheduler bound again as a concurrent property, the form the proof uses
   for (genvar ch = 0; ch < 64; ch++) begin : g_served
     a_served_sva :
@@ -165,5 +175,89 @@ module jnd_loop_chk #(
   a_debug_answer :
   assert property (@(posedge clk) disable iff (!rst_n) dbg_rd_valid |-> ##[1:16] dbg_rd_done)
   else $error("jnd_loop %m: debug read not answered within 16 cycles");
+
+  // Double-delta discriminator. These signals are reached by name inside the
+  // datapath rather than through ports, so that every bind of this checker,
+  // the benches' own included, watches them.
+  function automatic logic [32:0] magnitude(input logic [31:0] value);
+    return value[31] ? 33'd0 - {value[31], value} : {1'b0, value};
+  endfunction
+
+  wire        dd_div_valid = u_dp.u_disc.disc_valid[48];
+  wire [31:0] dd_div_num = u_dp.u_disc.lp_div_num_s48;
+  wire [31:0] dd_div_den = u_dp.u_disc.lp_div_den_s48;
+  wire        dd_ratio_valid = u_dp.u_disc.disc_valid[43];
+  wire [31:0] dd_num = u_dp.u_disc.lp_num_dd_s43;
+  wire [31:0] dd_den = u_dp.u_disc.lp_den_dd_s43;
+  wire        dd_sum_valid = u_dp.u_disc.disc_valid[42];
+  wire [31:0] dd_outer_sum = u_dp.u_disc.lp_outer_sum_s42;
+  wire        dd_choice_valid = u_dp.u_disc.disc_valid[46];
+  wire [ 2:0] dd_gate = u_dp.u_disc.lp_dd_gate_s46;
+  wire        dd_code_lock = u_dp.u_disc.disc_code_lock_s46;
+  wire        dd_sel_valid = u_dp.u_disc.disc_valid[47];
+  wire        dd_sel = u_dp.u_disc.disc_dd_sel_s47;
+  wire [15:0] upd_status = u_dp.upd_data[UP_STATUS_LSB+:STATUS_W];
+  wire [ 1:0] upd_ladder = upd_status[ST_LADDER_LSB+:LADDER_W];
+  wire        wr_ddu = u_dp.dp_wr_data[LOOP_STATE_DDU];
+  wire        dd_fallback = u_dp.loop_dd_fallback;
+  wire [ 5:0] dd_fallback_ch = u_dp.loop_dd_fallback_ch;
+  wire [32:0] dd_div_magnitude = magnitude(dd_div_num);
+  wire [32:0] dd_magnitude = magnitude(dd_num);
+
+  a_divider_input :
+  assert property (@(posedge clk) disable iff (!rst_n) dd_div_valid |->
+      dd_div_magnitude <= {1'b0, dd_div_den})
+  else $error("jnd_loop %m: divider input |%0d| over %0d", $signed(dd_div_num), dd_div_den);
+
+  a_dd_ratio_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dd_ratio_valid |->
+      dd_magnitude <= {1'b0, dd_den})
+  else $error("jnd_loop %m: double-delta |%0d| over %0d", $signed(dd_num), dd_den);
+
+  a_dd_only_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_wr_valid && wr_ddu |->
+      upd_ladder == LADDER_LOCKED)
+  else $error("jnd_loop %m: double-delta in use outside the locked state");
+
+  a_status_synced :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> upd_status[ST_SYNCED] ==
+      (upd_ladder == LADDER_SYNC || (upd_ladder == LADDER_LOCKED && !wr_ddu)))
+  else $error("jnd_loop %m: status bit 7 does not match the ladder and DDU");
+
+  a_fallback_with_update :
+  assert property (@(posedge clk) disable iff (!rst_n) dd_fallback |->
+      upd_valid && !wr_ddu && dd_fallback_ch == upd_ch)
+  else $error("jnd_loop %m: fallback event without its update");
+
+  // Cover points
+  c_dd_chosen :
+  cover property (@(posedge clk) disable iff (!rst_n) dd_sel_valid && dd_sel);
+
+  c_eml_ladder :
+  cover property (@(posedge clk) disable iff (!rst_n) dd_choice_valid && dd_gate[2] && !dd_gate[1]);
+
+  c_eml_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dd_choice_valid && dd_gate[2] && dd_gate[1] && !dd_gate[0]);
+
+  c_eml_code_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dd_choice_valid && (&dd_gate) && !dd_code_lock);
+
+  c_dd_den_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) dd_ratio_valid && dd_den == 32'd0);
+
+  c_dd_saturating :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dd_ratio_valid && dd_den != 32'd0 && dd_magnitude == {1'b0, dd_den});
+
+  c_code_lock_sum_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) dd_sum_valid && dd_outer_sum == 32'd0);
+
+  c_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n) dd_fallback);
+
+  c_fallback_with_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) dd_fallback && loop_lock_loss);
 
 endmodule
