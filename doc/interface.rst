@@ -1083,6 +1083,14 @@ Global registers
      - ``SPACING_COUNT``
      - RO
      - pilot dumps that break the spacing rule (see Loop updates)
+   * - 0x004C
+     - ``DD_FALLBACK_COUNT``
+     - RO
+     - falls back from the double-delta code discriminator to early-minus-late
+   * - 0x0050
+     - ``DD_FALLBACK_CHANNEL``
+     - RO
+     - [5:0] channel of the last fall back from double-delta
    * - 0x0080
      - ``CH_CMD``
      - WO
@@ -1169,6 +1177,10 @@ the enabled status bits of its group.
      - ``MONITOR_ALARM``
      - 3
      - the codeless monitor raises a quality or spoofing alarm
+   * - 22
+     - ``DD_FALLBACK``
+     - 3
+     - a channel falls back from the double-delta code discriminator to early-minus-late
 
 Time base (0x0100)
 ~~~~~~~~~~~~~~~~~~
@@ -2354,8 +2366,15 @@ Status word
 
 [1:0] ladder state (0 pull-in, 1 phase lock, 2 sync, 3 locked), [2] PLL lock,
 [3] FLL lock, [4] polarity (the reported carrier phase is half a cycle from
-the signal's), [5] wipe on, [6] long stage, [7] secondary or bit sync found,
-[15:8] C/N0 in 0.25 dB-Hz.
+the signal's), [5] wipe on, [6] long stage, [7] secondary or bit sync found
+and the code loop on early-minus-late, [15:8] C/N0 in 0.25 dB-Hz.
+
+Bit 7 is set in ladder states 2 and 3, except while the double-delta code
+discriminator is in use, which only a locked channel can do. So ladder state
+3 with bit 7 clear means double-delta, and the sync-found fact stays readable
+as ladder state 2 or 3. A channel that never uses double-delta reports the
+same status words as before the discriminator was added. In a measurement
+record this is bit 55 of word 3.
 
 Monitor record
 ~~~~~~~~~~~~~~
@@ -2522,7 +2541,9 @@ Collisions
    * - epoch sample and a dump or an update apply on the same sample
      - the capture shows the state after the update apply and before the sample is processed
    * - loop profile write and an issue using it
-     - order free: the issue uses the old or the new value
+     - order free: the issue uses the old or the new value, and never a mix of the two within one update
+   * - loss of lock and a double-delta fall back from one update
+     - both events: ``LOCK_LOSS`` and ``DD_FALLBACK``, and both counters count
    * - blanker setting write while a pulse is being blanked
      - marks already made stay and a running post-guard keeps its count; the new settings act on crossings from the period in which the write takes effect
    * - ``BLANK_FLOOR`` or ``BLANK_COUNT`` write and the update or increment of the same period

@@ -4,8 +4,9 @@ Loop processor arithmetic
 The loop processor turns every dump with ``PILOT_DONE`` into one update for
 the engine, and every dump with ``DATA_DONE`` and ``DATA_FULL`` from a locked
 channel into one symbol. For a pilot dump we read the channel's loop state,
-measure the pilot prompt, the early and late taps and the frequency change
-since the last dump with one CORDIC, run the carrier and code filters, update
+measure the pilot prompt, the early and late taps (inner and outer) and the
+frequency change since the last dump with one CORDIC, choose the code
+discriminator, run the carrier and code filters, update
 the lock statistics and the tracking ladder, and write the state back. This
 document gives that arithmetic bit for bit, so that the model and the RTL agree
 at every update and symbol. It is part of the interface specification.
@@ -83,7 +84,7 @@ loop. Reset leaves the profiles at 0.
      - [15:0] ``AID`` signed, [20:16] ``AID_SHIFT``. Carrier-to-code aiding ratio.
    * - 8
      - ``TAPS``
-     - [2:0] early tap, [6:4] late tap (values over 4 select tap 4), [11:8] ``PROMPT_SHIFT``.
+     - [2:0] early tap, [6:4] late tap (values over 4 select tap 4), [11:8] ``PROMPT_SHIFT``, [14:12] outer early tap, [18:16] outer late tap (values over 4 select tap 4), [24] ``DD_EN``.
    * - 9
      - ``PLL_LOCK``
      - [15:0] ``PLL_THR`` unsigned (threshold on cos 2φ, 1.0 = 65,536), [19:16] ``LOCK_K``.
@@ -92,19 +93,25 @@ loop. Reset leaves the profiles at 0.
      - [15:0] ``FLL_THR`` unsigned, in units of 2^-16 cycle.
    * - 11
      - ``LADDER``
-     - [7:0] ``LOCK_COUNT``, [15:8] ``LOSS_COUNT`` (0 acts as 1).
+     - [7:0] ``LOCK_COUNT``, [15:8] ``LOSS_COUNT`` (0 acts as 1), [23:16] ``DD_COUNT``, [31:24] ``CL_THR`` unsigned, in units of 1/256.
    * - 12
      - ``SYNC``
      - [7:0] ``SYNC_THR`` (values over 128 disable secondary sync), [15:8] ``BIT_THR``.
    * - 13
      - ``CN0``
      - [15:0] ``CN0_OFFSET`` signed, in 1/256 dB, [19:16] ``CN0_K``.
-   * - 14, 15
-     - 
-     - not used by the loop
+   * - 14
+     - ``DD_K1``
+     - [15:0] ``KDD1`` signed, [20:16] ``SDD1``. DLL proportional gain with double-delta.
+   * - 15
+     - ``DD_K2``
+     - [15:0] ``KDD2`` signed, [20:16] ``SDD2``. DLL integral gain with double-delta.
 
 A profile write takes effect at the next issue of a channel that uses it. The
 profile is read once per issue, so one update never mixes old and new values.
+Reset leaves ``DD_EN`` clear, and a profile with ``DD_EN`` clear gives exactly
+the updates, status words and symbols that the loop gave before double-delta
+was added, whatever the other new fields hold.
 
 Loop state and pull-in defaults
 -------------------------------
@@ -115,8 +122,9 @@ rate LSB), the carrier rate ``SEED`` at which the aiding was seeded (48-bit),
 the lock filters ``LD``, ``LP``, ``CA`` and ``CW`` (32-bit signed), the
 previous pilot prompt ``(PI, PQ)`` (16-bit signed) and its valid flag, the
 ladder state, the lock count, the 128-sign pilot and data histories with their
-fill count, and the synchronized pilot offset, data offset and polarity
-``(SYNC_POFF, SYNC_DOFF, SYNC_POL)``.
+fill count, the synchronized pilot offset, data offset and polarity
+``(SYNC_POFF, SYNC_DOFF, SYNC_POL)``, the double-delta flag ``DDU`` and the
+count of locked updates ``DN`` (8 bits).
 
 A valid flag per channel says whether the state is live. Reset clears every
 flag, and the first pilot dump after that sets it. When a pilot dump arrives
@@ -125,7 +133,8 @@ starts from these pull-in defaults before the update below:
 
 * ``F1 = 0``, ``F2 = CARR_RATE << 16``, ``C = CODE_RATE << 16`` and
   ``SEED = CARR_RATE``, from the rates in the dump.
-* ``LD = LP = CA = CW = 0``, no previous prompt, empty histories, lock count 0.
+* ``LD = LP = CA = CW = 0``, no previous prompt, empty histories, lock count 0,
+  ``DDU = 0`` and ``DN = 0``.
 * With the warm flag of the dump set, the ladder takes the warm ladder state of
   the dump, and ``SYNC_POFF``, ``SYNC_DOFF`` and ``SYNC_POL`` take the pilot
   and data offsets and the polarity of the dump. Without it, the ladder is
@@ -162,7 +171,7 @@ magnitude is used in a ratio with another one.
 ``fold(a)`` maps an angle to the half cycle around 0: ``a - 2^31`` when
 ``a >= 2^30``, ``a + 2^31`` when ``a < -2^30``, otherwise ``a``.
 
-Per pilot dump the CORDIC runs on four vectors:
+Per pilot dump the CORDIC runs on six vectors:
 
 .. list-table::
    :header-rows: 1
@@ -183,8 +192,16 @@ Per pilot dump the CORDIC runs on four vectors:
    * - frequency
      - ``(dot >>> 2, cross >>> 2)``
      - FLL angle ``angF``
+   * - outer early
+     - ``(ACC[e2].I >>> 2, ACC[e2].Q >>> 2)``
+     - magnitude ``magE2``
+   * - outer late
+     - ``(ACC[l2].I >>> 2, ACC[l2].Q >>> 2)``
+     - magnitude ``magL2``
 
-Here ``e`` and ``l`` are the early and late taps of the profile. The 16-bit
+Here ``e`` and ``l`` are the early and late taps of the profile, and ``e2``
+and ``l2`` its outer early and late taps. The outer vectors run on every pilot
+dump, whatever ``DD_EN`` says. The 16-bit
 prompt is ``I16 = clamp(ACC[6].I >>> PROMPT_SHIFT, -32767, 32767)`` and the
 same for ``Q16``. With the previous prompt ``(PI, PQ)``,
 ``dot = PI*I16 + PQ*Q16`` and ``cross = PI*Q16 - PQ*I16``. Without a previous
@@ -221,6 +238,33 @@ The DLL uses the normalized early-minus-late magnitude in Q1.15::
 It is positive when the replica lags the signal. The quotient comes from the
 pipelined divider, which returns exactly this value.
 
+The double-delta discriminator combines the inner pair (spacing ``d``) with the
+outer pair (normally ``2d``), so that the part of a rounded correlation peak
+that a reflection bends cancels out. The magnitudes are first scaled down by
+four, which keeps the denominator inside 32 bits::
+
+    a = magE >>> 2    b = magL >>> 2    c = magE2 >>> 2    d = magL2 >>> 2
+    numDD = 2*(b - a) - (d - c)
+    denDD = 2*(b + a) + (d + c)
+    eDD   = 0                                            if denDD = 0
+    eDD   = sign(numDD) * min(floor(|numDD| * 2^15 / denDD), 32767)   otherwise
+
+``|numDD| <= denDD`` for every input, so the same divider serves both
+discriminators, and ``eDD`` has the sign convention of ``eC``. Each of ``a``
+to ``d`` is below ``2^29``, so ``denDD`` is below ``3*2^30``. The taps are not
+checked: an outer tap equal to an inner one, outer taps on the centre tap and
+taps that are not symmetric about the prompt all go through the same
+arithmetic. With the outer taps equal to the inner ones, for example,
+``numDD = b - a`` and ``denDD = 3*(b + a)``, a third of the early-minus-late
+value.
+
+The code-lock test checks that the outer pair is balanced, so that the error
+lies inside the double-delta linear range::
+
+    CL = (|d - c| << 8) < CL_THR * (d + c)
+
+It is false when ``d + c = 0`` or ``CL_THR = 0``.
+
 Carrier filter
 --------------
 
@@ -251,6 +295,11 @@ since the seed::
     aid   = (dcarr * AID) >>> AID_SHIFT
     C     = wrap64(C + g(eC, KD2, SD2))
     CODE_OUT = clamp((wrap64(C + g(eC, KD1, SD1)) >>> 16) + aid, 0, 0x7FFFFFFF)
+
+When the ladder chooses double-delta for the update (next section), ``eDD``
+takes the place of ``eC`` and ``KDD1``, ``SDD1``, ``KDD2`` and ``SDD2`` take
+the place of ``KD1``, ``SD1``, ``KD2`` and ``SD2``. The integrator ``C`` is the
+same for both, so a switch leaves the code rate continuous.
 
 ``AID`` is the ratio of code rate to carrier rate times
 ``2^(AID_SHIFT - 10)``. For E5b (10.23 Mcps on 1,207.14 MHz) with
@@ -335,6 +384,34 @@ update:
 ``LOCK_COUNT`` and ``LOSS_COUNT`` of 0 act as 1. The previous prompt is
 replaced by ``(I16, Q16)`` on every pilot dump except one that loses lock.
 
+Choice of code discriminator
+----------------------------
+
+Double-delta has a small slope and a narrow pull-in range, and its output is
+zero for errors beyond the outer taps. So a channel pulls in and locks on
+early-minus-late, and the ladder switches it to double-delta only after a
+programmed number of locked updates and only while the code-lock test holds.
+With ``L`` and ``DN`` as read at the issue (after pull-in defaults)::
+
+    sel  = DD_EN and L = locked and DN >= DD_COUNT and CL
+    DN'  = min(DN + 1, 255)    if L' = locked, else 0
+    DDU' = sel and L' = locked
+
+The update uses ``eDD`` and the double-delta gains when ``sel`` is set, and
+``eC`` with the early-minus-late gains otherwise. ``DN`` counts whatever
+``DD_EN`` says. When ``DDU`` is set and ``DDU'`` is clear, the channel falls
+back to early-minus-late and the loop raises a fall-back event for it
+(``DD_FALLBACK`` in the interface specification). That happens on a failed
+code-lock test, on a loss of lock (which raises its own event as well), on a
+profile write that clears ``DD_EN`` and on a profile change of the channel. A
+switch to double-delta raises no event. Note that an update that loses lock
+still uses the discriminator chosen at its issue.
+
+The status word shows the choice in bit 7 (next section). As an example, a
+channel started warm in the locked state with ``DD_COUNT = 20`` runs 20
+updates on early-minus-late (``DN`` 0 to 19 at their issues) and uses
+double-delta from the 21st, if ``CL`` holds then.
+
 Secondary-code and bit sync
 ---------------------------
 
@@ -418,7 +495,8 @@ wipe off, which the engine applies at the next pilot dump.
 
 The status word of the update is: [1:0] ``L'``, [2] ``pll_ind``, [3] the FLL
 lock indicator, [4] requested polarity, [5] requested wipe, [6] requested long
-stage, [7] set when ``L'`` is sync or locked, [15:8] ``CN0``.
+stage, [7] set when ``L'`` is sync, or locked with ``DDU'`` clear, [15:8]
+``CN0``. Bit 7 clear with ``L'`` locked therefore means double-delta.
 
 A dump with ``DATA_DONE`` and ``DATA_FULL`` produces a symbol when ``L'`` is
 locked. For a data-only dump ``L'`` is the stored state, and the dump changes
@@ -432,8 +510,14 @@ Timing
 The scheduler issues one channel with a full mailbox every eight cycles in
 rotating order, starting after the last channel issued. With all 64 mailboxes
 filled on one sample, the last one is issued within ``8*64 + 16`` cycles, and
-every update leaves within 110 cycles of its issue. A channel is issued again
-only after its mailbox has been emptied and filled by a new dump.
+every update leaves exactly 100 cycles after its issue, inside the bound of
+110. The latency is the same for both discriminators, because the two outer
+vectors take the CORDIC's free cycles 6 and 7 of the issue's frame and the
+longer numerator needs more stages, and updates of both kinds must not meet at
+the update port or at the loop-state write. The last of 64 coincident updates
+therefore leaves at most 628 cycles after the mailboxes filled, before the
+apply at 672. A channel is issued again only after its mailbox has been emptied
+and filled by a new dump.
 
 Loop-state debug window
 -----------------------
@@ -471,3 +555,5 @@ that no issue uses. Words not listed read 0.
      - data history
    * - 24
      - [0] valid flag
+   * - 25
+     - [0] ``DDU``, [15:8] ``DN``
