@@ -3,15 +3,18 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: dv/mutants/draw.sh [-s SEED] control|datapath COUNT TEST UNIT..." >&2
+  echo "usage: dv/mutants/draw.sh [-s SEED] [-c REVISION] control|datapath COUNT TEST UNIT..." >&2
   echo "A unit is a folder of rtl/ or one module, as in rtl/*/jnd_<unit>.v." >&2
+  echo "With -c, only lines added or changed since REVISION are drawn." >&2
   exit 2
 }
 
 seed=jundiai
-while getopts "s:" option; do
+since=
+while getopts "s:c:" option; do
   case $option in
     s) seed=$OPTARG ;;
+    c) since=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -41,7 +44,7 @@ for _ in range(256):
     out.write(generator.randbytes(4096))' "$1" 2>/dev/null
 }
 
-candidates=$(python3 "$here/mutants.py" candidates --class "$class" "$@")
+candidates=$(python3 "$here/mutants.py" candidates --class "$class" ${since:+--changed-since "$since"} "$@")
 available=$(printf '%s' "$candidates" | grep -c . || true)
 if [ "$available" -lt "$count" ]; then
   echo "draw: only $available $class lines left in $*, $count asked for" >&2

@@ -262,6 +262,22 @@ def read_table():
     return rows
 
 
+def changed_lines(path, revision):
+    """Line numbers of path that differ from the committed revision (added or changed)."""
+    result = subprocess.run(["git", "diff", "--unified=0", "--no-color", revision, "--", str(path)],
+                            cwd=REPO, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"error: git diff against {revision} failed: {result.stderr.strip()}")
+    numbers = set()
+    for line in result.stdout.splitlines():
+        hunk = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk:
+            start = int(hunk.group(1))
+            count = 1 if hunk.group(2) is None else int(hunk.group(2))
+            numbers.update(range(start, start + count))
+    return numbers
+
+
 def command_candidates(args):
     if args.mutation_class not in ("control", "datapath"):
         raise SystemExit("error: class must be control or datapath")
@@ -269,7 +285,10 @@ def command_candidates(args):
     for unit in args.units:
         for path in unit_files(unit):
             relative = path.relative_to(RTL).as_posix()
+            allowed = changed_lines(path, args.changed_since) if args.changed_since else None
             for number, _, found in mutable_lines(path):
+                if allowed is not None and number not in allowed:
+                    continue
                 if found[args.mutation_class] and (relative, str(number)) not in taken:
                     print(f"{unit}\t{relative}\t{number}")
 
@@ -716,6 +735,7 @@ def main():
     locate.add_argument("units", nargs="*")
     candidates = commands.add_parser("candidates", help="lines open to a mutation of a class")
     candidates.add_argument("--class", dest="mutation_class", required=True)
+    candidates.add_argument("--changed-since", help="only lines added or changed since this git revision")
     candidates.add_argument("units", nargs="+")
     add = commands.add_parser("add", help="append rows for drawn lines read from stdin")
     add.add_argument("--class", dest="mutation_class", required=True)
