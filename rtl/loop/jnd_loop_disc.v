@@ -97,6 +97,23 @@ module jnd_loop_disc (
     end
   endfunction
 
+  // 32-bit sum in two carry-selected halves. The double-delta denominator came
+  // within 75 ps of the clock as a plain add, behind the fanout of its operand.
+  function [31:0] split_add;
+    input [31:0] left;
+    input [31:0] right;
+    input carry_in;
+    reg [16:0] low;
+    reg [15:0] high;
+    reg [15:0] high_carry;
+    begin
+      low = {1'b0, left[15:0]} + {1'b0, right[15:0]} + {16'd0, carry_in};
+      high = left[31:16] + right[31:16];
+      high_carry = left[31:16] + right[31:16] + 16'd1;
+      split_add = {low[16] ? high_carry : high, low[15:0]};
+    end
+  endfunction
+
   // Half-cycle fold on the top 16 bits of a binary angle
   function [15:0] fold_angle;
     input [15:0] angle;
@@ -381,8 +398,8 @@ module jnd_loop_disc (
       lp_outer_sum_s42  <= disc_quarter_l2 + disc_quarter_e2;
     end
     if (disc_valid[42]) begin
-      lp_num_dd_s43 <= {lp_inner_diff_s40, 1'b0} - lp_outer_diff_s42;
-      lp_den_dd_s43 <= {lp_inner_sum_s40, 1'b0} + lp_outer_sum_s42;
+      lp_num_dd_s43 <= split_add({lp_inner_diff_s40, 1'b0}, ~lp_outer_diff_s42, 1'b1);
+      lp_den_dd_s43 <= split_add({lp_inner_sum_s40, 1'b0}, lp_outer_sum_s42, 1'b0);
       lp_outer_abs_s43 <= lp_outer_diff_s42[31] ? 29'd0 - lp_outer_diff_s42[28:0] :
           lp_outer_diff_s42[28:0];
       lp_cl_nib_s43 <= {disc_cl_hi_hi, disc_cl_hi_lo, disc_cl_lo_hi, disc_cl_lo_lo};
