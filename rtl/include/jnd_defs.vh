@@ -287,7 +287,6 @@ localparam integer ST_CN0_LSB = 8;
 localparam integer CN0_W = 8;
 
 // Loop profiles: word numbers and the double-delta fields
-localparam integer PROF_WORDS = 16;
 localparam integer PROF_TAPS = 8;
 localparam integer PROF_LADDER = 11;
 localparam integer PROF_DD_K1 = 14;

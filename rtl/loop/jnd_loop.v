@@ -51,6 +51,7 @@ module jnd_loop #(
   `include "jnd_defs.vh"
 
   localparam integer STATE_W = 768;
+  localparam integer PROFILE_WORDS = 16;
 
   generate
     if (DR_WIDTH != DR_W || UP_WIDTH != UP_W) begin : g_bad_width
@@ -86,7 +87,7 @@ module jnd_loop #(
   reg [31:0] prof_mem[0:127];
   wire [2:0] dp_prof_sel;
   wire [2:0] sync_prof_sel;
-  reg [PROF_WORDS*32-1:0] dp_prof_words;
+  reg [PROFILE_WORDS*32-1:0] dp_prof_words;
   integer word_index;
   integer read_index;
 
@@ -101,7 +102,7 @@ module jnd_loop #(
   end
 
   always @(*) begin
-    for (read_index = 0; read_index < PROF_WORDS; read_index = read_index + 1) begin
+    for (read_index = 0; read_index < PROFILE_WORDS; read_index = read_index + 1) begin
       dp_prof_words[read_index*32+:32] = prof_mem[{dp_prof_sel, read_index[3:0]}];
     end
   end
