@@ -123,11 +123,15 @@ module jnd_loop_chk #(
 
   // Every pilot dump is answered by its update and state write exactly 100
   // cycles after the issue. The dump record is seen two cycles after the read.
+  property p_update_exact;
+    logic [5:0] channel;
+    @(posedge clk) disable iff (!rst_n) (issue_d2 && mbox_rd_data[DR_PILOT_DONE],
+    channel = issue_ch_d2
+    ) |-> ##(UPDATE_LATENCY-2) (upd_valid && dp_wr_valid && upd_ch == channel);
+  endproperty
+
   a_update_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_d2 && mbox_rd_data[DR_PILOT_DONE]
-      |-> ##(UPDATE_LATENCY - 2) (upd_valid && dp_wr_valid && upd_ch == $past(
-      issue_ch_d2, UPDATE_LATENCY - 2
-  )))
+  assert property (p_update_exact)
   else $error("jnd_loop %m: no update %0d cycles after a pilot issue", UPDATE_LATENCY);
 
   // The scheduler bound again as a concurrent property, the form the proof uses
