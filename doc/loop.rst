@@ -412,6 +412,69 @@ channel started warm in the locked state with ``DD_COUNT = 20`` runs 20
 updates on early-minus-late (``DN`` 0 to 19 at their issues) and uses
 double-delta from the 21st, if ``CL`` holds then.
 
+Double-delta with the testbench front end
+-----------------------------------------
+
+The slope of double-delta depends on how round the correlation peak is, so we
+state it for the front end that the testbench models and derive it from the
+filtered peak, never from a triangle. The testbench shapes each chip with an
+ideal low-pass at half the sample rate followed by a 31-tap linear-phase FIR at
+56.25 MS/s, a Hamming-windowed sinc with a cutoff of 12 MHz and unit gain at
+DC::
+
+    h[k] = w[k] * (2*fc/fs) * sinc(2*fc*k/fs) / S,    k = -15 .. 15
+    w[k] = 0.54 + 0.46*cos(2*pi*k/30),   fc = 12 MHz,   fs = 56.25 MHz
+
+where ``S`` is the sum of the taps before scaling. The FIR is 0.85 dB down at
+10.23 MHz and 45 dB down at 15 MHz, and the noise goes through it too. The
+filtered peak is 0.907 of the triangle's at zero offset.
+
+With the inner taps at ``-d`` and ``+d`` and the outer ones at ``-2d`` and
+``+2d``, the quadratic part of this peak cancels in double-delta, and what
+remains scales as ``d^3``. At ``d`` = 3/64 chip the slope is 153 times below
+the triangle's. We call a spacing usable when double-delta's open-loop code
+noise per update is at most 1.5 times that of early-minus-late at the same
+inner spacing and its linear range covers at least ``d/2``. The smallest usable
+spacing with this front end is ``d`` = 12/64 chip (outer pair at 24/64), where
+the noise ratio is 1.28 (4.1 at 8/64). The figures at that spacing, in units of
+``eC`` per chip and with the linear range taken where the curve stays within
+10% of its slope line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Discriminator
+     - Slope at 0
+     - Linear range (chip)
+     - Taps (1/64 chip)
+   * - early-minus-late, ``d`` = 12/64
+     - 28,969
+     - +-0.875
+     - -12, +12
+   * - double-delta, ``d`` = 12/64
+     - 4,500
+     - +-0.210
+     - -12, +12 and -24, +24
+
+So the double-delta gains must be about 6.4 times the early-minus-late gains
+for the same loop bandwidth, and double-delta sees nothing of a code error
+beyond about 0.2 chip, which is why the ladder chooses it only in lock. The
+model computes the slope, the range and the multipath envelope from the same
+filtered peak.
+
+The closed-loop envelope check runs the loop with a reflection at half
+amplitude, in phase and in anti-phase, at 50 dB-Hz of the direct path and
+1 ms, with a second-order code filter of at most 2 Hz noise bandwidth. After
+1,000 updates of settling, the code error averaged over 2,000 updates must lie
+within 0.008 chip of the model's envelope for early-minus-late and within
+0.012 chip for double-delta. The tolerance is 4.5 standard deviations of that
+mean (0.0016 and 0.0020 chip at the worst delay), plus the shift of the mean
+zero crossing by noisy magnitudes (up to 0.0022 chip for double-delta in
+anti-phase) and the rounding of the arithmetic. A first-order code filter
+would leave up to 0.013 chip of bias from the code rate's resolution at 1 Hz,
+so the check needs the integrator.
+
 Secondary-code and bit sync
 ---------------------------
 
