@@ -1096,7 +1096,8 @@ Global registers
      - WO
      - [5:0] channel, [10:8] command (1 START, 2 STOP, 3 COMMIT, 4 RESTART)
 
-Counters are 32 bits, saturate, and clear only at reset.
+Counters are 32 bits, saturate, and clear only at reset. ``LOCK_LOSS_CHANNEL``
+and ``DD_FALLBACK_CHANNEL`` read 0 after reset until their first event.
 
 Interrupt bits (``INT_STATUS``, ``INT_ENABLE``). Line ``irq[k]`` is the OR of
 the enabled status bits of its group.

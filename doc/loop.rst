@@ -403,8 +403,11 @@ The update uses ``eDD`` and the double-delta gains when ``sel`` is set, and
 back to early-minus-late and the loop raises a fall-back event for it
 (``DD_FALLBACK`` in the interface specification). That happens on a failed
 code-lock test, on a loss of lock (which raises its own event as well), on a
-profile write that clears ``DD_EN`` and on a profile change of the channel. A
-switch to double-delta raises no event. Note that an update that loses lock
+profile write that clears ``DD_EN`` or raises ``DD_COUNT`` above ``DN``, and on
+a change of the channel's profile to one on which ``sel`` is clear. A switch to
+double-delta raises no event, and neither does a start or a restart, whose
+pull-in defaults clear ``DDU``. A stopped channel keeps its ``DDU`` and ``DN``
+in the debug window until its next start. Note that an update that loses lock
 still uses the discriminator chosen at its issue.
 
 The status word shows the choice in bit 7 (next section). As an example, a
