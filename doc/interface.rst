@@ -2545,6 +2545,8 @@ Collisions
      - order free: the issue uses the old or the new value, and never a mix of the two within one update
    * - loss of lock and a double-delta fall back from one update
      - both events: ``LOCK_LOSS`` and ``DD_FALLBACK``, and both counters count
+   * - read of a last-channel register and its counter while an event is taken
+     - the channel register takes the event one cycle before the counter, so a read in that cycle can show the new channel with the old count (``LOCK_LOSS_CHANNEL`` and ``LOCK_LOSS_COUNT``, ``DD_FALLBACK_CHANNEL`` and ``DD_FALLBACK_COUNT``)
    * - blanker setting write while a pulse is being blanked
      - marks already made stay and a running post-guard keeps its count; the new settings act on crossings from the period in which the write takes effect
    * - ``BLANK_FLOOR`` or ``BLANK_COUNT`` write and the update or increment of the same period
