@@ -10,10 +10,10 @@ Structure
 
 .. code-block:: text
 
-   mbox_full ──> jnd_loop_sched ──issue──> jnd_loop_dp ──> upd_*, sym_*, loss
+   mbox_full ──> jnd_loop_sched ──issue──> jnd_loop_dp ──> upd_*, sym_*, loss, fallback
                       │                     │  │  ├─ jnd_loop_disc   (discriminators)
                       │                     │  │  │   ├─ jnd_cordic  (shared, 1 vector/cycle)
-                      │ frame phase         │  │  │   └─ jnd_divider (E-L normalization)
+                      │ frame phase         │  │  │   └─ jnd_divider (E-L or DD normalization)
                       ▼                     │  │  ├─ jnd_loop_lock   (lock filters, C/N0)
                  loop-state RAM <───────────┘  │  ├─ jnd_loop_filter (PLL/FLL, DLL, aiding)
                  (jnd_ram_sp 64 x 768) <────┐  │  ├─ jnd_loop_ladder (ladder, histories, sync)
@@ -38,7 +38,7 @@ The loop-state RAM has one port, and a frame uses it like this:
    * - 0
      - read of the issued channel's state
    * - 4
-     - write-back of the issue from 92 cycles before (92 is a multiple of 8 plus 4)
+     - write-back of the issue from 100 cycles before (100 is a multiple of 8 plus 4)
    * - 1 to 3, 5 to 7
      - host debug reads first, then sync engine reads
 
@@ -63,11 +63,13 @@ sixteen-entry array indexed by the whole four-bit tag.
 ``jnd_loop_dp`` runs the issue valid and tag pipelines, captures the state word
 and the dump, and derives the issue's values after the pull-in defaults in
 cycle 3. Each stage after that is a module of its own, which takes the valid
-and tag vectors of all 92 cycles and keeps the arrays of the values that it
-alone reads: ``jnd_loop_disc`` the CORDIC feed, the products and the
-discriminators, ``jnd_loop_lock`` and ``jnd_loop_filter`` the lock statistics
-and the loop filters, ``jnd_loop_ladder`` the ladder decision of cycle 43 and
-its results until cycle 91, and ``jnd_loop_wb`` the outputs of cycle 91. A
+and tag vectors of all 100 cycles and keeps the arrays of the values that it
+alone reads: ``jnd_loop_disc`` the CORDIC feed, the products, the
+discriminators and the choice between them, ``jnd_loop_lock`` and
+``jnd_loop_filter`` the lock statistics and the loop filters,
+``jnd_loop_ladder`` the ladder decision of cycle 43, the double-delta state of
+cycle 47 and its results until cycle 99, and ``jnd_loop_wb`` the outputs of
+cycle 99. A
 register is named ``lp_<value>_s<k>`` when it holds the issue's value from cycle
 ``k`` on, and a value that a stage computes in cycle ``k`` carries the stage's
 prefix and ``_s<k>``. The schedule is fixed:
@@ -84,22 +86,26 @@ prefix and ``_s<k>``. The schedule is fixed:
      - state word and dump record arrive
    * - 3
      - pull-in defaults, profile snapshot, CORDIC feed of the pilot prompt
-   * - 4, 5, 9
-     - CORDIC feeds of the early tap, the late tap and the cross-dot vector
+   * - 4, 5, 6, 7, 9
+     - CORDIC feeds of the early tap, the late tap, the outer early tap, the outer late tap and the cross-dot vector
    * - 5 to 26
      - 16-bit prompt, lock filters, PLL lock test, C/N0 logarithms
    * - 36 to 42
      - PLL and FLL discriminators, early-minus-late numerator and denominator
    * - 37 to 62
      - carrier filter and aiding
-   * - 40 to 74
-     - divider
+   * - 39 to 47
+     - double-delta numerator and denominator, code-lock test, choice of discriminator, divider operands
    * - 43
      - ladder, histories, sync result, requested stage
-   * - 74 to 86
-     - code filter
-   * - 91
-     - update, symbol, state write, sync launch and loss event registered
+   * - 47
+     - ``DDU``, ``DN``, fallback event and status bit 7
+   * - 48 to 82
+     - divider
+   * - 82 to 94
+     - code filter, with the gains chosen in cycle 47
+   * - 99
+     - update, symbol, state write, sync launch, loss and fallback events registered
 
 Every 64-bit add is split over two cycles. The gain products of the filters,
 the cross and dot products and the products of the lock test take three
@@ -111,8 +117,11 @@ because synthesis at its default goal builds ripple adders right up to the
 clock, and a 32-bit add or a 16 by 8 product behind a high-fanout register
 then missed the slow corner.
 
-The update leaves 92 cycles after its issue, inside the 110-cycle bound, so
-the last of 64 simultaneous updates is out about 604 cycles after the dump.
+The update leaves 100 cycles after its issue, inside the 110-cycle bound, so
+the last of 64 simultaneous updates is out about 611 cycles after the dump.
+The latency is the same for both code discriminators. Had only double-delta
+issues taken the longer path, an early-minus-late update could meet a
+double-delta one at the filter, the update port or the state write.
 A data-only dump goes through the same pipeline but writes no state and sends
 no update.
 
@@ -121,6 +130,139 @@ micro-rotation (the low 16 bits of the three sums with their carries, then the
 high 16 bits), and takes one vector per cycle. The divider resolves one
 quotient bit every two cycles with a 33-bit compare-subtract split the same
 way, in 34 stages. The datapath counts both latencies itself.
+
+Double-delta discriminator
+--------------------------
+
+The two outer magnitudes come from the same CORDIC, which is free in cycles 6
+and 7 of every frame. One register pair takes the outer early accumulator in
+cycle 5 and the outer late one in cycle 6, so the CORDIC input multiplexer
+grows by one input. The outer vectors are measured on every issue, whatever
+``DD_EN`` says, and their magnitudes arrive in cycles 39 and 40.
+
+From the quarter magnitudes ``a`` to ``d`` we form ``b - a`` and ``b + a`` in
+cycle 39, ``d - c`` and ``d + c`` in cycle 41, and in cycle 42 the numerator,
+the denominator (both as split 32-bit adds) and ``|d - c|``. The code-lock
+product ``CL_THR * (d + c)`` is 8 by 30 bits. We take it in the usual way:
+four 16 by 4 nibble products of the low 16 and high 14 bits of the sum in
+cycle 42, their sums per half in 43, and the 38-bit product in 44 as a 22-bit
+add on the upper bits. In cycle 45 the scaled ``|d - c| << 8`` is compared
+with it in two 19-bit halves, and cycle 46 combines the halves with the three
+gates known since the issue (``DD_EN``, ladder locked, ``DN >= DD_COUNT``) into
+the choice. Cycle 47 loads the divider operands, early-minus-late or
+double-delta, and the divider starts in cycle 48. The divider itself is
+unchanged. The triangle inequality keeps ``|numDD| <= denDD`` for every
+input, and the bound checker asserts the divider's rule on every operand pair
+that it takes.
+
+The filter keeps the DLL words of both discriminators from cycle 4 and picks
+one pair of gains in cycle 47, which goes to an eight-entry array until the
+code filter reads it in cycle 82. This made the profile array of the filter
+eight entries deep again, since no other profile field is read after cycle 55.
+
+The ladder reads ``L'`` of cycle 43 and the choice in cycle 47, and works out
+``DDU'``, ``DN'``, the fallback event and status bit 7 there. Bit 7 replaces
+the one of cycle 43 when the update is assembled. The fallback event leaves
+with the update in cycle 100 on ``loop_dd_fallback`` and
+``loop_dd_fallback_ch``, in the same way as the loss-of-lock event, and only
+for pilot dumps.
+
+``DDU`` and ``DN`` need nine bits of loop state. The top nine bits of state
+word 7 were spare (``SEED`` takes [15:0] and the job's ``OFFd`` [22:16]), so
+``DDU`` is bit 247 of the state word and ``DN`` bits 255 to 248. The RAM stays
+768 bits wide. The debug window masks these bits out of word 7, which reads as
+in release 1.0, and shows them in word 25.
+
+Note that the quotient can only saturate on double-delta when
+``|numDD| = denDD``, which needs ``a = d = 0``, and the code-lock test is then
+false. So a saturating double-delta quotient never reaches the divider. The
+checker covers that case where the ratio is formed, in cycle 43.
+
+Tag arrays after the longer pipeline
+------------------------------------
+
+A value in an eight-entry array survives 64 cycles, and in a sixteen-entry
+array 128 cycles, because eight (or sixteen) later issues need that long to
+come round to the same tag. With the write-back now in cycle 99, the longest
+holds are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 28
+
+   * - Values
+     - Written
+     - Read
+     - Entries
+     - Hold (cycles)
+   * - channel number
+     - 0
+     - 99
+     - 16
+     - 99
+   * - dump fields of the write-back, ladder fields of the update
+     - 4
+     - 98
+     - 16
+     - 94
+   * - code integrator ``C``
+     - 4
+     - 86
+     - 16
+     - 82
+   * - lock filters ``LD``, ``LP``, ``CA``, ``CW``
+     - 12
+     - 98
+     - 16
+     - 86
+   * - profile words 0 to 7 and 14, 15 of the filter
+     - 4
+     - 55 (47 for the DLL gains)
+     - 8
+     - 51
+   * - double-delta gates
+     - 5
+     - 45
+     - 8
+     - 40
+   * - ``DDU``, ``DN`` at the issue
+     - 4
+     - 46
+     - 8
+     - 42
+   * - ladder results, ``DDU'``, ``DN'``, fallback, bit 7
+     - 44, 48
+     - 98
+     - 8
+     - 54, 50
+   * - chosen DLL gains
+     - 48
+     - 82
+     - 8
+     - 34
+   * - carrier filter results
+     - 49 to 53
+     - 98
+     - 8
+     - 49 at most
+   * - aiding seed
+     - 4
+     - 52
+     - 8
+     - 48
+   * - aiding term
+     - 62
+     - 90
+     - 8
+     - 28
+   * - updated ``C``
+     - 89
+     - 98
+     - 8
+     - 9
+
+Every other array of the loop holds its value for fewer than 40 cycles, as in
+release 1.0.
 
 Sync engine
 -----------
@@ -144,9 +286,21 @@ The loop bench (``dv/bench/loop``) drives ``jnd_loop`` through a command
 stream and checks every update, symbol, loss event and debug word bit for bit
 against the model's loop (``jndmodel.loop``), which was written from
 ``doc/loop.rst`` without the RTL. The bound checker
-``jnd_loop_chk.sv`` watches the issue rules, the update latency and the RAM
-port in every run, and ``dv/formal/loop_scheduler.sby`` proves the scheduler at
-four channels.
+``jnd_loop_chk.sv`` watches the issue rules, the update latency (exactly 100
+cycles, for the issued channel) and the RAM port in every run, and
+``dv/formal/loop_scheduler.sby`` proves the scheduler at four channels.
+
+For double-delta the checker asserts the divider's rule ``|num| <= den`` on
+every operand pair that enters the divider and on every double-delta pair as
+it is formed, that ``DDU`` is only ever written in the locked state, that status
+bit 7 agrees with the ladder state and ``DDU'`` of the same update, and that a
+fallback event comes with its own update. It reaches the datapath signals by
+hierarchical name, so the bench's own bind of the checker gets these checks
+without new ports. Its cover points are: double-delta chosen,
+early-minus-late chosen with ``DD_EN`` set for each of the three reasons
+(ladder not locked, ``DN < DD_COUNT``, code-lock test false), ``denDD = 0``,
+``|numDD| = denDD``, ``d + c = 0``, a fallback event, and a fallback in the
+same update as a loss of lock.
 
 .. list-table::
    :header-rows: 1
@@ -225,21 +379,52 @@ profile. Results of the last run:
 The aggregate ratio is 1.041, inside the 15% of the target. The C/N0 readings at
 the end of the runs were 43.5 to 46.0 dB-Hz for 45 dB-Hz.
 
-Synthesis
----------
+Synthesis and layout
+--------------------
 
 ``jnd_loop`` was synthesized alone with the project's synthesis script at its
 default goal, at the ASAP7 slow corner against the 2.22 ns clock of
 ``syn/constraints.sdc``, with the loop-state RAM as three 64 x 256 macros
-(``make synth TOP=jnd_loop``). After the datapath was split into its stage
-modules, the worst setup slack is 46 ps, at 160,000 cells (43,600 flops) and
-28,800 square microns, on the cross and dot nibble products of cycle 5. The
-same run's estimate of wires, clock tree and port buffers leaves 5 ps. Before
-the split the run gave 60 ps at 160,200 cells. Before the CORDIC, the divider
-and the products were cut as described above, it missed by 47 ps at 129,400
-cells, and each fix moved the worst path to the next long add or product. The
-slack is that of the timing report, which counts high-fanout nets without
-buffers, and no layout has been run.
+(``make synth TOP=jnd_loop``). With double-delta in, the run gives 163,400
+cells (44,050 flops) and 29,250 square microns, and a worst setup slack of
+7 ps on the cross and dot nibble products of cycle 5, which double-delta does
+not touch. The same run's estimate of wires, clock tree and port buffers
+leaves 21 ps. The first run with double-delta had the denominator's plain
+32-bit add of cycle 42 at 73 ps, behind the fanout of ``d + c`` into the
+code-lock products, so we split it and the numerator into carry-selected
+halves, after which every double-delta path has more than 180 ps. The slack of
+the nibble products moved from 57 ps to 7 ps between those two runs with no
+change to their logic, which shows the spread between runs.
+
+The layout of the unit (``make pnr PNR_TOP=jnd_loop``, ``make lec
+PNR_TOP=jnd_loop``, ``make pnr_report``) gave, on the extracted parasitics of
+the routed design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 12 12 12 12 12 14
+
+   * - Cells
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Unrouted nets, DRC
+     - Equivalence
+   * - 195,618
+     - 31,870
+     - +75.3
+     - +43.8
+     - +479.4
+     - +5.3
+     - 0, 0
+     - pass
+
+The worst routed setup path is the profile read-back from ``prof_addr`` to
+``prof_rdata``, a port-to-port path timed against the port budgets, and not a
+datapath stage. The layout took 892 s and the equivalence check 137 s, with
+other layouts sharing the machine.
 
 Known limits
 ------------
@@ -247,11 +432,14 @@ Known limits
 * The sync result is ready at the next pilot dump only if pilot dumps of a
   channel are at least 2,560 samples apart, which every code in use gives. The
   bench spaces its back-to-back dumps by the job time for that reason.
-* About 43,600 of the cells are flops: the tag arrays of the issues in
-  flight (some with sixteen entries since the latency grew to 92 cycles), the
+* About 44,000 of the cells are flops: the tag arrays of the issues in
+  flight (some with sixteen entries since the latency grew past 64 cycles), the
   two history copies, the profile registers, the sync result table and the
   half-way registers of the CORDIC and the divider. Keeping the histories and
   the filter state in the RAM word alone would remove most of the tag arrays.
-* The 46 ps of slack (5 ps by the layout estimate) is small against the
-  spread between runs, so a later change elsewhere in the block can move a loop
-  path over the edge again.
+* The 7 ps of synthesis slack (21 ps by the layout estimate, 75 ps routed) is
+  small against the spread between runs, so a later change elsewhere in the
+  block can move a loop path over the edge again.
+* A saturating double-delta quotient cannot reach the divider (see
+  Double-delta discriminator), so the divider's clamp is only ever exercised
+  by early-minus-late operands.
