@@ -174,9 +174,11 @@ word 7 were spare (``SEED`` takes [15:0] and the job's ``OFFd`` [22:16]), so
 in release 1.0, and shows them in word 25.
 
 Note that the quotient can only saturate on double-delta when
-``|numDD| = denDD``, which needs ``a = d = 0``, and the code-lock test is then
-false. So a saturating double-delta quotient never reaches the divider. The
-checker covers that case where the ratio is formed, in cycle 43.
+``|numDD| = denDD``, which needs ``a = d = 0`` or ``b = c = 0``. One outer
+magnitude is then zero, so ``|d - c| = d + c`` and the code-lock test is false
+for every ``CL_THR`` below 256. A saturating double-delta quotient therefore
+never reaches the divider, and the checker covers that case where the ratio is
+formed, in cycle 43.
 
 Tag arrays after the longer pipeline
 ------------------------------------
