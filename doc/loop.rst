@@ -461,14 +461,15 @@ the noise ratio is 1.28 (4.1 at 8/64). The figures at that spacing, in units of
      - -12, +12 and -24, +24
 
 So the double-delta gains must be about 6.4 times the early-minus-late gains
-for the same loop bandwidth, and double-delta sees nothing of a code error
-beyond about 0.2 chip, which is why the ladder chooses it only in lock. The
+for the same loop bandwidth, and double-delta loses its slope past about
+0.2 chip of code error, which is why the ladder chooses it only in lock. The
 model computes the slope, the range and the multipath envelope from the same
 filtered peak.
 
 The closed-loop envelope check runs the loop with a reflection at half
 amplitude, in phase and in anti-phase, at 50 dB-Hz of the direct path and
-1 ms, with a second-order code filter of at most 2 Hz noise bandwidth. After
+1 ms, with a second-order code filter of at most 2 Hz noise bandwidth and
+``CL_THR`` at 255, so that noise never sends the channel back. After
 1,000 updates of settling, the code error averaged over 2,000 updates must lie
 within 0.008 chip of the model's envelope for early-minus-late and within
 0.012 chip for double-delta. The tolerance is 4.5 standard deviations of that
