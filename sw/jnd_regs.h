@@ -17,6 +17,8 @@
 #define JND_LOCK_LOSS_COUNT     0x0040u
 #define JND_LOCK_LOSS_CHANNEL   0x0044u
 #define JND_SPACING_COUNT       0x0048u
+#define JND_DD_FALLBACK_COUNT   0x004Cu
+#define JND_DD_FALLBACK_CHANNEL 0x0050u
 #define JND_CH_CMD              0x0080u
 
 #define JND_ID_VALUE            0x4A4E4447u
@@ -62,7 +64,8 @@
 #define JND_INT_DUMP_SPACING    (1u << 19)
 #define JND_INT_BLANK_SATURATION (1u << 20)
 #define JND_INT_MONITOR_ALARM   (1u << 21)
-#define JND_INT_ALL             0x003FFF07u
+#define JND_INT_DD_FALLBACK     (1u << 22)
+#define JND_INT_ALL             0x007FFF07u
 
 /* Time base */
 #define JND_SAMPLE_LO           0x0100u
@@ -349,6 +352,8 @@
 #define JND_STATUS_WIPE         (1u << 5)
 #define JND_STATUS_LONG         (1u << 6)
 #define JND_STATUS_SYNCED       (1u << 7)
+/* A locked channel clears SYNCED while it tracks on the double-delta discriminator */
+#define JND_STATUS_DOUBLE_DELTA(v) (JND_STATUS_LADDER(v) == 3u && ((v) & JND_STATUS_SYNCED) == 0u)
 #define JND_STATUS_CN0_QDBHZ(v) (((v) >> 8) & 0xFFu)
 
 /* Records in memory */

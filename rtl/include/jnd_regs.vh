@@ -18,6 +18,8 @@ localparam [15:0] REG_EPOCH_DROP_COUNT = 16'h003C;
 localparam [15:0] REG_LOCK_LOSS_COUNT = 16'h0040;
 localparam [15:0] REG_LOCK_LOSS_CHANNEL = 16'h0044;
 localparam [15:0] REG_SPACING_COUNT = 16'h0048;
+localparam [15:0] REG_DD_FALLBACK_COUNT = 16'h004C;
+localparam [15:0] REG_DD_FALLBACK_CHANNEL = 16'h0050;
 localparam [15:0] REG_CH_CMD = 16'h0080;
 
 localparam [31:0] ID_VALUE = 32'h4A4E_4447;
@@ -44,7 +46,7 @@ localparam integer CMD_CH_LSB = 0;
 localparam integer CMD_OP_LSB = 8;
 
 // Interrupt status bits and lines
-localparam integer INT_BITS = 22;
+localparam integer INT_BITS = 23;
 localparam integer INT_MEAS = 0;
 localparam integer INT_SYMBOL = 1;
 localparam integer INT_ACQ = 2;
@@ -62,8 +64,9 @@ localparam integer INT_SATURATION = 18;
 localparam integer INT_DUMP_SPACING = 19;
 localparam integer INT_BLANK_SATURATION = 20;
 localparam integer INT_MONITOR_ALARM = 21;
-localparam [INT_BITS-1:0] INT_MASK = 22'h3F_FF07;
-localparam [INT_BITS-1:0] INT_EVENT_MASK = 22'h3F_FF00;
+localparam integer INT_DD_FALLBACK = 22;
+localparam [INT_BITS-1:0] INT_MASK = 23'h7F_FF07;
+localparam [INT_BITS-1:0] INT_EVENT_MASK = 23'h7F_FF00;
 localparam integer NUM_IRQ = 4;
 localparam integer IRQ_EVENT = 3;
 
