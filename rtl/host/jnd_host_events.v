@@ -12,6 +12,8 @@ module jnd_host_events #(
     input wire                   meas_drop,
     input wire                   loop_lock_loss,
     input wire [            5:0] loop_lock_loss_ch,
+    input wire                   loop_dd_fallback,
+    input wire [            5:0] loop_dd_fallback_ch,
     input wire [            3:0] cond_ev_phase,
     input wire [            3:0] cond_ev_miss,
     input wire [            3:0] cond_ev_double,
@@ -35,6 +37,8 @@ module jnd_host_events #(
     output wire [31:0] ev_lock_loss_count,
     output wire [ 5:0] ev_lock_loss_channel,
     output wire [31:0] ev_spacing_count,
+    output wire [31:0] ev_dd_fallback_count,
+    output wire [ 5:0] ev_dd_fallback_channel,
     output reg  [ 3:0] irq
 );
 
@@ -46,6 +50,7 @@ module jnd_host_events #(
   // Event counts, registered before the counters add them
   reg                 ev_meas_drop_q;
   reg                 ev_lock_loss_q;
+  reg                 ev_dd_fallback_q;
   reg     [POP_W-1:0] ev_late_pop_q;
   reg     [POP_W-1:0] ev_stale_pop_q;
   reg     [POP_W-1:0] ev_spacing_pop_q;
@@ -69,12 +74,14 @@ module jnd_host_events #(
     if (!rst_n) begin
       ev_meas_drop_q <= 1'b0;
       ev_lock_loss_q <= 1'b0;
+      ev_dd_fallback_q <= 1'b0;
       ev_late_pop_q <= {POP_W{1'b0}};
       ev_stale_pop_q <= {POP_W{1'b0}};
       ev_spacing_pop_q <= {POP_W{1'b0}};
     end else begin
       ev_meas_drop_q <= meas_drop;
       ev_lock_loss_q <= loop_lock_loss;
+      ev_dd_fallback_q <= loop_dd_fallback;
       ev_late_pop_q <= ev_late_pop;
       ev_stale_pop_q <= ev_stale_pop;
       ev_spacing_pop_q <= ev_spacing_pop;
@@ -136,7 +143,18 @@ module jnd_host_events #(
       .count(ev_lock_loss_count)
   );
 
+  jnd_host_counter #(
+      .INC_W(1)
+  ) u_dd_fallback_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (ev_dd_fallback_q),
+      .count(ev_dd_fallback_count)
+  );
+
+  // Channels of the last loop events
   reg [5:0] ev_lock_loss_channel_q;
+  reg [5:0] ev_dd_fallback_channel_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +164,16 @@ module jnd_host_events #(
     end
   end
 
-  assign ev_lock_loss_channel = ev_lock_loss_channel_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_dd_fallback_channel_q <= 6'd0;
+    end else if (loop_dd_fallback) begin
+      ev_dd_fallback_channel_q <= loop_dd_fallback_ch;
+    end
+  end
+
+  assign ev_lock_loss_channel   = ev_lock_loss_channel_q;
+  assign ev_dd_fallback_channel = ev_dd_fallback_channel_q;
 
   // Status bits. An event in the cycle of a clear keeps its bit set.
   reg  [INT_BITS-1:0] ev_status_q;
@@ -170,6 +197,7 @@ module jnd_host_events #(
   assign ev_events[INT_DUMP_SPACING] = |eng_spacing;
   assign ev_events[INT_BLANK_SATURATION] = |blank_ev_sat;
   assign ev_events[INT_MONITOR_ALARM] = mon_ev_alarm;
+  assign ev_events[INT_DD_FALLBACK] = loop_dd_fallback;
 
   wire [INT_BITS-1:0] ev_clear_bits = regs_int_clear_q ? regs_int_clear_bits_q[INT_BITS-1:0] :
       {INT_BITS{1'b0}};

@@ -46,6 +46,8 @@ module jnd_host_regs #(
     input  wire [31:0] ev_lock_loss_count,
     input  wire [ 5:0] ev_lock_loss_channel,
     input  wire [31:0] ev_spacing_count,
+    input  wire [31:0] ev_dd_fallback_count,
+    input  wire [ 5:0] ev_dd_fallback_channel,
     output reg  [31:0] regs_int_enable_q,
     output reg         regs_int_clear_q,
     output reg  [31:0] regs_int_clear_bits_q,
@@ -280,6 +282,8 @@ module jnd_host_regs #(
         REG_LOCK_LOSS_COUNT[15:2]: regs_rdata = ev_lock_loss_count;
         REG_LOCK_LOSS_CHANNEL[15:2]: regs_rdata[5:0] = ev_lock_loss_channel;
         REG_SPACING_COUNT[15:2]: regs_rdata = ev_spacing_count;
+        REG_DD_FALLBACK_COUNT[15:2]: regs_rdata = ev_dd_fallback_count;
+        REG_DD_FALLBACK_CHANNEL[15:2]: regs_rdata[5:0] = ev_dd_fallback_channel;
         REG_CH_CMD[15:2]: begin
           if (!acc_write) begin
             regs_kind = HOST_KIND_REG;
