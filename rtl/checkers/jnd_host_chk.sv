@@ -35,10 +35,21 @@ module jnd_host_chk #(
     input logic         ctx_answer,
     input logic [  5:0] ctx_ho_ch_q,
     input logic [  1:0] seq_ctx_op,
-    input logic [  5:0] seq_ctx_ch
+    input logic [  5:0] seq_ctx_ch,
+    // Loop events
+    input logic         loop_lock_loss,
+    input logic [  5:0] loop_lock_loss_ch,
+    input logic         loop_dd_fallback,
+    input logic [  5:0] loop_dd_fallback_ch,
+    input logic [ 31:0] ev_lock_loss_count,
+    input logic [  5:0] ev_lock_loss_channel,
+    input logic [ 31:0] ev_dd_fallback_count,
+    input logic [  5:0] ev_dd_fallback_channel,
+    input logic [ 31:0] ev_int_status
 );
 
   `include "jnd_defs.vh"
+  `include "jnd_regs.vh"
 
   // Service of one access from its start to its answer: the execute cycle and
   // 256 cycles of waiting at most
@@ -170,6 +181,52 @@ module jnd_host_chk #(
   a_load_no_host_command :
   assert property (ctx_grant_host && ctx_loading |-> seq_ctx_op != OP_COMMAND)
   else $error("jnd_host %m: host command granted during a load");
+
+  // Loop events
+  logic [1:0] reset_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_age <= 2'b00;
+    else reset_age <= {reset_age[0], 1'b1};
+  end
+
+  function automatic logic [31:0] count_after(logic [31:0] count, logic event_seen);
+    return (count == 32'hFFFF_FFFF) ? count : count + 32'(event_seen);
+  endfunction
+
+  // A pulse is registered before its counter adds it, so the count of a
+  // cycle follows from the pulse two cycles earlier
+  a_lock_loss_count :
+  assert property (reset_age[1] |-> ev_lock_loss_count == count_after(
+      $past(ev_lock_loss_count), $past(loop_lock_loss, 2)
+  ))
+  else $error("jnd_host %m: LOCK_LOSS_COUNT %0d does not follow its events", ev_lock_loss_count);
+
+  a_dd_fallback_count :
+  assert property (reset_age[1] |-> ev_dd_fallback_count == count_after(
+      $past(ev_dd_fallback_count), $past(loop_dd_fallback, 2)
+  ))
+  else
+    $error("jnd_host %m: DD_FALLBACK_COUNT %0d does not follow its events", ev_dd_fallback_count);
+
+  a_lock_loss_channel :
+  assert property (loop_lock_loss |=> ev_lock_loss_channel == $past(loop_lock_loss_ch))
+  else $error("jnd_host %m: LOCK_LOSS_CHANNEL missed channel %0d", $past(loop_lock_loss_ch));
+
+  a_dd_fallback_channel :
+  assert property (loop_dd_fallback |=> ev_dd_fallback_channel == $past(loop_dd_fallback_ch))
+  else $error("jnd_host %m: DD_FALLBACK_CHANNEL missed channel %0d", $past(loop_dd_fallback_ch));
+
+  a_loop_event_status :
+  assert property (loop_lock_loss || loop_dd_fallback |=> (!$past(
+      loop_lock_loss
+  ) || ev_int_status[INT_LOCK_LOSS]) && (!$past(
+      loop_dd_fallback
+  ) || ev_int_status[INT_DD_FALLBACK]))
+  else $error("jnd_host %m: loop event without its INT_STATUS bit");
+
+  c_loop_events_together :
+  cover property (loop_lock_loss && loop_dd_fallback);
 
   c_ho_started :
   cover property (host_ho_done && host_ho_result == HO_STARTED);
