@@ -19,6 +19,7 @@ module tb_host
   localparam int UNIT_RSP_MAX = 16;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
+  localparam int IRQ_EVENT_LINE = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -150,6 +151,8 @@ module tb_host
   logic [31:0] dbg_rd_data;
   logic loop_lock_loss = 1'b0;
   logic [5:0] loop_lock_loss_ch = '0;
+  logic loop_dd_fallback = 1'b0;
+  logic [5:0] loop_dd_fallback_ch = '0;
   logic meas_drop = 1'b0;
   logic [95:0] host_q_base;
   logic [95:0] host_q_size;
@@ -278,6 +281,8 @@ module tb_host
   longint ref_epoch_drop;
   longint ref_lock_loss;
   logic [5:0] ref_lock_ch;
+  longint ref_dd_fallback;
+  logic [5:0] ref_dd_ch;
   int ref_cmd_index;
 
   function automatic logic [31:0] bytes(logic [3:0] strb);
@@ -297,7 +302,7 @@ module tb_host
     ref_rw.delete();
     ref_mask.delete();
     add_rw(32'h000C, 32'hFFFF_FFFF);
-    add_rw(32'h0024, 32'h003F_FF07);
+    add_rw(32'h0024, 32'h007F_FF07);
     add_rw(32'h0110, 32'hFFFF_FFFF);
     add_rw(32'h0114, 32'hFFFF_FFFF);
     add_rw(32'h0118, 32'hFFFF_FFFF);
@@ -332,6 +337,8 @@ module tb_host
     ref_epoch_drop = 0;
     ref_lock_loss = 0;
     ref_lock_ch = 0;
+    ref_dd_fallback = 0;
+    ref_dd_ch = 0;
     ref_spacing = 0;
   endfunction
 
@@ -474,6 +481,8 @@ module tb_host
       32'h0040: if (!write) return '{OKAY, sat32(ref_lock_loss), 1'b1};
       32'h0044: if (!write) return '{OKAY, {26'd0, ref_lock_ch}, 1'b1};
       32'h0048: if (!write) return '{OKAY, sat32(ref_spacing), 1'b1};
+      32'h004C: if (!write) return '{OKAY, sat32(ref_dd_fallback), 1'b1};
+      32'h0050: if (!write) return '{OKAY, {26'd0, ref_dd_ch}, 1'b1};
       32'h0080: begin
         int channel = wdata[5:0];
         int op = wdata[10:8];
@@ -660,7 +669,7 @@ module tb_host
     repeat (3) @(negedge clk);
     pending = ref_int_status & ref_rw[32'h0024];
     checks++;
-    if (irq !== {|pending[21:8], pending[2], pending[1], pending[0]}) begin
+    if (irq !== {|pending[22:8], pending[2], pending[1], pending[0]}) begin
       errors++;
       $error("irq %b with status %h and enable %h", irq, ref_int_status, ref_rw[32'h0024]);
     end
@@ -688,6 +697,8 @@ module tb_host
         32'h0040,
         32'h0044,
         32'h0048,
+        32'h004C,
+        32'h0050,
         32'h0080,
         32'h0110,
         32'h0114,
@@ -736,7 +747,6 @@ module tb_host
     unmapped.push_back(32'h0428);
     unmapped.push_back(32'h04FC);
     for (int addr = 32'h0A00; addr < 32'h0C00; addr += 32'h7C) unmapped.push_back(addr);
-    unmapped.push_back(32'h004C);
     unmapped.push_back(32'h0E00);
     unmapped.push_back(32'h1FFC);
     unmapped.push_back(32'h4000);
@@ -788,7 +798,8 @@ module tb_host
     end
   endtask
 
-  task automatic pulse_events(logic [21:0] which);
+  task automatic pulse_events(logic [22:0] which, logic [5:0] lock_channel = 6'd37,
+                              logic [5:0] dd_channel = 6'd21);
     @(negedge clk);
     dma_q_done = which[2:0];
     cond_ev_phase = {3'd0, which[8]};
@@ -799,7 +810,9 @@ module tb_host
     dma_q_full_event = which[14];
     dma_axi_error = which[15];
     loop_lock_loss = which[16];
-    loop_lock_loss_ch = 6'd37;
+    loop_lock_loss_ch = lock_channel;
+    loop_dd_fallback = which[22];
+    loop_dd_fallback_ch = dd_channel;
     tb_tmark_event = which[17];
     eng_sat = which[18] ? NUM_ENGINES'(2) : '0;
     eng_stale = which[12] ? NUM_ENGINES'(3) : '0;
@@ -809,8 +822,10 @@ module tb_host
     @(negedge clk);
     {dma_q_done, cond_ev_phase, cond_ev_miss, cond_ev_double, eng_late, eng_stale, eng_sat} = '0;
     {meas_drop, dma_q_full_event, dma_axi_error, loop_lock_loss, tb_tmark_event} = '0;
-    {eng_spacing, blank_ev_sat, mon_ev_alarm} = '0;
-    ref_int_status |= {10'd0, which & 22'h3F_F707};
+    {eng_spacing, blank_ev_sat, mon_ev_alarm, loop_dd_fallback} = '0;
+    loop_lock_loss_ch = 6'($urandom);
+    loop_dd_fallback_ch = 6'($urandom);
+    ref_int_status |= {9'd0, which & 23'h7F_F707};
     if (which[19]) ref_spacing += 2;
     if (which[12]) begin
       ref_late += 2;
@@ -819,7 +834,11 @@ module tb_host
     if (which[13]) ref_epoch_drop++;
     if (which[16]) begin
       ref_lock_loss++;
-      ref_lock_ch = 6'd37;
+      ref_lock_ch = lock_channel;
+    end
+    if (which[22]) begin
+      ref_dd_fallback++;
+      ref_dd_ch = dd_channel;
     end
     repeat (3) @(negedge clk);
   endtask
@@ -827,22 +846,23 @@ module tb_host
   task automatic test_interrupts();
     write(32'h0024, 32'hFFFF_FFFF);
     check_irq();
-    for (int bit_index = 0; bit_index < 22; bit_index++) begin
-      if (!(bit_index inside {0, 1, 2, 8, 9, 10, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21})) continue;
-      pulse_events(22'(1) << bit_index);
+    for (int bit_index = 0; bit_index < 23; bit_index++) begin
+      if (!(bit_index inside {0, 1, 2, 8, 9, 10, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22}))
+        continue;
+      pulse_events(23'(1) << bit_index);
       check_read(32'h0020);
       check_irq();
-      write(32'h0020, 32'h003F_FF07 & ~(32'(1) << bit_index));
+      write(32'h0020, 32'h007F_FF07 & ~(32'(1) << bit_index));
       check_read(32'h0020);
       check_irq();
-      write(32'h0024, 32'h003F_FF07 & ~(32'(1) << bit_index));
+      write(32'h0024, 32'h007F_FF07 & ~(32'(1) << bit_index));
       check_irq();
       write(32'h0020, 32'(1) << bit_index, 4'(1) << (bit_index / 8));
       check_read(32'h0020);
       check_irq();
-      write(32'h0024, 32'h003F_FFFF);
+      write(32'h0024, 32'h007F_FFFF);
     end
-    pulse_events(22'h3F_F707);
+    pulse_events(23'h7F_F707);
     check_irq();
     write(32'h0020, 32'h0000_0F00, 4'b0010);
     check_read(32'h0020);
@@ -850,10 +870,10 @@ module tb_host
     write(32'h0020, 32'hFFFF_FFFF);
     check_read(32'h0020);
     check_irq();
-    for (int addr = 32'h0030; addr <= 32'h0048; addr += 4) check_read(addr);
+    for (int addr = 32'h0030; addr <= 32'h0050; addr += 4) check_read(addr);
 
     // An event in the cycle of the clear keeps its bit
-    pulse_events(22'h00_0002);
+    pulse_events(23'h00_0002);
     fork
       write(32'h0020, 32'h0000_0002);
       begin
@@ -871,18 +891,113 @@ module tb_host
     check_read(32'h0020);
   endtask
 
+  // The checker follows each loop event counter from cycle to cycle, so its
+  // assertions are off while the bench presets a count
+  task automatic preset_loop_counts(logic [31:0] lock_loss, logic [31:0] dd_fallback);
+    $assertoff(0, u_host.u_host_chk.a_lock_loss_count, u_host.u_host_chk.a_dd_fallback_count);
+    u_host.u_events.u_lock_loss_count.count_q = lock_loss;
+    u_host.u_events.u_dd_fallback_count.count_q = dd_fallback;
+    ref_lock_loss = lock_loss;
+    ref_dd_fallback = dd_fallback;
+    repeat (3) @(negedge clk);
+    $asserton(0, u_host.u_host_chk.a_lock_loss_count, u_host.u_host_chk.a_dd_fallback_count);
+  endtask
+
   task automatic test_counters_saturate();
     u_host.u_events.u_late_count.count_q = 32'hFFFF_FFFE;
-    u_host.u_events.u_lock_loss_count.count_q = 32'hFFFF_FFFF;
     u_host.u_events.u_spacing_count.count_q = 32'hFFFF_FFFE;
     ref_late = 64'hFFFF_FFFE;
-    ref_lock_loss = 64'hFFFF_FFFF;
     ref_spacing = 64'hFFFF_FFFE;
-    pulse_events(22'h09_1000);
+    preset_loop_counts(32'hFFFF_FFFF, 32'hFFFF_FFFE);
+    pulse_events(23'h49_1000);
     check_read(32'h0030);
     check_read(32'h0040);
     check_read(32'h0048);
+    check_read(32'h004C);
+    pulse_events(23'h40_0000);
+    check_read(32'h004C);
+    check_read(32'h0050);
     write(32'h0020, 32'hFFFF_FFFF);
+  endtask
+
+  function automatic void expect_event_line(string what, bit want);
+    checks++;
+    if (irq[IRQ_EVENT_LINE] !== want) begin
+      errors++;
+      $error("%s: irq[3] %b, expected %b", what, irq[IRQ_EVENT_LINE], want);
+    end
+  endfunction
+
+  // Double-delta fallback events, alone and beside losses of lock
+  task automatic test_dd_fallback();
+    write(32'h0020, 32'hFFFF_FFFF);
+    write(32'h0024, 32'h0040_0000);
+    check_irq();
+    expect_event_line("fallback enabled, none pending", 1'b0);
+
+    // One fallback on its own
+    pulse_events(23'h40_0000, 6'd37, 6'd13);
+    for (int addr = 32'h0040; addr <= 32'h0050; addr += 4) check_read(addr);
+    check_read(32'h0020);
+    check_irq();
+    expect_event_line("one fallback", 1'b1);
+    write(32'h0024, 32'h003F_FF07);
+    check_irq();
+    expect_event_line("fallback pending but not enabled", 1'b0);
+    write(32'h0024, 32'h0040_0000);
+    check_irq();
+    write(32'h0020, 32'h0040_0000, 4'b0100);
+    check_read(32'h0020);
+    check_irq();
+    expect_event_line("fallback cleared", 1'b0);
+
+    // A loss of lock alone leaves the fallback registers as they are
+    pulse_events(23'h01_0000, 6'd5, 6'd44);
+    for (int addr = 32'h0040; addr <= 32'h0050; addr += 4) check_read(addr);
+    check_read(32'h0020);
+    check_irq();
+    expect_event_line("loss of lock with only the fallback enabled", 1'b0);
+    write(32'h0020, 32'hFFFF_FFFF);
+
+    // One update that loses lock and falls back raises both events
+    pulse_events(23'h41_0000, 6'd50, 6'd50);
+    for (int addr = 32'h0040; addr <= 32'h0050; addr += 4) check_read(addr);
+    check_read(32'h0020);
+    check_irq();
+    write(32'h0020, 32'h0001_0000);
+    check_read(32'h0020);
+    check_irq();
+    expect_event_line("lock loss cleared, fallback still set", 1'b1);
+    write(32'h0020, 32'hFFFF_FFFF);
+
+    // Both events in one cycle from two channels
+    pulse_events(23'h41_0000, 6'd2, 6'd63);
+    for (int addr = 32'h0040; addr <= 32'h0050; addr += 4) check_read(addr);
+    check_read(32'h0020);
+
+    // Fallbacks in consecutive cycles, the second beside a loss of lock
+    @(negedge clk);
+    loop_dd_fallback = 1'b1;
+    loop_dd_fallback_ch = 6'd7;
+    @(negedge clk);
+    loop_dd_fallback_ch = 6'd8;
+    loop_lock_loss = 1'b1;
+    loop_lock_loss_ch = 6'd9;
+    @(negedge clk);
+    loop_dd_fallback = 1'b0;
+    loop_lock_loss   = 1'b0;
+    ref_dd_fallback += 2;
+    ref_dd_ch = 6'd8;
+    ref_lock_loss++;
+    ref_lock_ch = 6'd9;
+    ref_int_status[16] = 1'b1;
+    ref_int_status[22] = 1'b1;
+    repeat (3) @(negedge clk);
+    for (int addr = 32'h0040; addr <= 32'h0050; addr += 4) check_read(addr);
+    check_read(32'h0020);
+    check_irq();
+    write(32'h0020, 32'hFFFF_FFFF);
+    write(32'h0024, 32'h0000_0000);
   endtask
 
   task automatic test_latches();
@@ -1810,6 +1925,75 @@ module tb_host
     check_read(32'h0038);
   endtask
 
+  // Fallback counts across a reset: a pulse held through the reset is lost,
+  // a read in the first cycle after it finds the count cleared, and a pulse in
+  // that first cycle counts
+  task automatic test_reset_dd_fallback();
+    logic [1:0] resp;
+    logic [31:0] data;
+    bit taken;
+    pulse_events(23'h40_0000, 6'd37, 6'd29);
+    check_read(32'h004C);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    loop_dd_fallback = 1'b1;
+    loop_dd_fallback_ch = 6'd33;
+    s_axil_araddr = 16'h004C;
+    s_axil_arvalid = 1'b1;
+    repeat (3) @(negedge clk);
+    loop_dd_fallback = 1'b0;
+    reset_reference();
+    ref_cmd_index = u_stubs.cmd_count;
+    rst_n = 1'b1;
+    @(posedge clk);
+    taken = s_axil_arready;
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    checks++;
+    if (!taken) begin
+      errors++;
+      $error("DD_FALLBACK_COUNT read not accepted in the first cycle after reset");
+    end
+    while (!s_axil_rvalid) @(negedge clk);
+    s_axil_rready = 1'b1;
+    @(posedge clk);
+    resp = s_axil_rresp;
+    data = s_axil_rdata;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    checks++;
+    if (resp !== OKAY || data !== 32'd0) begin
+      errors++;
+      $error("DD_FALLBACK_COUNT in the first cycle after reset: %h (%b)", data, resp);
+    end
+    check_read(32'h0050);
+    check_read(32'h0020);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    reset_reference();
+    ref_cmd_index = u_stubs.cmd_count;
+    rst_n = 1'b1;
+    loop_dd_fallback = 1'b1;
+    loop_dd_fallback_ch = 6'd45;
+    @(negedge clk);
+    loop_dd_fallback = 1'b0;
+    ref_dd_fallback = 1;
+    ref_dd_ch = 6'd45;
+    ref_int_status[22] = 1'b1;
+    repeat (3) @(negedge clk);
+    check_read(32'h004C);
+    check_read(32'h0050);
+    check_read(32'h0020);
+    write(32'h0024, 32'h0040_0000);
+    check_irq();
+    expect_event_line("fallback in the first cycle after reset", 1'b1);
+    write(32'h0020, 32'hFFFF_FFFF);
+    write(32'h0024, 32'h0000_0000);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
@@ -1840,6 +2024,7 @@ module tb_host
     test_read_only_and_unmapped();
     test_interrupts();
     test_counters_saturate();
+    test_dd_fallback();
     test_latches();
     test_commands();
     test_channels();
@@ -1853,6 +2038,7 @@ module tb_host
     test_handoff();
     test_random(600);
     test_reset_in_traffic();
+    test_reset_dd_fallback();
     test_random(200);
 
     $display("host bench: %0d checks, %0d errors, NUM_ENGINES %0d", checks, errors, NUM_ENGINES);
