@@ -136,6 +136,15 @@ a cycle. We register the single events too, because with the port budgets of
 ``syn/constraints.sdc`` a host synthesized alone missed the clock by 62 ps from
 the ``loop_lock_loss`` input through the add.
 
+The loop reports two events that carry a channel number, a loss of lock
+(``loop_lock_loss``) and a fallback from the double-delta discriminator to
+early-minus-late (``loop_dd_fallback``). Each has its own status bit (16 and
+22), counter and channel register, built the same way, and one update can
+raise both in the same cycle, in which case both are counted and both channels
+kept. The channel register takes the channel at the clock edge that sees the
+pulse, while the counter adds it one edge later, so a read that starts in
+between finds the new channel with the old count.
+
 Read-write registers store only the fields that the interface specification
 names, and other bits read 0. ``SCRATCH``, ``NCO_RATE``, the epoch and PPS
 registers store all 32 bits.
@@ -262,10 +271,18 @@ entry p on are dropped, while every entry of the record goes in.
 The host bench checks every register class against a reference of the
 register map, with stub models of the units: reset values, read-write and
 partial writes, read-only and unmapped accesses, W1C and the interrupt lines
-with all 22 status bits, counter saturation, the 64-bit read latches across a
+with all 23 status bits, counter saturation, the 64-bit read latches across a
 2^32 boundary, commands with the ``bvalid`` timing, channel windows, code RAM
 windows, profiles, the debug window, a silent unit, a read together with a
 write, and a reset in mid-access with a read in the first cycle after it.
+
+The double-delta fallback gets cases of its own: one fallback with only its
+interrupt enabled, a loss of lock alone (the fallback registers stay), both
+events from one update on the same channel and on two channels, fallbacks in
+consecutive cycles, and the counter preset to ``2^32 - 2`` and stepped past
+saturation. Across a reset, a fallback held through it is not counted, a read
+of ``DD_FALLBACK_COUNT`` offered in the first cycle after it is accepted and
+returns 0, and a fallback in that first cycle is counted.
 
 The unit windows are checked against a responder model that answers after a
 latency set from 1 to 16 cycles and with an error on some offsets, with
@@ -344,8 +361,11 @@ write), the handoff port (request held until the decision, result codes, the
 290-cycle bound, no refused shadow write in a load) and the context port (one
 operation at a time, only after a grant, no host write or command to the
 loading channel and no host command during a load), and that every access is
-answered within 258 cycles of its start. Both run in the host bench and in
-every top-level case.
+answered within 258 cycles of its start. For the two loop events it checks
+that each counter adds every pulse two cycles later and stops at
+``2^32 - 1``, and that the channel register and the status bit follow the
+pulse. The bench turns the counter assertions off while it presets a count.
+Both checkers run in the host bench and in every top-level case.
 
 The bound checker ``jnd_dma_chk`` carries the FIFO occupancy, offer, fit and
 index properties as concurrent assertions, which run in the DMA bench and in
