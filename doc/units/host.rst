@@ -406,4 +406,4 @@ counts of words accepted, sent, read and committed rather than tagged data.
    * - handoff load to an idle channel, without host traffic (``host_regs_e8_s1``)
      - 108 cycles (bound 145)
    * - ``jnd_host`` synthesized alone, slow corner, 450 MHz (``make synth TOP=jnd_host``)
-     - 7,800 cells, worst setup slack +434 ps, before layout
+     - 7,948 cells, worst setup slack +382 ps, before layout
