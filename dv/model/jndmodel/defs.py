@@ -34,3 +34,14 @@ def load(path=DEFS_PATH):
 
 D = load()
 globals().update(D)
+
+# Double-delta profile fields and loop state
+TAPS_OUTER_EARLY_LSB = 12
+TAPS_OUTER_LATE_LSB = 16
+TAPS_DD_EN = 24
+LADDER_DD_COUNT_LSB = 16
+LADDER_CL_THR_LSB = 24
+PROF_DD_K1 = 14
+PROF_DD_K2 = 15
+DN_MAX = 255
+DBG_WORD_DD = 25

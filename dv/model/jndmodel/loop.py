@@ -6,7 +6,8 @@ Loop-level use (loop bench)::
     update, symbol, state = step(dump, state, profile_words, scode_ram)
 
 `profile_words` is the 16-word profile selected by the dump. `update` is an Update (None for a
-data-only dump), `symbol` a dict with sample, channel and the two record words (or None).
+data-only dump), `symbol` a dict with sample, channel and the two record words (or None). An
+`events` list, when given, collects ("lock_loss" or "dd_fallback", channel, dump sample).
 """
 
 from dataclasses import dataclass
@@ -75,6 +76,24 @@ def gain(error, k, s):
     return (error * k) << s
 
 
+def quotient(num, den):
+    """The divider: sign(num) * min(floor(|num| * 2^15 / den), 32767), and 0 for den = 0."""
+    if den == 0:
+        return 0
+    return min(abs(num) * (1 << 15) // den, 32767) * (1 if num >= 0 else -1)
+
+
+def double_delta(mag_e, mag_l, mag_e2, mag_l2):
+    """(numDD, denDD) from the inner and outer magnitudes."""
+    a, b, c, d = mag_e >> 2, mag_l >> 2, mag_e2 >> 2, mag_l2 >> 2
+    return 2 * (b - a) - (d - c), 2 * (b + a) + (d + c)
+
+
+def code_lock_test(mag_e2, mag_l2, cl_thr):
+    c, d = mag_e2 >> 2, mag_l2 >> 2
+    return (abs(d - c) << 8) < cl_thr * (d + c)
+
+
 @dataclass
 class Profile:
     words: list
@@ -131,6 +150,26 @@ class Profile:
     def cn0_k(self):
         return (self.words[13] >> 16) & 0xF
 
+    @property
+    def outer_early(self):
+        return min((self.words[8] >> defs.TAPS_OUTER_EARLY_LSB) & 7, 4)
+
+    @property
+    def outer_late(self):
+        return min((self.words[8] >> defs.TAPS_OUTER_LATE_LSB) & 7, 4)
+
+    @property
+    def dd_en(self):
+        return bool((self.words[8] >> defs.TAPS_DD_EN) & 1)
+
+    @property
+    def dd_count(self):
+        return (self.words[11] >> defs.LADDER_DD_COUNT_LSB) & 0xFF
+
+    @property
+    def cl_thr(self):
+        return (self.words[11] >> defs.LADDER_CL_THR_LSB) & 0xFF
+
 
 @dataclass
 class SyncJob:
@@ -170,6 +209,8 @@ class LoopState:
     sync_doff: int = 0
     sync_pol: int = 0
     job: SyncJob = None
+    ddu: int = 0
+    dn: int = 0
 
 
 def sec_length(raw):
@@ -221,6 +262,7 @@ def _pull_in_defaults(state, dump):
     state.prev = None
     state.pilot_history = state.data_history = state.fill = 0
     state.count = 0
+    state.ddu = state.dn = 0
     if dump.warm:
         state.ladder = dump.warm_ladder
         state.sync_poff, state.sync_doff, state.sync_pol = dump.pilot_off, dump.data_off, dump.polarity
@@ -269,12 +311,16 @@ def step(dump, state, profile_words, scode_ram, events=None):
         cross = prev_i * q16 - prev_q * i16
         ang_f, _ = cordic(dot >> 2, cross >> 2)
         e_f16 = fold(ang_f) >> 16
-    num = mag_l - mag_e
-    den = mag_l + mag_e
-    if den == 0:
-        e_c = 0
-    else:
-        e_c = min(abs(num) * (1 << 15) // den, 32767) * (1 if num >= 0 else -1)
+    e_eml = quotient(mag_l - mag_e, mag_l + mag_e)
+    _, mag_e2 = cordic(dump.acc[profile.outer_early][0] >> 2, dump.acc[profile.outer_early][1] >> 2)
+    _, mag_l2 = cordic(dump.acc[profile.outer_late][0] >> 2, dump.acc[profile.outer_late][1] >> 2)
+    num_dd, den_dd = double_delta(mag_e, mag_l, mag_e2, mag_l2)
+    e_dd = quotient(num_dd, den_dd)
+    code_lock = code_lock_test(mag_e2, mag_l2, profile.cl_thr)
+
+    # discriminator choice
+    dd_select = profile.dd_en and ladder == LOCKED and state.dn >= profile.dd_count and code_lock
+    e_c = e_dd if dd_select else e_eml
 
     # carrier filter
     kp1, sp1 = profile.pair(0)
@@ -287,8 +333,8 @@ def step(dump, state, profile_words, scode_ram, events=None):
     carr_out = wrap64(state.f2 + gain(e_p16, kp1, sp1)) >> 16
 
     # code filter
-    kd1, sd1 = profile.pair(5)
-    kd2, sd2 = profile.pair(6)
+    kd1, sd1 = profile.pair(defs.PROF_DD_K1 if dd_select else 5)
+    kd2, sd2 = profile.pair(defs.PROF_DD_K2 if dd_select else 6)
     aid_k, aid_shift = profile.pair(7)
     dcarr = clamp((carr_out - state.seed) >> 8, -(1 << 31), (1 << 31) - 1)
     aid = (dcarr * aid_k) >> aid_shift
@@ -358,6 +404,13 @@ def step(dump, state, profile_words, scode_ram, events=None):
     if not lost:
         state.prev = (i16, q16)
 
+    # double-delta state and fallback
+    was_dd = state.ddu
+    state.dn = min(state.dn + 1, defs.DN_MAX) if new == LOCKED else 0
+    state.ddu = int(dd_select and new == LOCKED)
+    if was_dd and not state.ddu and events is not None:
+        events.append(("dd_fallback", dump.channel, dump.sample))
+
     # update and symbol
     if new in (SYNC, LOCKED):
         stage = (state.sync_poff, state.sync_doff, state.sync_pol, 1, 1)
@@ -365,12 +418,33 @@ def step(dump, state, profile_words, scode_ram, events=None):
         stage = (dump.pilot_off, dump.data_off, 0, 0, 0)
     in_dump = (dump.pilot_off, dump.data_off, dump.polarity, dump.wipe, dump.long)
     status = (new | (int(pll_ind) << 2) | (int(fll_ind) << 3) | (stage[2] << 4) | (stage[3] << 5)
-              | (stage[4] << 6) | (int(new in (SYNC, LOCKED)) << 7) | (cn0 << 8))
+              | (stage[4] << 6) | (int(new == SYNC or (new == LOCKED and not state.ddu)) << 7) | (cn0 << 8))
     update = Update(channel=dump.channel, gen=dump.gen, carr_rate=carr_out, code_rate=code_out, status=status,
                     stage_valid=int(stage != in_dump), pilot_off=stage[0], data_off=stage[1], polarity=stage[2],
                     wipe=stage[3], long=stage[4])
     symbol = _symbol(dump) if (full_data and new == LOCKED) else None
     return update, symbol, state
+
+
+def debug_word(state, word):
+    """Word of the loop-state debug window that the state alone gives, or None."""
+    mask32 = 0xFFFFFFFF
+    if word < 6:
+        value = (state.f1, state.f2, state.c)[word // 2]
+        return (value >> (32 * (word % 2))) & mask32
+    if 8 <= word <= 11:
+        return (state.ld, state.lp, state.ca, state.cw)[word - 8] & mask32
+    if word == 13:
+        return (state.ladder | (int(state.prev is not None) << 2) | (state.sync_pol << 3) | (state.sync_poff << 4)
+                | (state.sync_doff << 11) | (state.count << 18))
+    if 16 <= word <= 23:
+        history = state.pilot_history if word < 20 else state.data_history
+        return (history >> (32 * ((word - 16) % 4))) & mask32
+    if word == 24:
+        return int(state.valid)
+    if word == defs.DBG_WORD_DD:
+        return state.ddu | (state.dn << 8)
+    return None
 
 
 class ProfileTable:

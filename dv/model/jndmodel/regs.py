@@ -27,3 +27,12 @@ def profile_word(profile, word):
 
 def command(ch, op):
     return (ch << CMD_CH_LSB) | (op << CMD_OP_LSB)
+
+
+# Double-delta fallback
+REG_DD_FALLBACK_COUNT = 0x004C
+REG_DD_FALLBACK_CHANNEL = 0x0050
+INT_DD_FALLBACK = 22
+INT_BITS = max(INT_BITS, INT_DD_FALLBACK + 1)
+INT_MASK |= 1 << INT_DD_FALLBACK
+INT_EVENT_MASK |= 1 << INT_DD_FALLBACK
