@@ -447,6 +447,27 @@ def tracking_profile(epoch_seconds):
     ]
 
 
+def double_delta_profile(words, inner=(1, 3), outer=(0, 4), dd_count=0, cl_thr=255, dll_k1=(4000, 8), dll_k2=(0, 0),
+                         enable=True):
+    """A copy of profile words with the double-delta fields set: taps, DD_COUNT, CL_THR and the DD gains."""
+    words = list(words)
+    prompt_shift = (words[8] >> 8) & 0xF
+    words[8] = (inner[0] | (inner[1] << 4) | (prompt_shift << 8) | (outer[0] << 12) | (outer[1] << 16)
+                | (int(enable) << 24))
+    words[11] = (words[11] & 0xFFFF) | (dd_count << 16) | (cl_thr << 24)
+    words[14] = (dll_k1[0] & 0xFFFF) | (dll_k1[1] << 16)
+    words[15] = (dll_k2[0] & 0xFFFF) | (dll_k2[1] << 16)
+    return words
+
+
+def warm_word(case, ladder=3, pilot_off=0, data_off=0, polarity=0, wipe=True, long=True):
+    """CTX_WARM of a warm start in a given ladder state (locked by default, wipe and long stage on)."""
+    d = case.defs
+    return ((ladder << d.WARM_LADDER_LSB) | (1 << d.WARM_EN) | (pilot_off << d.WARM_PILOT_OFF_LSB)
+            | (data_off << d.WARM_DATA_OFF_LSB) | (polarity << d.WARM_POLARITY) | (int(wipe) << d.WARM_WIPE)
+            | (int(long) << d.WARM_LONG))
+
+
 def plain_secondary(case, entry=0):
     """A secondary entry of all zeros, so a SEC_LEN of 1 means no secondary code."""
     case.secondary_entry(entry, 0)
