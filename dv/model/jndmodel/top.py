@@ -727,12 +727,28 @@ def _indices(count):
 ISSUE_SAMPLES = 88
 
 
+def _loop_events(loops, kind):
+    """(dump sample, channel) of every loop event of one kind, in sample order."""
+    return sorted((event[2], event[1]) for loop in loops.values() if loop is not None
+                  for event in getattr(loop, "events", []) if event[0] == kind)
+
+
+def _last_event_channels(events, s):
+    """Channels that the last event seen by a read at sample s may come from, or None before any
+    event is sure to have been counted."""
+    sure = [x for x, _ in events if x + ISSUE_SAMPLES < s]
+    if not sure:
+        return None
+    return {ch for x, ch in events if x <= s and x + ISSUE_SAMPLES >= sure[-1]}
+
+
 def _check_counter_reads(segment, sims, loops, result):
-    """LATE_COUNT is always 0; STALE_COUNT and LOCK_LOSS_COUNT lie in the range the timing allows."""
+    """LATE_COUNT is always 0; STALE_COUNT, LOCK_LOSS_COUNT and DD_FALLBACK_COUNT lie in the range the
+    timing allows, and DD_FALLBACK_CHANNEL names a channel that may have fallen back last."""
     stale = sorted(s for sim in sims.values() for s in sim.result.stale_samples)
     cancelled = sorted(s for sim in sims.values() for s in sim.result.cancelled_samples)
-    losses = sorted(event[2] for loop in loops.values() if loop is not None
-                    for event in getattr(loop, "events", []) if event[0] == "lock_loss")
+    losses = [x for x, _ in _loop_events(loops, "lock_loss")]
+    fallbacks = _loop_events(loops, "dd_fallback")
     for access in segment.accesses:
         if access.cmd not in ("R", "RV") or access.resp != "OKAY":
             continue
@@ -745,6 +761,15 @@ def _check_counter_reads(segment, sims, loops, result):
         elif access.addr == regs.REG_LOCK_LOSS_COUNT:
             lo = sum(1 for x in losses if x + ISSUE_SAMPLES < s)
             hi = sum(1 for x in losses if x <= s)
+        elif access.addr == regs.REG_DD_FALLBACK_COUNT:
+            lo = sum(1 for x, _ in fallbacks if x + ISSUE_SAMPLES < s)
+            hi = sum(1 for x, _ in fallbacks if x <= s)
+        elif access.addr == regs.REG_DD_FALLBACK_CHANNEL:
+            channels = _last_event_channels(fallbacks, s)
+            if channels is not None and access.data & 0x3F not in channels:
+                result.problems.append(f"host_log line {access.line}: DD_FALLBACK_CHANNEL read {access.data & 0x3F} "
+                                       f"at sample {s}, model expects one of {sorted(channels)}")
+            continue
         else:
             continue
         if not lo <= access.data <= hi:
@@ -771,8 +796,8 @@ def _interrupt_events(segment, sims, loops, seg_fes, marks, traces):
     events[regs.INT_LATE_UPDATE] = ([], 0)
     events[regs.INT_SATURATION] = ([d.sample for sim in sims.values() for d in sim.result.dumps if d.sat],
                                    ISSUE_SAMPLES)
-    events[regs.INT_LOCK_LOSS] = ([e[2] for loop in loops.values() if loop is not None
-                                   for e in getattr(loop, "events", []) if e[0] == "lock_loss"], ISSUE_SAMPLES)
+    events[regs.INT_LOCK_LOSS] = ([x for x, _ in _loop_events(loops, "lock_loss")], ISSUE_SAMPLES)
+    events[regs.INT_DD_FALLBACK] = ([x for x, _ in _loop_events(loops, "dd_fallback")], ISSUE_SAMPLES)
     tmarks = [(math.floor(m) - segment.release + 3) // defs.CLK_PER_SAMPLE for m in marks
               if math.floor(m) >= segment.release]
     events[regs.INT_TIME_MARK] = (tmarks, 1)
