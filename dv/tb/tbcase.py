@@ -144,18 +144,20 @@ class Case:
         entry["i"] = np.clip(np.round(total.real), -8, 7).astype(np.int64)
         entry["q"] = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
 
-    def add_generated(self, fe_input, signals, sigma=2.0):
+    def add_generated(self, fe_input, signals, sigma=2.0, front_end=None):
         """Replaces an input by the model generator's signals (jndmodel.siggen.Signal) in its own noise.
 
         The generator's sample n is the processed sample, so a Signal's chip0 is its code phase on
         processed sample FE_DELAY and its Doppler, Doppler rate and C/N0 count from processed sample 0.
+        A siggen.FrontEnd passes the signals and the noise through the testbench's front-end filter.
         """
         model = str(REPO / "dv" / "model")
         if model not in sys.path:
             sys.path.insert(0, model)
         from jndmodel import siggen
+        options = {} if front_end is None else {"front_end": front_end}
         values = siggen.render(signals, self.fe_periods, noise_sigma=sigma, seed=self.seed * 16 + fe_input,
-                               start=self.defs.FE_DELAY)
+                               start=self.defs.FE_DELAY, **options)
         entry = self.fe[fe_input]
         entry["i"], entry["q"] = siggen.quantize(values)
 
