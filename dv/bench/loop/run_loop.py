@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Loop bench runner: builds a command stream, runs tb_loop and checks what comes out.
 
-Usage: run_loop.py {sched,jitter,sync,cases} [--seed N]
+Usage: run_loop.py {sched,jitter,sync,cases,dd_rand,dd_mixed,dd_bandwidth,dd_envelope,dd_envelope_sweep} [--seed N]
 
 Expected updates and symbols come from the model's loop (jndmodel.loop), which
 is written from doc/loop.rst. Honours BUILD (build folder) and RTL_DIR (RTL root).
@@ -24,6 +24,7 @@ sys.path.insert(0, HERE)
 
 from jndmodel import defs  # noqa: E402
 from jndmodel import loop as model_loop  # noqa: E402
+from jndmodel import multipath  # noqa: E402
 from jndmodel.records import DumpRecord, Update  # noqa: E402
 from jndmodel.loop import PULL_IN, SYNC, LOCKED  # noqa: E402
 
@@ -50,6 +51,7 @@ class LoopRef:
         update, symbol, state = model_loop.step(record, self.states[record.channel], self.profiles[record.profile],
                                                 self.sec_words, events)
         self.states[record.channel] = state
+        self.last_events = events
         loss = any(event[0] == "lock_loss" for event in events)
         return (update.__dict__ if update else None), (tuple(symbol["words"]) if symbol else None), loss
 
@@ -59,6 +61,14 @@ class LoopRef:
         word13 = (st.ladder | (int(st.prev is not None) << 2) | (st.sync_pol << 3) | (st.sync_poff << 4)
                   | (st.sync_doff << 11) | (st.count << 18))
         return [word13, int(st.valid)]
+
+    def dd_debug_word(self, channel):
+        """Word 25 of the debug window: DDU and DN."""
+        st = self.states[channel]
+        return st.ddu | (st.dn << 8)
+
+    def fell_back(self):
+        return any(event[0] == "dd_fallback" for event in self.last_events)
 
 
 def discriminator(i, q):
@@ -171,6 +181,8 @@ class Bench:
         self.lines.append("G %d %d" % (channel, index))
 
     def run(self, max_cycles=20000000):
+        if MODEL_ONLY:
+            return model_events(self.lines)
         folder = build_dir(self.test)
         cmd_path = os.path.join(folder, "cmd.txt")
         out_path = os.path.join(folder, "out.txt")
@@ -192,6 +204,56 @@ class Bench:
         return events
 
 
+MODEL_ONLY = False
+
+
+def model_events(lines):
+    """The bench's output as the model alone gives it, for dry runs of a new case. Issues
+    are eight cycles apart in channel order and updates 100 cycles after their issue."""
+    ref = LoopRef()
+    events = []
+    cycle = 0
+    pending = []
+    for line in lines + ["E"]:
+        parts = line.split()
+        if parts[0] == "P":
+            ref.write_profile(int(parts[1]) // 16, int(parts[1]) % 16, int(parts[2], 16))
+        elif parts[0] == "S":
+            ref.sec_words[int(parts[1])] = int(parts[2], 16)
+        elif parts[0] == "D":
+            pending.append(DumpRecord.unpack(int(parts[2], 16)))
+            events.append(("FULL", cycle, int(parts[1])))
+        elif parts[0] == "W":
+            cycle += int(parts[1])
+        elif parts[0] == "X":
+            events.append(("RESET", cycle, None))
+            ref.reset()
+            ref.profiles = [[0] * 16 for _ in range(8)]
+            pending = []
+        elif parts[0] == "G":
+            channel, index = int(parts[1]), int(parts[2])
+            value = {13: ref.debug_words(channel)[0], 24: ref.debug_words(channel)[1],
+                     25: ref.dd_debug_word(channel)}.get(index, 0)
+            events.append(("DBG", cycle, value))
+        if parts[0] in ("Q", "E"):
+            for record in sorted(pending, key=lambda r: r.channel):
+                events.append(("ISSUE", cycle, record.channel))
+                update, symbol, loss = ref.dump(record)
+                if update:
+                    events.append(("UPD", cycle + 100, Update(**update).pack()))
+                if symbol:
+                    events.append(("SYM", cycle + 100, symbol[0] | (symbol[1] << 64)))
+                if loss:
+                    events.append(("LOSS", cycle + 100, record.channel))
+                if ref.fell_back():
+                    events.append(("FALL", cycle + 100, record.channel))
+                cycle += 8
+            pending = []
+            cycle += 200
+            events.append(("READY" if parts[0] == "Q" else "END", cycle, None))
+    return events
+
+
 def parse(lines):
     events = []
     for line in lines:
@@ -201,7 +263,7 @@ def parse(lines):
         kind = parts[0]
         if kind in ("UPD", "SYM", "DBG"):
             events.append((kind, int(parts[1]), int(parts[2], 16)))
-        elif kind in ("ISSUE", "FULL", "LOSS"):
+        elif kind in ("ISSUE", "FULL", "LOSS", "FALL"):
             events.append((kind, int(parts[1]), int(parts[2])))
         elif kind in ("READY", "END", "RESET"):
             events.append((kind, int(parts[1]), None))
@@ -212,12 +274,12 @@ def parse(lines):
 
 def make_dump(channel, sample, acc, gen=1, pilot=1, data_done=1, data_full=1, first=0, ppos=0, dpos=0,
               plen=1, dlen=1, wipe=0, long=0, pol=0, carr=0, code=0, poff=0, doff=0, warm=0,
-              warm_ladder=0, cfg=0, sec=0, sat=0):
-    cfg |= PROFILE << defs.CFG_PROFILE_LSB
+              warm_ladder=0, cfg=0, sec=0, sat=0, profile=PROFILE):
+    cfg |= profile << defs.CFG_PROFILE_LSB
     return DumpRecord(acc=[(int(i), int(q)) for i, q in acc], sample=sample, gen=gen, pilot_done=pilot,
                       data_done=data_done, data_full=data_full, first=first, blank_count=0, sat=sat,
                       pilot_pos=ppos, data_pos=dpos, pilot_len=plen, data_len=dlen, wipe=wipe, long=long,
-                      polarity=pol, profile=PROFILE, carr_rate=carr, code_rate=code, pilot_off=poff,
+                      polarity=pol, profile=profile, carr_rate=carr, code_rate=code, pilot_off=poff,
                       data_off=doff, warm_ladder=warm_ladder, warm=warm, channel=channel, cfg=cfg, sec=sec)
 
 
@@ -225,9 +287,8 @@ def clip32(value):
     return int(max(-(1 << 31), min((1 << 31) - 1, round(value))))
 
 
-def prompt_acc(rng, amplitude, phase, noise, data_sign=1, tau=0.0):
+def prompt_acc(rng, amplitude, phase, noise, data_sign=1, tau=0.0, offsets=(-1.0, -0.5, 0.0, 0.5, 1.0)):
     """Seven accumulators for a prompt of the given amplitude and phase (cycles)."""
-    offsets = [-1.0, -0.5, 0.0, 0.5, 1.0]
     acc = []
     for offset in offsets:
         gain = max(0.0, 1.0 - abs(tau - offset))
@@ -240,8 +301,8 @@ def prompt_acc(rng, amplitude, phase, noise, data_sign=1, tau=0.0):
     return acc
 
 
-def compare_run(events, expected_updates, expected_symbols, expected_losses, label):
-    """Bit-exact comparison of updates, symbols and loss events, in order per channel."""
+def compare_run(events, expected_updates, expected_symbols, expected_losses, label, expected_fallbacks=None):
+    """Bit-exact comparison of updates, symbols, loss and fallback events, in order per channel."""
     got_updates = [Update.unpack(value) for kind, _, value in events if kind == "UPD"]
     got_symbols = [value for kind, _, value in events if kind == "SYM"]
     got_losses = [value for kind, _, value in events if kind == "LOSS"]
@@ -270,6 +331,12 @@ def compare_run(events, expected_updates, expected_symbols, expected_losses, lab
           "%s: symbols differ (%d got, %d expected)" % (label, len(got_symbols), len(want_symbols)))
     check(sorted(got_losses) == sorted(expected_losses),
           "%s: loss events %s, expected %s" % (label, got_losses, expected_losses))
+    if expected_fallbacks is not None:
+        got_fallbacks = [value for kind, _, value in events if kind == "FALL"]
+        check(sorted(got_fallbacks) == sorted(expected_fallbacks),
+              "%s: %d fallback events, expected %d (channels %s, expected %s)"
+              % (label, len(got_fallbacks), len(expected_fallbacks), sorted(got_fallbacks)[:20],
+                 sorted(expected_fallbacks)[:20]))
     return got_updates
 
 
@@ -699,7 +766,7 @@ class JitterChannel:
         self.rate_old = self.rate_new
         self.sample += self.n
         carr = int(round(self.rate_old * 2 ** 48))
-        record = make_dump(self.channel, sample=self.sample, acc=acc, gen=1, first=self.first, warm=self.first,
+        record = make_dump(self.channel, sample=self.sample, acc=values, gen=1, first=self.first, warm=self.first,
                            warm_ladder=SYNC, carr=carr, code=int(round(self.code_rate * 2 ** 30)),
                            sec=(1 << 8) | (1 << 24))
         self.first = 0
@@ -858,17 +925,677 @@ def test_jitter(seed):
               "jitter: C/N0 reading off by more than 1.5 dB")
 
 
+# ---------------------------------------------------------------------------
+# Double-delta profiles and arithmetic
+
+def dd_profile(early=1, late=3, outer_early=0, outer_late=4, dd_en=1, dd_count=0, cl_thr=255, dll=(76, 0, 0, 0),
+               dd=(76, 0, 0, 0), lock_count=10, loss_count=20):
+    """A profile with the double-delta fields set. dll and dd are (K1, S1, K2, S2)."""
+    words = default_profile(lock_count=lock_count, loss_count=loss_count)
+    words[5], words[6] = word(dll[0], dll[1]), word(dll[2], dll[3])
+    words[8] = early | (late << 4) | (8 << 8) | (outer_early << 12) | (outer_late << 16) | (dd_en << 24)
+    words[11] |= (dd_count << 16) | (cl_thr << 24)
+    words[14], words[15] = word(dd[0], dd[1]), word(dd[2], dd[3])
+    return words
+
+
+def dd_terms(acc, words):
+    """Our own double-delta quantities for a dump under a profile: (numDD, denDD, |d-c| << 8,
+    CL_THR * (d + c), CL_THR)."""
+    def tap(shift):
+        return min((words[8] >> shift) & 7, 4)
+
+    def quarter(index):
+        return model_loop.cordic(acc[index][0] >> 2, acc[index][1] >> 2)[1] >> 2
+
+    a, b, c, d = (quarter(tap(shift)) for shift in (0, 4, 12, 16))
+    threshold = (words[11] >> 24) & 0xFF
+    return 2 * (b - a) - (d - c), 2 * (b + a) + (d + c), abs(d - c) << 8, threshold * (d + c), threshold
+
+
+def dd_in_use(update):
+    """Status says locked with bit 7 clear: the double-delta discriminator was used."""
+    return (update["status"] & 3) == LOCKED and not (update["status"] >> 7) & 1
+
+
+def magnitude_vector(rng, target):
+    """(I, Q) whose CORDIC magnitude, after the loop's two shifts, is exactly target."""
+    guess = int(round(target * 4 / 1.6467602581))
+    for x in sorted(range(max(guess - 8, 1), guess + 9), key=lambda v: abs(v - guess)):
+        if model_loop.cordic(x, 0)[1] >> 2 == target:
+            sign = 1 if rng.random() < 0.5 else -1
+            return sign * 4 * x + int(rng.integers(0, 4)), int(rng.integers(0, 4))
+    return None
+
+
+def gain_pair(rng, low, high):
+    """Random signed K and shift S with |K| * 2^S between 2^low and 2^high."""
+    total = rng.uniform(low, high)
+    shift = int(max(0, math.ceil(total - 15)))
+    k = int(round(2 ** (total - shift))) * (1 if rng.random() < 0.7 else -1)
+    return max(-32768, min(32767, k)), shift
+
+
+def random_dd_profile(rng, index):
+    early, late = (int(v) for v in rng.integers(0, 8, 2))
+    if index % 4 == 0:
+        outer_early, outer_late = early, late
+    elif index % 4 == 1:
+        outer_early, outer_late = 2, int(rng.integers(0, 8))
+    elif index % 4 == 2:
+        outer_early, outer_late = int(rng.integers(0, 8)), 2
+    else:
+        outer_early, outer_late = (int(v) for v in rng.integers(0, 8, 2))
+    cl_thr = [0, 255, 1][index] if index < 3 else int(rng.integers(2, 255))
+    dd_count = [0, 1, 3, 12, 40][index % 5]
+    dll = gain_pair(rng, 16, 26) + gain_pair(rng, 10, 20)
+    dd = gain_pair(rng, 16, 26) + gain_pair(rng, 10, 20)
+    if index == 5:
+        dd = dd[:2] + (0, 0)
+    return dd_profile(early, late, outer_early, outer_late, dd_en=int(index != 7), dd_count=dd_count, cl_thr=cl_thr,
+                      dll=dll, dd=dd, lock_count=3, loss_count=int(rng.integers(2, 9)))
+
+
+def tap_accumulators(rng, words, kind):
+    """Seven accumulators whose DD taps fall into one of the divider and code-lock corners."""
+    amplitude = AMPLITUDE * 2 ** rng.uniform(-6, 8)
+    acc = prompt_acc(rng, amplitude, rng.uniform(-0.5, 0.5), amplitude / 8, tau=rng.uniform(-0.25, 0.25),
+                     offsets=(-0.5, -0.25, 0.0, 0.25, 0.5))
+    acc[5] = acc[6] = (clip32(AMPLITUDE * rng.uniform(0.5, 2.0)), int(rng.normal(0, AMPLITUDE / 64)))
+    taps = [min((words[8] >> shift) & 7, 4) for shift in (0, 4, 12, 16)]
+
+    def tiny():
+        return int(rng.integers(-4, 8)), int(rng.integers(-4, 8))
+
+    if kind == "zero":
+        for index in taps:
+            acc[index] = tiny()
+    elif kind == "equal":
+        for index in ((taps[0], taps[3]) if rng.random() < 0.5 else (taps[1], taps[2])):
+            acc[index] = tiny()
+    elif kind == "top" and len(set(taps)) == 4:
+        # Early inner empty, outer late small and outer early about 500 times larger, so the
+        # code-lock test still passes and the quotient lands at the top of its range
+        acc[taps[0]] = tiny()
+        d = int(rng.integers(1, 4))
+        vectors = [magnitude_vector(rng, int(rng.integers(400, 510)) * d), magnitude_vector(rng, d),
+                   magnitude_vector(rng, int(rng.integers(1 << 20, 1 << 24)))]
+        if None not in vectors:
+            acc[taps[2]], acc[taps[3]], acc[taps[1]] = vectors
+    elif kind == "edge":
+        threshold = (words[11] >> 24) & 0xFF
+        if threshold and taps[2] != taps[3]:
+            g = math.gcd(256 - threshold, 256 + threshold)
+            small, large = (256 - threshold) // g, (256 + threshold) // g
+            k = int(rng.integers(1, max(2, (1 << 22) // large)))
+            c, d = k * small, k * large
+            d += int(rng.integers(-1, 2))
+            if rng.random() < 0.5:
+                c, d = d, c
+            vectors = [magnitude_vector(rng, c), magnitude_vector(rng, d)]
+            if None not in vectors:
+                acc[taps[2]], acc[taps[3]] = vectors
+    return acc
+
+
+# ---------------------------------------------------------------------------
+# Double-delta random dumps, bit-exact against the model
+
+def test_dd_rand(seed):
+    rng = np.random.default_rng(seed)
+    bench = Bench("dd_rand", seed)
+    ref = LoopRef()
+    profiles = [random_dd_profile(rng, index) for index in range(8)]
+    for index, words in enumerate(profiles):
+        bench.profile(index, words)
+        for w, value in enumerate(words):
+            ref.write_profile(index, w, value)
+
+    channels = [int(c) for c in rng.choice(64, 16, replace=False)]
+    profile_of = {channel: index % 8 for index, channel in enumerate(channels)}
+    sample = {channel: int(rng.integers(0, 1000)) for channel in channels}
+    started = set()
+    bad_until = {channel: -1 for channel in channels}
+    expected_updates, expected_symbols, expected_losses, expected_fallbacks = [], [], [], []
+    last_dd = {channel: False for channel in channels}
+    corners = dict(den_zero=0, num_equals_den=0, quotient_top=0, edge_false=0, edge_true=0)
+    causes = dict(code_lock=0, loss=0, disabled=0, other=0)
+    dd_updates = 0
+    rounds = 320
+
+    for round_index in range(rounds):
+        for channel in channels:
+            if rng.random() > 0.75:
+                continue
+            if rng.random() < 0.01:
+                bad_until[channel] = round_index + 10
+            if rng.random() < 0.01 and channel in started:
+                profile_of[channel] = int(rng.integers(0, 8))
+            profile = profile_of[channel]
+            words = ref.profiles[profile]
+            first = int(channel not in started or rng.random() < 0.01)
+            started.add(channel)
+            kind = rng.choice(["track", "zero", "equal", "top", "edge"], p=[0.45, 0.08, 0.12, 0.15, 0.2])
+            acc = tap_accumulators(rng, words, kind)
+            if round_index < bad_until[channel]:
+                acc[6] = (int(rng.integers(-AMPLITUDE, AMPLITUDE)), int(rng.integers(-AMPLITUDE, AMPLITUDE)))
+            sample[channel] += SAMPLES_PER_MS
+            record = make_dump(channel, sample=sample[channel], acc=acc, gen=int(rng.integers(0, 4)), first=first,
+                               warm=first, warm_ladder=LOCKED if rng.random() < 0.85 else int(rng.integers(0, 4)),
+                               carr=int(rng.integers(-(1 << 36), 1 << 36)), code=0x0BA0_0000 + int(rng.integers(-9999, 9999)),
+                               sec=(1 << 8) | (1 << 24), profile=profile)
+            bench.dump(record)
+            update, symbol, loss = ref.dump(record)
+            expected_updates.append(update)
+            if symbol:
+                expected_symbols.append(symbol)
+            if loss:
+                expected_losses.append(channel)
+            fell = ref.fell_back()
+            if fell:
+                expected_fallbacks.append(channel)
+
+            # Corners met while double-delta was in use. A zero denominator or |numDD| = denDD
+            # needs an empty outer tap, which fails the code-lock test, so their quotient never
+            # reaches an update and we can only check the fallback they cause.
+            num, den, lhs, rhs, threshold = dd_terms(acc, words)
+            now_dd = dd_in_use(update)
+            dd_updates += now_dd
+            steady = (last_dd[channel] and not first and (update["status"] & 3) == LOCKED
+                      and (words[8] >> 24) & 1)
+            if steady and den == 0:
+                corners["den_zero"] += 1
+            if steady and den and abs(num) == den:
+                corners["num_equals_den"] += 1
+            if now_dd and den and abs(num) * (1 << 15) // den >= 32766:
+                corners["quotient_top"] += 1
+            if steady and rhs and lhs == rhs:
+                corners["edge_false"] += 1
+            if steady and rhs and 0 < rhs - lhs <= 256 + threshold:
+                corners["edge_true"] += 1
+            if fell:
+                if (update["status"] & 3) != LOCKED:
+                    causes["loss"] += 1
+                elif not (words[8] >> 24) & 1:
+                    causes["disabled"] += 1
+                elif rhs <= lhs:
+                    causes["code_lock"] += 1
+                else:
+                    causes["other"] += 1
+            last_dd[channel] = now_dd
+        bench.quiesce()
+
+        # Profile rewritten between two issues of its channels
+        if rng.random() < 0.08:
+            profile = int(rng.integers(0, 7))
+            words = list(ref.profiles[profile])
+            if rng.random() < 0.6:
+                words[8] ^= 1 << 24
+            else:
+                words[11] = (words[11] & 0xFFFF) | (int(rng.integers(0, 30)) << 16) | (int(rng.integers(0, 256)) << 24)
+            bench.profile(profile, words)
+            for w, value in enumerate(words):
+                ref.write_profile(profile, w, value)
+
+    want_debug = []
+    for channel in channels:
+        for index in (13, 24, 25):
+            bench.debug(channel, index)
+        want_debug += ref.debug_words(channel) + [ref.dd_debug_word(channel)]
+    events = bench.run()
+    compare_run(events, expected_updates, expected_symbols, expected_losses, "dd_rand", expected_fallbacks)
+    debug = [value for kind, _, value in events if kind == "DBG"]
+    check(debug == want_debug, "dd_rand: debug words 13, 24 and 25 differ from the model")
+
+    print("dd_rand: %d updates, %d on double-delta, %d fallbacks (%s), %d losses"
+          % (len(expected_updates), dd_updates, len(expected_fallbacks),
+             ", ".join("%s %d" % item for item in causes.items()), len(expected_losses)))
+    print("dd_rand: corners on double-delta updates: %s" % ", ".join("%s %d" % item for item in corners.items()))
+    for name, count in corners.items():
+        check(count >= 3, "dd_rand: corner %s reached %d times, fewer than 3" % (name, count))
+    for name in ("code_lock", "loss", "disabled"):
+        check(causes[name] >= 1, "dd_rand: no fallback through %s" % name)
+    check(dd_updates >= len(expected_updates) // 8, "dd_rand: only %d double-delta updates" % dd_updates)
+
+
+# ---------------------------------------------------------------------------
+# Double-delta and early-minus-late issues back to back
+
+def test_dd_mixed(seed):
+    rng = np.random.default_rng(seed)
+    bench = Bench("dd_mixed", seed)
+    ref = LoopRef()
+    profiles = {
+        0: dd_profile(dd=(24000, 8, 900, 2), dll=(9000, 6, 300, 1)),
+        1: dd_profile(dd_en=0, dd=(24000, 8, 900, 2), dll=(9000, 6, 300, 1)),
+        2: dd_profile(early=0, late=4, outer_early=1, outer_late=3, dd=(-20000, 9, 0, 0), dll=(7000, 7, 0, 0)),
+        3: default_profile(),
+    }
+    for index, words in profiles.items():
+        bench.profile(index, words)
+        for w, value in enumerate(words):
+            ref.write_profile(index, w, value)
+    is_dd = {0: True, 1: False, 2: True, 3: False}
+    choice = [int(p) for p in rng.integers(0, 4, 64)]
+
+    rounds = 5
+    expected_updates, expected_symbols, expected_fallbacks = [], [], []
+    for round_index in range(rounds):
+        for channel in range(64):
+            acc = prompt_acc(rng, AMPLITUDE * rng.uniform(0.5, 1.0), rng.normal(0, 0.01), AMPLITUDE / 64,
+                             tau=rng.uniform(-0.1, 0.1), offsets=(-0.5, -0.25, 0.0, 0.25, 0.5))
+            record = make_dump(channel, sample=2000 + round_index * SAMPLES_PER_MS, acc=acc, gen=2,
+                               first=int(round_index == 0), warm=int(round_index == 0), warm_ladder=LOCKED,
+                               carr=1 << 36, code=0x0BA0_0000, sec=(1 << 8) | (1 << 24), profile=choice[channel])
+            bench.dump(record)
+            update, symbol, _ = ref.dump(record)
+            expected_updates.append(update)
+            if symbol:
+                expected_symbols.append(symbol)
+            if ref.fell_back():
+                expected_fallbacks.append(channel)
+        bench.quiesce()
+    events = bench.run()
+    compare_run(events, expected_updates, expected_symbols, [], "dd_mixed", expected_fallbacks)
+
+    # Every channel on the discriminator its profile asks for
+    wrong = [u["channel"] for u in expected_updates if dd_in_use(u) != is_dd[choice[u["channel"]]]]
+    check(not wrong, "dd_mixed: the model used the other discriminator on channels %s" % sorted(set(wrong)))
+
+    # Issue order: both kinds of neighbour
+    issues = [(cycle, channel) for kind, cycle, channel in events if kind == "ISSUE"]
+    pairs = {(a, b): 0 for a in (True, False) for b in (True, False)}
+    for (_, first), (_, second) in zip(issues, issues[1:]):
+        pairs[(is_dd[choice[first]], is_dd[choice[second]])] += 1
+    print("dd_mixed: issue neighbours DD-DD %d, DD-EML %d, EML-DD %d, EML-EML %d"
+          % (pairs[(True, True)], pairs[(True, False)], pairs[(False, True)], pairs[(False, False)]))
+    check(min(pairs.values()) >= 10, "dd_mixed: too few neighbours of some kind")
+
+    # Latency: exactly 100 cycles from each issue to its update, every round within the bounds
+    fills = sorted({cycle for kind, cycle, _ in events if kind == "FULL"})
+    updates = [(cycle, value & 63) for kind, cycle, value in events if kind == "UPD"]
+    latencies = []
+    worst_issue = worst_update = 0
+    for round_index, start in enumerate(fills):
+        end = fills[round_index + 1] if round_index + 1 < len(fills) else 1 << 62
+        round_issues = [(cycle, channel) for cycle, channel in issues if start <= cycle < end]
+        check(sorted(c for _, c in round_issues) == list(range(64)),
+              "dd_mixed round %d: issued channels are not each channel once" % round_index)
+        for cycle, channel in round_issues:
+            later = [u for u, ch in updates if ch == channel and cycle < u]
+            if later:
+                latencies.append(later[0] - cycle)
+                worst_update = max(worst_update, later[0] - start)
+            worst_issue = max(worst_issue, cycle - start)
+    check(len(latencies) == 64 * rounds, "dd_mixed: %d issues with an update, expected %d"
+          % (len(latencies), 64 * rounds))
+    if latencies:
+        print("dd_mixed: issue-to-update %d to %d cycles over %d issues (specified 100, limit 110); last issue %d "
+              "and last update %d cycles after the dumps (bounds 528 and 628)"
+              % (min(latencies), max(latencies), len(latencies), worst_issue, worst_update))
+        check(set(latencies) == {100}, "dd_mixed: issue-to-update latencies %s, specified 100"
+              % sorted(set(latencies)))
+        check(max(latencies) <= 110, "dd_mixed: issue-to-update latency %d over the limit" % max(latencies))
+    check(worst_issue <= 8 * 64 + 16, "dd_mixed: last issue %d cycles after the dumps" % worst_issue)
+    check(worst_update <= 8 * 64 + 16 + 100, "dd_mixed: last update %d cycles after the dumps" % worst_update)
+
+
+# ---------------------------------------------------------------------------
+# Lockstep runs on the code loop
+
+class Lockstep:
+    """The bench through named pipes, one round of dumps at a time. Every update is checked
+    bit-exactly against the model before its rates go back into the emulated channel."""
+
+    def __init__(self, test, ref, max_cycles):
+        self.test = test
+        self.ref = ref
+        self.mismatches = 0
+        self.fallbacks = []
+        self.want_fallbacks = []
+        self.process = None
+        if MODEL_ONLY:
+            self.dut = LoopRef()
+            return
+        folder = build_dir(test)
+        self.log_path = os.path.join(folder, "sim.log")
+        cmd_path = os.path.join(folder, "cmd.fifo")
+        out_path = os.path.join(folder, "out.fifo")
+        for path in (cmd_path, out_path):
+            if os.path.exists(path):
+                os.remove(path)
+            os.mkfifo(path)
+        self.process = subprocess.Popen(sim_command(test, 1, cmd_path, out_path, max_cycles), cwd=ROOT,
+                                        stdout=open(self.log_path, "w"), stderr=subprocess.STDOUT)
+        self.out = open(out_path, "r")
+        self.cmd = open(cmd_path, "w")
+
+    def profile(self, index, words):
+        for w, value in enumerate(words):
+            self.ref.write_profile(index, w, value)
+            if MODEL_ONLY:
+                self.dut.write_profile(index, w, value)
+            else:
+                self.cmd.write("P %d %08x\n" % (index * 16 + w, value))
+
+    def round(self, records):
+        wants = {}
+        for record in records:
+            wants[record.channel] = self.ref.dump(record)[0]
+            if self.ref.fell_back():
+                self.want_fallbacks.append(record.channel)
+        got = {}
+        if MODEL_ONLY:
+            for record in records:
+                got[record.channel] = Update(**self.dut.dump(record)[0])
+                if self.dut.fell_back():
+                    self.fallbacks.append(record.channel)
+        else:
+            for record in records:
+                self.cmd.write("D %d %s\n" % (record.channel, record.hex()))
+            self.cmd.write("Q\n")
+            self.cmd.flush()
+            while True:
+                line = self.out.readline()
+                if not line:
+                    raise RuntimeError("simulation ended early")
+                parts = line.split()
+                if parts[0] == "UPD":
+                    update = Update.unpack(int(parts[2], 16))
+                    got[update.channel] = update
+                elif parts[0] == "FALL":
+                    self.fallbacks.append(int(parts[2]))
+                elif parts[0] == "READY":
+                    break
+        for channel, want in wants.items():
+            update = got.get(channel)
+            if update is None:
+                raise RuntimeError("no update for channel %d" % channel)
+            if update.__dict__ != want:
+                self.mismatches += 1
+                if self.mismatches <= 3:
+                    print("  %s ch %d\n    got  %s\n    want %s" % (self.test, channel, update.__dict__, want))
+        return got
+
+    def close(self, failed=False):
+        if self.process is not None:
+            try:
+                self.cmd.write("E\n")
+                self.cmd.close()
+                for _ in self.out:
+                    pass
+            except OSError:
+                pass
+            if failed:
+                self.process.kill()
+            self.process.wait(timeout=120)
+            check(self.process.returncode == 0, "%s: simulation exit code %s (log in %s)"
+                  % (self.test, self.process.returncode, self.log_path))
+        check(self.mismatches == 0, "%s: %d updates differ from the model" % (self.test, self.mismatches))
+        check(sorted(self.fallbacks) == sorted(self.want_fallbacks), "%s: fallback events on channels %s, expected %s"
+              % (self.test, sorted(self.fallbacks)[:20], sorted(self.want_fallbacks)[:20]))
+
+
+def carrier_sum(start_phase, slope, length):
+    """Sum of exp(2j*pi*phase) over length samples of a phase ramp, and the phase after it."""
+    if length <= 0:
+        return 0j, start_phase
+    b = 2 * np.pi * slope
+    if abs(b) < 1e-15:
+        total = length * np.exp(2j * np.pi * start_phase)
+    else:
+        total = np.exp(2j * np.pi * start_phase) * (1 - np.exp(1j * b * length)) / (1 - np.exp(1j * b))
+    return total, start_phase + slope * length
+
+
+class CodeChannel:
+    """A channel whose dumps come from the filtered correlation at the code error that the
+    bench's own rates leave, with an optional reflection (amplitude, delay in chips, phase in
+    cycles). Each rate applies UPDATE_DELAY samples into the integration after its dump."""
+
+    def __init__(self, channel, profile, peak, offsets, reflection=None, cn0=None, seed=0, rate_offset=0.0):
+        self.channel = channel
+        self.cn0 = cn0
+        self.rng = np.random.default_rng(seed)
+        self.profile = profile
+        self.peak = peak
+        self.offsets = list(offsets)
+        self.reflection = reflection
+        self.freq = round(2.0 / 56.25e6 * 2 ** 48) / 2 ** 48
+        self.carr = [self.freq, self.freq]
+        self.phase = 0.0
+        self.code_true = round(10.23e6 / 56.25e6 * 2 ** 30) / 2 ** 30
+        self.code = [self.code_true, self.code_true]
+        self.code_true += rate_offset / 2 ** 30
+        self.tau = 0.0
+        self.sample = 0
+        self.first = 1
+        self.errors = []
+        self.ends = []
+        self.updates = []
+
+    def next_dump(self):
+        n, delay = SAMPLES_PER_MS, defs.UPDATE_DELAY
+        first_sum, phase = carrier_sum(self.phase, self.freq - self.carr[0], delay)
+        second_sum, self.phase = carrier_sum(phase, self.freq - self.carr[1], n - delay)
+        carrier = (first_sum + second_sum) / n
+
+        drift_old = self.code_true - self.code[0]
+        drift_new = self.code_true - self.code[1]
+        mean = self.tau + (drift_old * (delay * (delay - 1) / 2 + delay * (n - delay))
+                           + drift_new * (n - delay) * (n - delay - 1) / 2) / n
+        self.tau += drift_old * delay + drift_new * (n - delay)
+        self.errors.append(mean)
+        self.ends.append(self.tau)
+
+        values = multipath.two_path_dump(self.rng, mean, float(np.angle(carrier)) / (2 * np.pi), self.offsets[:5],
+                                         self.peak, AMPLITUDE * abs(carrier), self.reflection, self.cn0)
+        self.carr[0], self.code[0] = self.carr[1], self.code[1]
+        self.sample += n
+        record = make_dump(self.channel, sample=self.sample, acc=values, gen=1, first=self.first, warm=self.first,
+                           warm_ladder=LOCKED, carr=int(round(self.carr[0] * 2 ** 48)),
+                           code=int(round(self.code[0] * 2 ** 30)), sec=(1 << 8) | (1 << 24), profile=self.profile)
+        self.first = 0
+        return record
+
+    def took(self, update):
+        self.carr[1] = update.carr_rate / 2 ** 48
+        self.code[1] = update.code_rate / 2 ** 30
+        self.updates.append(update.__dict__)
+
+
+def run_lockstep(test, channels, profiles, rounds, events=None):
+    """Runs the channels for a number of rounds; events(round, channels) may change them first."""
+    ref = LoopRef()
+    bench = Lockstep(test, ref, 1200 * rounds * max(1, len(channels) // 8) + 100000)
+    failed = False
+    try:
+        for index, words in profiles.items():
+            bench.profile(index, words)
+        for round_index in range(rounds):
+            if events:
+                events(round_index, channels)
+            got = bench.round([ch.next_dump() for ch in channels])
+            for ch in channels:
+                ch.took(got[ch.channel])
+    except Exception as error:
+        failed = True
+        check(False, "%s: lockstep run failed: %s" % (test, error))
+    bench.close(failed)
+    return not failed
+
+
+def dll_gains(slope, bandwidth, damping=0.7071, period=0.001):
+    """(K1, S1, K2, S2) of a second-order carrier-aided DLL with this noise bandwidth (Hz), from
+    the discriminator slope in Q1.15 per chip."""
+    wn = 8 * damping * bandwidth / (1 + 4 * damping ** 2)
+    gains = ()
+    for k in (2 * damping * wn * period, (wn * period) ** 2):
+        value = k * 2 ** 46 / (slope * SAMPLES_PER_MS)
+        shift = max(0, math.ceil(math.log2(value / 32767)))
+        # An integral gain that rounds to 0 stays at 1, because only the integrator takes out
+        # the rounding of the code-rate word
+        gains += (max(1, int(round(value / 2 ** shift))), shift)
+    return gains
+
+
+def built_bandwidth(gains, slope, period=0.001, length=20000):
+    """Noise bandwidth (Hz) that quantized gains give with a linear discriminator, from the
+    loop's response to a unit code step, with each rate applied UPDATE_DELAY samples late."""
+    n, delay = SAMPLES_PER_MS, defs.UPDATE_DELAY
+    k1 = gains[0] * 2 ** gains[1] * slope / 2 ** 46
+    k2 = gains[2] * 2 ** gains[3] * slope / 2 ** 46
+    error, integral = 1.0, 0.0
+    rate_old = rate_new = 0.0
+    ends = [error]
+    for _ in range(length):
+        mean = error - (rate_old * (delay * (delay - 1) / 2 + delay * (n - delay))
+                        + rate_new * (n - delay) * (n - delay - 1) / 2) / n
+        error -= rate_old * delay + rate_new * (n - delay)
+        ends.append(error)
+        integral += k2 * mean
+        rate_old, rate_new = rate_new, integral + k1 * mean
+    response = -np.diff(ends[1:])
+    return float(np.sum(response ** 2)) / (2 * period)
+
+
+# ---------------------------------------------------------------------------
+# Closed-loop DLL bandwidth with double-delta
+
+def test_dd_bandwidth(seed):
+    config = json.load(open(os.path.join(ROOT, "dv", "tests", "cases", "loop_dd_bandwidth.json")))
+    peak = multipath.Peak(multipath.filter_taps())
+    inner, outer = config["inner_chips"], config["outer_chips"]
+    period = config["integration_s"]
+    design = config["bandwidth_hz"]
+    slope_dd = multipath.slope("dd", peak, inner, outer)
+    slope_eml = multipath.slope("eml", peak, inner)
+    gain_dd = dll_gains(slope_dd, design, config["damping"], period)
+    gain_eml = dll_gains(slope_eml, design, config["damping"], period)
+    profile = dd_profile(dd_count=0, cl_thr=255, dll=gain_eml, dd=gain_dd)
+    steps = config["steps_chips"]
+    secant = [float(multipath.curve("dd", peak, [s], inner, outer)[0]) * multipath.Q15 / (s * slope_dd) for s in steps]
+    print("dd_bandwidth: taps at %.4f and %.4f chip, slope %.1f per chip with double-delta, %.1f with "
+          "early-minus-late" % (inner, outer, slope_dd, slope_eml))
+    print("dd_bandwidth: KDD1 %d, SDD1 %d, KDD2 %d, SDD2 %d for %.3f Hz; %.4f Hz as quantized" % (
+        gain_dd + (design, built_bandwidth(gain_dd, slope_dd, period))))
+    print("dd_bandwidth: secant over tangent slope at the steps %s" % " ".join("%.3f" % r for r in secant))
+    print("dd_bandwidth: tolerance %.0f%% of the design value, because %s"
+          % (100 * config["tolerance"], config["tolerance_reason"]))
+
+    # Each stepped channel has a twin with the same noise and no step, so the difference of
+    # their code errors is the step response alone. Without noise the code-rate word's LSB
+    # would hold the error in a dead zone of about 0.02 chip at 1 Hz, so the noise is needed.
+    offsets = [-outer, -inner, 0.0, inner, outer]
+    runs = [(size, seed * 100 + repeat) for repeat in range(config["repeats"]) for size in steps]
+    channels = []
+    for index, (size, noise_seed) in enumerate(runs):
+        for twin in range(2):
+            channels.append(CodeChannel(2 * index + twin, 0, peak, offsets, cn0=config["cn0_dbhz"], seed=noise_seed,
+                                        rate_offset=config["rate_offset_lsb"]))
+    settle = config["settle_updates"]
+
+    def step_at(round_index, chans):
+        if round_index == settle:
+            for index, (size, _) in enumerate(runs):
+                chans[2 * index].tau += size
+
+    if not run_lockstep("dd_bandwidth", channels, {0: profile}, settle + config["updates"], step_at):
+        return
+    check(all(dd_in_use(u) for ch in channels for u in ch.updates), "dd_bandwidth: a channel left double-delta")
+    responses = {size: [] for size in steps}
+    for index, (size, _) in enumerate(runs):
+        stepped, twin = channels[2 * index], channels[2 * index + 1]
+        difference = (np.array(stepped.ends[settle:]) - np.array(twin.ends[settle:])) / size
+        responses[size].append(difference[:-1] - difference[1:])
+    measured = []
+    for size in steps:
+        response = np.mean(responses[size], axis=0)
+        measured.append(float(np.sum(response ** 2)) / (2 * period))
+        print("dd_bandwidth: step %+.3f chip, %d pairs, Bn %.4f Hz" % (size, len(responses[size]), measured[-1]))
+    mean = float(np.mean(measured))
+    limit = config["tolerance"] * design
+    print("FIGURE dd_dll_noise_bandwidth %.4f Hz measured against %.4f Hz designed (tolerance %.4f Hz)"
+          % (mean, design, limit))
+    check(abs(mean - design) <= limit, "dd_bandwidth: %.4f Hz measured against %.4f Hz designed" % (mean, design))
+
+
+# ---------------------------------------------------------------------------
+# Multipath envelope, closed loop
+
+def test_dd_envelope(seed, sweep="ci"):
+    config = json.load(open(os.path.join(ROOT, "dv", "tests", "cases", "loop_dd_envelope.json")))
+    peak = multipath.Peak(multipath.filter_taps())
+    inner, outer = config["inner_chips"], config["outer_chips"]
+    period = config["integration_s"]
+    gain_dd = dll_gains(multipath.slope("dd", peak, inner, outer), config["bandwidth_hz"], config["damping"], period)
+    gain_eml = dll_gains(multipath.slope("eml", peak, inner), config["bandwidth_hz"], config["damping"], period)
+    profiles = {0: dd_profile(dd_count=config["dd_count"], cl_thr=255, dll=gain_eml, dd=gain_dd),
+                1: dd_profile(dd_en=0, dll=gain_eml)}
+    offsets = [-outer, -inner, 0.0, inner, outer]
+    delays = config["delays_" + sweep]
+    if isinstance(delays, dict):
+        delays = [float(d) for d in np.arange(delays["start"], delays["stop"] + delays["step"] / 2, delays["step"])]
+    tolerance = config["tolerance_chips"]
+    settle, average = config["settle_updates"], config["average_updates"]
+    print("dd_envelope: taps at %.4f and %.4f chip, reflection %.2f, %.0f dB-Hz, %.1f Hz DLL (KDD %s, KD %s), "
+          "bias over %d updates after %d" % (inner, outer, config["amplitude"], config["cn0_dbhz"],
+                                             config["bandwidth_hz"], gain_dd, gain_eml, average, settle))
+    print("dd_envelope: tolerance %s chip, from the noise of the mean, the noisy-magnitude shift and rounding"
+          % ", ".join("%s %.3f" % item for item in tolerance.items()))
+
+    cases = [(mode, phase, delay) for mode in ("dd", "eml") for phase in config["phases"] for delay in delays]
+    rows = []
+    batches = (len(cases) + 63) // 64
+    size = (len(cases) + batches - 1) // batches
+    for start in range(0, len(cases), size):
+        batch = cases[start:start + size]
+        channels = [CodeChannel(index, 0 if mode == "dd" else 1, peak, offsets, (config["amplitude"], delay, phase),
+                                cn0=config["cn0_dbhz"], seed=seed * 1000 + start + index,
+                                rate_offset=config["rate_offset_lsb"])
+                    for index, (mode, phase, delay) in enumerate(batch)]
+        if not run_lockstep("dd_envelope_%s" % sweep, channels, profiles, settle + average):
+            return
+        for ch, (mode, phase, delay) in zip(channels, batch):
+            bias = float(np.mean(ch.errors[settle:]))
+            want = multipath.tracking_point(mode, peak, inner, outer, (config["amplitude"], delay, phase))
+            on_dd = sum(dd_in_use(u) for u in ch.updates[settle:])
+            rows.append((mode, phase, delay, want, bias, on_dd))
+            label = "dd_envelope %s phase %.1f delay %.4f" % (mode, phase, delay)
+            if mode == "dd":
+                check(on_dd == average, "%s: double-delta on %d of the last %d updates" % (label, on_dd, average))
+            else:
+                check(on_dd == 0, "%s: double-delta in use" % label)
+            check(abs(bias - want) <= tolerance[mode], "%s: bias %+.5f chip, model %+.5f" % (label, bias, want))
+
+    print("mode  phase  delay(chip)  model(chip)  bench(chip)  difference  DD updates")
+    for mode, phase, delay, want, bias, on_dd in rows:
+        print("%-4s  %.1f    %.4f       %+.5f     %+.5f     %+.5f    %d" % (mode, phase, delay, want, bias, bias - want,
+                                                                        on_dd))
+    for mode, phase, delay, want, bias, _ in rows:
+        print("FIGURE dd_envelope %s phase %.1f delay %.4f chip: model %+.5f, bench %+.5f chip (tolerance %.3f)"
+              % (mode, phase, delay, want, bias, tolerance[mode]))
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["sched", "jitter", "sync", "cases"])
+    parser.add_argument("test", choices=["sched", "jitter", "sync", "cases", "dd_rand", "dd_mixed", "dd_bandwidth",
+                                         "dd_envelope", "dd_envelope_sweep"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--two-state", type=int, default=None,
                         help="start jnd_loop from a random two-state value with this seed")
+    parser.add_argument("--model-only", action="store_true",
+                        help="dry run: the model stands in for the RTL, so nothing is checked")
     args = parser.parse_args()
-    global TWO_STATE
+    global TWO_STATE, MODEL_ONLY
     TWO_STATE = args.two_state
+    MODEL_ONLY = args.model_only
     os.environ.setdefault("TWO_STATE_MODULE", "jnd_loop")
-    {"sched": test_sched, "jitter": test_jitter, "sync": test_sync, "cases": test_cases}[args.test](args.seed)
+    {"sched": test_sched, "jitter": test_jitter, "sync": test_sync, "cases": test_cases, "dd_rand": test_dd_rand,
+     "dd_mixed": test_dd_mixed, "dd_bandwidth": test_dd_bandwidth, "dd_envelope": test_dd_envelope,
+     "dd_envelope_sweep": lambda seed: test_dd_envelope(seed, "sweep")}[args.test](args.seed)
+    if MODEL_ONLY:
+        print("loop %s: model only, %d failures; nothing was checked against the RTL" % (args.test, len(FAILURES)))
+        return 2
     if FAILURES:
         print("loop %s: FAIL (%d)" % (args.test, len(FAILURES)))
         return 1

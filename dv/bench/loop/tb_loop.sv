@@ -4,7 +4,7 @@
 //   D ch hexDR       dump into a mailbox    W n            wait n cycles
 //   Q                wait until idle, print READY        G ch word   debug read
 //   X                reset pulse            E              end
-// Results go to +out=FILE as ISSUE, FULL, UPD, SYM, LOSS, DBG and READY lines. The
+// Results go to +out=FILE as ISSUE, FULL, UPD, SYM, LOSS, FALL, DBG and READY lines. The
 // defines LOOP_CMD, LOOP_OUT and LOOP_MAX_CYCLES take the place of the plusargs.
 `timescale 1ns / 1ps
 module tb_loop;
@@ -45,6 +45,8 @@ module tb_loop;
   wire [127:0] sym_data;
   wire loop_lock_loss;
   wire [5:0] loop_lock_loss_ch;
+  wire loop_dd_fallback;
+  wire [5:0] loop_dd_fallback_ch;
   reg prof_wr_valid;
   reg [6:0] prof_addr;
   reg [31:0] prof_wdata;
@@ -59,32 +61,34 @@ module tb_loop;
       .DR_WIDTH(DR_W),
       .UP_WIDTH(UP_W)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .mbox_full        (mbox_full),
-      .mbox_rd_valid    (mbox_rd_valid),
-      .mbox_rd_ch       (mbox_rd_ch),
-      .mbox_rd_data     (mbox_rd_data),
-      .upd_valid        (upd_valid),
-      .upd_data         (upd_data),
-      .sym_valid        (sym_valid),
-      .sym_data         (sym_data),
-      .loop_lock_loss   (loop_lock_loss),
-      .loop_lock_loss_ch(loop_lock_loss_ch),
-      .prof_wr_valid    (prof_wr_valid),
-      .prof_addr        (prof_addr),
-      .prof_wdata       (prof_wdata),
-      .prof_rdata       (prof_rdata),
-      .dbg_rd_valid     (dbg_rd_valid),
-      .dbg_rd_ch        (dbg_rd_ch),
-      .dbg_rd_word      (dbg_rd_word),
-      .dbg_rd_done      (dbg_rd_done),
-      .dbg_rd_data      (dbg_rd_data),
-      .sync_sc_req_valid(sync_sc_req_valid),
-      .sync_sc_req_addr (sync_sc_req_addr),
-      .sync_sc_req_ready(sync_sc_req_ready),
-      .sync_sc_rsp_valid(sync_sc_rsp_valid),
-      .sync_sc_rsp_data (sync_sc_rsp_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mbox_full          (mbox_full),
+      .mbox_rd_valid      (mbox_rd_valid),
+      .mbox_rd_ch         (mbox_rd_ch),
+      .mbox_rd_data       (mbox_rd_data),
+      .upd_valid          (upd_valid),
+      .upd_data           (upd_data),
+      .sym_valid          (sym_valid),
+      .sym_data           (sym_data),
+      .loop_lock_loss     (loop_lock_loss),
+      .loop_lock_loss_ch  (loop_lock_loss_ch),
+      .loop_dd_fallback   (loop_dd_fallback),
+      .loop_dd_fallback_ch(loop_dd_fallback_ch),
+      .prof_wr_valid      (prof_wr_valid),
+      .prof_addr          (prof_addr),
+      .prof_wdata         (prof_wdata),
+      .prof_rdata         (prof_rdata),
+      .dbg_rd_valid       (dbg_rd_valid),
+      .dbg_rd_ch          (dbg_rd_ch),
+      .dbg_rd_word        (dbg_rd_word),
+      .dbg_rd_done        (dbg_rd_done),
+      .dbg_rd_data        (dbg_rd_data),
+      .sync_sc_req_valid  (sync_sc_req_valid),
+      .sync_sc_req_addr   (sync_sc_req_addr),
+      .sync_sc_req_ready  (sync_sc_req_ready),
+      .sync_sc_rsp_valid  (sync_sc_rsp_valid),
+      .sync_sc_rsp_data   (sync_sc_rsp_data)
   );
 
   integer out_fd;
@@ -145,6 +149,9 @@ module tb_loop;
     end
     if (rst_n && loop_lock_loss) begin
       $fdisplay(out_fd, "LOSS %0d %0d", cycle, loop_lock_loss_ch);
+    end
+    if (rst_n && loop_dd_fallback) begin
+      $fdisplay(out_fd, "FALL %0d %0d", cycle, loop_dd_fallback_ch);
     end
     if (rst_n && dbg_rd_done) begin
       $fdisplay(out_fd, "DBG %0d %h", cycle, dbg_rd_data);
