@@ -98,7 +98,7 @@ test:
 
 # Measured targets: runs the tests that measure them, those tagged figures
 # among them, and prints their figures
-FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|loop_sched|loop_jitter|loop_dd_bandwidth|loop_dd_envelope_sweep|codegen_mc_streams|top_dme_snr|top_codeless_jitter|acq_unit_32k|top_acq_dr15_32k
+FIGURE_TESTS := top_64ch_epoch|top_64ch_stress|top_dump_nco|top_dump_nco_dd|loop_sched|loop_jitter|loop_dd_bandwidth|loop_dd_envelope_sweep|codegen_mc_streams|top_dme_snr|top_codeless_jitter|acq_unit_32k|top_acq_dr15_32k
 figures:
 	@mkdir -p $(BUILD); status=0; \
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.txt --build $(BUILD) \
