@@ -434,6 +434,8 @@ def debug_word(state, word):
         return (value >> (32 * (word % 2))) & mask32
     if 8 <= word <= 11:
         return (state.ld, state.lp, state.ca, state.cw)[word - 8] & mask32
+    if word == 12 and state.prev is not None:
+        return (state.prev[0] & 0xFFFF) | ((state.prev[1] & 0xFFFF) << 16)
     if word == 13:
         return (state.ladder | (int(state.prev is not None) << 2) | (state.sync_pol << 3) | (state.sync_poff << 4)
                 | (state.sync_doff << 11) | (state.count << 18))

@@ -182,6 +182,17 @@ def test_double_delta_gains_and_integrator():
         assert bit7(update) == 0
 
 
+def test_full_scale_taps():
+    top_value, bottom = (1 << 31) - 1, -(1 << 31)
+    taps = [(bottom, bottom), (top_value, top_value), ZERO, (top_value, bottom // 3), (bottom, top_value)]
+    a, b, c, d = (doc_magnitude(*taps[t]) >> 2 for t in (1, 3, 0, 4))
+    assert 2 * (b + a) + (d + c) > 3 << 29
+    channel = Channel(profile(cl_thr=255))
+    update, _ = channel.run(taps)
+    assert bit7(update) == 0
+    assert update.code_rate == CODE_RATE + 2 * divide(2 * (b - a) - (d - c), 2 * (b + a) + (d + c))
+
+
 def test_switch_keeps_the_integrator():
     taps = [(26_000_000, 0), (31_000_000, 4_000_000), V, (36_000_000, -2_000_000), (25_000_000, 1_000_000)]
     e_dd, e_eml = expected_dd(taps), expected_eml(taps)
@@ -429,6 +440,19 @@ def test_debug_word_25_fields():
     assert loop.debug_word(state, 26) is None
 
 
+def test_other_debug_words():
+    state = loop.LoopState(valid=True, f1=-2, f2=(5 << 32) | 7, c=1 << 40, ld=-1, lp=3, ca=4, cw=5, prev=(-3, 9),
+                           ladder=loop.SYNC, sync_pol=1, sync_poff=100, sync_doff=5, count=7,
+                           pilot_history=(1 << 127) | 6, data_history=1 << 64)
+    words = [loop.debug_word(state, w) for w in range(26)]
+    assert words[:6] == [0xFFFFFFFE, 0xFFFFFFFF, 7, 5, 0, 1 << 8]
+    assert words[6:8] == [None, None] and words[14:16] == [None, None]
+    assert words[8:13] == [0xFFFFFFFF, 3, 4, 5, 0x0009FFFD]
+    assert words[13] == 2 | (1 << 2) | (1 << 3) | (100 << 4) | (5 << 11) | (7 << 18)
+    assert words[16:24] == [6, 0, 0, 1 << 31, 0, 0, 1, 0]
+    assert words[24:] == [1, 0]
+
+
 # Early-minus-late against release 1.0
 
 @pytest.fixture(scope="module")
@@ -570,11 +594,11 @@ def test_fallback_registers_and_interrupt():
 
 def test_header_agrees_where_it_names_the_new_fields():
     header = {**defs.load(), **defs.load(regs.REGS_PATH)}
-    for name in ("TAPS_OUTER_EARLY_LSB", "TAPS_OUTER_LATE_LSB", "TAPS_DD_EN", "LADDER_DD_COUNT_LSB",
-                 "LADDER_CL_THR_LSB", "DBG_WORD_DD", "REG_DD_FALLBACK_COUNT", "REG_DD_FALLBACK_CHANNEL",
-                 "INT_DD_FALLBACK"):
-        model = getattr(defs, name, None)
-        if model is None:
-            model = getattr(regs, name)
-        if name in header:
-            assert header[name] == model, name
+    model = {"TAPS_OUTER_EARLY_LSB": defs.TAPS_OUTER_EARLY_LSB, "TAPS_OUTER_LATE_LSB": defs.TAPS_OUTER_LATE_LSB,
+             "TAPS_DD_EN": defs.TAPS_DD_EN, "LADDER_DD_COUNT_LSB": defs.LADDER_DD_COUNT_LSB,
+             "LADDER_CL_THR_LSB": defs.LADDER_CL_THR_LSB, "PROF_DD_K1": defs.PROF_DD_K1, "PROF_DD_K2": defs.PROF_DD_K2,
+             "DBG_WORD_DD": defs.DBG_WORD_DD, "LOOP_DBG_DD_WORD": defs.DBG_WORD_DD,
+             "REG_DD_FALLBACK_COUNT": regs.REG_DD_FALLBACK_COUNT, "REG_DD_FALLBACK_CHANNEL": regs.REG_DD_FALLBACK_CHANNEL,
+             "INT_DD_FALLBACK": regs.INT_DD_FALLBACK, "INT_MASK": regs.INT_MASK, "INT_EVENT_MASK": regs.INT_EVENT_MASK}
+    shared = [name for name in model if name in header]
+    assert [name for name in shared if header[name] != model[name]] == []
