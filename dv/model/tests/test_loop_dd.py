@@ -453,6 +453,73 @@ def test_other_debug_words():
     assert words[24:] == [1, 0]
 
 
+# Random sequences against our own reading of the rules
+
+def random_taps(rng):
+    def vector(scale):
+        return rng.randint(-scale, scale), rng.randint(-scale, scale)
+
+    base = vector(1 << 28)
+    kind = rng.random()
+    if kind < 0.6:
+        spread = rng.choice([1 << 16, 1 << 22, 1 << 25])
+        jitter = [vector(spread) for _ in range(5)]
+        return [(base[0] + j[0], base[1] + j[1]) for j in jitter]
+    if kind < 0.8:
+        return [vector(1 << 30) for _ in range(5)]
+    return [rng.choice([ZERO, base, vector(1 << 26)]) for _ in range(5)]
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_random_sequence_follows_the_rules(seed):
+    rng = random.Random(seed)
+    words = profile(kd1=rng.randint(-20, 20), kd2=rng.randint(-20, 20), kdd1=rng.randint(-20, 20),
+                    kdd2=rng.randint(-20, 20), dd_count=rng.randrange(6), cl_thr=rng.randrange(256))
+    channel = Channel(words)
+    integrator = dn = ddu = 0
+    chosen = fallbacks = 0
+    for number in range(250):
+        if rng.random() < 0.08:
+            words = list(words)
+            words[8] ^= 1 << 24
+            words[11] = (words[11] & 0xFFFF) | (rng.randrange(6) << 16) | (rng.randrange(256) << 24)
+        outer_early, outer_late = rng.choice([(0, 4), (0, 4), (1, 3), (2, 2), (4, 0)])
+        words = list(words)
+        words[8] = (words[8] & ~(0x77 << 12)) | (outer_early << 12) | (outer_late << 16)
+        taps = random_taps(rng)
+        lost = rng.random() < 0.04
+        restart = not channel.state.valid or channel.state.ladder != loop.LOCKED
+        if restart:
+            integrator = dn = ddu = 0
+
+        # our reading of the ladder's choice
+        dd_en = words[8] >> 24 & 1
+        dd_count, cl_thr = words[11] >> 16 & 0xFF, words[11] >> 24
+        c, d = (doc_magnitude(*taps[t]) >> 2 for t in (outer_early, outer_late))
+        code_lock = 256 * abs(d - c) < cl_thr * (d + c)
+        select = bool(dd_en) and dn >= dd_count and code_lock
+        error = expected_dd(taps, outer_early=outer_early, outer_late=outer_late) if select else expected_eml(taps)
+        k1 = (words[14] if select else words[5]) & 0xFFFF
+        k2 = (words[15] if select else words[6]) & 0xFFFF
+        k1, k2 = k1 - (k1 >> 15 << 16), k2 - (k2 >> 15 << 16)
+        integrator += k2 * error
+        new_ddu = int(select and not lost)
+        want_events = (["lock_loss"] if lost else []) + (["dd_fallback"] if ddu and not new_ddu else [])
+
+        update, events = channel.run(taps, prompt=LOST_PROMPT if lost else LOCKED_PROMPT, words=words,
+                                     first=int(restart))
+        assert update.code_rate == CODE_RATE + integrator + k1 * error, number
+        assert ladder(update) == (loop.PULL_IN if lost else loop.LOCKED), number
+        assert bit7(update) == int(not lost and not new_ddu), number
+        assert sorted(events) == sorted(want_events), number
+        dn = 0 if lost else min(dn + 1, 255)
+        ddu = new_ddu
+        assert loop.debug_word(channel.state, 25) == ddu | (dn << 8), number
+        chosen += select
+        fallbacks += "dd_fallback" in want_events
+    assert chosen > 20 and fallbacks > 2
+
+
 # Early-minus-late against release 1.0
 
 @pytest.fixture(scope="module")
