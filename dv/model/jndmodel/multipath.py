@@ -222,16 +222,20 @@ def tap_offsets(steps=TAP_OFFSETS):
 
 
 def two_path_dump(rng, code_error, phase_error, offsets, peak, amplitude=2 ** 20, reflection=None,
-                  cn0=None, integration=1e-3, integer=True):
+                  cn0=None, integration=1e-3, integer=True, rotation=None):
     """Seven accumulators of one dump: five pilot taps at `offsets` (chips), data prompt, pilot prompt.
 
     The prompts read the code at offset 0 and share one noise draw, as the jitter case of
     the loop bench does. `amplitude` is the unfiltered peak, so a filtered direct path on
     the prompt reads amplitude * peak(0). Noise has the covariance of the taps' noise
-    correlation at `cn0` (dB-Hz) over `integration` seconds.
+    correlation at `cn0` (dB-Hz) over `integration` seconds. `rotation`, when given, replaces
+    exp(2j pi phase_error) by the carrier's mean rotation over the dump, which is below 1
+    when the phase moves during it.
     """
     offsets = np.concatenate([np.asarray(offsets, dtype=float), [0.0]])
-    value = amplitude * np.exp(2j * np.pi * phase_error) * tap_values(peak, offsets, code_error, reflection)
+    if rotation is None:
+        rotation = np.exp(2j * np.pi * phase_error)
+    value = amplitude * rotation * tap_values(peak, offsets, code_error, reflection)
     if cn0 is not None:
         snr = 10 ** (cn0 / 10) * integration
         sigma = amplitude / math.sqrt(2 * snr)

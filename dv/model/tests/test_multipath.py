@@ -294,6 +294,16 @@ def test_dump_without_noise_follows_the_jitter_convention():
         assert acc[index] == (round(value.real), round(value.imag))
 
 
+def test_dump_takes_the_mean_rotation_of_a_moving_phase(peak):
+    offsets = multipath.tap_offsets()
+    phases = 0.1 + 0.2 * np.arange(1000) / 1000
+    rotation = np.mean(np.exp(2j * np.pi * phases))
+    acc = multipath.two_path_dump(None, 0.05, 0.0, offsets, peak, rotation=rotation, integer=False)
+    still = multipath.two_path_dump(None, 0.05, 0.0, offsets, peak, integer=False)
+    assert np.allclose(acc, [rotation * value for value in still], rtol=1e-12, atol=1e-6)
+    assert abs(rotation) < 0.95
+
+
 def test_dump_reflection_and_noise(taps, peak):
     offsets = [-2 * INNER, -INNER, 0.0, INNER, 2 * INNER]
     reflection = (0.5, 0.3, 0.5)
