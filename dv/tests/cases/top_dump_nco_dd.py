@@ -7,7 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from tbcase import (carrier_rate_word, code_rate_word, double_delta_profile, e5b_code, first_dump_sample,  # noqa: E402
                     plain_secondary, tracking_profile, warm_word)
-from jndmodel import regs as spec_regs  # noqa: E402
+from jndmodel import defs as spec_defs, regs as spec_regs  # noqa: E402
 
 SAMPLES = 2900
 START = 2000
@@ -16,6 +16,7 @@ CODE_RATE = code_rate_word(0.25)
 CARR_RATE = carrier_rate_word(1000.0)
 RING_BASE = 0x0010_0000
 RING_SIZE = 0x0001_0000
+UPDATE_LATENCY = 100
 
 
 def build(case):
@@ -67,4 +68,19 @@ def check_double_delta(directory, check, lib):
             eml.append((channel, hex(status)))
     if eml:
         raise lib.Failure(f"channels not on double-delta in the apply record (channel, status): {eml[:8]}")
-    return "64 channels locked on double-delta"
+
+    # The dump log has the cycle of every issue. Each update leaves a fixed 100 cycles after its
+    # issue, which the loop's checker asserts, and must be out before the apply at dump + 84 samples.
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
+    import check_dumps
+    dump = first_dump_sample(START, CODE_LEN, CODE_RATE)
+    issues = sorted(cycle - 8 * record.sample for cycle, _, record in check_dumps.read_dumps(directory)
+                    if record.sample == dump)
+    if len(issues) != 64:
+        raise lib.Failure(f"{len(issues)} issues of the dump on sample {dump}, expected 64")
+    last = issues[-1] + UPDATE_LATENCY
+    print(f"FIGURE dump_to_last_issue_cycles {issues[-1]}, last update out at {last} (apply at "
+          f"{8 * spec_defs.UPDATE_DELAY})")
+    if last >= 8 * spec_defs.UPDATE_DELAY:
+        raise lib.Failure(f"the last update leaves {last} cycles after the dump sample, after the apply")
+    return f"64 channels locked on double-delta, issued from {issues[0]} to {issues[-1]} cycles after the dump sample"
