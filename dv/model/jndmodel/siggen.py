@@ -64,13 +64,14 @@ class FrontEnd:
     correlation peak. Noise is white at the sample rate and goes through the FIR alone.
     """
 
+    _pulses = {}
+
     def __init__(self, taps=None, margin=24, step=1.0 / 256, points=2001):
         self.taps = multipath.filter_taps() if taps is None else np.asarray(taps, dtype=float)
         self.gain = math.sqrt(float(np.sum(self.taps ** 2)))
         self.margin = margin
         self.step = step
         self.points = points
-        self._pulses = {}
 
     def noise(self, rng, count, sigma):
         """Filtered complex noise with rail sigma `sigma`, and the passband noise power per sample."""
@@ -81,7 +82,7 @@ class FrontEnd:
 
     def pulse(self, chip_rate, boc):
         """Grid (samples since the chip began) and response to one chip, or one BOC(1,1) chip."""
-        key = (chip_rate, boc)
+        key = (self.taps.tobytes(), self.margin, self.step, self.points, chip_rate, boc)
         if key not in self._pulses:
             width = 1.0 / chip_rate
             grid = np.arange(-self.margin, width + self.margin + self.step, self.step)
