@@ -766,7 +766,7 @@ class JitterChannel:
         self.rate_old = self.rate_new
         self.sample += self.n
         carr = int(round(self.rate_old * 2 ** 48))
-        record = make_dump(self.channel, sample=self.sample, acc=values, gen=1, first=self.first, warm=self.first,
+        record = make_dump(self.channel, sample=self.sample, acc=acc, gen=1, first=self.first, warm=self.first,
                            warm_ladder=SYNC, carr=carr, code=int(round(self.code_rate * 2 ** 30)),
                            sec=(1 << 8) | (1 << 24))
         self.first = 0
@@ -1202,7 +1202,7 @@ def test_dd_mixed(seed):
     wrong = [u["channel"] for u in expected_updates if dd_in_use(u) != is_dd[choice[u["channel"]]]]
     check(not wrong, "dd_mixed: the model used the other discriminator on channels %s" % sorted(set(wrong)))
 
-    # Issue order: both kinds of neighbour
+    # Neighbours in issue order
     issues = [(cycle, channel) for kind, cycle, channel in events if kind == "ISSUE"]
     pairs = {(a, b): 0 for a in (True, False) for b in (True, False)}
     for (_, first), (_, second) in zip(issues, issues[1:]):
@@ -1211,7 +1211,7 @@ def test_dd_mixed(seed):
           % (pairs[(True, True)], pairs[(True, False)], pairs[(False, True)], pairs[(False, False)]))
     check(min(pairs.values()) >= 10, "dd_mixed: too few neighbours of some kind")
 
-    # Latency: exactly 100 cycles from each issue to its update, every round within the bounds
+    # Issue-to-update latency and round bounds
     fills = sorted({cycle for kind, cycle, _ in events if kind == "FULL"})
     updates = [(cycle, value & 63) for kind, cycle, value in events if kind == "UPD"]
     latencies = []
@@ -1221,6 +1221,8 @@ def test_dd_mixed(seed):
         round_issues = [(cycle, channel) for cycle, channel in issues if start <= cycle < end]
         check(sorted(c for _, c in round_issues) == list(range(64)),
               "dd_mixed round %d: issued channels are not each channel once" % round_index)
+        gaps = {b[0] - a[0] for a, b in zip(round_issues, round_issues[1:])}
+        check(gaps == {8}, "dd_mixed round %d: issues %s cycles apart, expected 8" % (round_index, sorted(gaps)))
         for cycle, channel in round_issues:
             later = [u for u, ch in updates if ch == channel and cycle < u]
             if later:
