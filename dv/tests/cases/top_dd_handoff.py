@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from tbcase import Satellite, double_delta_profile, plain_secondary  # noqa: E402
 from top_e5b_track import fast_lock_profile  # noqa: E402
+from jndmodel import defs as spec_defs, regs as spec_regs  # noqa: E402
 
 SAMPLES = 140000
 CODE_LEN = 127
@@ -24,6 +25,11 @@ CL_THR = 64
 # Per-update loop gains of about 0.25 on early-minus-late and 0.15 on double-delta
 EML_GAIN = (4900, 7)
 DD_GAIN = (4300, 8)
+
+# Debug reads after these updates: phase lock, locked on early-minus-late, and double-delta
+DEBUG_UPDATES = (20, 134, 160, 190)
+DEBUG_WORD = spec_defs.DBG_WORD_DD
+ISSUE_SAMPLES = 88
 
 # The last records, on double-delta, must put the prompt this close to the signal
 SETTLED_RECORDS = 6
@@ -73,6 +79,12 @@ def build(case):
     words[case.defs.CTX_TAPS_HI] = TAPS[4] & 0xFF
     case.start_channel(CHANNEL, words)
     case.epochs(EPOCH_START, EPOCH_PERIOD)
+
+    # The loop-state debug word of DDU and DN, half-way between two dumps
+    for update in DEBUG_UPDATES:
+        case.wait(start + int((update + 1.5) * sat.code_len / sat.rate))
+        case.w(reg.REG_LOOP_DBG_ADDR, CHANNEL | (DEBUG_WORD << 8))
+        case.rv(reg.REG_LOOP_DBG_DATA)
     case.wait(SAMPLES - 100)
     case.r(reg.REG_LATE_COUNT, 0)
     case.r(reg.REG_LOCK_LOSS_COUNT, 0)
@@ -127,6 +139,7 @@ def check_ladder(directory, check, lib):
     from jndmodel import loop as loop_module
     from jndmodel.top import replay
     statuses = []
+    loop_words = []
 
     def factory(channel, host):
         loop = loop_module.factory(channel, host)
@@ -137,10 +150,25 @@ def check_ladder(directory, check, lib):
             update, symbol = loop(dump)
             if update is not None:
                 statuses.append(update.status)
+                loop_words.append((dump.sample, loop.state.ddu | (loop.state.dn << 8)))
             return update, symbol
         return step
 
     replay(str(directory), loop_factory=factory)
+
+    # debug reads against the state after the last update, with none on its way
+    reads = [e for e in lib.host_log(directory) if e["command"] == "RV" and e["addr"] == spec_regs.REG_LOOP_DBG_DATA]
+    if len(reads) != len(DEBUG_UPDATES):
+        raise lib.Failure(f"{len(reads)} debug reads logged, expected {len(DEBUG_UPDATES)}")
+    debug = []
+    for entry in reads:
+        done = [value for sample, value in loop_words if sample + ISSUE_SAMPLES < entry["sample"]]
+        if any(entry["sample"] - ISSUE_SAMPLES <= sample <= entry["sample"] + 2 for sample, _ in loop_words) or not done:
+            raise lib.Failure(f"the debug read at sample {entry['sample']} lies too close to an update")
+        if entry["data"] & 0xFF01 != done[-1]:
+            raise lib.Failure(f"debug word {DEBUG_WORD} read {entry['data']:#x} at sample {entry['sample']}, "
+                              f"model DDU {done[-1] & 1} DN {done[-1] >> 8}")
+        debug.append(entry["data"])
     states = [(s & 3, s & 3 == 3 and not (s >> 7) & 1) for s in statuses]
     locked = [k for k, (ladder, _) in enumerate(states) if ladder == 3]
     dd = [k for k, (_, on) in enumerate(states) if on]
@@ -149,4 +177,5 @@ def check_ladder(directory, check, lib):
                           f"expected {DD_COUNT} locked updates between them")
     return (f"{len(states)} updates: pull-in {sum(1 for s in states if s[0] == 0)}, phase lock "
             f"{sum(1 for s in states if s[0] == 1)}, locked from update {locked[0]}, double-delta from {dd[0]}; "
-            f"mean code error {mean:+.4f} chip over the last {len(tail)} records")
+            f"mean code error {mean:+.4f} chip over the last {len(tail)} records; debug words "
+            + " ".join(f"{value:#06x}" for value in debug))
