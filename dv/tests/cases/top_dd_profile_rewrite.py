@@ -41,7 +41,8 @@ def profiles():
     base[11] = 10 | (200 << 8)
     shared = double_delta_profile(base, dd_count=0, cl_thr=255, dll_k1=(3000, 8))
     single = double_delta_profile(base, dd_count=0, cl_thr=255, dll_k1=(2500, 8))
-    return shared, single
+    plain = double_delta_profile(base, dd_count=0, cl_thr=255, dll_k1=(2500, 8), enable=False)
+    return shared, single, plain
 
 
 def dump_samples(start):
@@ -58,6 +59,10 @@ def timeline():
         gain_write=single[1] + CLEAR_LAG,
         clear_single=single[4] + CLEAR_LAG,
         enable_single=single[6] + CLEAR_LAG,
+        raise_count=single[8] + CLEAR_LAG,
+        restore_count=single[10] + CLEAR_LAG,
+        to_eml_profile=single[12] + CLEAR_LAG,
+        to_dd_profile=single[15] + CLEAR_LAG,
         first_epoch=shared[PENDING_DUMP + 1] + ISSUE_SAMPLES + 10,
     )
 
@@ -72,17 +77,20 @@ def build(case):
     case.params.update(axi_latency=50, host_skew=0)
     case.noise(SAMPLES + 64)
     sec = plain_secondary(case)
-    shared, single = profiles()
+    shared, single, plain = profiles()
     case.profile(0, shared)
     case.profile(1, single)
+    case.profile(2, plain)
     case.queue(0, RING_BASE, RING_SIZE)
     case.w(reg.REG_INT_ENABLE, 1 << spec_regs.INT_DD_FALLBACK)
 
     # Warm starts in the locked state with DD_COUNT 0, so every channel is on double-delta from its first update
+    cfg = {}
     for channel in range(64):
         words = case.channel_words(CODE_LEN, e5b_code(1 + 37 * channel, 0x3FFF - 91 * channel), fe_input=channel % 4,
                                    profile=int(channel == SINGLE), sec=sec, carr_rate=CARR_RATE, code_rate=CODE_RATE,
                                    start_sample=START + (OFFSET if channel == SINGLE else 0), warm=warm_word(case))
+        cfg[channel] = words[case.defs.CTX_CFG]
         case.start_channel(channel, words)
     case.epochs(times["first_epoch"], 4096)
 
@@ -110,6 +118,23 @@ def build(case):
     case.r(reg.REG_INT_STATUS, 1 << spec_regs.INT_DD_FALLBACK, 1 << spec_regs.INT_DD_FALLBACK)
     case.wait(times["enable_single"])
     case.w(taps_address(1), single[8])
+
+    # DD_COUNT raised above DN, then put back
+    ladder = spec_regs.PROF_BASE + spec_regs.PROF_STRIDE + 4 * 11
+    case.wait(times["raise_count"])
+    case.w(ladder, single[11] | (255 << 16))
+    case.wait(times["restore_count"])
+    case.rv(spec_regs.REG_DD_FALLBACK_COUNT)
+    case.w(ladder, single[11])
+
+    # Channel 63 committed to a profile without DD_EN, and back
+    profile_field = 7 << case.defs.CFG_PROFILE_LSB
+    for when, profile in (("to_eml_profile", 2), ("to_dd_profile", 1)):
+        case.wait(times[when])
+        case.w(case.channel_reg(SINGLE, case.defs.CTX_CFG),
+               (cfg[SINGLE] & ~profile_field) | (profile << case.defs.CFG_PROFILE_LSB))
+        case.command(SINGLE, case.defs.CMD_COMMIT)
+    case.rv(spec_regs.REG_DD_FALLBACK_COUNT)
     case.wait(SAMPLES - 100)
     case.rv(spec_regs.REG_DD_FALLBACK_COUNT)
     case.r(spec_regs.REG_DD_FALLBACK_CHANNEL, SINGLE, 0x3F)
@@ -230,8 +255,8 @@ def check_rewrites(directory, check, lib):
             raise lib.Failure(f"channel {channel} falls back {count} times in the model, the case needs once")
     reads = [e for e in lib.host_log(directory) if e["command"] == "RV"
              and e["addr"] == spec_regs.REG_DD_FALLBACK_COUNT]
-    if len(reads) != 3:
-        raise lib.Failure(f"{len(reads)} DD_FALLBACK_COUNT reads logged, expected 3")
+    if len(reads) != 5:
+        raise lib.Failure(f"{len(reads)} DD_FALLBACK_COUNT reads logged, expected 5")
     for entry in reads:
         low = sum(1 for s in fallbacks if s + ISSUE_SAMPLES < entry["sample"])
         high = sum(1 for s in fallbacks if s <= entry["sample"])
