@@ -1082,8 +1082,9 @@ def test_dd_rand(seed):
             sample[channel] += SAMPLES_PER_MS
             record = make_dump(channel, sample=sample[channel], acc=acc, gen=int(rng.integers(0, 4)), first=first,
                                warm=first, warm_ladder=LOCKED if rng.random() < 0.85 else int(rng.integers(0, 4)),
-                               carr=int(rng.integers(-(1 << 36), 1 << 36)), code=0x0BA0_0000 + int(rng.integers(-9999, 9999)),
-                               sec=(1 << 8) | (1 << 24), profile=profile)
+                               carr=int(rng.integers(-(1 << 36), 1 << 36)),
+                               code=0x0BA0_0000 + int(rng.integers(-9999, 9999)), sec=(1 << 8) | (1 << 24),
+                               profile=profile)
             bench.dump(record)
             update, symbol, loss = ref.dump(record)
             expected_updates.append(update)
