@@ -144,18 +144,20 @@ class Case:
         entry["i"] = np.clip(np.round(total.real), -8, 7).astype(np.int64)
         entry["q"] = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
 
-    def add_generated(self, fe_input, signals, sigma=2.0):
+    def add_generated(self, fe_input, signals, sigma=2.0, front_end=None):
         """Replaces an input by the model generator's signals (jndmodel.siggen.Signal) in its own noise.
 
         The generator's sample n is the processed sample, so a Signal's chip0 is its code phase on
         processed sample FE_DELAY and its Doppler, Doppler rate and C/N0 count from processed sample 0.
+        A siggen.FrontEnd passes the signals and the noise through the testbench's front-end filter.
         """
         model = str(REPO / "dv" / "model")
         if model not in sys.path:
             sys.path.insert(0, model)
         from jndmodel import siggen
+        options = {} if front_end is None else {"front_end": front_end}
         values = siggen.render(signals, self.fe_periods, noise_sigma=sigma, seed=self.seed * 16 + fe_input,
-                               start=self.defs.FE_DELAY)
+                               start=self.defs.FE_DELAY, **options)
         entry = self.fe[fe_input]
         entry["i"], entry["q"] = siggen.quantize(values)
 
@@ -445,6 +447,27 @@ def tracking_profile(epoch_seconds):
         0,
         0,
     ]
+
+
+def double_delta_profile(words, inner=(1, 3), outer=(0, 4), dd_count=0, cl_thr=255, dll_k1=(4000, 8), dll_k2=(0, 0),
+                         enable=True):
+    """A copy of profile words with the double-delta fields set: taps, DD_COUNT, CL_THR and the DD gains."""
+    words = list(words)
+    prompt_shift = (words[8] >> 8) & 0xF
+    words[8] = (inner[0] | (inner[1] << 4) | (prompt_shift << 8) | (outer[0] << 12) | (outer[1] << 16)
+                | (int(enable) << 24))
+    words[11] = (words[11] & 0xFFFF) | (dd_count << 16) | (cl_thr << 24)
+    words[14] = (dll_k1[0] & 0xFFFF) | (dll_k1[1] << 16)
+    words[15] = (dll_k2[0] & 0xFFFF) | (dll_k2[1] << 16)
+    return words
+
+
+def warm_word(case, ladder=3, pilot_off=0, data_off=0, polarity=0, wipe=True, long=True):
+    """CTX_WARM of a warm start in a given ladder state (locked by default, wipe and long stage on)."""
+    d = case.defs
+    return ((ladder << d.WARM_LADDER_LSB) | (1 << d.WARM_EN) | (pilot_off << d.WARM_PILOT_OFF_LSB)
+            | (data_off << d.WARM_DATA_OFF_LSB) | (polarity << d.WARM_POLARITY) | (int(wipe) << d.WARM_WIPE)
+            | (int(long) << d.WARM_LONG))
 
 
 def plain_secondary(case, entry=0):
