@@ -5,7 +5,9 @@ The plan was reviewed before design work against the requirements and the plan
 alone. Concrete cases were worked through it, and only faults that could be
 shown were reported. A second reading of the plan
 against the requirements added DR-14 to DR-18, and a reading of the finished
-RTL added DR-19 to DR-25. Each row gives the failing case,
+RTL added DR-19 to DR-25. The double-delta code discriminator changed the
+loop's architecture, so its section of the plan was reviewed the same way
+before its RTL was written, which added DR-26 to DR-30. Each row gives the failing case,
 its severity, the fix now in the specification, and the test or run that covers
 it. Test names are those of ``dv/tests.list``, and a row whose test does not
 exist yet says so.
@@ -144,3 +146,28 @@ exist yet says so.
      - medium
      - A queue that prepares a burst with data waiting holds the lower queues off, as the AXI4 master section now states.
      - ``top_acq_priority_symbols``
+   * - DR-26
+     - The double-delta slope cannot come from the spacing alone. Through a main-lobe front-end filter with taps at 3/64 and 6/64 chip the quadratic part of the rounded peak cancels, and the slope is two orders of magnitude below a triangle-peak formula, so gains set from that formula leave the DLL almost open.
+     - high
+     - The model derives slope, linear range and envelope from the filtered peak at the programmed offsets. The loop arithmetic states the testbench's filter and the smallest usable spacing (12/64 chip inner, 24/64 outer), and every profile carries gains for each discriminator.
+     - ``loop_dd_bandwidth`` (closed-loop DLL bandwidth on double-delta against the profile's design value), ``model_selftest`` (``test_multipath.py``: the filtered peak against a rendered and correlated code)
+   * - DR-27
+     - Double-delta has no slope beyond its linear range. A 32,768-point handoff leaves up to 0.156 chip of error, and a loss of lock or a switch from a biased profile can do the same, so the PLL locks while the code holds a bias with nothing in the status.
+     - high
+     - The ladder chooses the discriminator: early-minus-late in pull-in, phase lock and a programmed number of locked updates, double-delta only while the code-lock test holds, and a fall-back event when it stops. The choice is in status bit 7 and the debug window.
+     - ``top_dd_handoff``, ``top_dd_lock_loss``, ``top_dd_biased_switch``, ``top_dd_profile_rewrite``, ``loop_dd_rand``
+   * - DR-28
+     - The outer vectors can only enter the CORDIC in cycles 6 and 7, and the longer numerator needs more stages. Delaying only the double-delta issues makes two updates meet at the filter, the update port and the one-port state RAM, and a delay of four cycles puts the state write on a later issue's read cycle.
+     - medium
+     - Every issue gets the same eight added cycles, so updates leave exactly 100 cycles after their issue and the state write stays on frame phase 4. Early-minus-late updates stay bit-identical.
+     - ``loop_dd_mixed`` (double-delta and early-minus-late issues back to back, every update bit-exact and 100 cycles after its issue), the checker's ``a_update_exact``, ``top_dump_nco_dd`` in ``make figures``
+   * - DR-29
+     - The divider needs ``|num| <= den``. With the outer taps on the prompt and a large pull-in error, or with random dumps, a sum of the inner magnitudes alone is smaller than the double-delta numerator, so the quotient is wrong instead of saturating.
+     - medium
+     - The denominator ``2(|E1| + |L1|) + |E2| + |L2|`` bounds the numerator for every input, on quarter magnitudes so that it fits in 32 bits.
+     - ``loop_dd_rand`` (random dumps bit-exact against the model, with cover points on a zero denominator and on a numerator equal to it), the checker's ``a_divider_input`` and ``a_dd_ratio_bound``
+   * - DR-30
+     - A closed-loop multipath sweep cannot run at the top level in CI, because one E5b epoch is 450,000 cycles and a DLL needs hundreds of epochs to settle.
+     - medium
+     - The envelope is checked closed loop on the loop bench with model dumps computed in lockstep from the RTL's rates. The top level runs one reflection per mode on a 1,023-chip code with a warm start, and the full sweep runs in ``make figures``.
+     - ``loop_dd_envelope``, ``top_dd_multipath``, ``loop_dd_envelope_sweep`` in ``make figures``, and the CI time in the test plan
