@@ -39,7 +39,7 @@ def build(case):
             shadows[case.channel_reg(int(channel), word)] = 0xFFFFFFFF
     read_only = [reg.REG_ID, reg.REG_CAPS, reg.REG_LATE_COUNT, reg.REG_SAMPLE_HI, reg.REG_TMARK_LO,
                  case.cond_reg(1, reg.COND_AGC_SEQ), case.queue_reg(2, reg.Q_DROP_COUNT)]
-    unmapped = [0x0018, 0x004C, 0x0134, 0x0440, 0x05F0, 0x1FFC, 0x5000, 0xC000]
+    unmapped = [0x0018, 0x0054, 0x0134, 0x0440, 0x05F0, 0x1FFC, 0x5000, 0xC000]
     values = {}
     addresses = list(plain) + list(shadows)
 
