@@ -320,6 +320,16 @@ same update as a loss of lock.
      - half-cycle lock before sync (polarity 1, no carrier step at wipe-on), loss of lock (pull-in, short stage and wipe off requested, one event), symbols only on full data dumps while locked, no update from a data-only dump
    * - ``loop_jitter``
      - PLL jitter at 45 dB-Hz, 10 Hz and 1 ms over 2,000 updates on eight seeds, in lockstep with the rates the RTL sends back
+   * - ``loop_dd_rand``
+     - random dumps on 16 channels over eight random double-delta profiles (outer taps equal to the inner ones, on the centre tap and swapped among them, random ``CL_THR``, ``DD_COUNT`` and gains, warm starts into locked), every update, symbol, loss and fallback event and debug words 13, 24 and 25 bit-exact; dumps are drawn so that ``denDD = 0``, ``|numDD| = denDD`` and both sides of the code-lock edge occur
+   * - ``loop_dd_mixed``
+     - 64 coincident dumps per round over five rounds on two double-delta and two early-minus-late profiles, every update bit-exact and exactly 100 cycles after its issue, issues eight cycles apart, last update within 628 cycles of the dumps
+   * - ``loop_dd_bandwidth``
+     - closed-loop noise bandwidth of a second-order DLL on double-delta, designed for 1 Hz from the model's slope at 12/64 and 24/64 chip, measured from the step response against twin channels with the same noise; within 10% of the design value
+   * - ``loop_dd_envelope``
+     - multipath bias closed loop, in lockstep with the rates the RTL sends back, reflection at half amplitude at 0.25, 0.75 and 1.25 chip, in phase and anti-phase, on both discriminators, against the model's envelope within 0.012 chip (double-delta) and 0.008 chip (early-minus-late)
+   * - ``loop_dd_envelope_sweep``
+     - the same at every delay from 0 to 1.5 chip in 1/16-chip steps (``make figures``)
 
 The jitter bound is ``(σd/Gd)·sqrt(2·Beq·Tc)``. ``Gd`` is measured open loop
 on the bit-exact discriminator at the test C/N0, ``σd`` from the
