@@ -224,7 +224,7 @@ under their own names.
    "Default simulator and Verilator","The 18 random-start tests (``*_random_init``, ``*_random_start``, ``*_random`` of the front-end benches, ``loop_sched_rand``, ``codegen_start_reload_x``) and the four ``four_state`` cases"
    "Default simulator only","``model_selftest``, ``lib_shape_errors``, ``front_cond_first_window``, ``fft_checker_probe``"
    "Verilator only, in the coverage pass","Every other test, the ``_verilator`` copies included"
-   "Not in CI, ``make figures`` only","``top_dme_snr``"
+   "Not in CI, ``make figures`` only","``top_dme_snr``, ``top_dump_nco_dd``, ``loop_dd_envelope_sweep``"
 
 The last line of ``.ci/run`` counts every test once. ``dv/run_tests.py
 --tally`` gives a test that ran in both simulators the worse verdict of its
@@ -361,6 +361,28 @@ Tracking, codes and channel commands
 The Doppler sign changes of ``top_doppler_wrap`` come from restarts. A sign
 change by the loop itself is not placed on a wrap.
 
+Double-delta code discriminator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The double-delta profiles of these cases put the five pilot taps at -24,
+-12, 0, +12 and +24 (1/64 chip), with the inner pair on taps 1 and 3 and the
+outer pair on taps 0 and 4, the smallest usable spacing of the loop
+arithmetic document. Only ``top_dd_multipath`` renders its signals through the
+testbench's front-end filter. The ladder cases use unfiltered chips, whose
+sharper peak gives double-delta about three times the slope, because with the
+filter the double-delta noise per record (0.03 to 0.06 chip) hides
+convergence in a run of CI length.
+
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
+   :widths: 24 52 24
+
+   "``top_dd_multipath``","A 1,023-chip code at 10.23 Mcps through the front-end filter, warm-started locked, with a reflection at half amplitude (0.875 chip in phase on one input, 0.5 chip in anti-phase on the other), tracked by one early-minus-late and one double-delta channel each: records against the model, status bit 7 with ladder state 3 only on the double-delta channels, and the settled code phase against the model's envelope (each record within 0.06 chip, the mean within 0.025 chip)","one reflection per mode and phase"
+   "``top_dd_handoff``","A 127-chip code started 0.15 chip behind the signal on a double-delta profile: pull-in and lock on early-minus-late, double-delta exactly ``DD_COUNT`` locked updates later, converged on the peak, debug word 25 read four times, against the model (DR-27). The start is a host start with the error of a 32,768-point handoff, because a handoff's error cannot be set to 0.15 chip on the sample grid","start far outside the double-delta range"
+   "``top_dd_lock_loss``","Two locked double-delta channels lose their signals: one falls back and loses lock on one update (both events), the other falls back on the code-lock test first. ``DD_FALLBACK_COUNT``, ``DD_FALLBACK_CHANNEL``, ``LOCK_LOSS_COUNT``, ``LOCK_LOSS_CHANNEL``, ``INT_STATUS`` and ``irq[3]`` against the model, and double-delta again once the signals return (DR-27)","fall back with and without loss of lock"
+   "``top_dd_biased_switch``","A channel held 6/64 chip off the peak by asymmetric early-minus-late taps is switched to a double-delta profile by a profile rewrite and converges, while a control channel keeps its bias, against the model (DR-27)","switch from a biased profile"
+   "``top_dd_profile_rewrite``","``DD_EN`` cleared while 63 coincident dumps wait for their issues (each channel matches the model with the write on one side of its issue, and the count on the old side is bounded by the issue rate), and on one channel between two issues: new gains, ``DD_EN`` cleared and set, ``DD_COUNT`` raised above ``DN``, and a commit to a profile without ``DD_EN`` and back, with the fall-back counts, bit 22 and ``irq[3]`` against the model","profile rewrite with a dump pending"
+
 64 channels and the stated latencies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -372,6 +394,7 @@ change by the loop itself is not placed on a wrap.
    "``top_64ch_stress``","64 channels warm-started in the locked stage on eight satellites, 192 symbols and an epoch set through one master with 30% stalls and 200-cycle latency: no drop, no halt, every symbol and record against the model","both queues busy together"
    "``top_dump_nco``","64 channels dump on one sample and the epoch falls on dump + 84: every channel shows its updated rates, no late or stale update, and the model","64 coincident dumps"
    "``top_dump_nco_before``","As ``top_dump_nco`` with the epoch one sample earlier: every channel still shows its start rates, so no update takes effect early",""
+   "``top_dump_nco_dd``","As ``top_dump_nco`` with every channel warm-started locked on a double-delta profile: every update in force on dump + 84, none late or stale, all 64 on double-delta (``make figures``, DR-28)","64 coincident double-delta updates"
 
 Queues and the AXI master
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -589,7 +612,8 @@ slot offset, 679 cycles.
    :widths: 50 22 28
 
    "Measurement epoch in memory, 64 channels, 200-cycle write latency","9,000 cycles","``top_64ch_epoch``, ``top_64ch_stress``"
-   "Dump to NCO update, 64 channels on one sample","700 cycles","``top_dump_nco``, ``loop_sched``"
+   "Dump to NCO update, 64 channels on one sample","700 cycles","``top_dump_nco``, ``top_dump_nco_dd`` (every channel on double-delta), ``loop_sched``, ``loop_dd_mixed``"
+   "Multipath bias against the model's envelope, closed loop","0.008 chip (early-minus-late), 0.012 chip (double-delta), from the loop arithmetic","``loop_dd_envelope`` (12 points), ``loop_dd_envelope_sweep`` (100 points)"
    "PLL jitter against the linear bound, 45 dB-Hz, 10 Hz, 1 ms, 2,000 updates","within 15%","``loop_jitter``"
    "Prompt SNR against the floating-point blanker, 10 ms, DME pairs 20 dB above noise at 3% duty","within 0.5 dB","``top_dme_snr``"
    "Codeless PLL jitter against the same bound, 400 updates","within 15% (no stated target)","``top_codeless_jitter``"
@@ -765,7 +789,10 @@ seed ``jundiai``, one draw per unit and class, half in control logic and half
 in the datapath: M001 to M030 over the time base, conditioning, measurement,
 code generator, engine, loop and host units, then M031 to M034 over the
 codeless monitor, M035 to M040 over the blanker and notch sections and M041
-to M046 over the acquisition engine's modules. ``make mutants`` applies each
+to M046 over the acquisition engine's modules. M047 to M054 were drawn on the
+seed ``double-delta`` with ``-c`` over only the loop and host lines that the
+double-delta discriminator added or changed, six in the loop and two in the
+host, and committed before their first run. ``make mutants`` applies each
 row of ``MUTANT_UNITS`` to a copy of ``rtl/`` in the build folder and runs its
 test, and a row passes only when the test fails on the mutant and passes on
 the unchanged RTL. A row whose line moved is found through
@@ -836,11 +863,19 @@ M043    acq_cache       control   killed                                        
 M044    acq_prod        datapath  killed                                        ``acq_unit_search``
 M045    acq_snap        datapath  equivalent (PDR, ``acq_snap_sums``)           ``acq_unit_search``
 M046    acq_code        datapath  killed by a changed bench start               ``acq_unit_cache``
+M047    loop            control   killed                                        ``loop_dd_rand``
+M048    loop            control   killed                                        ``loop_dd_rand``
+M049    loop            control   killed (unknown control output)               ``loop_dd_rand``
+M050    loop            datapath  killed                                        ``loop_dd_rand``
+M051    loop            datapath  killed                                        ``loop_dd_rand``
+M052    loop            datapath  killed                                        ``loop_dd_rand``
+M053    host            control   killed                                        ``host_regs_e8_s1``
+M054    host            datapath  killed                                        ``host_regs_e8_s1``
 ======  ==============  ========  ============================================  ==============================
 
-Of the 46 rows, 36 are killed, 9 proved equivalent and one waived. In the
-CI run of this tree given under Run times, ``make mutants`` passed all 45
-rows that it runs, since the waived row is not run. The reasons of the
+Of the 54 rows, 44 are killed, 9 proved equivalent and one waived. A run of
+``make mutants`` for the loop and host units on this tree passed all 18 of
+their rows, the eight new ones among them. The reasons of the
 equivalent and waived rows are in ``dv/mutants/verdicts.tsv``. M014 sets the code generator's started flags to
 ones in reset. A flag is read only with the slot's ready bit, and the load
 that raises ready clears the flag, so we expect no test to see it. The
