@@ -694,9 +694,10 @@ at once. ``COVERAGE_BUILD_JOBS`` build steps go at a time, each with
 ``COVERAGE_SIM_JOBS`` compile jobs, beside ``JOBS`` runs, so the runs of the
 first benches go ahead while the others still build. ``make coverage_builds``
 and ``make coverage_runs`` do the two halves one after the other. Each run
-writes its data into a folder of its own. ``loop_jitter`` builds within its
-own run, because it feeds the simulation through named pipes and would wait
-forever on a simulation that stops after its build. The target then merges
+writes its data into a folder of its own. ``loop_jitter`` and the
+closed-loop double-delta cases (``loop_dd_bandwidth``, ``loop_dd_envelope``)
+build within their own runs, because they feed the simulation through named
+pipes and would wait forever on a simulation that stops after its build. The target then merges
 the data with ``verilator_coverage``, writes annotated sources to
 ``$BUILD/coverage/annotated`` and the missed points to
 ``$BUILD/coverage/missed.txt``, and prints the summary of

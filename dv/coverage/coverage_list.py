@@ -16,6 +16,9 @@ BUILD_IN_RUN = {
     # Feeds the simulation through named pipes and waits on them, so it hangs
     # when the simulation stops after its build
     "loop_jitter",
+    "loop_dd_bandwidth",
+    "loop_dd_envelope",
+    "loop_dd_envelope_sweep",
 }
 
 
