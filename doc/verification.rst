@@ -245,8 +245,8 @@ MHz) to converge within 1.8 ms, and by the notch bench
 
 ``top_acq_max_segments`` has the default wall-clock limit of 900 s. Its
 coverage run took 570 s in the release's CI run and reached its earlier limit
-of 600 s in a run beside layout jobs on the same machine, with every check up
-to then passing. The limit bounds the time of CI and is not a check of the
+of 600 s in a run beside layout jobs on the same machine, with no error in
+its log when it was stopped. The limit bounds the time of CI and is not a check of the
 design, which the case's own cycle watchdog does.
 
 ``.ci/run`` starts the coverage pass first, because it is the longest step.
