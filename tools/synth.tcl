@@ -6,9 +6,9 @@ proc usage {message} {
 }
 
 # Options
-array set option {-threads 1 -macro-libs {} -stages {} -parameters {}}
+array set option {-threads 1 -macro-libs {} -stages {} -parameters {} -blackbox {}}
 foreach {name value} $argv {
-  if {$name ni {-top -list -sdc -out -threads -libs -macro-libs -stages -parameters}} {
+  if {$name ni {-top -list -sdc -out -threads -libs -macro-libs -stages -parameters -blackbox}} {
     usage "unknown option $name"
   }
   set option($name) $value
@@ -85,6 +85,13 @@ foreach folder $include_dirs {
 }
 foreach assignment $parameters {
   lappend read_options -parameter $assignment
+}
+# Boxes are named by their parameters, as the equivalence reference names them
+foreach module $option(-blackbox) {
+  lappend read_options -blackbox $module
+}
+if {[llength $option(-blackbox)] > 0} {
+  lappend read_options -boxes_by_parameters
 }
 read_rtl {*}$read_options {*}$sources
 read_sdc $option(-sdc)

@@ -204,13 +204,8 @@ PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_TOP)
 # in full on every side and stop the run rather than narrow it.
 PNR_MACRO_PLACER_OPTIONS := -use_full_halo -keep_gaps
 PNR_RESULTS = $(PNR_WORK)/results/asap7/jundiai_$(PNR_TOP)/base
-define pnr_recipe
-	@$(call need_tool,$(SYNTH_TOOL))
-	@$(call need_tool,$(PNR_TOOL))
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)/synth
-	@date +%s > $(PNR_WORK)/start_time
-	@echo "pnr: $(PNR_TOP) $(PNR_PARAMETERS) into $(PNR_WORK), $(PNR_JOBS) threads"
+# Synthesis of a unit laid out whole
+define pnr_unit_synth
 	@status=0; \
 	gatesyn --no-guess tools/synth.tcl -top $(PNR_TOP) -list $(RTL_DIR)/jnd_default.f \
 	  -parameters "$(PNR_PARAMETERS)" -sdc syn/constraints.sdc -out $(PNR_WORK)/synth \
@@ -220,10 +215,55 @@ define pnr_recipe
 	grep -E '^(Warning|ERROR)|FLOW-04[0-2]|worst setup slack' $(PNR_WORK)/synth/synth.log || true; \
 	if [ $$status -ne 0 ] && ! { [ $$status -eq 1 ] && grep -q '^setup is missed' $(PNR_WORK)/synth/synth.log; }; then \
 	  tail -n 20 $(PNR_WORK)/synth/synth.log; echo "pnr: synthesis failed (exit $$status)"; exit 1; fi
+endef
+
+# Synthesis of a unit laid out by parts. The top is built first with the parts
+# as black boxes, each set of parameters a box of its own (name__hash), and the
+# reference writer tells the parameters behind each such name. Every box is
+# then built alone with its own stages, so that its routed netlist can be
+# proved against its RTL, and the netlists are joined under the boxes' names.
+# A missed setup only warns here too.
+#   $(call pnr_synth,TOP,OUT_DIR,OPTIONS,GATESYN_OPTIONS)
+pnr_synth = mkdir -p $(2) && status=0; \
+	gatesyn --no-guess $(4) tools/synth.tcl -top $(1) -list $(RTL_DIR)/jnd_default.f -sdc syn/constraints.sdc \
+	  -out $(2) -stages $(2)/stages -threads $(PNR_JOBS) $(3) \
+	  -libs "$(SYNTH_CELL_LIBS)" -macro-libs "$(SYNTH_MACRO_LIBS)" < /dev/null > $(2)/synth.log 2>&1 || status=$$?; \
+	grep -E '^ERROR|worst setup slack' $(2)/synth.log || true; \
+	if [ $$status -ne 0 ] && ! { [ $$status -eq 1 ] && grep -q '^setup is missed' $(2)/synth.log; }; then \
+	  tail -n 20 $(2)/synth.log; echo "pnr: synthesis of $(1) failed (exit $$status)"; exit 1; fi
+PARTS_WORK = $(PNR_WORK)/synth
+define pnr_parts_synth
+	@echo "pnr: $(PNR_TOP) by parts: $(PNR_PARTS)"
+	@$(call pnr_synth,$(PNR_TOP),$(PARTS_WORK)/top,-parameters "$(PNR_PARAMETERS)" -blackbox "$(PNR_PARTS)",--allow GUESS-236)
+	@mkdir -p $(PARTS_WORK)/boxes && gatesyn --no-guess ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
+	  $(addprefix --blackbox ,$(MACRO_NAMES) $(PNR_PARTS)) --boxes-by-parameters $(addprefix -G ,$(PNR_PARAMETERS)) \
+	  -o $(PARTS_WORK)/boxes/reference.v -F $(RTL_DIR)/jnd_default.f -F $(RTL_DIR)/jnd_macros.f \
+	  < /dev/null > $(PARTS_WORK)/boxes/reference.log 2>&1 || \
+	  { tail -n 20 $(PARTS_WORK)/boxes/reference.log; echo "pnr: the boxes of $(PNR_TOP) were not written"; exit 1; }
+	@python3 tools/parts.py variants $(PARTS_WORK)/top/$(PNR_TOP).v $(PARTS_WORK)/boxes/reference.v.boxes \
+	  $(PNR_PARTS) > $(PARTS_WORK)/parts.txt
+	@echo "pnr: $$(wc -l < $(PARTS_WORK)/parts.txt) parts to build"
+	@while read -r name module parameters; do \
+	  echo "pnr: part $$name: $$module $$parameters"; \
+	  $(call pnr_synth,$$module,$(PARTS_WORK)/$$name,-parameters "$$parameters"); \
+	done < $(PARTS_WORK)/parts.txt
+	@python3 tools/parts.py join $(PARTS_WORK)/$(PNR_TOP).v $(PARTS_WORK)/top/$(PNR_TOP).v \
+	  $$(awk '{printf "%s=$(PARTS_WORK)/%s/%s.v ", $$1, $$1, $$2}' $(PARTS_WORK)/parts.txt)
+endef
+
+define pnr_recipe
+	@$(call need_tool,$(SYNTH_TOOL))
+	@$(call need_tool,$(PNR_TOOL))
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)/synth
+	@date +%s > $(PNR_WORK)/start_time
+	@echo "pnr: $(PNR_TOP) $(PNR_PARAMETERS) into $(PNR_WORK), $(PNR_JOBS) threads"
+$(if $(strip $(PNR_PARTS)),$(pnr_parts_synth),$(pnr_unit_synth))
 	@status=0; \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(PNR_WORK) PNR_TOP=$(PNR_TOP) NUM_CORES=$(PNR_JOBS) \
 	  PNR_MACRO_PLACER_OPTIONS="$(PNR_MACRO_PLACER_OPTIONS)" \
+	  $(if $(strip $(PNR_PARTS)),PNR_PARTS="$(PNR_PARTS)" POST_SYNTH_TCL=$(abspath tools/keep_module_ports.tcl)) \
 	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) \
 	  SYNTH_NETLIST_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v \
 	  VERILOG_FILES=$(PNR_WORK)/synth/$(PNR_TOP).v > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
@@ -341,7 +381,75 @@ define lec_open_recipe
 	[ "$$(cat $(LEC_WORK)/verdict)" = pass ]
 endef
 
-lec_recipe = $(if $(filter open,$(LEC_ENGINE)),$(lec_open_recipe),$(lec_eqcheck_recipe))
+# Equivalence of a unit laid out by parts. Each part's routed module is proved
+# against the RTL of its module, with its parameters and its own stages, and the
+# top against its RTL with every part as a black box, so each part is also
+# compared at its pins there. The jobs run one after another, each under a
+# memory budget, and the unit passes only if every job exits 0.
+LEC_PART_RSS_GB = $(or $(LEC_RSS_GB),9)
+LEC_PART_THREADS = $(or $(LEC_THREADS),2)
+#   $(call lec_part_job,JOB,MODULE,REFERENCE_OPTIONS,CUT_OPTIONS,STAGES)
+lec_part_job = job=$(LEC_WORK)/$(1); mkdir -p $$job/in; start=$$(date +%s); \
+	gatesyn --no-guess ref --top $(2) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
+	  $(addprefix --blackbox ,$(MACRO_NAMES)) $(3) \
+	  --findings $$job/in/findings.txt -o $$job/in/reference.v \
+	  -F $(RTL_DIR)/jnd_default.f -F $(RTL_DIR)/jnd_macros.f < /dev/null > $$job/reference.log 2>&1 || \
+	  { tail -n 20 $$job/reference.log; echo "lec: the reference of $(1) was not written"; exit 1; }; \
+	cells=$$(python3 tools/parts.py cut $(PNR_RESULTS)/6_final.v $$job/in/routed.v $(4)) || exit 1; \
+	cp -r $(5) $$job/in/stages && python3 tools/stage_boxes.py $$job/in/reference.v.boxes $$job/in/stages/*.v || exit 1; \
+	x_kinds=$$(grep -E -o '^(x|z|undriven|full_case|parallel_case) ' $$job/in/findings.txt | awk '{print $$1}' | sort -u | paste -s -d ' ' || true); \
+	libs=""; for lib in $(SYNTH_CELL_LIBS); do libs="$$libs$${libs:+, }'$$lib'"; done; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/reference.v.boxes']"; \
+	  echo "verilog_design1_top: '$(2)'"; \
+	  echo "verilog_design2_top: '$(2)'"; \
+	  echo "liberty_files: [$$libs]"; \
+	  echo "mode: replace"; \
+	  if [ -n "$$x_kinds" ]; then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(LEC_WALL_SECONDS)"; \
+	  echo "budget_rss_gb: $(LEC_PART_RSS_GB)"; \
+	  echo "threads: $(LEC_PART_THREADS)"; \
+	  $(if $(LEC_SEARCH),echo "search: $(LEC_SEARCH)";) \
+	  echo "report_json: 'report.json'"; \
+	} > $$job/job.yaml; \
+	status=0; (cd $$job && $(call gate_timed,usage) $(EQ_TOOL) --config job.yaml < /dev/null > eqcheck.log 2>&1) || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	peak=$$({ grep -o '"peak_rss_mb": *[0-9.]*' $$job/report.json | cut -d: -f2; \
+	  grep -h -o '^gate-usage:.*' $$job/usage | awk -F: '{print $$3 / 1024}'; } 2>/dev/null | \
+	  sort -g | tail -n 1 | awk '{printf "%.2f", $$1 / 1024}'); \
+	if [ $$status -eq 0 ]; then verdict=pass; else verdict="fail (exit $$status)"; fi; \
+	printf '%s\t%s\t%s\t%s\t%s\t%s\n' $(1) $$cells "$$verdict" $$seconds "$${peak:-unknown}" "$${x_kinds:+golden_x dont_care}" \
+	  >> $(LEC_WORK)/parts.tsv; \
+	echo "lec: $(1), $$cells cells: $$verdict in $$seconds s, peak $${peak:-unknown} GB$${x_kinds:+, golden_x dont_care for $$x_kinds}"
+define lec_parts_recipe
+	@$(call need_tool,$(SYNTH_TOOL))
+	@$(call need_tool,$(EQ_TOOL))
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "lec: $(PNR_TOP) has no routed netlist, run make pnr first"; exit 1; }
+	@test -s $(PARTS_WORK)/parts.txt && test -d $(PARTS_WORK)/top/stages || \
+	  { echo "lec: $(PNR_TOP) has no synthesis stages of its parts"; exit 1; }
+	@rm -rf $(LEC_WORK) && mkdir -p $(LEC_WORK)
+	@date +%s > $(LEC_WORK)/start_time
+	@echo "lec: $(PNR_TOP) by parts, routed netlist against the RTL in $(LEC_WORK)"
+	@printf 'job\tcells\tverdict\tseconds\tpeak_gb\tnote\n' > $(LEC_WORK)/parts.tsv
+	@$(call lec_part_job,top,$(PNR_TOP),$(addprefix --blackbox ,$(PNR_PARTS)) --boxes-by-parameters $(addprefix -G ,$(PNR_PARAMETERS)),--top $(PNR_TOP) $$(awk '{printf "--box %s ", $$1}' $(PARTS_WORK)/parts.txt),$(PARTS_WORK)/top/stages)
+	@while read -r name module parameters; do \
+	  $(call lec_part_job,$$name,$$module,$$(for value in $$parameters; do printf -- '-G %s ' $$value; done),--top $$name --rename $$module,$(PARTS_WORK)/$$name/stages); \
+	done < $(PARTS_WORK)/parts.txt
+	@echo $$(( $$(date +%s) - $$(cat $(LEC_WORK)/start_time) )) > $(LEC_WORK)/run_seconds; \
+	expected=$$(( $$(wc -l < $(PARTS_WORK)/parts.txt) + 1 )); \
+	jobs=$$(( $$(wc -l < $(LEC_WORK)/parts.tsv) - 1 )); \
+	failed=$$(awk -F'\t' 'NR > 1 && $$3 != "pass" {print $$1}' $(LEC_WORK)/parts.tsv | paste -s -d ' '); \
+	if [ -z "$$failed" ] && [ $$jobs -eq $$expected ]; then echo "pass" > $(LEC_WORK)/verdict; \
+	else echo "fail ($${failed:-jobs missing})" > $(LEC_WORK)/verdict; fi; \
+	echo "lec: $(PNR_TOP) $$(cat $(LEC_WORK)/verdict), $$jobs of $$expected jobs in $$(cat $(LEC_WORK)/run_seconds) s"; \
+	[ "$$(cat $(LEC_WORK)/verdict)" = pass ]
+endef
+
+lec_recipe = $(if $(filter open,$(LEC_ENGINE)),$(lec_open_recipe),$(if $(strip $(PNR_PARTS)),$(lec_parts_recipe),$(lec_eqcheck_recipe)))
 
 # Gate-level runs of the synthesized netlist, in Poppy from X, on the PDK's
 # functional cell models with the specify blocks off. The netlist holds only
