@@ -37,6 +37,12 @@ export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
 export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
 
+# Units laid out by parts keep the parts' modules from synthesis to the
+# final netlist, so that each part can be proved against its own RTL
+ifneq ($(strip $(PNR_PARTS)),)
+export OPENROAD_HIERARCHICAL = 1
+endif
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
