@@ -168,6 +168,13 @@ PNR_UNITS := jnd_timebase jnd_meas jnd_front jnd_corr_engine jnd_code_ram jnd_lo
 	jnd_acq jnd_host jnd_dma jnd_codeless
 PNR_PARAMETERS_jnd_acq := LOG2N_MAX=15
 PNR_PARAMETERS = $(PNR_PARAMETERS_$(PNR_TOP))
+# The acquisition engine is too large to prove whole, so each of its parts keeps
+# its own module through layout and is proved alone, and the top with the parts
+# as black boxes
+PNR_PARTS_jnd_acq := jnd_acq_regs jnd_acq_ctl jnd_acq_snap jnd_acq_code jnd_acq_feed \
+	jnd_acq_fft_frame jnd_acq_fft_bf jnd_acq_fft_tw jnd_acq_prod jnd_acq_cache jnd_acq_accum \
+	jnd_acq_handoff jnd_acq_record
+PNR_PARTS = $(PNR_PARTS_$(PNR_TOP))
 PNR_JOBS ?= 4
 
 pnr:
