@@ -237,8 +237,8 @@ define pnr_parts_synth
 	@$(call pnr_synth,$(PNR_TOP),$(PARTS_WORK)/top,-parameters "$(PNR_PARAMETERS)" -blackbox "$(PNR_PARTS)",--allow GUESS-236)
 	@mkdir -p $(PARTS_WORK)/boxes && gatesyn --no-guess ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
 	  $(addprefix --blackbox ,$(MACRO_NAMES) $(PNR_PARTS)) --boxes-by-parameters $(addprefix -G ,$(PNR_PARAMETERS)) \
-	  -o $(PARTS_WORK)/boxes/reference.v -F $(RTL_DIR)/jnd_default.f -F $(RTL_DIR)/jnd_macros.f \
-	  < /dev/null > $(PARTS_WORK)/boxes/reference.log 2>&1 || \
+	  --findings $(PARTS_WORK)/boxes/findings.txt -o $(PARTS_WORK)/boxes/reference.v \
+	  -F $(RTL_DIR)/jnd_default.f -F $(RTL_DIR)/jnd_macros.f < /dev/null > $(PARTS_WORK)/boxes/reference.log 2>&1 || \
 	  { tail -n 20 $(PARTS_WORK)/boxes/reference.log; echo "pnr: the boxes of $(PNR_TOP) were not written"; exit 1; }
 	@python3 tools/parts.py variants $(PARTS_WORK)/top/$(PNR_TOP).v $(PARTS_WORK)/boxes/reference.v.boxes \
 	  $(PNR_PARTS) > $(PARTS_WORK)/parts.txt
