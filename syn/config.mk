@@ -41,6 +41,11 @@ export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
 # final netlist, so that each part can be proved against its own RTL
 ifneq ($(strip $(PNR_PARTS)),)
 export OPENROAD_HIERARCHICAL = 1
+# Such a unit gets one clock tree to the parts' clock ports and another inside
+# each part. With the clock pin at a corner of the acquisition engine's 1 mm
+# die the tree reached 1,083 ps at WC, and every input then needs as much hold
+# padding, which missed setup at WC by 83 ps. The pin goes mid-edge instead.
+export PRE_IO_PLACEMENT_TCL = $(DESIGN_DIR)/clock_pin.tcl
 endif
 
 # Floorplan
