@@ -5,10 +5,13 @@
 # and eqcheck refuses a stage with bytes behind that member, so the boxes go
 # inside the member and the header is kept as it was.
 
+import re
 import struct
 import sys
 import zlib
 from pathlib import Path
+
+BOX = re.compile(rb"(?:\(\*\s*blackbox\s*\*\)\s*)?module\s+([^\s(;]+).*?endmodule[^\n]*\n?", re.S)
 
 FHCRC, FEXTRA, FNAME, FCOMMENT = 2, 4, 8, 16
 
@@ -28,17 +31,26 @@ def header_end(data):
     return position
 
 
+def missing_boxes(text, boxes):
+    """The boxes, less those the stage declares itself, as the top of a unit by parts does."""
+    declared = set(re.findall(rb"^\s*module\s+([^\s(;]+)", text, re.M))
+    found = [(match.group(1), match.group(0)) for match in BOX.finditer(boxes)]
+    if not any(name in declared for name, _ in found):
+        return boxes
+    return b"".join(body for name, body in found if name not in declared)
+
+
 def add_boxes(stage, boxes):
     data = stage.read_bytes()
     end = header_end(data)
     if end is None:
-        stage.write_bytes(data + boxes)
+        stage.write_bytes(data + missing_boxes(data, boxes))
         return
     inflater = zlib.decompressobj(-zlib.MAX_WBITS)
     text = inflater.decompress(data[end:]) + inflater.flush()
     if len(inflater.unused_data) != 8:
         sys.exit(f"stage_boxes.py: {stage} is not a single gzip member")
-    text += b"\n" + boxes
+    text += b"\n" + missing_boxes(text, boxes)
     header = bytearray(data[:end])
     if header[3] & FHCRC:
         header[3] &= ~FHCRC
