@@ -384,9 +384,11 @@ endef
 # Equivalence of a unit laid out by parts. Each part's routed module is proved
 # against the RTL of its module, with its parameters and its own stages, and the
 # top against its RTL with every part as a black box, so each part is also
-# compared at its pins there. The jobs run one after another, each under a
-# memory budget, and the unit passes only if every job exits 0.
-LEC_PART_RSS_GB = $(or $(LEC_RSS_GB),9)
+# compared at its pins there. LEC_PART_JOBS parts are checked at a time, each
+# under a memory budget that keeps them together near 10 GB, and the unit
+# passes only if every job exits 0.
+LEC_PART_JOBS ?= 2
+LEC_PART_RSS_GB = $(or $(LEC_RSS_GB),5)
 LEC_PART_THREADS = $(or $(LEC_THREADS),2)
 #   $(call lec_part_job,JOB,MODULE,REFERENCE_OPTIONS,CUT_OPTIONS,STAGES)
 lec_part_job = job=$(LEC_WORK)/$(1); mkdir -p $$job/in; start=$$(date +%s); \
@@ -436,9 +438,11 @@ define lec_parts_recipe
 	@echo "lec: $(PNR_TOP) by parts, routed netlist against the RTL in $(LEC_WORK)"
 	@printf 'job\tcells\tverdict\tseconds\tpeak_gb\tnote\n' > $(LEC_WORK)/parts.tsv
 	@$(call lec_part_job,top,$(PNR_TOP),$(addprefix --blackbox ,$(PNR_PARTS)) --boxes-by-parameters $(addprefix -G ,$(PNR_PARAMETERS)),--top $(PNR_TOP) $$(awk '{printf "--box %s ", $$1}' $(PARTS_WORK)/parts.txt),$(PARTS_WORK)/top/stages)
-	@while read -r name module parameters; do \
-	  $(call lec_part_job,$$name,$$module,$$(for value in $$parameters; do printf -- '-G %s ' $$value; done),--top $$name --rename $$module,$(PARTS_WORK)/$$name/stages); \
-	done < $(PARTS_WORK)/parts.txt
+	@running=0; while read -r name module parameters; do \
+	  ( $(call lec_part_job,$$name,$$module,$$(for value in $$parameters; do printf -- '-G %s ' $$value; done),--top $$name --rename $$module,$(PARTS_WORK)/$$name/stages) ) & \
+	  running=$$((running + 1)); \
+	  if [ $$running -ge $(LEC_PART_JOBS) ]; then wait -n || true; running=$$((running - 1)); fi; \
+	done < $(PARTS_WORK)/parts.txt; wait
 	@echo $$(( $$(date +%s) - $$(cat $(LEC_WORK)/start_time) )) > $(LEC_WORK)/run_seconds; \
 	expected=$$(( $$(wc -l < $(PARTS_WORK)/parts.txt) + 1 )); \
 	jobs=$$(( $$(wc -l < $(LEC_WORK)/parts.tsv) - 1 )); \
