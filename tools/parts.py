@@ -12,6 +12,10 @@ INSTANCE = re.compile(r"^\s*" + NAME + r"\s+(#\s*\(.*?\)\s*)?" + NAME + r"\s*\("
 BOX_NOTE = re.compile(r"^// (\S+): (\S+) #\((.*)\)\s*$")
 ASSIGNMENT = re.compile(r"\.(\w+)\((\d*)'(s?)([bodh])([0-9a-fA-F_]+)\)")
 BASES = {"b": 2, "o": 8, "d": 10, "h": 16}
+PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):\d+\]\s+)?(\S+);", re.M)
+CONNECTION = re.compile(r"\.(\w+)\((.*?)\)(?=\s*,\s*\.|\s*$)", re.S)
+CONSTANT = re.compile(r"^\d*'[bodh]", re.I)
+CELL_OUTPUTS = {"Y", "QN", "Q", "H", "L", "CON", "SN"}
 
 
 def fail(message):
@@ -125,6 +129,42 @@ def cut(args):
     print(cells)
 
 
+def orphans(args):
+    """Print the modules of parts that have an input bit on a net with no source in the routed top."""
+    modules, order = split_modules(read_text(args.netlist))
+    top = modules[args.top]
+    module_of = dict(line.split()[:2] for line in read_text(args.parts_file).splitlines() if line.strip())
+    directions = {}
+    for name in module_of:
+        if name not in modules:
+            fail(f"{args.netlist} has no module {name}")
+        for match in PORT.finditer(modules[name]):
+            directions[(name, match.group(3))] = (match.group(1), int(match.group(2) or 0))
+
+    # Sources: inputs of the top, part outputs and the output pins of cells
+    sources = set()
+    for match in PORT.finditer(top):
+        if match.group(1) == "input":
+            width = int(match.group(2) or 0)
+            sources.update([match.group(3)] if not match.group(2) else
+                           [f"{match.group(3)}[{index}]" for index in range(width + 1)])
+    loads = []
+    for match in INSTANCE.finditer(top):
+        body = top[match.end():top.index(");", match.end())]
+        for pin, connection in CONNECTION.findall(body):
+            bits = [bit.strip() for bit in connection.strip().strip("{}").split(",") if bit.strip()]
+            name = match.group(1)
+            if name in module_of:
+                if directions[(name, pin)][0] == "output":
+                    sources.update(bits)
+                else:
+                    loads.extend((module_of[name], bit) for bit in bits)
+            elif pin in CELL_OUTPUTS:
+                sources.update(bits)
+    found = sorted({module for module, bit in loads if bit not in sources and not CONSTANT.match(bit)})
+    print(" ".join(found))
+
+
 def join(args):
     """Join the top's netlist and those of the parts, each part under its name in the top."""
     top_text = read_text(args.top_netlist)
@@ -158,6 +198,12 @@ def main():
     command.add_argument("--box", action="append", default=[])
     command.add_argument("--rename")
     command.set_defaults(run=cut)
+
+    command = commands.add_parser("orphans")
+    command.add_argument("netlist")
+    command.add_argument("parts_file")
+    command.add_argument("--top", required=True)
+    command.set_defaults(run=orphans)
 
     command = commands.add_parser("join")
     command.add_argument("output")

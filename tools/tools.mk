@@ -384,7 +384,9 @@ endef
 # Equivalence of a unit laid out by parts. Each part's routed module is proved
 # against the RTL of its module, with its parameters and its own stages, and the
 # top against its RTL with every part as a black box, so each part is also
-# compared at its pins there. LEC_PART_JOBS parts are checked at a time, each
+# compared at its pins there. The router can leave a part input that nothing
+# reads on a net it no longer drives, which eqcheck refuses at a box pin, so
+# the top job takes the modules of such parts in whole instead. LEC_PART_JOBS parts are checked at a time, each
 # under a memory budget that keeps them together near 10 GB, and the unit
 # passes only if every job exits 0.
 LEC_PART_JOBS ?= 2
@@ -437,7 +439,9 @@ define lec_parts_recipe
 	@date +%s > $(LEC_WORK)/start_time
 	@echo "lec: $(PNR_TOP) by parts, routed netlist against the RTL in $(LEC_WORK)"
 	@printf 'job\tcells\tverdict\tseconds\tpeak_gb\tnote\n' > $(LEC_WORK)/parts.tsv
-	@$(call lec_part_job,top,$(PNR_TOP),$(addprefix --blackbox ,$(PNR_PARTS)) --boxes-by-parameters $(addprefix -G ,$(PNR_PARAMETERS)),--top $(PNR_TOP) $$(awk '{printf "--box %s ", $$1}' $(PARTS_WORK)/parts.txt),$(PARTS_WORK)/top/stages)
+	@inline=$$(python3 tools/parts.py orphans $(PNR_RESULTS)/6_final.v $(PARTS_WORK)/parts.txt --top $(PNR_TOP)); \
+	if [ -n "$$inline" ]; then echo "lec: the top holds $$inline, which have inputs without a source in the routed top"; fi; \
+	$(call lec_part_job,top,$(PNR_TOP),$$(for part in $(PNR_PARTS); do echo " $$inline " | grep -q " $$part " || printf -- '--blackbox %s ' $$part; done) --boxes-by-parameters $(addprefix -G ,$(PNR_PARAMETERS)),--top $(PNR_TOP) $$(awk -v inline=" $$inline " 'index(inline, " " $$2 " ") == 0 {printf "--box %s ", $$1}' $(PARTS_WORK)/parts.txt),$(PARTS_WORK)/top/stages)
 	@running=0; while read -r name module parameters; do \
 	  ( $(call lec_part_job,$$name,$$module,$$(for value in $$parameters; do printf -- '-G %s ' $$value; done),--top $$name --rename $$module,$(PARTS_WORK)/$$name/stages) ) & \
 	  running=$$((running + 1)); \
