@@ -953,6 +953,13 @@ guide. Memory is the peak resident size of the largest process of the run.
    "``make gate_test``","earlier RTL","passed, 4 of 4 checks","1,057 s","2.8 GB"
    "``make gate_reset``","earlier RTL","passed, 146 output bits unknown before reset","119 s","2.5 GB"
 
+The double-delta cases added nine runs to the coverage pass, which took
+1,995 s of processor time in that run (``top_dd_multipath`` 525 s,
+``top_dd_handoff`` 397 s, ``top_dd_lock_loss`` 389 s, ``top_dd_biased_switch``
+239 s, ``loop_dd_bandwidth`` 224 s, ``loop_dd_envelope`` 154 s and under a
+minute for the other three), about four minutes of the run's time on eight
+cores, and eight mutant rows of a few seconds each.
+
 Known gaps
 ----------
 
@@ -965,18 +972,20 @@ Run times
 ---------
 
 The figures come from one run of ``.ci/run`` in a fresh clone of this tree
-with an empty ``HOME``, on 8 cores with no other work on the machine, which
-ended with 338 passed and 0 failed. An earlier run of the same steps, one
-commit before (the two-tone case still at a 360 s limit), took 2,205 s.
+with an empty ``HOME``, on 8 cores, which ended with 365 passed and 0 failed.
+The equivalence checks of the acquisition engine's parts ran beside it for
+most of its time (load average near 20), so the run took longer than it
+would alone. The release's run of the same steps on an idle machine took
+2,103 s.
 
 .. csv-table::
    :header: "Step", "Jobs", "Starts", "Done after"
    :widths: 40 20 20 20
 
-   "``make coverage``","2 build steps of half the cores each, runs on every core","at once","2,099 s, 234 runs passed"
-   "``make formal``","7 jobs, one core each","at once","552 s, 7 passed"
-   "``make lint``, ``make elab``","4 builds side by side, and one core","at once","236 s and 17 s"
-   "``make test`` with ``LEAVE_COVERED=1``","2","at once","214 s, 27 passed"
-   "``make mutants``","2","after lint and elab","995 s, 45 passed"
-   "Whole run","","","2,103 s (35 minutes)"
-   "Longest runs of the coverage pass","","","``top_acq_abort_on_pop`` 1,173 s (12 seeds, three at a time), ``top_notch_track`` 730 s, ``top_dme_snr_2ms`` 620 s, ``top_acq_max_segments`` 570 s, ``top_notch_two_tones`` 504 s"
+   "``make coverage``","2 build steps of half the cores each, runs on every core","at once","2,399 s, 243 runs passed"
+   "``make formal``","7 jobs, one core each","at once","565 s, 7 passed"
+   "``make lint``, ``make elab``","4 builds side by side, and one core","at once","301 s and 24 s"
+   "``make test`` with ``LEAVE_COVERED=1``","2","at once","274 s, 27 passed"
+   "``make mutants``","2","after lint and elab","1,041 s, 53 passed"
+   "Whole run","","","2,399 s (40 minutes)"
+   "Longest runs of the coverage pass","","","``top_acq_abort_on_pop`` 1,246 s (12 seeds, three at a time), ``top_notch_track`` 702 s, ``top_dme_snr_2ms`` 573 s, ``top_dd_multipath`` 525 s, ``top_acq_max_segments`` 524 s"
