@@ -953,13 +953,6 @@ guide. Memory is the peak resident size of the largest process of the run.
    "``make gate_test``","earlier RTL","passed, 4 of 4 checks","1,057 s","2.8 GB"
    "``make gate_reset``","earlier RTL","passed, 146 output bits unknown before reset","119 s","2.5 GB"
 
-The double-delta cases added nine runs to the coverage pass, which took
-1,995 s of processor time in that run (``top_dd_multipath`` 525 s,
-``top_dd_handoff`` 397 s, ``top_dd_lock_loss`` 389 s, ``top_dd_biased_switch``
-239 s, ``loop_dd_bandwidth`` 224 s, ``loop_dd_envelope`` 154 s and under a
-minute for the other three), about four minutes of the run's time on eight
-cores, and eight mutant rows of a few seconds each.
-
 Known gaps
 ----------
 
@@ -989,3 +982,10 @@ would alone. The release's run of the same steps on an idle machine took
    "``make mutants``","2","after lint and elab","1,041 s, 53 passed"
    "Whole run","","","2,399 s (40 minutes)"
    "Longest runs of the coverage pass","","","``top_acq_abort_on_pop`` 1,246 s (12 seeds, three at a time), ``top_notch_track`` 702 s, ``top_dme_snr_2ms`` 573 s, ``top_dd_multipath`` 525 s, ``top_acq_max_segments`` 524 s"
+
+The double-delta cases added nine runs to the coverage pass, which took
+1,995 s of processor time in that run (``top_dd_multipath`` 525 s,
+``top_dd_handoff`` 397 s, ``top_dd_lock_loss`` 389 s, ``top_dd_biased_switch``
+239 s, ``loop_dd_bandwidth`` 224 s, ``loop_dd_envelope`` 154 s and under a
+minute for the other three), about four minutes of the run's time on eight
+cores, and eight mutant rows of a few seconds each.
