@@ -752,10 +752,8 @@ is low. Those counts come from reset alone, not from a state in use.
    "``jnd_acq_prod.v`` line 109","The code transform never holds -32,768"
    "``jnd_acq_handoff.v`` line 326","Default arm of a reset state register that only takes named states"
 
-The figures below come from the coverage pass of one run of ``.ci/run`` in a
-fresh clone of this tree (at the commit before the two-tone case's time limit
-was raised) with an empty ``HOME``, on 8 cores with no other work on the
-machine. The RTL has not changed since that run.
+The figures below come from the coverage pass of the run of ``.ci/run`` given
+under Run times, on the RTL of this tree with the double-delta discriminator.
 
 ====================================  ====================  ====================
 Unit                                  Line                  Branch
@@ -767,22 +765,21 @@ codeless monitor                      99.6% (223/224)       97.6% (285/292)
 conditioning (``cond``)               100.0% (69/69)        100.0% (68/68)
 engine                                99.4% (164/165)       98.9% (271/274)
 front-end chain (``jnd_front``)       100.0% (7/7)          100.0% (4/4)
-host and DMA (``host``)               98.6% (205/208)       98.8% (237/240)
+host and DMA (``host``)               98.6% (209/212)       99.2% (240/242)
 wrappers (``lib``)                    100.0% (7/7)          100.0% (16/16)
-loop                                  94.4% (184/195)       99.0% (497/502)
+loop                                  94.6% (193/204)       99.1% (549/554)
 measurement (``meas``)                100.0% (8/8)          100.0% (40/40)
 notch                                 100.0% (45/45)        100.0% (60/60)
 timebase                              100.0% (11/11)        99.0% (97/98)
 top                                   100.0% (3/3)          100.0% (4/4)
-total                                 99.5% (3,452/3,470)   99.2% (2,396/2,416)
+total                                 99.5% (3,465/3,483)   99.2% (2,451/2,470)
 ====================================  ====================  ====================
 
 Both totals pass, and no unit is below 90%. The loop is lowest in lines,
 because 11 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` were
 never reached, with a few branches of the sync engine. Every cover point of
-the checkers was hit and every exclusion was used. Of the 234 runs, 233
-passed. ``top_notch_two_tones`` reached the 360 s limit it had then, under
-coverage beside the other runs, and its limit is now the default 900 s. The
+the checkers was hit, the nine of the double-delta discriminator among them,
+and every exclusion was used. All 243 runs passed. The
 cover points of the feature tables are checked by each case's own checks, not
 counted by this target.
 
