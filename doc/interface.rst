@@ -34,11 +34,11 @@ Ports
      - Asynchronous active-low reset. Released internally through a reset synchronizer.
    * - ``fe_strobe``
      - in
-     - 4
+     - ``NUM_INPUTS``
      - Sample strobe of each front-end input (bit ``k`` for input ``k``). Synchronous to ``clk``, one cycle wide, once per eight cycles.
    * - ``fe_i``, ``fe_q``
      - in
-     - 16
+     - ``4*NUM_INPUTS``
      - 4-bit two's-complement I and Q of each input, input ``k`` in bits ``4k+3:4k``. Valid in the cycle of the strobe.
    * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
      - 
@@ -61,11 +61,42 @@ Ports
      - 4
      - Level interrupts: 0 measurement, 1 symbol, 2 acquisition, 3 event or error. Registered.
 
-Top-level parameters are ``NOTCH_EN`` and ``CODELESS_EN`` (default 1, remove the
-notch and the codeless monitor), ``NUM_ENGINES`` (default 8, channels
-``8*NUM_ENGINES`` and up exist in the register map but are refused by every
-command) and ``ACQ_LOG2N_MAX`` (default 15). The capability register reports
-them.
+Top-level parameters are ``NUM_INPUTS`` (6 or 4, default 6), ``NOTCH_EN`` and
+``CODELESS_EN`` (default 1, remove the notch and the codeless monitor),
+``NUM_ENGINES`` (default 8, channels ``8*NUM_ENGINES`` and up exist in the
+register map but are refused by every command) and ``ACQ_LOG2N_MAX`` (default
+15). The capability register reports them. Any other value of ``NUM_INPUTS``
+stops elaboration.
+
+The six inputs are numbered 0 to 5. Inputs 4 and 5 are meant for E6 and L2,
+beside L5/E5a and E5b on inputs 0 to 3, but every input is the same. The
+four-input build (``NUM_INPUTS`` = 4, file list ``rtl/jnd_four_input.f``) has
+the ports of release 1.0, and in it inputs 4 and 5 are absent. An input select
+is three bits wide wherever it is given (the channel's ``CFG``, ``ACQ_CFG``
+and ``MON_AID``), and inputs 0 to 3 keep the encodings of release 1.0. A
+select of an absent input, 6 or 7 in any build and 4 or 5 in the four-input
+build, is refused where it is given and changes nothing:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Where
+     - Outcome
+   * - ``START``, ``COMMIT`` or ``RESTART`` of a channel whose shadow ``CFG`` names an absent input
+     - the command is refused (SLVERR, ``CMD_REFUSED``, ``REFUSED_COUNT`` + 1) and the channel, its pending commit and its active context stay as they were
+   * - handoff load whose template ``CFG`` names an absent input
+     - the engine refuses the ``START``, ``host_ho_result`` is 2 and the record's status is "found, and the handoff was refused"
+   * - ``ACQ_PUSH`` with ``ACQ_CFG`` naming an absent input
+     - the push is refused (SLVERR, nothing queued, ``ACQ_REFUSED_COUNT`` + 1, no record)
+   * - write of ``MON_AID`` with ``OWN_INPUT`` set and ``AID_INPUT`` naming an absent input
+     - the write is refused (SLVERR, ``MON_REFUSED_COUNT`` + 1), the register keeps its value and the monitor is not restarted, so no run ever starts on an absent input
+
+A select is never folded onto another input. An ``AID_INPUT`` written with
+``OWN_INPUT`` clear is not a select and is accepted, but a later write that
+sets ``OWN_INPUT`` is checked with the ``AID_INPUT`` it writes. The shadow
+``CFG`` itself accepts any value, because it is checked when a command uses
+it.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -508,9 +539,29 @@ epoch ends and chip 0 follows. The code is truncated at ``CODE_LEN`` chips
 Memory codes
 ~~~~~~~~~~~~
 
-Chip ``c`` of a memory code is bit ``c mod 64`` of word ``BASE + c/64`` of the
-memory-code RAM (1,024 words of 64 bits), where ``BASE`` is the ``A_TAPS``
-field of the code. Words wrap at the end of the RAM.
+Chip ``c`` of a memory code is bit ``c mod 64`` of word
+``(BASE + floor(c/64)) mod 4096`` of the memory-code RAM (4,096 words of 64
+bits), where ``BASE`` is the 12-bit ``A_TAPS`` field of the code. A code that
+runs past word 4,095 continues at word 0. For example an E6 code of 5,115
+chips takes 80 words, and placed at ``BASE`` 4,056 it uses words 4,056 to
+4,095 and 0 to 39. The RAM holds twelve E6 data and pilot pairs and twelve
+pairs of 4,092-chip codes.
+
+Memory-code words are fetched ahead of their use by every running code, and a
+start fetches its first words during the start lead. With all 128 code streams
+running memory codes at 2.0 chips per sample, the host writing the RAM and the
+acquisition engine reading it in every cycle, two bounds hold:
+
+* A running stream's next word has arrived before the stream takes its first
+  chip from it, so a running memory code never reads a word late.
+* A channel started on ``START_SAMPLE`` equal to the command's sample count
+  plus ``START_LEAD`` has all its memory-code words and secondary chips before
+  its first sample, even when the other 63 channels (126 streams) raise
+  fetches on the same sample. Its first dump is then the same as with an idle
+  RAM.
+
+The start lead stays 64 samples with the 4,096-word RAM, whose banks add one
+cycle to every fetch.
 
 Secondary codes
 ~~~~~~~~~~~~~~~
@@ -611,7 +662,8 @@ carrier phase ``START_PHASE * 2^16``, cycles 0, free positions 0, the given
 rates and, with ``WARM_EN``, the warm ladder state, offsets, polarity, wipe and
 stage (without ``WARM_EN`` they are 0). The first sample processed is
 ``START_SAMPLE``. A start is accepted when ``START_SAMPLE >= m + START_LEAD`` (64) and refused
-otherwise. The lead is 64
+otherwise. ``START``, ``COMMIT`` and ``RESTART`` are also refused when the
+shadow ``CFG`` names an input that the build does not have. The lead is 64
 samples rather than 16 so that 64 channels started together can all fetch
 their first memory-code words and secondary codes, four words per channel,
 through one port.
@@ -1038,7 +1090,7 @@ Global registers
    * - 0x0008
      - ``CAPS``
      - RO
-     - [3:0] engines, [4] notch, [5] codeless, [6] acquisition, [7] blanker, [8] loop, [9] DMA, [15:12] ``ACQ_LOG2N_MAX - 10``
+     - [3:0] engines, [4] notch, [5] codeless, [6] acquisition, [7] blanker, [8] loop, [9] DMA, [15:12] ``ACQ_LOG2N_MAX - 10``, [19:16] ``NUM_INPUTS``
    * - 0x000C
      - ``SCRATCH``
      - RW
@@ -1276,6 +1328,9 @@ cycle ``TMARK + 4``, so the header of epoch ``n`` holds the last mark with
 Conditioning (0x0200 + 0x40·k)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+One block per input ``k``, so inputs 4 and 5 are at 0x0300 and 0x0340. In the
+four-input build 0x0300 to 0x037F is unmapped.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 18 8 64
@@ -1340,8 +1395,10 @@ A write to ``CH_CMD`` answers after the engine has decided (within 64 cycles).
 A refused command answers SLVERR, sets ``CMD_REFUSED`` and increments
 ``REFUSED_COUNT``. A command is refused when the channel does not exist in the
 build, when its state does not allow it (``START`` needs idle, ``STOP`` armed or
-active, ``COMMIT`` and ``RESTART`` active), when a start is inside the lead, and
-when a handoff is loading the channel. ``COMMIT`` over a pending ``COMMIT``
+active, ``COMMIT`` and ``RESTART`` active), when a start is inside the lead,
+when the shadow ``CFG`` of a ``START``, ``COMMIT`` or ``RESTART`` names an
+input that the build does not have, and when a handoff is loading the
+channel. ``COMMIT`` over a pending ``COMMIT``
 leaves one pending commit. ``RESTART`` over a pending ``COMMIT`` makes it a
 restart. ``COMMIT`` over a pending ``RESTART`` leaves the restart.
 
@@ -1402,13 +1459,13 @@ takes effect only through a command.
      - Fields
    * - 0
      - ``CFG``
-     - [1:0] input, [4:2] loop profile, [5] ``DATA_EN``, [6] pilot ``BOC``, [7] data ``BOC``, [8] pilot is a memory code, [9] data is a memory code, [14:10] ``PILOT_LEN``, [19:15] ``DATA_LEN``, [20] ``BIT_SYNC`` (histogram bit sync on the data code)
+     - [1:0] input bits 1 and 0, [4:2] loop profile, [5] ``DATA_EN``, [6] pilot ``BOC``, [7] data ``BOC``, [8] pilot is a memory code, [9] data is a memory code, [14:10] ``PILOT_LEN``, [19:15] ``DATA_LEN``, [20] ``BIT_SYNC`` (histogram bit sync on the data code), [21] input bit 2
    * - 1
      - ``CODE_LEN``
      - [24:0] primary code length in chips
    * - 2
      - ``PILOT_A_TAPS``
-     - [24:0] register A taps (memory code: [9:0] ``BASE`` word)
+     - [24:0] register A taps (memory code: [11:0] ``BASE`` word)
    * - 3
      - ``PILOT_B_TAPS``
      - [24:0]
@@ -1493,7 +1550,7 @@ Code RAM windows (0x0400)
    * - 0x0400
      - ``MCODE_ADDR``
      - RW
-     - [9:0] memory-code word address
+     - [11:0] memory-code word address (wraps from 4,095 to 0)
    * - 0x0404
      - ``MCODE_DATA_LO``
      - RW
@@ -1633,8 +1690,10 @@ answers within ``UNIT_RSP_MAX`` (16) cycles with its data or with SLVERR. A
 partial write to these windows answers SLVERR and reaches no unit. In a build
 without a unit its whole window answers SLVERR, reads return 0, and ``CAPS``
 says which units the build has. Addresses 0x0A00 to 0x0BFF are unmapped.
-Within the blanker and notch windows, offsets 0x80 to 0xFF and the offsets not
-listed below are unmapped, and their accesses answer SLVERR.
+Within the blanker and notch windows, the slices of inputs 4 and 5 are at
+offsets 0x80 and 0xA0. Offsets 0xC0 to 0xFF (0x80 to 0xFF in the four-input
+build) and the offsets not listed below are unmapped, and their accesses
+answer SLVERR.
 
 Acquisition window (0x0600)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1660,7 +1719,7 @@ Offsets are from 0x0600. Partial writes to the window are refused by the host
    * - 0x00
      - ``ACQ_CFG``
      - RW
-     - [1:0] input, [6:4] ``QUANT_SHIFT`` (0 to 7), [11:8] ``LOG2N`` (12 to ``ACQ_LOG2N_MAX``), [21:16] ``SEGMENTS`` (1 to 63), [24] ``BOC``, [25] memory code
+     - [2:0] input, [6:4] ``QUANT_SHIFT`` (0 to 7), [11:8] ``LOG2N`` (12 to ``ACQ_LOG2N_MAX``), [21:16] ``SEGMENTS`` (1 to 63), [24] ``BOC``, [25] memory code
    * - 0x04
      - ``ACQ_RATE``
      - RW
@@ -1672,7 +1731,7 @@ Offsets are from 0x0600. Partial writes to the window are refused by the host
    * - 0x0C
      - ``ACQ_A_TAPS``
      - RW
-     - [24:0] register A taps (memory code: [9:0] ``BASE`` word)
+     - [24:0] register A taps (memory code: [11:0] ``BASE`` word)
    * - 0x10
      - ``ACQ_B_TAPS``
      - RW
@@ -1826,7 +1885,8 @@ incremented and no record written, when any of these holds:
 * ``SEGMENTS`` is 0, or the snapshot ``(SEGMENTS + 1) * N/2`` points exceeds
   131,072 (so at most 63, 31, 15 and 7 segments at N = 4,096 to 32,768),
 * ``ACQ_RATE`` is below 2^27 or above 2^31,
-* ``F`` or ``C`` is 0.
+* ``F`` or ``C`` is 0,
+* the input is one that the build does not have.
 
 An accepted push answers OKAY and takes the next sequence number. The other
 fields are not checked at the push. The code fields act as for a channel code
@@ -2037,7 +2097,9 @@ no carrier phase, so the channel starts at phase 0 and its PLL pulls in. The
 host starts the channel as a ``START`` command would (see the handoff load
 port): an idle target starts, an armed or active target is left alone (target
 busy), and a start inside the lead or on a channel that the build does not
-have is refused. The template must describe the same code as the request.
+have, or whose template ``CFG`` names an input that the build does not have,
+is refused. The template must describe the same code as the request, and
+normally the same input.
 
 The margin counts from the stamp, so it must cover the snapshot
 (``P * ACQ_HO_SPP`` samples), the search time above divided by 8 and the
@@ -2064,7 +2126,7 @@ changes nothing else, and a handoff that was made stands.
    * - Word
      - Fields
    * - 0
-     - [7:0] type ``0x41``, [10:8] status, [12] ``HO_EN``, [13] code transform taken from the cache, [15:14] input, [31:16] sequence number, [37:32] handoff channel, [43:40] value shift ``e``, [47:44] ``LOG2N``, [55:48] fine index ``i``, [61:56] ``SEGMENTS``
+     - [7:0] type ``0x41``, [10:8] status, [11] input bit 2, [12] ``HO_EN``, [13] code transform taken from the cache, [15:14] input bits 1 and 0, [31:16] sequence number, [37:32] handoff channel, [43:40] value shift ``e``, [47:44] ``LOG2N``, [55:48] fine index ``i``, [61:56] ``SEGMENTS``
    * - 1
      - [47:0] stamp ``T0``, [63:48] coarse shift ``s`` (signed)
    * - 2
@@ -2112,7 +2174,7 @@ reset), its stamp in word 1. All its other bits are 0.
 Blankers (0x0700 + 0x20·k)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One slice per input ``k``. The blanker is described under "Front-end chain".
+One slice per input ``k`` (0 to 5). The blanker is described under "Front-end chain".
 
 .. list-table::
    :header-rows: 1
@@ -2158,7 +2220,7 @@ One slice per input ``k``. The blanker is described under "Front-end chain".
 Notches (0x0800 + 0x20·k)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One slice per input ``k``, present when ``NOTCH_EN`` is 1. The notch is
+One slice per input ``k`` (0 to 5), present when ``NOTCH_EN`` is 1. The notch is
 described under "Front-end chain".
 
 .. list-table::
@@ -2218,7 +2280,7 @@ above.
    * - 0x04
      - ``MON_AID``
      - RW
-     - [5:0] ``AID_CH`` aiding channel, [9:8] ``AID_INPUT``, [12] ``OWN_INPUT`` (use ``AID_INPUT`` instead of the aiding channel's input)
+     - [5:0] ``AID_CH`` aiding channel, [10:8] ``AID_INPUT``, [12] ``OWN_INPUT`` (use ``AID_INPUT`` instead of the aiding channel's input). A write with ``OWN_INPUT`` set and an absent ``AID_INPUT`` answers SLVERR and changes nothing
    * - 0x08
      - ``MON_CHIP_RATIO``
      - RW
@@ -2291,6 +2353,10 @@ above.
      - ``MON_DROP_COUNT``
      - RO
      - records dropped whole because the symbol FIFO had no room for them
+   * - 0x90
+     - ``MON_REFUSED_COUNT``
+     - RO
+     - ``MON_AID`` writes refused for an absent input
 
 Registers keep only their named fields, and other bits read 0. The counters
 are 32 bits, saturate, and clear only at reset. Writes of the run settings
@@ -2322,7 +2388,7 @@ channel 0 to 63 in order (260 words, 2,080 bytes).
    * - Word
      - Header fields
    * - 0
-     - [7:0] type ``0x4D``, [27:16] strobe phases (input ``k`` in [18+3k:16+3k], 0 before its first strobe), [28] at least one time mark captured since reset, [63:32] epoch sequence number (from 0 after reset, counting dropped epochs too)
+     - [7:0] type ``0x4D``, [13:8] strobe phases of inputs 4 and 5 (input 4 in [10:8], input 5 in [13:11]), [27:16] strobe phases of inputs 0 to 3 (input ``k`` in [18+3k:16+3k]), each 0 before the input's first strobe and for an absent input, [28] at least one time mark captured since reset, [63:32] epoch sequence number (from 0 after reset, counting dropped epochs too)
    * - 1
      - epoch sample count
    * - 2
@@ -2479,6 +2545,8 @@ Error cases
      - SLVERR, reads return 0, no unit sees it
    * - refused channel command
      - SLVERR, ``CMD_REFUSED``, ``REFUSED_COUNT`` + 1
+   * - select of an absent input
+     - refused where it is given, as in the table under "Ports"; never folded onto another input
    * - shadow write with a commit pending or during a handoff load
      - SLVERR, nothing changes
    * - ring base or size write while the queue is enabled
@@ -2503,7 +2571,7 @@ Error cases
      - the queue halts before advancing ``WRITE_IDX``, ``AXI_ERROR``, ``Q_STATUS`` holds the response
    * - accumulator saturation
      - sticky flag in the dump, ``SATURATION``
-   * - acquisition push with the request FIFO full or a field out of range
+   * - acquisition push with the request FIFO full, a field out of range or an absent input
      - SLVERR, nothing queued, ``ACQ_REFUSED_COUNT`` + 1
    * - handoff template write to a template named, with ``HO_EN`` set, by a request waiting in the FIFO or by the request in progress before its record
      - SLVERR, nothing changes (``ACQ_TPL_ADDR`` included)

@@ -33,6 +33,7 @@
 #define JND_CAPS_LOOP           (1u << 8)
 #define JND_CAPS_DMA            (1u << 9)
 #define JND_CAPS_ACQ_LOG2N(v)   ((((v) >> 12) & 0xFu) + 10u)
+#define JND_CAPS_INPUTS(v)      (((v) >> 16) & 0xFu)
 
 /* FE_DELAY */
 #define JND_FE_DELAY_SAMPLES(v) ((v) & 0xFFu)
@@ -177,7 +178,7 @@
 #define JND_ACQ_TRANSFORM_COUNT 0x0680u
 #define JND_ACQ_CACHE           0x0684u
 
-#define JND_ACQ_CFG_INPUT(v)    ((v) & 0x3u)
+#define JND_ACQ_CFG_INPUT(v)    ((v) & 0x7u)
 #define JND_ACQ_CFG_QUANT(v)    (((v) & 0x7u) << 4)
 #define JND_ACQ_CFG_LOG2N(v)    (((v) & 0xFu) << 8)
 #define JND_ACQ_CFG_SEGMENTS(v) (((v) & 0x3Fu) << 16)
@@ -251,12 +252,13 @@
 #define JND_MON_RECORD_COUNT    0x0984u
 #define JND_MON_BREAK_COUNT     0x0988u
 #define JND_MON_DROP_COUNT      0x098Cu
+#define JND_MON_REFUSED_COUNT   0x0990u
 #define JND_MON_CTRL_ENABLE     (1u << 0)
 #define JND_MON_CTRL_PLL_CLOSE  (1u << 1)
 #define JND_MON_CTRL_SLL_CLOSE  (1u << 2)
 #define JND_MON_CTRL_INT_LEN(n) (((n) & 0x1Fu) << 8)
 #define JND_MON_AID_VALUE(ch, input, own) \
-  (((ch) & 0x3Fu) | (((input) & 0x3u) << 8) | ((own) ? (1u << 12) : 0u))
+  (((ch) & 0x3Fu) | (((input) & 0x7u) << 8) | ((own) ? (1u << 12) : 0u))
 #define JND_MON_SUBCARRIER_VALUE(half, cos, chip_shift) \
   (((half) & 0x3Fu) | ((cos) ? (1u << 8) : 0u) | (((chip_shift) & 0xFu) << 16))
 #define JND_MON_GAIN(k, s)      (((k) & 0xFFFFu) | (((s) & 0x1Fu) << 16))
@@ -309,7 +311,8 @@
 #define JND_CTX_STATUS          30u
 
 /* CFG word */
-#define JND_CFG_INPUT(v)        ((v) & 0x3u)
+/* Input bit 2 sits in bit 21, so inputs 0 to 3 keep their release 1.0 encoding */
+#define JND_CFG_INPUT(v)        (((v) & 0x3u) | ((((v) >> 2) & 0x1u) << 21))
 #define JND_CFG_PROFILE(v)      (((v) & 0x7u) << 2)
 #define JND_CFG_DATA_EN         (1u << 5)
 #define JND_CFG_PILOT_BOC       (1u << 6)
@@ -364,5 +367,12 @@
 #define JND_MEAS_SET_BYTES      2080u
 #define JND_SYMBOL_BYTES        16u
 #define JND_ACQ_BYTES           32u
+
+/* Strobe phase of input k in measurement header word 0 */
+#define JND_MEAS_HDR_PHASE(w, k) \
+  ((k) < 4u ? (((w) >> (16u + 3u * (k))) & 0x7u) : (((w) >> (8u + 3u * ((k) - 4u))) & 0x7u))
+/* Input of an acquisition record, from word 0 */
+#define JND_ACQ_REC_INPUT(w)    ((((w) >> 14) & 0x3u) | ((((w) >> 11) & 0x1u) << 2))
+#define JND_NUM_INPUTS_MAX      6u
 
 #endif

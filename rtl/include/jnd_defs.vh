@@ -9,8 +9,11 @@ localparam integer CLK_PER_SAMPLE = 8;
 localparam integer SAMPLE_PHASE_W = 3;
 localparam integer SAMPLE_COUNT_W = 64;
 localparam integer CYCLE_COUNT_W = 64;
-localparam integer NUM_INPUTS = 4;
-localparam integer INPUT_SEL_W = 2;
+// Inputs: buses between units always carry MAX_INPUTS inputs, and a build's
+// NUM_INPUTS parameter (4 or 6) says how many of them exist
+localparam integer MAX_INPUTS = 6;
+localparam integer INPUT_SEL_W = 3;
+localparam integer STROBE_PHASES_W = MAX_INPUTS * SAMPLE_PHASE_W;
 
 // Front end
 localparam integer FE_W = 4;
@@ -107,8 +110,8 @@ localparam integer CHIP_WINDOW = 5;
 
 // Memory-code RAM
 localparam integer MCODE_WORD_W = 64;
-localparam integer MCODE_DEPTH = 1024;
-localparam integer MCODE_ADDR_W = 10;
+localparam integer MCODE_DEPTH = 4096;
+localparam integer MCODE_ADDR_W = 12;
 localparam integer SCODE_WORD_W = 64;
 localparam integer SCODE_DEPTH = 128;
 localparam integer SCODE_ADDR_W = 7;
@@ -221,6 +224,7 @@ localparam integer AREC_STATUS_LSB = 8;
 localparam integer AREC_HO_EN = 12;
 localparam integer AREC_CACHED = 13;
 localparam integer AREC_INPUT_LSB = 14;
+localparam integer AREC_INPUT_HI = 11;
 localparam integer AREC_SEQ_LSB = 16;
 localparam integer AREC_CHANNEL_LSB = 32;
 localparam integer AREC_SHIFT_LSB = 40;
@@ -348,6 +352,7 @@ localparam integer CFG_DATA_MEM = 9;
 localparam integer CFG_PILOT_LEN_LSB = 10;
 localparam integer CFG_DATA_LEN_LSB = 15;
 localparam integer CFG_BIT_SYNC = 20;
+localparam integer CFG_INPUT_HI = 21;
 
 // GEN word fields (per code)
 localparam integer GEN_A_STAGES_LSB = 0;
@@ -507,6 +512,9 @@ localparam [7:0] REC_TYPE_SYMBOL = 8'h53;
 localparam [7:0] REC_TYPE_ACQ = 8'h41;
 localparam [7:0] REC_TYPE_MONITOR = 8'h43;
 localparam integer MEAS_HDR_WORDS = 4;
+localparam integer MEAS_HDR_PHASE_HI_LSB = 8;
+localparam integer MEAS_HDR_PHASE_LO_LSB = 16;
+localparam integer MEAS_HDR_TMARK = 28;
 localparam integer MEAS_CH_WORDS = 4;
 localparam integer MEAS_SET_WORDS = MEAS_HDR_WORDS + NUM_CHANNELS * MEAS_CH_WORDS;
 localparam integer SYM_WORDS = 2;
