@@ -163,18 +163,23 @@ endef
 # with the macros as black boxes. Any warning counts as a finding.
 define elab_recipe
 	@$(call need_tool,$(SYNTH_TOOL))
-	@test -f $(RTL_DIR)/jnd_default.f || { echo "elab: $(RTL_DIR)/jnd_default.f is missing"; exit 1; }
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: $(TOP) from $(RTL_DIR)/jnd_default.f"
 	@status=0; \
-	gatesyn --no-guess lint --top $(TOP) --rules chip --no-latches \
-	  $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
-	  -F $(RTL_DIR)/jnd_default.f > $(BUILD)/elab/elab.log 2>&1 || status=$$?; \
-	cat $(BUILD)/elab/elab.log; \
-	if [ $$status -ne 0 ]; then echo "elab: FAIL (exit $$status)"; exit 1; fi; \
-	if grep -E -q '^(Warning|ERROR):' $(BUILD)/elab/elab.log; then \
-	  echo "elab: FAIL (findings above)"; exit 1; fi; \
-	echo "elab: PASS"
+	for build in $(ELAB_BUILDS); do \
+	  list=$(RTL_DIR)/jnd_$$build.f; \
+	  if [ ! -f $$list ]; then echo "elab $$build: $$list is missing"; status=1; continue; fi; \
+	  echo "elab: $(TOP) from $$list"; \
+	  run=0; \
+	  gatesyn --no-guess lint --top $(TOP) --rules chip --no-latches \
+	    $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
+	    -F $$list > $(BUILD)/elab/elab_$$build.log 2>&1 || run=$$?; \
+	  cat $(BUILD)/elab/elab_$$build.log; \
+	  if [ $$run -ne 0 ]; then echo "elab $$build: FAIL (exit $$run)"; status=1; \
+	  elif grep -E -q '^(Warning|ERROR):' $(BUILD)/elab/elab_$$build.log; then \
+	    echo "elab $$build: FAIL (findings above)"; status=1; \
+	  else echo "elab $$build: PASS"; fi; \
+	done; \
+	[ $$status -eq 0 ] && echo "elab: PASS" || { echo "elab: FAIL"; exit 1; }
 endef
 
 # Full-size synthesis of the top with a timing report
