@@ -9,7 +9,9 @@ RTL_DIR ?= rtl
 SEED ?= 1
 JOBS ?= $(shell nproc)
 TOP := jnd_top
-BUILDS := default no_notch no_codeless minimal
+BUILDS := default no_notch no_codeless minimal four_input
+# Builds that the elaboration check reads
+ELAB_BUILDS := default four_input
 PNR_TOP ?= jnd_timebase
 FILTER ?=
 EXCLUDE ?=
@@ -29,7 +31,7 @@ help:
 	@echo "  lint       Verilator -Wall and slang on each shipped build ($(BUILDS))"
 	@echo "  test       every test of dv/tests.list but those tagged figures (FILTER=REGEX to pick some,"
 	@echo "             EXCLUDE=REGEX to leave some out, LEAVE_COVERED=1 for the set of CI, JOBS=N)"
-	@echo "  elab       synthesis' lint mode on the default build: no latch, loop, undriven or multiply driven net"
+	@echo "  elab       synthesis' lint mode on $(ELAB_BUILDS): no latch, loop, undriven or multiply driven net"
 	@echo "  formal     every SymbiYosys job in dv/formal"
 	@echo "  coverage   line and branch coverage per unit under Verilator, and the checkers' cover points"
 	@echo "  coverage_builds, coverage_runs"
