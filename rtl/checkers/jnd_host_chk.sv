@@ -1,6 +1,7 @@
 // Checker bound into jnd_host: the unit register bus, the handoff load port and
 // the context port that host accesses share with handoff loads
 module jnd_host_chk #(
+    parameter int NUM_INPUTS = 6,
     parameter int NUM_ENGINES = 8,
     parameter logic [3:0] UNIT_PRESENT = 4'd0
 ) (
@@ -9,7 +10,11 @@ module jnd_host_chk #(
     // Access service
     input logic         acc_start,
     input logic         acc_done,
+    input logic         acc_error,
+    input logic [ 15:0] acc_addr,
     input logic [  3:0] acc_wstrb,
+    // Conditioning
+    input logic [  5:0] host_cond_ctrl_wr,
     // Unit register bus
     input logic         unit_req_valid,
     input logic [  1:0] unit_req_sel,
@@ -236,5 +241,23 @@ module jnd_host_chk #(
   cover property (host_ho_done && host_ho_result == HO_REFUSED);
   c_host_read_in_load :
   cover property (ctx_grant_host && ctx_loading);
+
+  // Conditioning blocks exist for present inputs only: the blocks of absent
+  // inputs answer SLVERR and never write a control register
+  localparam logic [MAX_INPUTS-1:0] ABSENT_INPUTS = ~MAX_INPUTS'((1 << NUM_INPUTS) - 1);
+  wire cond_page = (acc_addr[15:9] == COND_BASE[15:9]);
+  wire [INPUT_SEL_W-1:0] cond_input = acc_addr[8:6];
+
+  a_cond_absent_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acc_done && cond_page && int'(cond_input) >= NUM_INPUTS) |-> acc_error)
+  else $error("host: access to 0x%04h, an absent input's block, answered OKAY", acc_addr);
+
+  a_cond_absent_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (host_cond_ctrl_wr & ABSENT_INPUTS) == '0)
+  else $error("host: control write to an absent input, 0x%02h", host_cond_ctrl_wr);
+
+  c_cond_absent :
+  cover property (@(posedge clk) acc_done && cond_page && int'(cond_input) >= NUM_INPUTS);
 
 endmodule

@@ -5,53 +5,91 @@
 // alternates between load steps and host context reads and writes, while host
 // commands wait for the load to end, and host shadow writes and commands to the
 // loading channel are refused without reaching the engines.
-module jnd_host_ctx #(
-    parameter integer NUM_ENGINES = 8
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // Host side
-    input  wire        seq_ctx_req,
-    input  wire [ 1:0] seq_ctx_op,
-    input  wire [ 5:0] seq_ctx_ch,
-    input  wire [ 4:0] seq_ctx_word,
-    input  wire [31:0] seq_ctx_wdata,
-    input  wire [ 2:0] seq_ctx_cmd,
-    input  wire        seq_ctx_abort,
-    output wire        ctx_host_grant,
-    output wire        ctx_host_done,
-    output wire        ctx_host_error,
-    output wire [31:0] ctx_host_rdata,
-
-    // Handoff load
-    input  wire         acq_ho_valid,
-    input  wire [  5:0] acq_ho_ch,
-    input  wire [767:0] acq_ho_words,
-    output reg          host_ho_done,
-    output reg  [  1:0] host_ho_result,
-
-    // Engines
-    output reg         ctx_wr_valid,
-    output reg  [ 5:0] ctx_wr_ch,
-    output reg  [ 4:0] ctx_wr_word,
-    output reg  [31:0] ctx_wr_data,
-    input  wire        eng_ctx_wr_done,
-    input  wire        eng_ctx_wr_refused,
-    output reg         ctx_rd_valid,
-    output reg  [ 5:0] ctx_rd_ch,
-    output reg  [ 4:0] ctx_rd_word,
-    input  wire        eng_ctx_rd_done,
-    input  wire [31:0] eng_ctx_rd_data,
-    output reg         cmd_valid,
-    output reg  [ 5:0] cmd_ch,
-    output reg  [ 2:0] cmd_op,
-    input  wire        eng_cmd_done,
-    input  wire        eng_cmd_refused
+module jnd_host_ctx (
+    clk,
+    rst_n,
+    seq_ctx_req,
+    seq_ctx_op,
+    seq_ctx_ch,
+    seq_ctx_word,
+    seq_ctx_wdata,
+    seq_ctx_cmd,
+    seq_ctx_abort,
+    ctx_host_grant,
+    ctx_host_done,
+    ctx_host_error,
+    ctx_host_rdata,
+    acq_ho_valid,
+    acq_ho_ch,
+    acq_ho_words,
+    host_ho_done,
+    host_ho_result,
+    ctx_wr_valid,
+    ctx_wr_ch,
+    ctx_wr_word,
+    ctx_wr_data,
+    eng_ctx_wr_done,
+    eng_ctx_wr_refused,
+    ctx_rd_valid,
+    ctx_rd_ch,
+    ctx_rd_word,
+    eng_ctx_rd_done,
+    eng_ctx_rd_data,
+    cmd_valid,
+    cmd_ch,
+    cmd_op,
+    eng_cmd_done,
+    eng_cmd_refused
 );
+
+  parameter integer NUM_ENGINES = 8;
 
   `include "jnd_defs.vh"
   `include "jnd_regs.vh"
+
+  localparam integer CTX_OP_W = 2;
+  localparam integer HO_WORDS_W = (CTX_RESTART_LAST + 1) * 32;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Host side
+  input wire seq_ctx_req;
+  input wire [CTX_OP_W-1:0] seq_ctx_op;
+  input wire [CHANNEL_W-1:0] seq_ctx_ch;
+  input wire [CTX_WORD_W-1:0] seq_ctx_word;
+  input wire [AXIL_DATA_W-1:0] seq_ctx_wdata;
+  input wire [CMD_W-1:0] seq_ctx_cmd;
+  input wire seq_ctx_abort;
+  output wire ctx_host_grant;
+  output wire ctx_host_done;
+  output wire ctx_host_error;
+  output wire [AXIL_DATA_W-1:0] ctx_host_rdata;
+
+  // Handoff load
+  input wire acq_ho_valid;
+  input wire [CHANNEL_W-1:0] acq_ho_ch;
+  input wire [HO_WORDS_W-1:0] acq_ho_words;
+  output reg host_ho_done;
+  output reg [HO_RESULT_W-1:0] host_ho_result;
+
+  // Engines
+  output reg ctx_wr_valid;
+  output reg [CHANNEL_W-1:0] ctx_wr_ch;
+  output reg [CTX_WORD_W-1:0] ctx_wr_word;
+  output reg [AXIL_DATA_W-1:0] ctx_wr_data;
+  input wire eng_ctx_wr_done;
+  input wire eng_ctx_wr_refused;
+  output reg ctx_rd_valid;
+  output reg [CHANNEL_W-1:0] ctx_rd_ch;
+  output reg [CTX_WORD_W-1:0] ctx_rd_word;
+  input wire eng_ctx_rd_done;
+  input wire [AXIL_DATA_W-1:0] eng_ctx_rd_data;
+  output reg cmd_valid;
+  output reg [CHANNEL_W-1:0] cmd_ch;
+  output reg [CMD_W-1:0] cmd_op;
+  input wire eng_cmd_done;
+  input wire eng_cmd_refused;
 
   localparam integer CH_COUNT = 8 * NUM_ENGINES;
   localparam [6:0] CH_LIMIT = CH_COUNT[6:0];

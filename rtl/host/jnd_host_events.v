@@ -1,49 +1,85 @@
 // Interrupt status, event counters and the four interrupt lines
-module jnd_host_events #(
-    parameter integer NUM_ENGINES = 8
-) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [NUM_ENGINES-1:0] eng_late,
-    input wire [NUM_ENGINES-1:0] eng_stale,
-    input wire [NUM_ENGINES-1:0] eng_sat,
-    input wire [NUM_ENGINES-1:0] eng_spacing,
-    input wire                   meas_drop,
-    input wire                   loop_lock_loss,
-    input wire [            5:0] loop_lock_loss_ch,
-    input wire                   loop_dd_fallback,
-    input wire [            5:0] loop_dd_fallback_ch,
-    input wire [            3:0] cond_ev_phase,
-    input wire [            3:0] cond_ev_miss,
-    input wire [            3:0] cond_ev_double,
-    input wire [            3:0] blank_ev_sat,
-    input wire                   mon_ev_alarm,
-    input wire                   tb_tmark_event,
-    input wire [            2:0] dma_q_done,
-    input wire                   dma_q_full_event,
-    input wire                   dma_axi_error,
-    input wire                   seq_cmd_refused,
-
-    input wire        regs_int_clear_q,
-    input wire [31:0] regs_int_clear_bits_q,
-    input wire [31:0] regs_int_enable_q,
-
-    output wire [31:0] ev_int_status,
-    output wire [31:0] ev_late_count,
-    output wire [31:0] ev_stale_count,
-    output wire [31:0] ev_refused_count,
-    output wire [31:0] ev_epoch_drop_count,
-    output wire [31:0] ev_lock_loss_count,
-    output wire [ 5:0] ev_lock_loss_channel,
-    output wire [31:0] ev_spacing_count,
-    output wire [31:0] ev_dd_fallback_count,
-    output wire [ 5:0] ev_dd_fallback_channel,
-    output reg  [ 3:0] irq
+module jnd_host_events (
+    clk,
+    rst_n,
+    eng_late,
+    eng_stale,
+    eng_sat,
+    eng_spacing,
+    meas_drop,
+    loop_lock_loss,
+    loop_lock_loss_ch,
+    loop_dd_fallback,
+    loop_dd_fallback_ch,
+    cond_ev_phase,
+    cond_ev_miss,
+    cond_ev_double,
+    blank_ev_sat,
+    mon_ev_alarm,
+    tb_tmark_event,
+    dma_q_done,
+    dma_q_full_event,
+    dma_axi_error,
+    seq_cmd_refused,
+    regs_int_clear_q,
+    regs_int_clear_bits_q,
+    regs_int_enable_q,
+    ev_int_status,
+    ev_late_count,
+    ev_stale_count,
+    ev_refused_count,
+    ev_epoch_drop_count,
+    ev_lock_loss_count,
+    ev_lock_loss_channel,
+    ev_spacing_count,
+    ev_dd_fallback_count,
+    ev_dd_fallback_channel,
+    irq
 );
+
+  parameter integer NUM_ENGINES = 8;
 
   `include "jnd_defs.vh"
   `include "jnd_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [NUM_ENGINES-1:0] eng_late;
+  input wire [NUM_ENGINES-1:0] eng_stale;
+  input wire [NUM_ENGINES-1:0] eng_sat;
+  input wire [NUM_ENGINES-1:0] eng_spacing;
+  input wire meas_drop;
+  input wire loop_lock_loss;
+  input wire [CHANNEL_W-1:0] loop_lock_loss_ch;
+  input wire loop_dd_fallback;
+  input wire [CHANNEL_W-1:0] loop_dd_fallback_ch;
+  input wire [MAX_INPUTS-1:0] cond_ev_phase;
+  input wire [MAX_INPUTS-1:0] cond_ev_miss;
+  input wire [MAX_INPUTS-1:0] cond_ev_double;
+  input wire [MAX_INPUTS-1:0] blank_ev_sat;
+  input wire mon_ev_alarm;
+  input wire tb_tmark_event;
+  input wire [NUM_QUEUES-1:0] dma_q_done;
+  input wire dma_q_full_event;
+  input wire dma_axi_error;
+  input wire seq_cmd_refused;
+
+  input wire regs_int_clear_q;
+  input wire [AXIL_DATA_W-1:0] regs_int_clear_bits_q;
+  input wire [AXIL_DATA_W-1:0] regs_int_enable_q;
+
+  output wire [AXIL_DATA_W-1:0] ev_int_status;
+  output wire [AXIL_DATA_W-1:0] ev_late_count;
+  output wire [AXIL_DATA_W-1:0] ev_stale_count;
+  output wire [AXIL_DATA_W-1:0] ev_refused_count;
+  output wire [AXIL_DATA_W-1:0] ev_epoch_drop_count;
+  output wire [AXIL_DATA_W-1:0] ev_lock_loss_count;
+  output wire [CHANNEL_W-1:0] ev_lock_loss_channel;
+  output wire [AXIL_DATA_W-1:0] ev_spacing_count;
+  output wire [AXIL_DATA_W-1:0] ev_dd_fallback_count;
+  output wire [CHANNEL_W-1:0] ev_dd_fallback_channel;
+  output reg [NUM_IRQ-1:0] irq;
 
   localparam integer POP_W = $clog2(NUM_ENGINES + 1);
 

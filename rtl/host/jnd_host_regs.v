@@ -2,102 +2,180 @@
 // value of every local register in that cycle, then applies local writes in the
 // execute cycle that follows. Accesses that another unit answers only get their
 // kind here, and the sequencer carries them out.
-module jnd_host_regs #(
-    parameter integer        NUM_ENGINES  = 8,
-    parameter         [ 3:0] UNIT_PRESENT = 4'd0,
-    parameter         [31:0] CAPS_VALUE   = 32'd0
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // Access held by the front end
-    input  wire        acc_write,
-    input  wire [15:0] acc_addr,
-    input  wire [31:0] acc_wdata,
-    input  wire [ 3:0] acc_wstrb,
-    output reg  [ 3:0] regs_kind,
-    output reg  [31:0] regs_rdata,
-    output reg  [31:0] regs_capture,
-
-    // Execute cycle and completions from the sequencer
-    input wire        seq_local_write,
-    input wire        seq_local_read,
-    input wire [31:0] seq_rdata_q,
-    input wire [31:0] seq_capture_q,
-    input wire        seq_mc_done,
-    input wire        seq_sc_done,
-    input wire [31:0] host_mc_rdata_hi,
-    input wire [31:0] host_sc_rdata_hi,
-
-    // Registers that the sequencer sends with its requests
-    output reg [ 9:0] regs_mcode_addr_q,
-    output reg [31:0] regs_mcode_wr_hi_q,
-    output reg [ 6:0] regs_scode_addr_q,
-    output reg [31:0] regs_scode_wr_hi_q,
-    output reg [ 5:0] regs_dbg_ch_q,
-    output reg [ 7:0] regs_dbg_word_q,
-
-    // Interrupts and counters
-    input  wire [31:0] ev_int_status,
-    input  wire [31:0] ev_late_count,
-    input  wire [31:0] ev_stale_count,
-    input  wire [31:0] ev_refused_count,
-    input  wire [31:0] ev_epoch_drop_count,
-    input  wire [31:0] ev_lock_loss_count,
-    input  wire [ 5:0] ev_lock_loss_channel,
-    input  wire [31:0] ev_spacing_count,
-    input  wire [31:0] ev_dd_fallback_count,
-    input  wire [ 5:0] ev_dd_fallback_channel,
-    output reg  [31:0] regs_int_enable_q,
-    output reg         regs_int_clear_q,
-    output reg  [31:0] regs_int_clear_bits_q,
-
-    // Time base
-    output wire [63:0] host_epoch_start,
-    output wire [31:0] host_epoch_period,
-    output wire        host_epoch_enable,
-    output reg         host_epoch_arm,
-    output reg  [ 1:0] host_pps_next_wr,
-    output reg  [31:0] host_pps_wdata,
-    output wire [31:0] host_pps_period,
-    output wire [31:0] host_pps_width,
-    output wire        host_pps_enable,
-    input  wire [63:0] tb_sample_count,
-    input  wire [63:0] tb_cycle_count,
-    input  wire [63:0] tb_tmark_cycle,
-    input  wire [31:0] tb_tmark_count,
-    input  wire [63:0] tb_pps_next,
-
-    // Conditioning, element k of each vector for input k
-    output wire [127:0] host_cond_ctrl,
-    output reg  [  3:0] host_cond_ctrl_wr,
-    output wire [127:0] host_nco_rate,
-    output wire [ 19:0] host_hist_addr,
-    input  wire [ 11:0] cond_strobe_phase,
-    input  wire [  3:0] cond_strobe_seen,
-    input  wire [ 63:0] cond_miss_count,
-    input  wire [ 63:0] cond_double_count,
-    input  wire [ 95:0] cond_dc_i,
-    input  wire [ 95:0] cond_dc_q,
-    input  wire [127:0] cond_agc_sum_i,
-    input  wire [127:0] cond_agc_sum_q,
-    input  wire [127:0] cond_agc_seq,
-    input  wire [127:0] cond_hist_data,
-
-    // DMA
-    output wire [95:0] host_q_base,
-    output wire [95:0] host_q_size,
-    output wire [95:0] host_q_read_idx,
-    output wire [ 2:0] host_q_enable,
-    output reg  [ 2:0] host_q_clear,
-    input  wire [95:0] dma_q_write_idx,
-    input  wire [ 2:0] dma_q_halted,
-    input  wire [ 5:0] dma_q_bresp,
-    input  wire [95:0] dma_q_drop_count
+module jnd_host_regs (
+    clk,
+    rst_n,
+    acc_write,
+    acc_addr,
+    acc_wdata,
+    acc_wstrb,
+    regs_kind,
+    regs_rdata,
+    regs_capture,
+    seq_local_write,
+    seq_local_read,
+    seq_rdata_q,
+    seq_capture_q,
+    seq_mc_done,
+    seq_sc_done,
+    host_mc_rdata_hi,
+    host_sc_rdata_hi,
+    regs_mcode_addr_q,
+    regs_mcode_wr_hi_q,
+    regs_scode_addr_q,
+    regs_scode_wr_hi_q,
+    regs_dbg_ch_q,
+    regs_dbg_word_q,
+    ev_int_status,
+    ev_late_count,
+    ev_stale_count,
+    ev_refused_count,
+    ev_epoch_drop_count,
+    ev_lock_loss_count,
+    ev_lock_loss_channel,
+    ev_spacing_count,
+    ev_dd_fallback_count,
+    ev_dd_fallback_channel,
+    regs_int_enable_q,
+    regs_int_clear_q,
+    regs_int_clear_bits_q,
+    host_epoch_start,
+    host_epoch_period,
+    host_epoch_enable,
+    host_epoch_arm,
+    host_pps_next_wr,
+    host_pps_wdata,
+    host_pps_period,
+    host_pps_width,
+    host_pps_enable,
+    tb_sample_count,
+    tb_cycle_count,
+    tb_tmark_cycle,
+    tb_tmark_count,
+    tb_pps_next,
+    host_cond_ctrl,
+    host_cond_ctrl_wr,
+    host_nco_rate,
+    host_hist_addr,
+    cond_strobe_phase,
+    cond_strobe_seen,
+    cond_miss_count,
+    cond_double_count,
+    cond_dc_i,
+    cond_dc_q,
+    cond_agc_sum_i,
+    cond_agc_sum_q,
+    cond_agc_seq,
+    cond_hist_data,
+    host_q_base,
+    host_q_size,
+    host_q_read_idx,
+    host_q_enable,
+    host_q_clear,
+    dma_q_write_idx,
+    dma_q_halted,
+    dma_q_bresp,
+    dma_q_drop_count
 );
+
+  parameter integer NUM_INPUTS = 6;
+  parameter integer NUM_ENGINES = 8;
+  parameter [3:0] UNIT_PRESENT = 4'd0;
+  parameter [31:0] CAPS_VALUE = 32'd0;
 
   `include "jnd_defs.vh"
   `include "jnd_regs.vh"
+
+  localparam integer AXIL_STRB_W = AXIL_DATA_W / 8;
+  localparam [INPUT_SEL_W-1:0] INPUT_LIMIT = NUM_INPUTS[INPUT_SEL_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // Access held by the front end
+  input wire acc_write;
+  input wire [AXIL_ADDR_W-1:0] acc_addr;
+  input wire [AXIL_DATA_W-1:0] acc_wdata;
+  input wire [AXIL_STRB_W-1:0] acc_wstrb;
+  output reg [HOST_KIND_W-1:0] regs_kind;
+  output reg [AXIL_DATA_W-1:0] regs_rdata;
+  output reg [AXIL_DATA_W-1:0] regs_capture;
+
+  // Execute cycle and completions from the sequencer
+  input wire seq_local_write;
+  input wire seq_local_read;
+  input wire [AXIL_DATA_W-1:0] seq_rdata_q;
+  input wire [AXIL_DATA_W-1:0] seq_capture_q;
+  input wire seq_mc_done;
+  input wire seq_sc_done;
+  input wire [AXIL_DATA_W-1:0] host_mc_rdata_hi;
+  input wire [AXIL_DATA_W-1:0] host_sc_rdata_hi;
+
+  // Registers that the sequencer sends with its requests
+  output reg [MCODE_ADDR_W-1:0] regs_mcode_addr_q;
+  output reg [AXIL_DATA_W-1:0] regs_mcode_wr_hi_q;
+  output reg [SCODE_ADDR_W-1:0] regs_scode_addr_q;
+  output reg [AXIL_DATA_W-1:0] regs_scode_wr_hi_q;
+  output reg [CHANNEL_W-1:0] regs_dbg_ch_q;
+  output reg [DBG_WORD_W-1:0] regs_dbg_word_q;
+
+  // Interrupts and counters
+  input wire [AXIL_DATA_W-1:0] ev_int_status;
+  input wire [AXIL_DATA_W-1:0] ev_late_count;
+  input wire [AXIL_DATA_W-1:0] ev_stale_count;
+  input wire [AXIL_DATA_W-1:0] ev_refused_count;
+  input wire [AXIL_DATA_W-1:0] ev_epoch_drop_count;
+  input wire [AXIL_DATA_W-1:0] ev_lock_loss_count;
+  input wire [CHANNEL_W-1:0] ev_lock_loss_channel;
+  input wire [AXIL_DATA_W-1:0] ev_spacing_count;
+  input wire [AXIL_DATA_W-1:0] ev_dd_fallback_count;
+  input wire [CHANNEL_W-1:0] ev_dd_fallback_channel;
+  output reg [AXIL_DATA_W-1:0] regs_int_enable_q;
+  output reg regs_int_clear_q;
+  output reg [AXIL_DATA_W-1:0] regs_int_clear_bits_q;
+
+  // Time base
+  output wire [SAMPLE_COUNT_W-1:0] host_epoch_start;
+  output wire [AXIL_DATA_W-1:0] host_epoch_period;
+  output wire host_epoch_enable;
+  output reg host_epoch_arm;
+  output reg [1:0] host_pps_next_wr;
+  output reg [AXIL_DATA_W-1:0] host_pps_wdata;
+  output wire [AXIL_DATA_W-1:0] host_pps_period;
+  output wire [AXIL_DATA_W-1:0] host_pps_width;
+  output wire host_pps_enable;
+  input wire [SAMPLE_COUNT_W-1:0] tb_sample_count;
+  input wire [CYCLE_COUNT_W-1:0] tb_cycle_count;
+  input wire [CYCLE_COUNT_W-1:0] tb_tmark_cycle;
+  input wire [AXIL_DATA_W-1:0] tb_tmark_count;
+  input wire [CYCLE_COUNT_W-1:0] tb_pps_next;
+
+  // Conditioning, element k of each vector for input k
+  output wire [MAX_INPUTS*AXIL_DATA_W-1:0] host_cond_ctrl;
+  output reg [MAX_INPUTS-1:0] host_cond_ctrl_wr;
+  output wire [MAX_INPUTS*COND_NCO_W-1:0] host_nco_rate;
+  output wire [MAX_INPUTS*HIST_ADDR_W-1:0] host_hist_addr;
+  input wire [STROBE_PHASES_W-1:0] cond_strobe_phase;
+  input wire [MAX_INPUTS-1:0] cond_strobe_seen;
+  input wire [MAX_INPUTS*STROBE_COUNT_W-1:0] cond_miss_count;
+  input wire [MAX_INPUTS*STROBE_COUNT_W-1:0] cond_double_count;
+  input wire [MAX_INPUTS*DC_ACC_W-1:0] cond_dc_i;
+  input wire [MAX_INPUTS*DC_ACC_W-1:0] cond_dc_q;
+  input wire [MAX_INPUTS*AGC_SUM_W-1:0] cond_agc_sum_i;
+  input wire [MAX_INPUTS*AGC_SUM_W-1:0] cond_agc_sum_q;
+  input wire [MAX_INPUTS*AXIL_DATA_W-1:0] cond_agc_seq;
+  input wire [MAX_INPUTS*HIST_COUNT_W-1:0] cond_hist_data;
+
+  // DMA
+  output wire [NUM_QUEUES*AXI_ADDR_W-1:0] host_q_base;
+  output wire [NUM_QUEUES*AXI_ADDR_W-1:0] host_q_size;
+  output wire [NUM_QUEUES*AXI_ADDR_W-1:0] host_q_read_idx;
+  output wire [NUM_QUEUES-1:0] host_q_enable;
+  output reg [NUM_QUEUES-1:0] host_q_clear;
+  input wire [NUM_QUEUES*AXI_ADDR_W-1:0] dma_q_write_idx;
+  input wire [NUM_QUEUES-1:0] dma_q_halted;
+  input wire [NUM_QUEUES*2-1:0] dma_q_bresp;
+  input wire [NUM_QUEUES*AXIL_DATA_W-1:0] dma_q_drop_count;
 
   localparam integer CH_COUNT = 8 * NUM_ENGINES;
   localparam [6:0] CH_LIMIT = CH_COUNT[6:0];
@@ -106,36 +184,36 @@ module jnd_host_regs #(
   localparam [31:0] FE_DELAY_VALUE = FE_DELAY_INT;
 
   // Register storage
-  reg  [ 31:0] regs_scratch_q;
-  reg  [ 63:0] regs_epoch_start_q;
-  reg  [ 31:0] regs_epoch_period_q;
-  reg          regs_epoch_enable_q;
-  reg  [ 31:0] regs_pps_period_q;
-  reg  [ 31:0] regs_pps_width_q;
-  reg          regs_pps_enable_q;
-  reg  [ 31:0] regs_sample_hi_q;
-  reg  [ 31:0] regs_cycle_hi_q;
-  reg  [ 31:0] regs_tmark_hi_q;
-  reg  [ 31:0] regs_cond_ctrl_q                                [0:3];
-  reg  [ 31:0] regs_nco_rate_q                                 [0:3];
-  reg  [  4:0] regs_hist_addr_q                                [0:3];
-  reg  [ 31:0] regs_mcode_rd_hi_q;
-  reg  [ 31:0] regs_scode_rd_hi_q;
-  reg  [ 31:0] regs_q_base_q                                   [0:2];
-  reg  [ 21:0] regs_q_size_q                                   [0:2];
-  reg  [ 21:0] regs_q_read_idx_q                               [0:2];
-  reg  [  2:0] regs_q_enable_q;
+  reg  [           31:0] regs_scratch_q;
+  reg  [           63:0] regs_epoch_start_q;
+  reg  [           31:0] regs_epoch_period_q;
+  reg                    regs_epoch_enable_q;
+  reg  [           31:0] regs_pps_period_q;
+  reg  [           31:0] regs_pps_width_q;
+  reg                    regs_pps_enable_q;
+  reg  [           31:0] regs_sample_hi_q;
+  reg  [           31:0] regs_cycle_hi_q;
+  reg  [           31:0] regs_tmark_hi_q;
+  reg  [           31:0] regs_cond_ctrl_q                                [0:MAX_INPUTS-1];
+  reg  [           31:0] regs_nco_rate_q                                 [0:MAX_INPUTS-1];
+  reg  [HIST_ADDR_W-1:0] regs_hist_addr_q                                [0:MAX_INPUTS-1];
+  reg  [           31:0] regs_mcode_rd_hi_q;
+  reg  [           31:0] regs_scode_rd_hi_q;
+  reg  [           31:0] regs_q_base_q                                   [           0:2];
+  reg  [           21:0] regs_q_size_q                                   [           0:2];
+  reg  [           21:0] regs_q_read_idx_q                               [           0:2];
+  reg  [            2:0] regs_q_enable_q;
 
   // Queue fields padded to four entries, so that the two-bit queue number of
   // the unmapped fourth block reads zeros
-  wire [ 31:0] regs_q_base_pad                                 [0:3];
-  wire [ 21:0] regs_q_size_pad                                 [0:3];
-  wire [ 21:0] regs_q_read_idx_pad                             [0:3];
-  wire [  3:0] regs_q_enable_pad = {1'b0, regs_q_enable_q};
-  wire [127:0] regs_write_idx_pad = {32'd0, dma_q_write_idx};
-  wire [  3:0] regs_halted_pad = {1'b0, dma_q_halted};
-  wire [  7:0] regs_bresp_pad = {2'b00, dma_q_bresp};
-  wire [127:0] regs_drop_count_pad = {32'd0, dma_q_drop_count};
+  wire [           31:0] regs_q_base_pad                                 [           0:3];
+  wire [           21:0] regs_q_size_pad                                 [           0:3];
+  wire [           21:0] regs_q_read_idx_pad                             [           0:3];
+  wire [            3:0] regs_q_enable_pad = {1'b0, regs_q_enable_q};
+  wire [          127:0] regs_write_idx_pad = {32'd0, dma_q_write_idx};
+  wire [            3:0] regs_halted_pad = {1'b0, dma_q_halted};
+  wire [            7:0] regs_bresp_pad = {2'b00, dma_q_bresp};
+  wire [          127:0] regs_drop_count_pad = {32'd0, dma_q_drop_count};
 
   assign regs_q_base_pad[3] = 32'd0;
   assign regs_q_size_pad[3] = 22'd0;
@@ -147,8 +225,10 @@ module jnd_host_regs #(
   wire [31:0] regs_byte_mask = {
     {8{acc_wstrb[3]}}, {8{acc_wstrb[2]}}, {8{acc_wstrb[1]}}, {8{acc_wstrb[0]}}
   };
-  wire regs_in_cond = (acc_addr[15:8] == 8'h02);
-  wire [1:0] regs_cond_sel = acc_addr[7:6];
+  // Conditioning blocks of absent inputs fall through to the global decode,
+  // which answers SLVERR
+  wire [INPUT_SEL_W-1:0] regs_cond_sel = acc_addr[8:6];
+  wire regs_in_cond = (acc_addr[15:9] == COND_BASE[15:9]) && (regs_cond_sel < INPUT_LIMIT);
   wire [5:0] regs_cond_off = {acc_addr[5:2], 2'b00};
   wire regs_in_queue = (acc_addr[15:7] == 9'h00A) && (acc_addr[6:5] != 2'd3);
   wire [1:0] regs_queue_sel = acc_addr[6:5];
@@ -209,23 +289,30 @@ module jnd_host_regs #(
           regs_rdata = regs_nco_rate_q[regs_cond_sel];
         end
         COND_STROBE: begin
-          regs_rdata[2:0] = cond_strobe_phase[3*regs_cond_sel+:3];
+          regs_rdata[SAMPLE_PHASE_W-1:0] =
+              cond_strobe_phase[SAMPLE_PHASE_W*regs_cond_sel+:SAMPLE_PHASE_W];
           regs_rdata[STROBE_SEEN] = cond_strobe_seen[regs_cond_sel];
         end
-        COND_MISS_COUNT: regs_rdata[15:0] = cond_miss_count[16*regs_cond_sel+:16];
-        COND_DOUBLE_COUNT: regs_rdata[15:0] = cond_double_count[16*regs_cond_sel+:16];
-        COND_DC_I:
-        regs_rdata = {{8{cond_dc_i[24*regs_cond_sel+23]}}, cond_dc_i[24*regs_cond_sel+:24]};
-        COND_DC_Q:
-        regs_rdata = {{8{cond_dc_q[24*regs_cond_sel+23]}}, cond_dc_q[24*regs_cond_sel+:24]};
-        COND_AGC_SUM_I: regs_rdata = cond_agc_sum_i[32*regs_cond_sel+:32];
-        COND_AGC_SUM_Q: regs_rdata = cond_agc_sum_q[32*regs_cond_sel+:32];
-        COND_AGC_SEQ: regs_rdata = cond_agc_seq[32*regs_cond_sel+:32];
+        COND_MISS_COUNT:
+        regs_rdata[STROBE_COUNT_W-1:0] = cond_miss_count[STROBE_COUNT_W*regs_cond_sel+:STROBE_COUNT_W];
+        COND_DOUBLE_COUNT:
+        regs_rdata[STROBE_COUNT_W-1:0] = cond_double_count[STROBE_COUNT_W*regs_cond_sel+:STROBE_COUNT_W];
+        COND_DC_I: begin
+          regs_rdata = {AXIL_DATA_W{cond_dc_i[DC_ACC_W*regs_cond_sel+DC_ACC_W-1]}};
+          regs_rdata[DC_ACC_W-1:0] = cond_dc_i[DC_ACC_W*regs_cond_sel+:DC_ACC_W];
+        end
+        COND_DC_Q: begin
+          regs_rdata = {AXIL_DATA_W{cond_dc_q[DC_ACC_W*regs_cond_sel+DC_ACC_W-1]}};
+          regs_rdata[DC_ACC_W-1:0] = cond_dc_q[DC_ACC_W*regs_cond_sel+:DC_ACC_W];
+        end
+        COND_AGC_SUM_I: regs_rdata = cond_agc_sum_i[AGC_SUM_W*regs_cond_sel+:AGC_SUM_W];
+        COND_AGC_SUM_Q: regs_rdata = cond_agc_sum_q[AGC_SUM_W*regs_cond_sel+:AGC_SUM_W];
+        COND_AGC_SEQ: regs_rdata = cond_agc_seq[AXIL_DATA_W*regs_cond_sel+:AXIL_DATA_W];
         COND_HIST_ADDR: begin
           regs_kind = HOST_KIND_REG;
-          regs_rdata[4:0] = regs_hist_addr_q[regs_cond_sel];
+          regs_rdata[HIST_ADDR_W-1:0] = regs_hist_addr_q[regs_cond_sel];
         end
-        COND_HIST_DATA: regs_rdata = cond_hist_data[32*regs_cond_sel+:32];
+        COND_HIST_DATA: regs_rdata = cond_hist_data[HIST_COUNT_W*regs_cond_sel+:HIST_COUNT_W];
         default: regs_kind = HOST_KIND_ERR;
       endcase
     end else if (regs_in_queue) begin
@@ -349,7 +436,7 @@ module jnd_host_regs #(
         REG_TMARK_COUNT[15:2]: regs_rdata = tb_tmark_count;
         REG_MCODE_ADDR[15:2]: begin
           regs_kind = HOST_KIND_REG;
-          regs_rdata[9:0] = regs_mcode_addr_q;
+          regs_rdata[MCODE_ADDR_W-1:0] = regs_mcode_addr_q;
         end
         REG_MCODE_DATA_LO[15:2]:
         regs_kind = (acc_write && !regs_full_write) ? HOST_KIND_ERR : HOST_KIND_MC;
@@ -359,7 +446,7 @@ module jnd_host_regs #(
         end
         REG_SCODE_ADDR[15:2]: begin
           regs_kind = HOST_KIND_REG;
-          regs_rdata[6:0] = regs_scode_addr_q;
+          regs_rdata[SCODE_ADDR_W-1:0] = regs_scode_addr_q;
         end
         REG_SCODE_DATA_LO[15:2]:
         regs_kind = (acc_write && !regs_full_write) ? HOST_KIND_ERR : HOST_KIND_SC;
@@ -401,21 +488,21 @@ module jnd_host_regs #(
       regs_sample_hi_q <= 32'd0;
       regs_cycle_hi_q <= 32'd0;
       regs_tmark_hi_q <= 32'd0;
-      host_cond_ctrl_wr <= 4'd0;
-      regs_mcode_addr_q <= 10'd0;
+      host_cond_ctrl_wr <= {MAX_INPUTS{1'b0}};
+      regs_mcode_addr_q <= {MCODE_ADDR_W{1'b0}};
       regs_mcode_wr_hi_q <= 32'd0;
       regs_mcode_rd_hi_q <= 32'd0;
-      regs_scode_addr_q <= 7'd0;
+      regs_scode_addr_q <= {SCODE_ADDR_W{1'b0}};
       regs_scode_wr_hi_q <= 32'd0;
       regs_scode_rd_hi_q <= 32'd0;
       regs_dbg_ch_q <= 6'd0;
       regs_dbg_word_q <= 8'd0;
       regs_q_enable_q <= 3'd0;
       host_q_clear <= 3'd0;
-      for (index = 0; index < 4; index = index + 1) begin
+      for (index = 0; index < MAX_INPUTS; index = index + 1) begin
         regs_cond_ctrl_q[index] <= 32'd0;
         regs_nco_rate_q[index]  <= 32'd0;
-        regs_hist_addr_q[index] <= 5'd0;
+        regs_hist_addr_q[index] <= {HIST_ADDR_W{1'b0}};
       end
       for (index = 0; index < 3; index = index + 1) begin
         regs_q_base_q[index] <= 32'd0;
@@ -426,7 +513,7 @@ module jnd_host_regs #(
       regs_int_clear_q <= 1'b0;
       host_epoch_arm <= 1'b0;
       host_pps_next_wr <= 2'b00;
-      host_cond_ctrl_wr <= 4'd0;
+      host_cond_ctrl_wr <= {MAX_INPUTS{1'b0}};
       host_q_clear <= 3'd0;
 
       // Global, time base and window registers
@@ -457,9 +544,9 @@ module jnd_host_regs #(
           REG_PPS_PERIOD[15:2]: regs_pps_period_q <= regs_write_merged;
           REG_PPS_WIDTH[15:2]: regs_pps_width_q <= regs_write_merged;
           REG_PPS_CTRL[15:2]: regs_pps_enable_q <= regs_write_merged[0];
-          REG_MCODE_ADDR[15:2]: regs_mcode_addr_q <= regs_write_merged[9:0];
+          REG_MCODE_ADDR[15:2]: regs_mcode_addr_q <= regs_write_merged[MCODE_ADDR_W-1:0];
           REG_MCODE_DATA_HI[15:2]: regs_mcode_wr_hi_q <= acc_wdata;
-          REG_SCODE_ADDR[15:2]: regs_scode_addr_q <= regs_write_merged[6:0];
+          REG_SCODE_ADDR[15:2]: regs_scode_addr_q <= regs_write_merged[SCODE_ADDR_W-1:0];
           REG_SCODE_DATA_HI[15:2]: regs_scode_wr_hi_q <= acc_wdata;
           REG_LOOP_DBG_ADDR[15:2]: begin
             regs_dbg_ch_q   <= regs_write_merged[DBG_CH_LSB+:6];
@@ -475,8 +562,8 @@ module jnd_host_regs #(
           REG_SAMPLE_LO[15:2]: regs_sample_hi_q <= seq_capture_q;
           REG_CYCLE_LO[15:2]: regs_cycle_hi_q <= seq_capture_q;
           REG_TMARK_LO[15:2]: regs_tmark_hi_q <= seq_capture_q;
-          REG_MCODE_DATA_HI[15:2]: regs_mcode_addr_q <= regs_mcode_addr_q + 10'd1;
-          REG_SCODE_DATA_HI[15:2]: regs_scode_addr_q <= regs_scode_addr_q + 7'd1;
+          REG_MCODE_DATA_HI[15:2]: regs_mcode_addr_q <= regs_mcode_addr_q + 1'b1;
+          REG_SCODE_DATA_HI[15:2]: regs_scode_addr_q <= regs_scode_addr_q + 1'b1;
           default: ;
         endcase
       end
@@ -484,14 +571,14 @@ module jnd_host_regs #(
       // Code RAM window completion
       if (seq_mc_done) begin
         if (acc_write) begin
-          regs_mcode_addr_q <= regs_mcode_addr_q + 10'd1;
+          regs_mcode_addr_q <= regs_mcode_addr_q + 1'b1;
         end else begin
           regs_mcode_rd_hi_q <= host_mc_rdata_hi;
         end
       end
       if (seq_sc_done) begin
         if (acc_write) begin
-          regs_scode_addr_q <= regs_scode_addr_q + 7'd1;
+          regs_scode_addr_q <= regs_scode_addr_q + 1'b1;
         end else begin
           regs_scode_rd_hi_q <= host_sc_rdata_hi;
         end
@@ -505,7 +592,7 @@ module jnd_host_regs #(
             host_cond_ctrl_wr[regs_cond_sel] <= 1'b1;
           end
           COND_NCO_RATE: regs_nco_rate_q[regs_cond_sel] <= regs_write_merged;
-          COND_HIST_ADDR: regs_hist_addr_q[regs_cond_sel] <= regs_write_merged[4:0];
+          COND_HIST_ADDR: regs_hist_addr_q[regs_cond_sel] <= regs_write_merged[HIST_ADDR_W-1:0];
           default: ;
         endcase
       end
@@ -536,10 +623,16 @@ module jnd_host_regs #(
 
   genvar unit;
   generate
-    for (unit = 0; unit < 4; unit = unit + 1) begin : g_cond
-      assign host_cond_ctrl[32*unit+:32] = regs_cond_ctrl_q[unit];
-      assign host_nco_rate[32*unit+:32]  = regs_nco_rate_q[unit];
-      assign host_hist_addr[5*unit+:5]   = regs_hist_addr_q[unit];
+    for (unit = 0; unit < MAX_INPUTS; unit = unit + 1) begin : g_cond
+      if (unit < NUM_INPUTS) begin : g_present
+        assign host_cond_ctrl[AXIL_DATA_W*unit+:AXIL_DATA_W] = regs_cond_ctrl_q[unit];
+        assign host_nco_rate[COND_NCO_W*unit+:COND_NCO_W] = regs_nco_rate_q[unit];
+        assign host_hist_addr[HIST_ADDR_W*unit+:HIST_ADDR_W] = regs_hist_addr_q[unit];
+      end else begin : g_absent
+        assign host_cond_ctrl[AXIL_DATA_W*unit+:AXIL_DATA_W] = {AXIL_DATA_W{1'b0}};
+        assign host_nco_rate[COND_NCO_W*unit+:COND_NCO_W] = {COND_NCO_W{1'b0}};
+        assign host_hist_addr[HIST_ADDR_W*unit+:HIST_ADDR_W] = {HIST_ADDR_W{1'b0}};
+      end
     end
     for (unit = 0; unit < 3; unit = unit + 1) begin : g_queue
       assign regs_q_base_pad[unit] = regs_q_base_q[unit];

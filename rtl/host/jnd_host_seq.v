@@ -4,89 +4,160 @@
 // kind, and the wait state holds until the owning unit answers. An access that
 // is still unanswered 255 cycles after its execute cycle answers SLVERR.
 module jnd_host_seq (
-    input wire clk,
-    input wire rst_n,
-
-    // Front end
-    input  wire        acc_start,
-    input  wire        acc_write,
-    input  wire [15:0] acc_addr,
-    input  wire [31:0] acc_wdata,
-    input  wire [ 3:0] acc_wstrb,
-    output reg         acc_done,
-    output reg         acc_error,
-    output reg  [31:0] acc_rdata,
-
-    // Register file
-    input  wire [ 3:0] regs_kind,
-    input  wire [31:0] regs_rdata,
-    input  wire [31:0] regs_capture,
-    input  wire [ 9:0] regs_mcode_addr_q,
-    input  wire [31:0] regs_mcode_wr_hi_q,
-    input  wire [ 6:0] regs_scode_addr_q,
-    input  wire [31:0] regs_scode_wr_hi_q,
-    input  wire [ 5:0] regs_dbg_ch_q,
-    input  wire [ 7:0] regs_dbg_word_q,
-    output wire        seq_local_write,
-    output wire        seq_local_read,
-    output reg  [31:0] seq_rdata_q,
-    output reg  [31:0] seq_capture_q,
-    output wire        seq_mc_done,
-    output wire        seq_sc_done,
-    output reg         seq_cmd_refused,
-
-    // Context port
-    output wire        seq_ctx_req,
-    output wire [ 1:0] seq_ctx_op,
-    output wire [ 5:0] seq_ctx_ch,
-    output wire [ 4:0] seq_ctx_word,
-    output wire [ 2:0] seq_ctx_cmd,
-    output wire        seq_ctx_abort,
-    input  wire        ctx_host_grant,
-    input  wire        ctx_host_done,
-    input  wire        ctx_host_error,
-    input  wire [31:0] ctx_host_rdata,
-
-    // Code RAMs
-    output reg         host_mc_valid,
-    output reg         host_mc_write,
-    output reg  [ 9:0] host_mc_addr,
-    output reg  [63:0] host_mc_wdata,
-    input  wire        host_mc_ready,
-    input  wire        host_mc_rsp_valid,
-    input  wire [31:0] host_mc_rdata_lo,
-    output reg         host_sc_valid,
-    output reg         host_sc_write,
-    output reg  [ 6:0] host_sc_addr,
-    output reg  [63:0] host_sc_wdata,
-    input  wire        host_sc_ready,
-    input  wire        host_sc_rsp_valid,
-    input  wire [31:0] host_sc_rdata_lo,
-
-    // Loop
-    output reg         prof_wr_valid,
-    output reg  [ 6:0] prof_addr,
-    output reg  [31:0] prof_wdata,
-    input  wire [31:0] prof_rdata,
-    output reg         dbg_rd_valid,
-    output reg  [ 5:0] dbg_rd_ch,
-    output reg  [ 7:0] dbg_rd_word,
-    input  wire        dbg_rd_done,
-    input  wire [31:0] dbg_rd_data,
-
-    // Unit register bus
-    output reg         unit_req_valid,
-    output reg  [ 1:0] unit_req_sel,
-    output reg         unit_req_write,
-    output reg  [ 7:0] unit_req_addr,
-    output reg  [31:0] unit_req_wdata,
-    input  wire        unit_rsp_valid,
-    input  wire        unit_rsp_err,
-    input  wire [31:0] unit_rsp_rdata
+    clk,
+    rst_n,
+    acc_start,
+    acc_write,
+    acc_addr,
+    acc_wdata,
+    acc_wstrb,
+    acc_done,
+    acc_error,
+    acc_rdata,
+    regs_kind,
+    regs_rdata,
+    regs_capture,
+    regs_mcode_addr_q,
+    regs_mcode_wr_hi_q,
+    regs_scode_addr_q,
+    regs_scode_wr_hi_q,
+    regs_dbg_ch_q,
+    regs_dbg_word_q,
+    seq_local_write,
+    seq_local_read,
+    seq_rdata_q,
+    seq_capture_q,
+    seq_mc_done,
+    seq_sc_done,
+    seq_cmd_refused,
+    seq_ctx_req,
+    seq_ctx_op,
+    seq_ctx_ch,
+    seq_ctx_word,
+    seq_ctx_cmd,
+    seq_ctx_abort,
+    ctx_host_grant,
+    ctx_host_done,
+    ctx_host_error,
+    ctx_host_rdata,
+    host_mc_valid,
+    host_mc_write,
+    host_mc_addr,
+    host_mc_wdata,
+    host_mc_ready,
+    host_mc_rsp_valid,
+    host_mc_rdata_lo,
+    host_sc_valid,
+    host_sc_write,
+    host_sc_addr,
+    host_sc_wdata,
+    host_sc_ready,
+    host_sc_rsp_valid,
+    host_sc_rdata_lo,
+    prof_wr_valid,
+    prof_addr,
+    prof_wdata,
+    prof_rdata,
+    dbg_rd_valid,
+    dbg_rd_ch,
+    dbg_rd_word,
+    dbg_rd_done,
+    dbg_rd_data,
+    unit_req_valid,
+    unit_req_sel,
+    unit_req_write,
+    unit_req_addr,
+    unit_req_wdata,
+    unit_rsp_valid,
+    unit_rsp_err,
+    unit_rsp_rdata
 );
 
   `include "jnd_defs.vh"
   `include "jnd_regs.vh"
+
+  localparam integer AXIL_STRB_W = AXIL_DATA_W / 8;
+  localparam integer CTX_OP_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Front end
+  input wire acc_start;
+  input wire acc_write;
+  input wire [AXIL_ADDR_W-1:0] acc_addr;
+  input wire [AXIL_DATA_W-1:0] acc_wdata;
+  input wire [AXIL_STRB_W-1:0] acc_wstrb;
+  output reg acc_done;
+  output reg acc_error;
+  output reg [AXIL_DATA_W-1:0] acc_rdata;
+
+  // Register file
+  input wire [HOST_KIND_W-1:0] regs_kind;
+  input wire [AXIL_DATA_W-1:0] regs_rdata;
+  input wire [AXIL_DATA_W-1:0] regs_capture;
+  input wire [MCODE_ADDR_W-1:0] regs_mcode_addr_q;
+  input wire [AXIL_DATA_W-1:0] regs_mcode_wr_hi_q;
+  input wire [SCODE_ADDR_W-1:0] regs_scode_addr_q;
+  input wire [AXIL_DATA_W-1:0] regs_scode_wr_hi_q;
+  input wire [CHANNEL_W-1:0] regs_dbg_ch_q;
+  input wire [DBG_WORD_W-1:0] regs_dbg_word_q;
+  output wire seq_local_write;
+  output wire seq_local_read;
+  output reg [AXIL_DATA_W-1:0] seq_rdata_q;
+  output reg [AXIL_DATA_W-1:0] seq_capture_q;
+  output wire seq_mc_done;
+  output wire seq_sc_done;
+  output reg seq_cmd_refused;
+
+  // Context port
+  output wire seq_ctx_req;
+  output wire [CTX_OP_W-1:0] seq_ctx_op;
+  output wire [CHANNEL_W-1:0] seq_ctx_ch;
+  output wire [CTX_WORD_W-1:0] seq_ctx_word;
+  output wire [CMD_W-1:0] seq_ctx_cmd;
+  output wire seq_ctx_abort;
+  input wire ctx_host_grant;
+  input wire ctx_host_done;
+  input wire ctx_host_error;
+  input wire [AXIL_DATA_W-1:0] ctx_host_rdata;
+
+  // Code RAMs
+  output reg host_mc_valid;
+  output reg host_mc_write;
+  output reg [MCODE_ADDR_W-1:0] host_mc_addr;
+  output reg [MCODE_WORD_W-1:0] host_mc_wdata;
+  input wire host_mc_ready;
+  input wire host_mc_rsp_valid;
+  input wire [AXIL_DATA_W-1:0] host_mc_rdata_lo;
+  output reg host_sc_valid;
+  output reg host_sc_write;
+  output reg [SCODE_ADDR_W-1:0] host_sc_addr;
+  output reg [SCODE_WORD_W-1:0] host_sc_wdata;
+  input wire host_sc_ready;
+  input wire host_sc_rsp_valid;
+  input wire [AXIL_DATA_W-1:0] host_sc_rdata_lo;
+
+  // Loop
+  output reg prof_wr_valid;
+  output reg [PROF_ADDR_W-1:0] prof_addr;
+  output reg [AXIL_DATA_W-1:0] prof_wdata;
+  input wire [AXIL_DATA_W-1:0] prof_rdata;
+  output reg dbg_rd_valid;
+  output reg [CHANNEL_W-1:0] dbg_rd_ch;
+  output reg [DBG_WORD_W-1:0] dbg_rd_word;
+  input wire dbg_rd_done;
+  input wire [AXIL_DATA_W-1:0] dbg_rd_data;
+
+  // Unit register bus
+  output reg unit_req_valid;
+  output reg [UNIT_SEL_W-1:0] unit_req_sel;
+  output reg unit_req_write;
+  output reg [UNIT_ADDR_W-1:0] unit_req_addr;
+  output reg [AXIL_DATA_W-1:0] unit_req_wdata;
+  input wire unit_rsp_valid;
+  input wire unit_rsp_err;
+  input wire [AXIL_DATA_W-1:0] unit_rsp_rdata;
 
   // Sequencer states
   localparam [1:0] ST_IDLE = 2'd0;
@@ -262,7 +333,7 @@ module jnd_host_seq (
       seq_cmd_refused <= 1'b0;
       host_mc_valid <= 1'b0;
       host_mc_write <= 1'b0;
-      host_mc_addr <= 10'd0;
+      host_mc_addr <= {MCODE_ADDR_W{1'b0}};
       host_mc_wdata <= 64'd0;
       host_sc_valid <= 1'b0;
       host_sc_write <= 1'b0;
