@@ -1,5 +1,8 @@
 // Bound checker of jnd_corr_engine
-module jnd_corr_engine_chk (
+module jnd_corr_engine_chk #(
+    parameter int NUM_INPUTS = 6,
+    parameter int TAP_WIDTH  = 199
+) (
     input logic clk,
     input logic rst_n,
     input logic [2:0] eng_phase,
@@ -9,6 +12,8 @@ module jnd_corr_engine_chk (
     input logic [2:0] eng_slot_s0,
     input logic [1:0] eng_state_s0,
     input logic eng_active_s0,
+    input logic [31:0] eng_cfg_s0,
+    input logic [2:0] eng_input_s0,
     input logic eng_start_s0,
     input logic eng_pilot_dump_s0,
     input logic eng_commit_apply_s0,
@@ -39,9 +44,14 @@ module jnd_corr_engine_chk (
     input logic ctx_wr_valid,
     input logic ctx_rd_valid,
     input logic [2:0] eng_cmd_state,
+    input logic [2:0] eng_cmd_kind,
+    input logic [31:0] eng_shadow_cfg,
+    input logic eng_cmd_done,
+    input logic eng_cmd_refused,
+    input logic eng_hold_valid,
     input logic eng_tap_valid,
     input logic [2:0] eng_tap_slot,
-    input logic [197:0] eng_tap_data,
+    input logic [TAP_WIDTH-1:0] eng_tap_data,
     input logic eng_spacing,
     input logic eng_mbox_wr_valid,
     input logic eng_mbox_wr_pilot_done,
@@ -384,7 +394,48 @@ module jnd_corr_engine_chk (
       (eng_mbox_wr_valid && eng_mbox_wr_pilot_done && !eng_mbox_wr_first))
   else $error("engine: spacing event without a counted pilot dump");
 
+  // Inputs: the select is {CFG[21], CFG[1:0]}, and no active slot ever selects
+  // an input that the build does not have
+  wire [INPUT_SEL_W-1:0] slot_cfg_input = {
+    eng_cfg_s0[CFG_INPUT_HI], eng_cfg_s0[CFG_INPUT_LSB+:INPUT_SEL_W-1]
+  };
+  wire [INPUT_SEL_W-1:0] shadow_cfg_input = {
+    eng_shadow_cfg[CFG_INPUT_HI], eng_shadow_cfg[CFG_INPUT_LSB+:INPUT_SEL_W-1]
+  };
+  wire [INPUT_SEL_W-1:0] tap_input = eng_tap_data[TAP_INPUT_LSB+:INPUT_SEL_W];
+
+  a_input_select :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_valid_s0 && eng_active_s0) |->
+      eng_input_s0 == slot_cfg_input)
+  else
+    $error("engine: slot %0d selects input %0d of %0d", eng_slot_s0, eng_input_s0, slot_cfg_input);
+
+  a_active_input_present :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_valid_s0 && eng_active_s0) |->
+      int'(eng_input_s0) < NUM_INPUTS)
+  else $error("engine: active slot %0d on absent input %0d", eng_slot_s0, eng_input_s0);
+
+  a_tap_input_present :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_tap_valid && tap_active) |->
+      int'(tap_input) < NUM_INPUTS)
+  else $error("engine: tap of slot %0d names absent input %0d", eng_tap_slot, tap_input);
+
+  // START, COMMIT and RESTART on an absent input are refused and leave the
+  // hold register empty, the only path from a command into the slots
+  localparam logic [2:0] CS_DECIDE = 3'd6;
+  wire cmd_reads_shadow = (eng_cmd_kind == CMD_START) || (eng_cmd_kind == CMD_COMMIT) ||
+      (eng_cmd_kind == CMD_RESTART);
+  wire cmd_absent_decide = (eng_cmd_state == CS_DECIDE) && cmd_reads_shadow &&
+      (int'(shadow_cfg_input) >= NUM_INPUTS);
+
+  a_absent_input_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_absent_decide |=>
+      (eng_cmd_done && eng_cmd_refused && !eng_hold_valid))
+  else $error("engine: a command on an absent input was not refused");
+
   // Cover points
+  c_absent_refused :
+  cover property (@(posedge clk) cmd_absent_decide);
   c_commit_apply :
   cover property (@(posedge clk) eng_commit_apply_s0);
   c_restart_apply :

@@ -1,5 +1,5 @@
 // Correlator engine: eight channel slots time-shared on one pipeline.
-// The engine latches the four conditioned samples and the sample count in
+// The engine latches the six conditioned samples and the sample count in
 // phase 2 of every sample and then runs slot 0 to 7 through its pipeline in
 // phases 3 to 10, so every slot sees the same sample and its state loop closes
 // before the slot comes round again. Commands, shadows and loop updates are
@@ -63,6 +63,7 @@ module jnd_corr_engine (
 );
 
   parameter integer ENGINE = 0;
+  parameter integer NUM_INPUTS = 6;
 
   `include "jnd_defs.vh"
 
@@ -79,9 +80,9 @@ module jnd_corr_engine (
   input wire tb_tick;
   input wire [SAMPLE_COUNT_W-1:0] tb_sample_count;
   input wire tb_epoch;
-  input wire [NUM_INPUTS*CS_W-1:0] cond_i;
-  input wire [NUM_INPUTS*CS_W-1:0] cond_q;
-  input wire [NUM_INPUTS-1:0] cond_blank;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_i;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_q;
+  input wire [MAX_INPUTS-1:0] cond_blank;
   input wire ctx_wr_valid;
   input wire [CHANNEL_W-1:0] ctx_wr_ch;
   input wire [CTX_WORD_W-1:0] ctx_wr_word;
@@ -146,9 +147,9 @@ module jnd_corr_engine (
   reg [SAMPLE_COUNT_W-1:0] eng_proc_sample;
   reg [SAMPLE_COUNT_W-1:0] eng_proc_sample_next;
   reg eng_proc_epoch;
-  reg [NUM_INPUTS*CS_W-1:0] eng_proc_i;
-  reg [NUM_INPUTS*CS_W-1:0] eng_proc_q;
-  reg [NUM_INPUTS-1:0] eng_proc_blank;
+  reg [MAX_INPUTS*CS_W-1:0] eng_proc_i;
+  reg [MAX_INPUTS*CS_W-1:0] eng_proc_q;
+  reg [MAX_INPUTS-1:0] eng_proc_blank;
 
   // The stage 0 slot (slot 0 in phase 3, slot 7 in phase 2 of the next
   // sample) is counted in a register of its own, always the phase minus 3.
@@ -288,7 +289,8 @@ module jnd_corr_engine (
   wire [MC_W-1:0] eng_cap_wr_data;
 
   jnd_engine_ctl #(
-      .ENGINE(ENGINE)
+      .ENGINE    (ENGINE),
+      .NUM_INPUTS(NUM_INPUTS)
   ) u_ctl (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -386,7 +388,8 @@ module jnd_corr_engine (
   );
 
   jnd_engine_pipe #(
-      .ENGINE(ENGINE)
+      .ENGINE    (ENGINE),
+      .NUM_INPUTS(NUM_INPUTS)
   ) u_pipe (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -68,6 +68,7 @@ module jnd_engine_cmd (
 );
 
   parameter integer ENGINE = 0;
+  parameter integer NUM_INPUTS = 6;
 
   `include "jnd_defs.vh"
 
@@ -331,6 +332,7 @@ module jnd_engine_cmd (
   reg [SAMPLE_COUNT_W-1:0] eng_cmd_sample;
   reg [DUE_W-1:0] eng_cmd_next_sample_lo;
   reg [CH_STATE_W-1:0] eng_cmd_ch_state;
+  reg eng_cmd_input_absent;
 
   wire eng_cmd_hit = cmd_valid && !eng_cmd_valid_q && (cmd_ch[CHANNEL_W-1:SLOT_W] == ENGINE_ID);
   wire eng_cmd_needs_shadow = (eng_cmd_kind == CMD_START) || (eng_cmd_kind == CMD_COMMIT) ||
@@ -359,16 +361,22 @@ module jnd_engine_cmd (
        (eng_cmd_high_borrow_zero && (eng_cmd_lead_low[31:0] < START_LEAD[31:0]))) :
       (eng_cmd_high_negative || (eng_cmd_high_zero && (eng_cmd_lead_low[31:0] < START_LEAD[31:0])));
 
+  // Input of the shadow CFG, checked by every command that reads the shadow
+  wire [INPUT_SEL_W-1:0] eng_cmd_input = {
+    eng_shadow_buf[CTX_CFG][CFG_INPUT_HI], eng_shadow_buf[CTX_CFG][CFG_INPUT_LSB+:INPUT_SEL_W-1]
+  };
+
   reg eng_cmd_refuse;
 
   always @(*) begin
     case (eng_cmd_kind)
       CMD_START: begin
-        eng_cmd_refuse = (eng_cmd_ch_state != CH_IDLE) || eng_cmd_inside_lead;
+        eng_cmd_refuse = (eng_cmd_ch_state != CH_IDLE) || eng_cmd_inside_lead ||
+            eng_cmd_input_absent;
       end
       CMD_STOP: eng_cmd_refuse = (eng_cmd_ch_state == CH_IDLE);
-      CMD_COMMIT: eng_cmd_refuse = (eng_cmd_ch_state != CH_ACTIVE);
-      CMD_RESTART: eng_cmd_refuse = (eng_cmd_ch_state != CH_ACTIVE);
+      CMD_COMMIT: eng_cmd_refuse = (eng_cmd_ch_state != CH_ACTIVE) || eng_cmd_input_absent;
+      CMD_RESTART: eng_cmd_refuse = (eng_cmd_ch_state != CH_ACTIVE) || eng_cmd_input_absent;
       default: eng_cmd_refuse = 1'b1;
     endcase
   end
@@ -481,6 +489,7 @@ module jnd_engine_cmd (
         eng_cmd_high_borrow_zero <= (eng_cmd_start_high_m1 == eng_cmd_sample[63:32]);
         eng_cmd_next_sample_lo <= eng_cmd_sample[DUE_W-1:0] + 1'b1;
         eng_cmd_ch_state <= eng_cmd_starts_now ? CH_ACTIVE : eng_cmd_raw_state;
+        eng_cmd_input_absent <= ({1'b0, eng_cmd_input} >= NUM_INPUTS[INPUT_SEL_W:0]);
       end
       CS_DECIDE: begin
         if (!eng_cmd_refuse) begin

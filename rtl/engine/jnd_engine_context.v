@@ -269,7 +269,7 @@ module jnd_engine_context (
     end
   end
 
-  assign eng_input_s0 = eng_cfg_s0[CFG_INPUT_LSB+:INPUT_SEL_W];
+  assign eng_input_s0 = {eng_cfg_s0[CFG_INPUT_HI], eng_cfg_s0[CFG_INPUT_LSB+:INPUT_SEL_W-1]};
   assign eng_pilot_len_field_s0 = eng_sec_s0[SEC_PILOT_LEN_LSB+:SEC_LEN_W];
   assign eng_data_len_field_s0 = eng_sec_s0[SEC_DATA_LEN_LSB+:SEC_LEN_W];
 

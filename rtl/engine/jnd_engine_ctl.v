@@ -98,6 +98,7 @@ module jnd_engine_ctl (
 );
 
   parameter integer ENGINE = 0;
+  parameter integer NUM_INPUTS = 6;
 
   `include "jnd_defs.vh"
 
@@ -243,7 +244,8 @@ module jnd_engine_ctl (
   wire [SEC_POS_W-1:0] eng_intake_data_step_s2;
 
   jnd_engine_cmd #(
-      .ENGINE(ENGINE)
+      .ENGINE    (ENGINE),
+      .NUM_INPUTS(NUM_INPUTS)
   ) u_cmd (
       .clk                   (clk),
       .rst_n                 (rst_n),

@@ -221,7 +221,9 @@ module jnd_engine_dump (
       eng_tap_data[TAP_CODE_FRAC_LSB+:CODE_FRAC_W] <= eng_frac_s4;
       eng_tap_data[TAP_CODE_RATE_LSB+:CODE_RATE_W] <= eng_code_rate_sat_s4;
       eng_tap_data[TAP_EPOCH_LSB] <= eng_epoch_begin_s4;
-      eng_tap_data[TAP_INPUT_LSB+:INPUT_SEL_W] <= eng_ctx_cfg_s4[CFG_INPUT_LSB+:INPUT_SEL_W];
+      eng_tap_data[TAP_INPUT_LSB+:INPUT_SEL_W] <= {
+        eng_ctx_cfg_s4[CFG_INPUT_HI], eng_ctx_cfg_s4[CFG_INPUT_LSB+:INPUT_SEL_W-1]
+      };
     end
   end
 

@@ -92,6 +92,7 @@ module jnd_engine_pipe (
 );
 
   parameter integer ENGINE = 0;
+  parameter integer NUM_INPUTS = 6;
 
   `include "jnd_defs.vh"
 
@@ -104,9 +105,9 @@ module jnd_engine_pipe (
   input wire rst_n;
   input wire [SAMPLE_COUNT_W-1:0] eng_proc_sample_next;
   input wire eng_proc_epoch;
-  input wire [NUM_INPUTS*CS_W-1:0] eng_proc_i;
-  input wire [NUM_INPUTS*CS_W-1:0] eng_proc_q;
-  input wire [NUM_INPUTS-1:0] eng_proc_blank;
+  input wire [MAX_INPUTS*CS_W-1:0] eng_proc_i;
+  input wire [MAX_INPUTS*CS_W-1:0] eng_proc_q;
+  input wire [MAX_INPUTS-1:0] eng_proc_blank;
 
   input wire eng_valid_s0;
   input wire [SLOT_W-1:0] eng_slot_s0;
@@ -431,7 +432,9 @@ module jnd_engine_pipe (
       .eng_code_rate_s4   (eng_code_rate_s4)
   );
 
-  jnd_engine_wipe u_wipe (
+  jnd_engine_wipe #(
+      .NUM_INPUTS(NUM_INPUTS)
+  ) u_wipe (
       .clk                (clk),
       .eng_input_s0       (eng_input_s0),
       .eng_taps_s0        (eng_taps_s0),

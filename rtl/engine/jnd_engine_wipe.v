@@ -26,6 +26,8 @@ module jnd_engine_wipe (
     eng_value_q_s5
 );
 
+  parameter integer NUM_INPUTS = 6;
+
   `include "jnd_defs.vh"
 
   localparam integer TAPS_W = NUM_TAPS * TAP_OFF_W;
@@ -33,9 +35,9 @@ module jnd_engine_wipe (
   input wire clk;
   input wire [INPUT_SEL_W-1:0] eng_input_s0;
   input wire [TAPS_W-1:0] eng_taps_s0;
-  input wire [NUM_INPUTS*CS_W-1:0] eng_proc_i;
-  input wire [NUM_INPUTS*CS_W-1:0] eng_proc_q;
-  input wire [NUM_INPUTS-1:0] eng_proc_blank;
+  input wire [MAX_INPUTS*CS_W-1:0] eng_proc_i;
+  input wire [MAX_INPUTS*CS_W-1:0] eng_proc_q;
+  input wire [MAX_INPUTS-1:0] eng_proc_blank;
   input wire [TAP_FRAC_W-1:0] eng_chip_frac_s1;
   input wire [LO_INDEX_W-1:0] eng_lo_index_s1;
   input wire [CODE_FRAC_W-1:0] eng_frac_s4;
@@ -57,6 +59,27 @@ module jnd_engine_wipe (
 
   integer acc;
   integer tap;
+  integer input_index;
+
+  // Stage 0: input multiplexer. Commands never select an input that the build
+  // does not have, and such a select reads as a blanked zero, never as
+  // another input.
+  reg [CS_W-1:0] eng_si_s0;
+  reg [CS_W-1:0] eng_sq_s0;
+  reg eng_blank_s0;
+
+  always @(*) begin
+    eng_si_s0 = {CS_W{1'b0}};
+    eng_sq_s0 = {CS_W{1'b0}};
+    eng_blank_s0 = 1'b1;
+    for (input_index = 0; input_index < NUM_INPUTS; input_index = input_index + 1) begin
+      if (eng_input_s0 == input_index[INPUT_SEL_W-1:0]) begin
+        eng_si_s0 = eng_proc_i[CS_W*input_index+:CS_W];
+        eng_sq_s0 = eng_proc_q[CS_W*input_index+:CS_W];
+        eng_blank_s0 = eng_proc_blank[input_index];
+      end
+    end
+  end
 
   // Stage 0 to 1: the slot's input and taps
   reg [CS_W-1:0] eng_si_s1;
@@ -65,9 +88,9 @@ module jnd_engine_wipe (
   reg [TAPS_W-1:0] eng_taps_s1;
 
   always @(posedge clk) begin
-    eng_si_s1 <= eng_proc_i[CS_W*eng_input_s0+:CS_W];
-    eng_sq_s1 <= eng_proc_q[CS_W*eng_input_s0+:CS_W];
-    eng_blank_s1 <= eng_proc_blank[eng_input_s0];
+    eng_si_s1 <= eng_si_s0;
+    eng_sq_s1 <= eng_sq_s0;
+    eng_blank_s1 <= eng_blank_s0;
     eng_taps_s1 <= eng_taps_s0;
   end
 
