@@ -1,10 +1,12 @@
 // Jundiai-GNSS baseband top level.
-// Four conditioned inputs feed NUM_ENGINES correlator engines of eight slots
-// each; the loop processor closes the loops from the engines' dump mailboxes,
-// and measurements and symbols leave through the DMA. The mailbox and capture
+// NUM_INPUTS conditioned inputs (6, or 4 in the build with the ports of
+// release 1.0) feed NUM_ENGINES correlator engines of eight slots each; the
+// loop processor closes the loops from the engines' dump mailboxes, and
+// measurements and symbols leave through the DMA. The mailbox and capture
 // read buses are OR-ed over the engines and registered once here, which is the
 // second cycle of their two-cycle read latency.
 module jnd_top #(
+    parameter integer NUM_INPUTS    = 6,
     parameter integer NOTCH_EN      = 1,
     parameter integer CODELESS_EN   = 1,
     parameter integer NUM_ENGINES   = 8,
@@ -13,9 +15,9 @@ module jnd_top #(
     input wire clk,
     input wire rst_n,
 
-    input wire [ 3:0] fe_strobe,
-    input wire [15:0] fe_i,
-    input wire [15:0] fe_q,
+    input wire [  NUM_INPUTS-1:0] fe_strobe,
+    input wire [4*NUM_INPUTS-1:0] fe_i,
+    input wire [4*NUM_INPUTS-1:0] fe_q,
 
     input  wire [15:0] s_axil_awaddr,
     input  wire [ 2:0] s_axil_awprot,
@@ -65,6 +67,12 @@ module jnd_top #(
   `include "jnd_regs.vh"
 
   localparam integer NUM_CH = SLOTS_PER_ENGINE * NUM_ENGINES;
+
+  generate
+    if (NUM_INPUTS != 4 && NUM_INPUTS != MAX_INPUTS) begin : g_bad_inputs
+      $error("jnd_top: NUM_INPUTS is %0d, and only 4 and %0d are built", NUM_INPUTS, MAX_INPUTS);
+    end
+  endgenerate
 
   // Reset
   wire rst_sync_n;
@@ -123,31 +131,33 @@ module jnd_top #(
       .host_pps_enable  (host_pps_enable)
   );
 
-  // Front-end chain: conditioning, blanker and notch of each input
-  wire [            NUM_INPUTS*32-1:0] host_cond_ctrl;
-  wire [               NUM_INPUTS-1:0] host_cond_ctrl_wr;
-  wire [            NUM_INPUTS*32-1:0] host_nco_rate;
-  wire [             NUM_INPUTS*5-1:0] host_hist_addr;
-  wire [             NUM_INPUTS*3-1:0] cond_strobe_phase;
-  wire [               NUM_INPUTS-1:0] cond_strobe_seen;
-  wire [NUM_INPUTS*STROBE_COUNT_W-1:0] cond_miss_count;
-  wire [NUM_INPUTS*STROBE_COUNT_W-1:0] cond_double_count;
-  wire [      NUM_INPUTS*DC_ACC_W-1:0] cond_dc_i;
-  wire [      NUM_INPUTS*DC_ACC_W-1:0] cond_dc_q;
-  wire [            NUM_INPUTS*32-1:0] cond_agc_sum_i;
-  wire [            NUM_INPUTS*32-1:0] cond_agc_sum_q;
-  wire [            NUM_INPUTS*32-1:0] cond_agc_seq;
-  wire [            NUM_INPUTS*32-1:0] cond_hist_data;
-  wire [               NUM_INPUTS-1:0] cond_ev_phase;
-  wire [               NUM_INPUTS-1:0] cond_ev_miss;
-  wire [               NUM_INPUTS-1:0] cond_ev_double;
-  wire [               NUM_INPUTS-1:0] blank_ev_sat;
-  wire [          NUM_INPUTS*CS_W-1:0] blank_out_i;
-  wire [          NUM_INPUTS*CS_W-1:0] blank_out_q;
-  wire [               NUM_INPUTS-1:0] blank_out_flag;
-  wire [          NUM_INPUTS*CS_W-1:0] front_i;
-  wire [          NUM_INPUTS*CS_W-1:0] front_q;
-  wire [               NUM_INPUTS-1:0] front_blank;
+  // Front-end chain: conditioning, blanker and notch of each input. Every bus
+  // carries MAX_INPUTS inputs, and the front end holds the slices of absent
+  // inputs constant.
+  wire [            MAX_INPUTS*32-1:0] host_cond_ctrl;
+  wire [               MAX_INPUTS-1:0] host_cond_ctrl_wr;
+  wire [    MAX_INPUTS*COND_NCO_W-1:0] host_nco_rate;
+  wire [   MAX_INPUTS*HIST_ADDR_W-1:0] host_hist_addr;
+  wire [          STROBE_PHASES_W-1:0] cond_strobe_phase;
+  wire [               MAX_INPUTS-1:0] cond_strobe_seen;
+  wire [MAX_INPUTS*STROBE_COUNT_W-1:0] cond_miss_count;
+  wire [MAX_INPUTS*STROBE_COUNT_W-1:0] cond_double_count;
+  wire [      MAX_INPUTS*DC_ACC_W-1:0] cond_dc_i;
+  wire [      MAX_INPUTS*DC_ACC_W-1:0] cond_dc_q;
+  wire [     MAX_INPUTS*AGC_SUM_W-1:0] cond_agc_sum_i;
+  wire [     MAX_INPUTS*AGC_SUM_W-1:0] cond_agc_sum_q;
+  wire [            MAX_INPUTS*32-1:0] cond_agc_seq;
+  wire [  MAX_INPUTS*HIST_COUNT_W-1:0] cond_hist_data;
+  wire [               MAX_INPUTS-1:0] cond_ev_phase;
+  wire [               MAX_INPUTS-1:0] cond_ev_miss;
+  wire [               MAX_INPUTS-1:0] cond_ev_double;
+  wire [               MAX_INPUTS-1:0] blank_ev_sat;
+  wire [          MAX_INPUTS*CS_W-1:0] blank_out_i;
+  wire [          MAX_INPUTS*CS_W-1:0] blank_out_q;
+  wire [               MAX_INPUTS-1:0] blank_out_flag;
+  wire [          MAX_INPUTS*CS_W-1:0] front_i;
+  wire [          MAX_INPUTS*CS_W-1:0] front_q;
+  wire [               MAX_INPUTS-1:0] front_blank;
 
   // Unit register bus from the host, and the units' answers OR-ed back
   wire                                 unit_req_valid;
@@ -174,7 +184,8 @@ module jnd_top #(
   wire [                        255:0] acq_data;
 
   jnd_front #(
-      .NOTCH_EN(NOTCH_EN)
+      .NUM_INPUTS(NUM_INPUTS),
+      .NOTCH_EN  (NOTCH_EN)
   ) u_front (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -293,7 +304,8 @@ module jnd_top #(
       wire cap_sel = cap_rd_valid && (cap_rd_ch[CHANNEL_W-1:SLOT_W] == ge);
 
       jnd_corr_engine #(
-          .ENGINE(ge)
+          .ENGINE    (ge),
+          .NUM_INPUTS(NUM_INPUTS)
       ) u_engine (
           .clk               (clk),
           .rst_n             (rst_sync_n),
@@ -574,7 +586,8 @@ module jnd_top #(
 
   // Acquisition engine
   jnd_acq #(
-      .LOG2N_MAX(ACQ_LOG2N_MAX)
+      .NUM_INPUTS(NUM_INPUTS),
+      .LOG2N_MAX (ACQ_LOG2N_MAX)
   ) u_acq (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -622,6 +635,7 @@ module jnd_top #(
   generate
     if (CODELESS_EN != 0) begin : g_codeless
       jnd_codeless #(
+          .NUM_INPUTS (NUM_INPUTS),
           .NUM_ENGINES(NUM_ENGINES)
       ) u_codeless (
           .clk              (clk),
@@ -673,6 +687,7 @@ module jnd_top #(
   assign mon_sym_ready = !sym_valid;
 
   jnd_host #(
+      .NUM_INPUTS   (NUM_INPUTS),
       .NUM_ENGINES  (NUM_ENGINES),
       .ACQ_EN       (1),
       .BLANKER_EN   (1),
