@@ -6,25 +6,42 @@
 module jnd_meas #(
     parameter integer CAP_WAIT = 16
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         tb_epoch_tick,
-    input  wire [ 63:0] tb_sample_count,
-    input  wire [ 63:0] tb_cycle_count,
-    input  wire [ 63:0] tb_tmark_cycle,
-    input  wire [ 31:0] tb_tmark_count,
-    input  wire [ 11:0] cond_strobe_phase,
-    output wire         cap_rd_valid,
-    output wire [  5:0] cap_rd_ch,
-    input  wire [249:0] cap_rd_data,
-    output wire         meas_valid,
-    output wire [ 63:0] meas_data,
-    output wire         meas_last,
-    input  wire         meas_ready,
-    output wire         meas_drop
+    clk,
+    rst_n,
+    tb_epoch_tick,
+    tb_sample_count,
+    tb_cycle_count,
+    tb_tmark_cycle,
+    tb_tmark_count,
+    cond_strobe_phase,
+    cap_rd_valid,
+    cap_rd_ch,
+    cap_rd_data,
+    meas_valid,
+    meas_data,
+    meas_last,
+    meas_ready,
+    meas_drop
 );
 
   `include "jnd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire tb_epoch_tick;
+  input wire [SAMPLE_COUNT_W-1:0] tb_sample_count;
+  input wire [CYCLE_COUNT_W-1:0] tb_cycle_count;
+  input wire [CYCLE_COUNT_W-1:0] tb_tmark_cycle;
+  input wire [31:0] tb_tmark_count;
+  input wire [STROBE_PHASES_W-1:0] cond_strobe_phase;
+  output wire cap_rd_valid;
+  output wire [CHANNEL_W-1:0] cap_rd_ch;
+  input wire [MC_W-1:0] cap_rd_data;
+  output wire meas_valid;
+  output wire [REC_WORD_W-1:0] meas_data;
+  output wire meas_last;
+  input wire meas_ready;
+  output wire meas_drop;
 
   localparam integer LINE_W = MEAS_CH_WORDS * REC_WORD_W;
   localparam integer WORD_INDEX_W = 9;
@@ -58,6 +75,22 @@ module jnd_meas #(
   wire        set_done;
   wire        epoch_accept;
 
+  // Header word 0. Inputs 0 to 3 keep their bits of release 1.0, and inputs 4
+  // and up take the spare bits below them.
+  localparam integer PHASES_LO_W = 4 * SAMPLE_PHASE_W;
+  localparam integer PHASES_HI_W = STROBE_PHASES_W - PHASES_LO_W;
+
+  reg [REC_WORD_W-1:0] header_word0;
+
+  always @(*) begin
+    header_word0 = {REC_WORD_W{1'b0}};
+    header_word0[7:0] = REC_TYPE_MEAS;
+    header_word0[MEAS_HDR_PHASE_HI_LSB+:PHASES_HI_W] = cond_strobe_phase[PHASES_LO_W+:PHASES_HI_W];
+    header_word0[MEAS_HDR_PHASE_LO_LSB+:PHASES_LO_W] = cond_strobe_phase[0+:PHASES_LO_W];
+    header_word0[MEAS_HDR_TMARK] = (tb_tmark_count != 32'd0);
+    header_word0[63:32] = sequence_q;
+  end
+
   assign set_done     = out_valid_q && meas_ready && out_last_q;
   assign epoch_accept = tb_epoch_tick && (!busy_q || set_done);
 
@@ -78,9 +111,7 @@ module jnd_meas #(
 
       if (epoch_accept) begin
         busy_q <= 1'b1;
-        header_q[0] <= {
-          sequence_q, 3'b000, (tb_tmark_count != 32'd0), cond_strobe_phase, 8'h00, REC_TYPE_MEAS
-        };
+        header_q[0] <= header_word0;
         header_q[1] <= tb_sample_count;
         header_q[2] <= tb_cycle_count;
         header_q[3] <= tb_tmark_cycle;
