@@ -4,41 +4,66 @@
 // one or two chips waits for its steps. Memory codes read their words through
 // the code RAM arbiter, the next word fetched while the current one is used.
 module jnd_acq_code (
-    input wire clk,
-    input wire rst_n,
-
-    // Control
-    input  wire        ctl_code_start,
-    input  wire        ctl_code_stop,
-    input  wire [ 3:0] ctl_code_log2n,
-    input  wire        ctl_code_mem,
-    input  wire        ctl_code_boc,
-    input  wire [24:0] ctl_code_len,
-    input  wire [24:0] ctl_code_a_taps,
-    input  wire [24:0] ctl_code_b_taps,
-    input  wire [24:0] ctl_code_a_init,
-    input  wire [24:0] ctl_code_b_init,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [31:0] ctl_code_gen,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [31:0] ctl_code_rate,
-    output wire        code_busy,
-
-    // Replica points: valid, then sign (chip value -1) or zero
-    output reg code_point_valid,
-    output reg code_point_neg,
-    output reg code_point_zero,
-
-    // Memory-code RAM port
-    output reg         acq_mc_req_valid,
-    output reg  [ 9:0] acq_mc_req_addr,
-    output wire [ 4:0] acq_mc_req_tag,
-    input  wire        acq_mc_req_ready,
-    input  wire        acq_mc_rsp_valid,
-    input  wire [63:0] acq_mc_rsp_data
+    clk,
+    rst_n,
+    ctl_code_start,
+    ctl_code_stop,
+    ctl_code_log2n,
+    ctl_code_mem,
+    ctl_code_boc,
+    ctl_code_len,
+    ctl_code_a_taps,
+    ctl_code_b_taps,
+    ctl_code_a_init,
+    ctl_code_b_init,
+    ctl_code_gen,
+    ctl_code_rate,
+    code_busy,
+    code_point_valid,
+    code_point_neg,
+    code_point_zero,
+    acq_mc_req_valid,
+    acq_mc_req_addr,
+    acq_mc_req_tag,
+    acq_mc_req_ready,
+    acq_mc_rsp_valid,
+    acq_mc_rsp_data
 );
 
   `include "jnd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Control
+  input wire ctl_code_start;
+  input wire ctl_code_stop;
+  input wire [3:0] ctl_code_log2n;
+  input wire ctl_code_mem;
+  input wire ctl_code_boc;
+  input wire [24:0] ctl_code_len;
+  input wire [24:0] ctl_code_a_taps;
+  input wire [24:0] ctl_code_b_taps;
+  input wire [24:0] ctl_code_a_init;
+  input wire [24:0] ctl_code_b_init;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [31:0] ctl_code_gen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [31:0] ctl_code_rate;
+  output wire code_busy;
+
+  // Replica points: valid, then sign (chip value -1) or zero
+  output reg code_point_valid;
+  output reg code_point_neg;
+  output reg code_point_zero;
+
+  // Memory-code RAM port
+  output reg acq_mc_req_valid;
+  output reg [MCODE_ADDR_W-1:0] acq_mc_req_addr;
+  output wire [4:0] acq_mc_req_tag;
+  input wire acq_mc_req_ready;
+  input wire acq_mc_rsp_valid;
+  input wire [MCODE_WORD_W-1:0] acq_mc_rsp_data;
 
   localparam [LFSR_STAGES_W-1:0] STAGES_MAX = 5'd25;
   localparam [CHIP_W-1:0] CODE_LEN_MIN = 25'd2;
@@ -98,7 +123,7 @@ module jnd_acq_code (
   reg                     dec_short_en;
   reg [    A_SHORT_W-1:0] dec_short_last;
   reg [       CHIP_W-1:0] dec_last_chip;
-  reg [              9:0] dec_base;
+  reg [ MCODE_ADDR_W-1:0] dec_base;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,44 +160,44 @@ module jnd_acq_code (
       dec_short_en   <= (def_short != {A_SHORT_W{1'b0}});
       dec_short_last <= def_short - 1'b1;
       dec_last_chip  <= def_len - 1'b1;
-      dec_base       <= def_a_taps[9:0];
+      dec_base       <= def_a_taps[MCODE_ADDR_W-1:0];
     end
   end
 
   // Memory words: the current word and the next one, fetched while the
   // current one is used. The next word is the following word of the epoch, or
   // the first one when the epoch ends in the current word.
-  reg  [ 63:0] word_cur;
-  reg  [ 63:0] word_next;
-  reg          word_cur_ok;
-  reg          word_next_ok;
-  reg          word_swap_d;
-  reg          fetch_pending;
-  reg          fetch_to_cur;
-  reg  [ 19:0] word_index;
-  reg  [ 19:0] word_succ;
+  reg [63:0] word_cur;
+  reg [63:0] word_next;
+  reg word_cur_ok;
+  reg word_next_ok;
+  reg word_swap_d;
+  reg fetch_pending;
+  reg fetch_to_cur;
+  reg [19:0] word_index;
+  reg [19:0] word_succ;
 
   // Chip state
-  reg  [ 24:0] chip;
-  reg  [ 24:0] chips_left;
-  reg  [ 24:0] lfsr_a;
-  reg  [ 24:0] lfsr_b;
-  reg  [ 12:0] since_load;
-  reg  [ 31:0] frac;
-  reg  [  1:0] steps_left;
-  reg  [POINT_W-1:0] point;
+  reg [24:0] chip;
+  reg [24:0] chips_left;
+  reg [24:0] lfsr_a;
+  reg [24:0] lfsr_b;
+  reg [12:0] since_load;
+  reg [31:0] frac;
+  reg [1:0] steps_left;
+  reg [POINT_W-1:0] point;
   wire [POINT_W-1:0] half_points = {{(POINT_W - 1) {1'b0}}, 1'b1} << (def_log2n - 4'd1);
   wire [POINT_W-1:0] all_points = {{(POINT_W - 1) {1'b0}}, 1'b1} << def_log2n;
-  wire         chip_last = (chips_left == 25'd0);
-  wire         word_end = chip_last || (chip[5:0] == 6'd63);
-  wire         chip_bit = def_mem ? word_cur[chip[5:0]] : (lfsr_a[0] ^ lfsr_b[0]);
-  wire [ 33:0] frac_sum = {2'b00, frac} + {def_rate, 2'b00};
-  reg          zero_fill;
+  wire chip_last = (chips_left == 25'd0);
+  wire word_end = chip_last || (chip[5:0] == 6'd63);
+  wire chip_bit = def_mem ? word_cur[chip[5:0]] : (lfsr_a[0] ^ lfsr_b[0]);
+  wire [33:0] frac_sum = {2'b00, frac} + {def_rate, 2'b00};
+  reg zero_fill;
   wire         step_go = run && !zero_fill && (steps_left != 2'd0) &&
       (!def_mem || !word_end || word_next_ok);
   wire         emit_go = run && (point != all_points) &&
       (zero_fill || ((steps_left == 2'd0) && (!def_mem || word_cur_ok)));
-  wire         replica = (point < half_points) && !zero_fill;
+  wire replica = (point < half_points) && !zero_fill;
 
   // A stop finishes the frame with zero points, so the FFT keeps whole frames
   always @(posedge clk or negedge rst_n) begin
@@ -284,6 +309,10 @@ module jnd_acq_code (
     end
   end
 
+  // Word addresses wrap at the end of the RAM
+  wire [MCODE_ADDR_W-1:0] fetch_offset = fetch_cur ? {MCODE_ADDR_W{1'b0}} :
+      word_succ[MCODE_ADDR_W-1:0];
+
   always @(posedge clk) begin
     if (load_s2) begin
       word_index <= 20'd0;
@@ -292,8 +321,8 @@ module jnd_acq_code (
     end
     word_succ <= ({word_index + 20'd1, 6'd0} < {1'b0, def_len}) ? word_index + 20'd1 : 20'd0;
     if (fetch_cur || fetch_next) begin
-      acq_mc_req_addr <= dec_base + (fetch_cur ? 10'd0 : word_succ[9:0]);
-      fetch_to_cur    <= fetch_cur;
+      acq_mc_req_addr <= dec_base + fetch_offset;
+      fetch_to_cur <= fetch_cur;
     end
     if (acq_mc_rsp_valid && fetch_pending) begin
       if (fetch_to_cur) begin

@@ -6,6 +6,7 @@ module jnd_code_gen_chk (
     input logic [2:0] cg_load_slot,
     input logic [7:0] cg_ready,
     input logic [7:0] cg_started,
+    input logic [7:0] fetch_slot_busy,
     input logic       cg_op_valid,
     input logic [2:0] cg_op_slot,
     input logic       cg_op_first,
@@ -25,7 +26,7 @@ module jnd_code_gen_chk (
     input logic [3:0] mc_fill_stream,
     input logic       mc_fill_next,
     input logic       mc_req_valid,
-    input logic [9:0] mc_req_addr,
+    input logic [11:0] mc_req_addr,
     input logic [4:0] mc_req_tag,
     input logic       mc_req_ready,
     input logic       sc_req_valid,
@@ -34,10 +35,17 @@ module jnd_code_gen_chk (
     input logic       sc_req_ready
 );
 
+  `include "jnd_defs.vh"
+
   localparam int OUT_LATENCY = 2;
   localparam longint SLOT_PERIOD = 8;
   localparam longint WORD_TIME = 256;
   localparam longint START_LEAD_CYCLES = 512;
+
+  if ($bits(mc_req_addr) != MCODE_ADDR_W) begin : g_bad_addr_w
+    $error("jnd_code_gen_chk: mc_req_addr is %0d bits, MCODE_ADDR_W is %0d", $bits(mc_req_addr),
+           MCODE_ADDR_W);
+  end
 
   // Operations
   a_op_known :
@@ -52,6 +60,12 @@ module jnd_code_gen_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       cg_op_valid && cg_op_first |-> cg_ready[cg_op_slot] && !cg_started[cg_op_slot])
   else $error("jnd_code_gen %m: start of slot %0d finds it unready or already running", cg_op_slot);
+
+  // A start finds every word of its slot landed: no flag, request or grant left
+  a_start_has_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cg_op_valid && cg_op_first |-> !fetch_slot_busy[cg_op_slot])
+  else $error("jnd_code_gen %m: start of slot %0d with its fetches still outstanding", cg_op_slot);
 
   a_out_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,6 +135,10 @@ module jnd_code_gen_chk (
   bit     load_open       [ 8];
   longint worst_next_wait;
   longint worst_load_wait;
+  longint ready_since     [ 8];
+  bit     ready_open      [ 8];
+  longint least_start_margin;
+  longint starts;
   bit     next_closing;
   longint next_wait;
 
@@ -131,11 +149,14 @@ module jnd_code_gen_chk (
     if (!rst_n) begin
       worst_next_wait <= 0;
       worst_load_wait <= 0;
+      least_start_margin <= -1;
+      starts <= 0;
       for (int stream = 0; stream < 16; stream++) begin
         next_open[stream] <= 1'b0;
       end
       for (int slot = 0; slot < 8; slot++) begin
-        load_open[slot] <= 1'b0;
+        load_open[slot]  <= 1'b0;
+        ready_open[slot] <= 1'b0;
       end
     end else begin
       if (next_closing) begin
@@ -157,14 +178,24 @@ module jnd_code_gen_chk (
       for (int slot = 0; slot < 8; slot++) begin
         if (load_open[slot] && cg_ready[slot]) begin
           load_open[slot] <= 1'b0;
+          ready_open[slot] <= 1'b1;
+          ready_since[slot] <= cycle;
           if (cycle - load_since[slot] > worst_load_wait) begin
             worst_load_wait <= cycle - load_since[slot];
           end
         end
       end
+      if (cg_op_valid && cg_op_first && ready_open[cg_op_slot]) begin
+        ready_open[cg_op_slot] <= 1'b0;
+        starts <= starts + 1;
+        if (least_start_margin < 0 || cycle - ready_since[cg_op_slot] < least_start_margin) begin
+          least_start_margin <= cycle - ready_since[cg_op_slot];
+        end
+      end
       if (cg_load_valid) begin
         load_open[cg_load_slot]  <= 1'b1;
         load_since[cg_load_slot] <= cycle;
+        ready_open[cg_load_slot] <= 1'b0;
       end
     end
   end
@@ -214,6 +245,8 @@ module jnd_code_gen_chk (
     $display("jnd_code_gen %m: worst next-word wait %0d cycles, worst load to ready %0d cycles",
              worst_next_wait, worst_load_wait);
     $display("jnd_code_gen %m: %0d operations met an update of their slot", update_meets_op);
+    $display("jnd_code_gen %m: %0d starts, least margin from ready to start %0d cycles", starts,
+             least_start_margin);
   end
 
 endmodule

@@ -1,10 +1,12 @@
 // Checker bound into every jnd_code_ram_bank
 module jnd_code_ram_chk #(
     parameter int REQUESTERS = 9,
-    parameter int TAG_W = 5
+    parameter int TAG_W = 5,
+    parameter int LATENCY = 2
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  bank_live,
     input logic [REQUESTERS-1:0] bank_req_valid,
     input logic [REQUESTERS-1:0] bank_req_write,
     input logic [REQUESTERS-1:0] bank_req_ready,
@@ -13,8 +15,6 @@ module jnd_code_ram_chk #(
     input logic [     TAG_W-1:0] bank_rsp_tag,
     input logic                  bank_write_event
 );
-
-  localparam int LATENCY = 2;
 
   logic [REQUESTERS-1:0] read_grant;
   logic                  write_grant;
@@ -61,21 +61,29 @@ module jnd_code_ram_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ##1 bank_write_event == $past(write_grant))
   else $error("code RAM %m: write event out of step with the write grant");
 
-  // Round robin: a held request waits at most for every other requester once
+  // Round robin: a held request waits at most for every other requester once,
+  // and one cycle more when it was already held as the bank left reset
   for (genvar requester = 0; requester < REQUESTERS; requester++) begin : g_wait
     int waited;
+    bit held_at_start;
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         waited <= 0;
+        held_at_start <= 1'b0;
       end else if (bank_req_valid[requester] && !bank_req_ready[requester]) begin
         waited <= waited + 1;
+        if (!bank_live) begin
+          held_at_start <= 1'b1;
+        end
       end else begin
         waited <= 0;
+        held_at_start <= 1'b0;
       end
     end
 
     a_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) waited < REQUESTERS)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waited < REQUESTERS + (held_at_start ? 1 : 0))
     else $error("code RAM %m: requester %0d waited %0d cycles", requester, waited);
   end
 

@@ -3,59 +3,102 @@
 // slot's two streams. Stage 0 of the generator reads the definitions of the
 // slot that it picks.
 module jnd_code_defs (
-    input wire clk,
-    input wire rst_n,
-
-    // Definition load, as at the generator's port
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire        cg_load_valid,
-    input wire [ 2:0] cg_load_slot,
-    input wire [31:0] cg_load_cfg,
-    input wire [24:0] cg_load_code_len,
-    input wire [24:0] cg_load_pilot_a_taps,
-    input wire [24:0] cg_load_pilot_b_taps,
-    input wire [24:0] cg_load_pilot_a_init,
-    input wire [24:0] cg_load_pilot_b_init,
-    input wire [31:0] cg_load_pilot_gen,
-    input wire [24:0] cg_load_data_a_taps,
-    input wire [24:0] cg_load_data_b_taps,
-    input wire [24:0] cg_load_data_a_init,
-    input wire [24:0] cg_load_data_b_init,
-    input wire [31:0] cg_load_data_gen,
-    input wire [31:0] cg_load_sec,
-    input wire [31:0] cg_load_a_short,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // Registered load, with the masked initial states; pairs are {data, pilot}
-    output reg         cg_load_valid_q,
-    output reg  [ 2:0] cg_load_slot_q,
-    output reg  [ 1:0] cg_load_mem_q,
-    output wire [ 9:0] cg_load_base_pilot,
-    output wire [ 9:0] cg_load_base_data,
-    output wire [ 5:0] cg_load_sec_pilot,
-    output wire [ 5:0] cg_load_sec_data,
-    output wire [49:0] cg_load_init_a,
-    output wire [49:0] cg_load_init_b,
-    output wire        cg_load_len_min,
-
-    // Stage 0 read of the picked slot; pairs are {data, pilot}
-    input  wire [ 7:0] cg_pick_s0,
-    output reg  [ 1:0] cg_rd_mem_s0,
-    output reg  [49:0] cg_rd_taps_a_s0,
-    output reg  [49:0] cg_rd_taps_b_s0,
-    output reg  [49:0] cg_rd_top_a_s0,
-    output reg  [49:0] cg_rd_top_b_s0,
-    output reg  [49:0] cg_rd_init_a_s0,
-    output reg  [49:0] cg_rd_init_b_s0,
-    output reg  [ 1:0] cg_rd_short_en_s0,
-    output reg  [25:0] cg_rd_short_last_s0,
-    output reg  [24:0] cg_rd_last_s0,
-    output reg  [24:0] cg_rd_last_m1_s0,
-    output reg  [24:0] cg_rd_last_m2_s0,
-    output reg  [24:0] cg_rd_last_m3_s0
+    clk,
+    rst_n,
+    cg_load_valid,
+    cg_load_slot,
+    cg_load_cfg,
+    cg_load_code_len,
+    cg_load_pilot_a_taps,
+    cg_load_pilot_b_taps,
+    cg_load_pilot_a_init,
+    cg_load_pilot_b_init,
+    cg_load_pilot_gen,
+    cg_load_data_a_taps,
+    cg_load_data_b_taps,
+    cg_load_data_a_init,
+    cg_load_data_b_init,
+    cg_load_data_gen,
+    cg_load_sec,
+    cg_load_a_short,
+    cg_load_valid_q,
+    cg_load_slot_q,
+    cg_load_mem_q,
+    cg_load_base_pilot,
+    cg_load_base_data,
+    cg_load_sec_pilot,
+    cg_load_sec_data,
+    cg_load_init_a,
+    cg_load_init_b,
+    cg_load_len_min,
+    cg_pick_s0,
+    cg_rd_mem_s0,
+    cg_rd_taps_a_s0,
+    cg_rd_taps_b_s0,
+    cg_rd_top_a_s0,
+    cg_rd_top_b_s0,
+    cg_rd_init_a_s0,
+    cg_rd_init_b_s0,
+    cg_rd_short_en_s0,
+    cg_rd_short_last_s0,
+    cg_rd_last_s0,
+    cg_rd_last_m1_s0,
+    cg_rd_last_m2_s0,
+    cg_rd_last_m3_s0
 );
 
   `include "jnd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Definition load, as at the generator's port
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire cg_load_valid;
+  input wire [2:0] cg_load_slot;
+  input wire [31:0] cg_load_cfg;
+  input wire [24:0] cg_load_code_len;
+  input wire [24:0] cg_load_pilot_a_taps;
+  input wire [24:0] cg_load_pilot_b_taps;
+  input wire [24:0] cg_load_pilot_a_init;
+  input wire [24:0] cg_load_pilot_b_init;
+  input wire [31:0] cg_load_pilot_gen;
+  input wire [24:0] cg_load_data_a_taps;
+  input wire [24:0] cg_load_data_b_taps;
+  input wire [24:0] cg_load_data_a_init;
+  input wire [24:0] cg_load_data_b_init;
+  input wire [31:0] cg_load_data_gen;
+  input wire [31:0] cg_load_sec;
+  input wire [31:0] cg_load_a_short;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Registered load, with the masked initial states; pairs are {data, pilot}
+  output reg cg_load_valid_q;
+  output reg [2:0] cg_load_slot_q;
+  output reg [1:0] cg_load_mem_q;
+  output wire [MCODE_ADDR_W-1:0] cg_load_base_pilot;
+  output wire [MCODE_ADDR_W-1:0] cg_load_base_data;
+  output wire [5:0] cg_load_sec_pilot;
+  output wire [5:0] cg_load_sec_data;
+  output wire [49:0] cg_load_init_a;
+  output wire [49:0] cg_load_init_b;
+  output wire cg_load_len_min;
+
+  // Stage 0 read of the picked slot; pairs are {data, pilot}
+  input wire [7:0] cg_pick_s0;
+  output reg [1:0] cg_rd_mem_s0;
+  output reg [49:0] cg_rd_taps_a_s0;
+  output reg [49:0] cg_rd_taps_b_s0;
+  output reg [49:0] cg_rd_top_a_s0;
+  output reg [49:0] cg_rd_top_b_s0;
+  output reg [49:0] cg_rd_init_a_s0;
+  output reg [49:0] cg_rd_init_b_s0;
+  output reg [1:0] cg_rd_short_en_s0;
+  output reg [25:0] cg_rd_short_last_s0;
+  output reg [24:0] cg_rd_last_s0;
+  output reg [24:0] cg_rd_last_m1_s0;
+  output reg [24:0] cg_rd_last_m2_s0;
+  output reg [24:0] cg_rd_last_m3_s0;
 
   localparam integer STREAMS = 2 * SLOTS_PER_ENGINE;
   localparam integer CODES = 2;

@@ -5,67 +5,117 @@
 // the memory-code words. A load fetches the memory and secondary words, and
 // the slot then prepares chip 0 before it reports ready.
 module jnd_code_gen (
-    input wire clk,
-    input wire rst_n,
-
-    // Code definition load. The words come whole from the context.
-    input  wire        cg_load_valid,
-    input  wire [ 2:0] cg_load_slot,
-    input  wire [31:0] cg_load_cfg,
-    input  wire [24:0] cg_load_code_len,
-    input  wire [24:0] cg_load_pilot_a_taps,
-    input  wire [24:0] cg_load_pilot_b_taps,
-    input  wire [24:0] cg_load_pilot_a_init,
-    input  wire [24:0] cg_load_pilot_b_init,
-    input  wire [31:0] cg_load_pilot_gen,
-    input  wire [24:0] cg_load_data_a_taps,
-    input  wire [24:0] cg_load_data_b_taps,
-    input  wire [24:0] cg_load_data_a_init,
-    input  wire [24:0] cg_load_data_b_init,
-    input  wire [31:0] cg_load_data_gen,
-    input  wire [31:0] cg_load_sec,
-    input  wire [31:0] cg_load_a_short,
-    output wire [ 7:0] cg_ready,
-
-    // Slot operations
-    input wire       cg_op_valid,
-    input wire [2:0] cg_op_slot,
-    input wire       cg_op_first,
-    input wire [1:0] cg_op_advance,
-    input wire [6:0] cg_op_pilot_pos,
-    input wire [6:0] cg_op_data_pos,
-
-    output reg        cg_out_valid,
-    output reg [ 2:0] cg_out_slot,
-    output reg [ 4:0] cg_win_pilot,
-    output reg [ 4:0] cg_win_pilot_valid,
-    output reg [ 4:0] cg_win_data,
-    output reg [ 4:0] cg_win_data_valid,
-    output reg        cg_sec_pilot,
-    output reg        cg_sec_data,
-    output reg [24:0] cg_chip,
-    output reg        cg_epoch,
-
-    // Memory-code RAM port
-    output wire        mc_req_valid,
-    output wire [ 9:0] mc_req_addr,
-    output wire [ 4:0] mc_req_tag,
-    input  wire        mc_req_ready,
-    input  wire        mc_rsp_valid,
-    input  wire [ 4:0] mc_rsp_tag,
-    input  wire [63:0] mc_rsp_data,
-
-    // Secondary-code RAM port
-    output wire        sc_req_valid,
-    output wire [ 6:0] sc_req_addr,
-    output wire [ 4:0] sc_req_tag,
-    input  wire        sc_req_ready,
-    input  wire        sc_rsp_valid,
-    input  wire [ 4:0] sc_rsp_tag,
-    input  wire [63:0] sc_rsp_data
+    clk,
+    rst_n,
+    cg_load_valid,
+    cg_load_slot,
+    cg_load_cfg,
+    cg_load_code_len,
+    cg_load_pilot_a_taps,
+    cg_load_pilot_b_taps,
+    cg_load_pilot_a_init,
+    cg_load_pilot_b_init,
+    cg_load_pilot_gen,
+    cg_load_data_a_taps,
+    cg_load_data_b_taps,
+    cg_load_data_a_init,
+    cg_load_data_b_init,
+    cg_load_data_gen,
+    cg_load_sec,
+    cg_load_a_short,
+    cg_ready,
+    cg_op_valid,
+    cg_op_slot,
+    cg_op_first,
+    cg_op_advance,
+    cg_op_pilot_pos,
+    cg_op_data_pos,
+    cg_out_valid,
+    cg_out_slot,
+    cg_win_pilot,
+    cg_win_pilot_valid,
+    cg_win_data,
+    cg_win_data_valid,
+    cg_sec_pilot,
+    cg_sec_data,
+    cg_chip,
+    cg_epoch,
+    mc_req_valid,
+    mc_req_addr,
+    mc_req_tag,
+    mc_req_ready,
+    mc_rsp_valid,
+    mc_rsp_tag,
+    mc_rsp_data,
+    sc_req_valid,
+    sc_req_addr,
+    sc_req_tag,
+    sc_req_ready,
+    sc_rsp_valid,
+    sc_rsp_tag,
+    sc_rsp_data
 );
 
   `include "jnd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Code definition load. The words come whole from the context.
+  input wire cg_load_valid;
+  input wire [2:0] cg_load_slot;
+  input wire [31:0] cg_load_cfg;
+  input wire [24:0] cg_load_code_len;
+  input wire [24:0] cg_load_pilot_a_taps;
+  input wire [24:0] cg_load_pilot_b_taps;
+  input wire [24:0] cg_load_pilot_a_init;
+  input wire [24:0] cg_load_pilot_b_init;
+  input wire [31:0] cg_load_pilot_gen;
+  input wire [24:0] cg_load_data_a_taps;
+  input wire [24:0] cg_load_data_b_taps;
+  input wire [24:0] cg_load_data_a_init;
+  input wire [24:0] cg_load_data_b_init;
+  input wire [31:0] cg_load_data_gen;
+  input wire [31:0] cg_load_sec;
+  input wire [31:0] cg_load_a_short;
+  output wire [7:0] cg_ready;
+
+  // Slot operations
+  input wire cg_op_valid;
+  input wire [2:0] cg_op_slot;
+  input wire cg_op_first;
+  input wire [1:0] cg_op_advance;
+  input wire [6:0] cg_op_pilot_pos;
+  input wire [6:0] cg_op_data_pos;
+
+  output reg cg_out_valid;
+  output reg [2:0] cg_out_slot;
+  output reg [4:0] cg_win_pilot;
+  output reg [4:0] cg_win_pilot_valid;
+  output reg [4:0] cg_win_data;
+  output reg [4:0] cg_win_data_valid;
+  output reg cg_sec_pilot;
+  output reg cg_sec_data;
+  output reg [24:0] cg_chip;
+  output reg cg_epoch;
+
+  // Memory-code RAM port
+  output wire mc_req_valid;
+  output wire [MCODE_ADDR_W-1:0] mc_req_addr;
+  output wire [4:0] mc_req_tag;
+  input wire mc_req_ready;
+  input wire mc_rsp_valid;
+  input wire [4:0] mc_rsp_tag;
+  input wire [MCODE_WORD_W-1:0] mc_rsp_data;
+
+  // Secondary-code RAM port
+  output wire sc_req_valid;
+  output wire [SCODE_ADDR_W-1:0] sc_req_addr;
+  output wire [4:0] sc_req_tag;
+  input wire sc_req_ready;
+  input wire sc_rsp_valid;
+  input wire [4:0] sc_rsp_tag;
+  input wire [SCODE_WORD_W-1:0] sc_rsp_data;
 
   localparam integer STREAMS = 2 * SLOTS_PER_ENGINE;
   localparam integer CODES = 2;
@@ -170,10 +220,10 @@ module jnd_code_gen (
   wire                        mc_fill_next = mc_rsp_tag[0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                 1:0] wb_fetch_valid;
-  wire [                 9:0] wb_fetch_word                    [0:CODES-1];
+  wire [    MCODE_ADDR_W-1:0] wb_fetch_word                    [0:CODES-1];
   reg  [                 1:0] wb_fetch_valid_q;
   reg  [                 2:0] wb_fetch_slot_q;
-  reg  [                 9:0] wb_fetch_word_q                  [0:CODES-1];
+  reg  [    MCODE_ADDR_W-1:0] wb_fetch_word_q                  [0:CODES-1];
   reg  [                 2:0] cg_slot_s1;
 
   jnd_code_fetch u_fetch (

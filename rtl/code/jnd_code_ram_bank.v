@@ -1,11 +1,13 @@
 // One code RAM behind a round-robin arbiter. The requester granted in cycle t
-// owns the RAM in cycle t+1 and sees its response in cycle t+2.
+// owns the RAM in cycle t+1 and sees its response in cycle t+2, or in cycle
+// t+3 when RSP_REG registers the read data once more.
 module jnd_code_ram_bank #(
     parameter integer REQUESTERS = 9,
     parameter integer DEPTH = 1024,
     parameter integer ADDR_W = 10,
     parameter integer WIDTH = 64,
-    parameter integer TAG_W = 5
+    parameter integer TAG_W = 5,
+    parameter integer RSP_REG = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,11 +19,17 @@ module jnd_code_ram_bank #(
     input  wire [ REQUESTERS*WIDTH-1:0] bank_req_wdata,
     output wire [       REQUESTERS-1:0] bank_req_ready,
 
-    output reg  [REQUESTERS-1:0] bank_rsp_valid,
-    output reg  [     TAG_W-1:0] bank_rsp_tag,
+    output wire [REQUESTERS-1:0] bank_rsp_valid,
+    output wire [     TAG_W-1:0] bank_rsp_tag,
     output wire [     WIDTH-1:0] bank_rsp_data,
     output reg                   bank_write_event
 );
+
+  generate
+    if (RSP_REG != 0 && RSP_REG != 1) begin : g_bad_rsp_reg
+      $error("jnd_code_ram_bank: RSP_REG %0d is not 0 or 1", RSP_REG);
+    end
+  endgenerate
 
   wire [REQUESTERS-1:0] bank_grant;
   reg                   bank_live;
@@ -78,6 +86,8 @@ module jnd_code_ram_bank #(
   reg [     WIDTH-1:0] bank_access_wdata;
   reg [     TAG_W-1:0] bank_access_tag;
   reg [REQUESTERS-1:0] bank_access_reader;
+  reg [REQUESTERS-1:0] bank_read_valid;
+  reg [     TAG_W-1:0] bank_read_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,8 +96,8 @@ module jnd_code_ram_bank #(
       bank_access_addr   <= {ADDR_W{1'b0}};
       bank_access_tag    <= {TAG_W{1'b0}};
       bank_access_reader <= {REQUESTERS{1'b0}};
-      bank_rsp_valid     <= {REQUESTERS{1'b0}};
-      bank_rsp_tag       <= {TAG_W{1'b0}};
+      bank_read_valid    <= {REQUESTERS{1'b0}};
+      bank_read_tag      <= {TAG_W{1'b0}};
       bank_write_event   <= 1'b0;
     end else begin
       bank_access_en     <= bank_taken;
@@ -95,8 +105,8 @@ module jnd_code_ram_bank #(
       bank_access_addr   <= bank_addr_mux;
       bank_access_tag    <= bank_tag_mux;
       bank_access_reader <= bank_write_mux ? {REQUESTERS{1'b0}} : bank_req_ready;
-      bank_rsp_valid     <= bank_access_reader;
-      bank_rsp_tag       <= bank_access_tag;
+      bank_read_valid    <= bank_access_reader;
+      bank_read_tag      <= bank_access_tag;
       bank_write_event   <= bank_taken && bank_write_mux;
     end
   end
@@ -105,6 +115,8 @@ module jnd_code_ram_bank #(
   always @(posedge clk) begin
     bank_access_wdata <= bank_wdata_mux;
   end
+
+  wire [WIDTH-1:0] bank_read_data;
 
   jnd_ram_sp #(
       .WIDTH(WIDTH),
@@ -115,7 +127,41 @@ module jnd_code_ram_bank #(
       .ram_we   (bank_access_we),
       .ram_addr (bank_access_addr),
       .ram_wdata(bank_access_wdata),
-      .ram_rdata(bank_rsp_data)
+      .ram_rdata(bank_read_data)
   );
+
+  // Response stage
+  generate
+    if (RSP_REG == 1) begin : g_rsp_reg
+      reg [REQUESTERS-1:0] bank_rsp_valid_q;
+      reg [     TAG_W-1:0] bank_rsp_tag_q;
+      reg [     WIDTH-1:0] bank_rsp_data_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_rsp_valid_q <= {REQUESTERS{1'b0}};
+          bank_rsp_tag_q   <= {TAG_W{1'b0}};
+        end else begin
+          bank_rsp_valid_q <= bank_read_valid;
+          bank_rsp_tag_q   <= bank_read_tag;
+        end
+      end
+
+      // The data register loads on reads only, so it holds as the macro does
+      always @(posedge clk) begin
+        if (|bank_read_valid) begin
+          bank_rsp_data_q <= bank_read_data;
+        end
+      end
+
+      assign bank_rsp_valid = bank_rsp_valid_q;
+      assign bank_rsp_tag   = bank_rsp_tag_q;
+      assign bank_rsp_data  = bank_rsp_data_q;
+    end else begin : g_rsp_direct
+      assign bank_rsp_valid = bank_read_valid;
+      assign bank_rsp_tag   = bank_read_tag;
+      assign bank_rsp_data  = bank_read_data;
+    end
+  endgenerate
 
 endmodule
