@@ -7,6 +7,7 @@ bind jnd_code_gen jnd_code_gen_chk u_code_gen_chk (
     .cg_load_slot    (cg_load_slot),
     .cg_ready        (cg_ready),
     .cg_started      (cg_started),
+    .fetch_slot_busy (fetch_slot_busy),
     .cg_op_valid     (cg_op_valid),
     .cg_op_slot      (cg_op_slot),
     .cg_op_first     (cg_op_first),
@@ -37,10 +38,12 @@ bind jnd_code_gen jnd_code_gen_chk u_code_gen_chk (
 
 bind jnd_code_ram_bank jnd_code_ram_chk #(
     .REQUESTERS(REQUESTERS),
-    .TAG_W     (TAG_W)
+    .TAG_W     (TAG_W),
+    .LATENCY   (2 + RSP_REG)
 ) u_code_ram_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .bank_live       (bank_live),
     .bank_req_valid  (bank_req_valid),
     .bank_req_write  (bank_req_write),
     .bank_req_ready  (bank_req_ready),

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-MCODE_DEPTH = 1024
+MCODE_DEPTH = 4096
 CODE_LEN_MIN = 2
 STAGES_MAX = 25
 

@@ -18,7 +18,7 @@ ROOT = Path(__file__).resolve().parents[3]
 BENCH = Path(__file__).resolve().parent
 ENGINES = 8
 SLOTS = 8
-MC_DEPTH = 1024
+MC_DEPTH = 4096
 SC_DEPTH = 128
 RATE_ONE = 1 << 30
 RATE_MAX = 0x7FFFFFFF
@@ -188,9 +188,9 @@ def scenario_mc_streams(scenario):
         for engine in range(ENGINES):
             code_len = lengths[(slot + engine) % len(lengths)]
             # Bases near the top of the RAM make the words wrap
-            pilot = Code(mem=True, a_taps=rng.choice([rng.randrange(1024), 1000]),
+            pilot = Code(mem=True, a_taps=rng.choice([rng.randrange(MC_DEPTH), MC_DEPTH - 24]),
                          sec_entry=rng.randrange(64), sec_len=rng.randint(0, 128))
-            data = Code(mem=True, a_taps=rng.randrange(1024), sec_entry=rng.randrange(64),
+            data = Code(mem=True, a_taps=rng.randrange(MC_DEPTH), sec_entry=rng.randrange(64),
                         sec_len=rng.randint(0, 128))
             scenario.load(engine, slot, SlotCode(code_len, pilot, data))
         scenario.wait(1)

@@ -23,7 +23,7 @@ module tb_code_reset;
 
   // Code RAMs
   logic [ENGINES-1:0] mc_req_valid = '0;
-  logic [10*ENGINES-1:0] mc_req_addr = '0;
+  logic [MCODE_ADDR_W*ENGINES-1:0] mc_req_addr = '0;
   logic [5*ENGINES-1:0] mc_req_tag = '0;
   wire [ENGINES-1:0] mc_req_ready;
   wire [ENGINES-1:0] mc_rsp_valid;
@@ -47,7 +47,7 @@ module tb_code_reset;
   wire [63:0] acq_mc_rsp_data;
   logic host_mc_valid = 1'b0;
   logic host_mc_write = 1'b0;
-  logic [9:0] host_mc_addr = '0;
+  logic [MCODE_ADDR_W-1:0] host_mc_addr = '0;
   logic [63:0] host_mc_wdata = '0;
   wire host_mc_ready;
   wire host_mc_rsp_valid;
@@ -100,7 +100,7 @@ module tb_code_reset;
       .host_sc_rsp_valid  (host_sc_rsp_valid),
       .host_sc_rdata      (host_sc_rdata),
       .acq_mc_req_valid   (acq_mc_req_valid),
-      .acq_mc_req_addr    (10'd3),
+      .acq_mc_req_addr    (12'd3),
       .acq_mc_req_tag     (5'd0),
       .acq_mc_req_ready   (acq_mc_req_ready),
       .acq_mc_rsp_valid   (acq_mc_rsp_valid),
@@ -122,7 +122,7 @@ module tb_code_reset;
   wire [24:0] cg_chip;
   wire cg_epoch;
   wire gen_mc_req_valid;
-  wire [9:0] gen_mc_req_addr;
+  wire [MCODE_ADDR_W-1:0] gen_mc_req_addr;
   wire [4:0] gen_mc_req_tag;
   wire gen_sc_req_valid;
   wire [6:0] gen_sc_req_addr;
@@ -233,7 +233,7 @@ module tb_code_reset;
   endtask
 
   // Host access to the memory-code RAM: request until granted, then the response
-  task automatic host_mc_access(input logic write, input logic [9:0] address,
+  task automatic host_mc_access(input logic write, input logic [MCODE_ADDR_W-1:0] address,
                                 input logic [63:0] data, output logic [63:0] read_data);
     int waited = 0;
     @(negedge clk);
@@ -290,12 +290,17 @@ module tb_code_reset;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
-    // The RAM works once the reset is over
-    host_mc_access(1'b1, 10'd517, PATTERN, read_back);
-    host_mc_access(1'b0, 10'd517, 64'd0, read_back);
+    // The RAM works once the reset is over, in both macro rows
+    host_mc_access(1'b1, 12'd517, PATTERN, read_back);
+    host_mc_access(1'b1, 12'd3589, ~PATTERN, read_back);
+    host_mc_access(1'b0, 12'd517, 64'd0, read_back);
     checks++;
     if (read_back !== PATTERN)
       fail($sformatf("memory-code word 517 reads %h, written %h", read_back, PATTERN));
+    host_mc_access(1'b0, 12'd3589, 64'd0, read_back);
+    checks++;
+    if (read_back !== ~PATTERN)
+      fail($sformatf("memory-code word 3589 reads %h, written %h", read_back, ~PATTERN));
 
     // And a second reset is quiet again from its first cycle
     @(negedge clk);
@@ -310,7 +315,7 @@ module tb_code_reset;
       check_in_reset();
     end
 
-    if (errors == 0 && checks == RESET_CYCLES + 9) $display("TEST PASSED: %0d checks", checks);
+    if (errors == 0 && checks == RESET_CYCLES + 10) $display("TEST PASSED: %0d checks", checks);
     else $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
     $finish;
   end

@@ -3,7 +3,8 @@ module tb_codegen;
 
   localparam int NUM_ENGINES = 8;
   localparam int SLOTS = 8;
-  localparam int MC_DEPTH = 1024;
+  localparam int MC_DEPTH = 4096;
+  localparam int MC_ADDR_W = 12;
   localparam int SC_DEPTH = 128;
 
   logic clk = 1'b0;
@@ -57,7 +58,7 @@ module tb_codegen;
   logic                      cg_epoch                 [NUM_ENGINES];
 
   logic [   NUM_ENGINES-1:0] mc_req_valid;
-  logic [10*NUM_ENGINES-1:0] mc_req_addr;
+  logic [MC_ADDR_W*NUM_ENGINES-1:0] mc_req_addr;
   logic [ 5*NUM_ENGINES-1:0] mc_req_tag;
   logic [   NUM_ENGINES-1:0] mc_req_ready;
   logic [   NUM_ENGINES-1:0] mc_rsp_valid;
@@ -74,7 +75,7 @@ module tb_codegen;
   // Acquisition port: reads at random while hammering, as the acquisition
   // engine's memory-code replica would compete with the engines
   logic                      acq_mc_req_valid = 1'b0;
-  logic [               9:0] acq_mc_req_addr = '0;
+  logic [     MC_ADDR_W-1:0] acq_mc_req_addr = '0;
   logic                      acq_mc_req_ready;
   logic                      acq_mc_rsp_valid;
   logic [              63:0] acq_mc_rsp_data;
@@ -82,7 +83,7 @@ module tb_codegen;
   // Host and sync ports
   logic                      host_mc_valid = 1'b0;
   logic                      host_mc_write = 1'b0;
-  logic [               9:0] host_mc_addr = '0;
+  logic [     MC_ADDR_W-1:0] host_mc_addr = '0;
   logic [              63:0] host_mc_wdata = '0;
   logic                      host_mc_ready;
   logic                      host_mc_rsp_valid;
@@ -139,7 +140,7 @@ module tb_codegen;
         .cg_chip             (cg_chip[engine]),
         .cg_epoch            (cg_epoch[engine]),
         .mc_req_valid        (mc_req_valid[engine]),
-        .mc_req_addr         (mc_req_addr[10*engine+:10]),
+        .mc_req_addr         (mc_req_addr[MC_ADDR_W*engine+:MC_ADDR_W]),
         .mc_req_tag          (mc_req_tag[5*engine+:5]),
         .mc_req_ready        (mc_req_ready[engine]),
         .mc_rsp_valid        (mc_rsp_valid[engine]),
@@ -319,35 +320,35 @@ module tb_codegen;
   bit          mc_known          [MC_DEPTH];
   logic [63:0] sc_shadow         [SC_DEPTH];
   bit          sc_known          [SC_DEPTH];
-  logic [73:0] mc_script         [       $];
+  logic [MC_ADDR_W+63:0] mc_script[$];
   logic [70:0] sc_script         [       $];
   bit          hammer = 1'b0;
   int          hammer_reads = 0;
   int          hammer_writes = 0;
   int          sync_reads = 0;
-  logic [ 9:0] mc_read_addr      [       3];
+  logic [MC_ADDR_W-1:0] mc_read_addr[3];
   bit          mc_read_busy      [       3];
   logic [ 6:0] sc_read_addr      [       3];
   bit          sc_read_busy      [       3];
   logic [ 6:0] sync_read_addr    [       3];
   bit          sync_read_busy    [       3];
-  logic [ 9:0] acq_read_addr     [       3];
+  logic [MC_ADDR_W-1:0] acq_read_addr[3];
   bit          acq_read_busy     [       3];
   int          acq_reads = 0;
 
   task automatic pick_mc();
     if (mc_script.size() > 0) begin
-      logic [73:0] entry;
+      logic [MC_ADDR_W+63:0] entry;
       entry = mc_script.pop_front();
       host_mc_valid = 1'b1;
       host_mc_write = 1'b1;
-      host_mc_addr = entry[73:64];
+      host_mc_addr = entry[MC_ADDR_W+63:64];
       host_mc_wdata = entry[63:0];
     end else if (hammer) begin
       int address;
       address = $urandom_range(0, MC_DEPTH - 1);
       host_mc_valid = 1'b1;
-      host_mc_addr = 10'(address);
+      host_mc_addr = MC_ADDR_W'(address);
       host_mc_write = mc_known[address] && ($urandom_range(0, 1) == 1);
       host_mc_wdata = mc_shadow[address];
     end else begin
@@ -387,17 +388,18 @@ module tb_codegen;
     sc_granted   = host_sc_valid && host_sc_ready;
     sync_granted = sync_sc_req_valid && sync_sc_req_ready;
 
-    // Read responses two cycles after the grant
+    // Read responses three cycles after the grant for the memory-code RAM, two
+    // for the secondary RAM
     if (!rst_n) begin
       // Nothing is checked in reset
-    end else if (host_mc_rsp_valid !== mc_read_busy[1]) begin
+    end else if (host_mc_rsp_valid !== mc_read_busy[2]) begin
       errors++;
-      $error("host memory-code response valid %b, expected %b", host_mc_rsp_valid, mc_read_busy[1]);
-    end else if (mc_read_busy[1] && mc_known[mc_read_addr[1]] &&
-                 host_mc_rdata !== mc_shadow[mc_read_addr[1]]) begin
+      $error("host memory-code response valid %b, expected %b", host_mc_rsp_valid, mc_read_busy[2]);
+    end else if (mc_read_busy[2] && mc_known[mc_read_addr[2]] &&
+                 host_mc_rdata !== mc_shadow[mc_read_addr[2]]) begin
       errors++;
-      $error("host memory-code read of %0d returned %h, written %h", mc_read_addr[1],
-             host_mc_rdata, mc_shadow[mc_read_addr[1]]);
+      $error("host memory-code read of %0d returned %h, written %h", mc_read_addr[2],
+             host_mc_rdata, mc_shadow[mc_read_addr[2]]);
     end
     if (!rst_n) begin
       // Nothing is checked in reset
@@ -423,14 +425,14 @@ module tb_codegen;
     end
     if (!rst_n) begin
       // Nothing is checked in reset
-    end else if (acq_mc_rsp_valid !== acq_read_busy[1]) begin
+    end else if (acq_mc_rsp_valid !== acq_read_busy[2]) begin
       errors++;
-      $error("acquisition response valid %b, expected %b", acq_mc_rsp_valid, acq_read_busy[1]);
-    end else if (acq_read_busy[1] && mc_known[acq_read_addr[1]] &&
-                 acq_mc_rsp_data !== mc_shadow[acq_read_addr[1]]) begin
+      $error("acquisition response valid %b, expected %b", acq_mc_rsp_valid, acq_read_busy[2]);
+    end else if (acq_read_busy[2] && mc_known[acq_read_addr[2]] &&
+                 acq_mc_rsp_data !== mc_shadow[acq_read_addr[2]]) begin
       errors++;
-      $error("acquisition read of %0d returned %h, written %h", acq_read_addr[1],
-             acq_mc_rsp_data, mc_shadow[acq_read_addr[1]]);
+      $error("acquisition read of %0d returned %h, written %h", acq_read_addr[2],
+             acq_mc_rsp_data, mc_shadow[acq_read_addr[2]]);
     end
     if (!rst_n) begin
       mc_granted   = 1'b0;
@@ -438,6 +440,8 @@ module tb_codegen;
       sync_granted = 1'b0;
       acq_granted  = 1'b0;
     end
+    acq_read_busy[2]  = acq_read_busy[1];
+    acq_read_addr[2]  = acq_read_addr[1];
     acq_read_busy[1]  = acq_read_busy[0];
     acq_read_addr[1]  = acq_read_addr[0];
     acq_read_busy[0]  = acq_granted;
@@ -445,6 +449,8 @@ module tb_codegen;
     if (acq_granted) begin
       acq_reads++;
     end
+    mc_read_busy[2]   = mc_read_busy[1];
+    mc_read_addr[2]   = mc_read_addr[1];
     mc_read_busy[1]   = mc_read_busy[0];
     mc_read_addr[1]   = mc_read_addr[0];
     mc_read_busy[0]   = mc_granted && !host_mc_write;
@@ -499,7 +505,7 @@ module tb_codegen;
       end
       if (!acq_mc_req_valid || acq_granted) begin
         acq_mc_req_valid = hammer;
-        acq_mc_req_addr  = 10'($urandom_range(0, MC_DEPTH - 1));
+        acq_mc_req_addr  = MC_ADDR_W'($urandom_range(0, MC_DEPTH - 1));
       end
     end
   end
@@ -593,7 +599,7 @@ module tb_codegen;
         end
         "mw": begin
           void'($fscanf(script_fd, "%h %h", values[0], values[1]));
-          mc_script.push_back({values[0][9:0], values[1]});
+          mc_script.push_back({values[0][MC_ADDR_W-1:0], values[1]});
         end
         "sw": begin
           void'($fscanf(script_fd, "%h %h", values[0], values[1]));
