@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Loop bench runner: builds a command stream, runs tb_loop and checks what comes out.
 
-Usage: run_loop.py {sched,jitter,sync,cases,dd_rand,dd_mixed,dd_bandwidth,dd_envelope,dd_envelope_sweep} [--seed N]
+Usage: run_loop.py {sched,jitter,sync,cases,dd_rand,dd_mixed,dd_bandwidth,dd_envelope,dd_envelope_sweep,e6_sync}
+       [--seed N]
 
 Expected updates and symbols come from the model's loop (jndmodel.loop), which
 is written from doc/loop.rst. Honours BUILD (build folder) and RTL_DIR (RTL root).
@@ -1579,10 +1580,232 @@ def test_dd_envelope(seed, sweep="ci"):
         print("FIGURE dd_envelope %s phase %.1f delay %.4f chip: model %+.5f, bench %+.5f chip (tolerance %.3f)"
               % (mode, phase, delay, want, bias, tolerance[mode]))
 
+# ---------------------------------------------------------------------------
+# (e) E6-C-structured secondary sync, with dumps from the model's engine
+#
+# Primary, secondary and symbol chips are random values of our own, not the published codes.
+# Dumps go in back to back, one sync job's time apart per channel, so that every sync result
+# is ready at the next pilot dump as it is at the real 1 ms spacing.
+
+E6_CHIPS = 5115
+E6_CHIP_RATE = 5.115e6 / (SAMPLES_PER_MS * 1000.0)
+E6_CARRIER_HZ = 1278.75e6
+E6_SEC_LEN = 100
+E6_PILOT_LEN = 4
+E6_PROFILE = 2
+E6_NOISE_SIGMA = 2.0
+E6_RENDER_CHUNK = 1 << 20
+
+
+def e6_profile():
+    """The 10 Hz PLL of default_profile with E6 aiding, PROMPT_SHIFT 3 for the model's sample scale,
+    and phase lock at cos 2phi over 0.5 after 8 updates, so that the history starts to fill within
+    the pull-in's slow last tens of degrees."""
+    words = default_profile(sync_thr=100, bit_thr=4, lock_count=8, loss_count=20, lock_k=3)
+    words[9] = 32768 | (3 << 16)
+    words[7] = word(int(round(E6_CHIP_RATE * (1 << 20) * SAMPLES_PER_MS * 1000.0 / E6_CARRIER_HZ)), 30)
+    words[8] = 1 | (3 << 4) | (3 << 8)
+    return words
+
+
+class E6Satellite:
+    """One E6 satellite and the channel that tracks it: codes, signal and start words."""
+
+    def __init__(self, channel, rng, pilot_base, data_base, sec_entry, epoch0, doppler, code_error, phase_error,
+                 doppler_error, cn0):
+        self.channel = channel
+        self.pilot_chips = rng.integers(0, 2, E6_CHIPS)
+        self.data_chips = rng.integers(0, 2, E6_CHIPS)
+        self.secondary = rng.integers(0, 2, E6_SEC_LEN)
+        self.bits = rng.integers(0, 2, 4000)
+        self.pilot_base, self.data_base = pilot_base, data_base
+        self.sec_entry = sec_entry
+        self.epoch0 = epoch0
+        self.doppler = doppler
+        self.code_error = code_error
+        self.phase_error = phase_error
+        self.doppler_error = doppler_error
+        self.cn0 = cn0
+        self.phase0 = float(rng.uniform(0, 2 * math.pi))
+        self.chip_rate = E6_CHIP_RATE * (1 + doppler / E6_CARRIER_HZ)
+
+    def codes(self, data_entry):
+        from jndmodel.codes import CodeDef
+        pilot = CodeDef(E6_CHIPS, a_taps=self.pilot_base, memory=True, sec_entry=self.sec_entry, sec_len=E6_SEC_LEN)
+        data = CodeDef(E6_CHIPS, a_taps=self.data_base, memory=True, sec_entry=data_entry, sec_len=1)
+        return pilot, data
+
+    def signal(self, data_entry):
+        """E6-B-like data with a symbol every epoch and, on the same carrier with the opposite sign,
+        the E6-C-like pilot with its 100-chip secondary code."""
+        from jndmodel import siggen
+        pilot, data = self.codes(data_entry)
+        weight = math.sqrt(0.5)
+        components = [siggen.Component(data, weight=weight, data_bits=[int(b) for b in self.bits]),
+                      siggen.Component(pilot, weight=-weight)]
+        return siggen.Signal(components, chip_rate=self.chip_rate, chip0=0.0, doppler=self.doppler,
+                             phase0=self.phase0, cn0=self.cn0)
+
+    def start_words(self, start, data_entry):
+        """Start on `start` at chip 0 of our epoch 0, which the signal reaches code_error chips earlier."""
+        from jndmodel import context, siggen
+        pilot, data = self.codes(data_entry)
+        cycles = self.doppler * start / (SAMPLES_PER_MS * 1000.0) + self.phase0 / (2 * math.pi) + self.phase_error
+        cfg = ((E6_PROFILE << defs.CFG_PROFILE_LSB) | (1 << defs.CFG_DATA_EN)
+               | (E6_PILOT_LEN << defs.CFG_PILOT_LEN_LSB) | (1 << defs.CFG_DATA_LEN_LSB))
+        return context.make_words(pilot, data, cfg=cfg, carr_rate=siggen.carrier_rate_word(self.doppler + self.doppler_error),
+                                  code_rate=siggen.code_rate_word(self.chip_rate), start_phase=int((cycles % 1.0) * (1 << 32)),
+                                  start_sample=start)
+
+    def chip0(self, start):
+        """The signal's code phase on sample 0 that puts it at epoch0 plus code_error chips on `start`."""
+        return self.epoch0 * E6_CHIPS + self.code_error - self.chip_rate * start
+
+
+def e6_model_run(seed, satellites, start, epochs, data_entry, profile):
+    """Samples of one input, then each channel in closed loop through the model's engine and loop.
+    Returns the loop reference, the memory and per channel the dumps with their updates and symbols."""
+    from dataclasses import replace
+    from jndmodel import siggen
+    from jndmodel.codes import CodeMemory
+    from jndmodel.cond import CondSamples
+    from jndmodel.engine import ChannelSim, Command
+
+    memory = CodeMemory()
+    for sat in satellites:
+        memory.set_memory_code(sat.pilot_base, sat.pilot_chips)
+        memory.set_memory_code(sat.data_base, sat.data_chips)
+        memory.set_secondary(sat.sec_entry, sat.secondary)
+    memory.set_secondary(data_entry, [0])
+
+    # Conditioned samples as the correlators see them with DC removal and the mixer off
+    count = start + (epochs + 1) * SAMPLES_PER_MS
+    sample_i = np.zeros((1, count), dtype=np.int16)
+    sample_q = np.zeros((1, count), dtype=np.int16)
+    signals = [sat.signal(data_entry) for sat in satellites]
+    for chunk, first in enumerate(range(0, count, E6_RENDER_CHUNK)):
+        length = min(E6_RENDER_CHUNK, count - first)
+        shifted = [replace(sig, chip0=sat.chip0(start) + sig.chip_rate * first) for sig, sat in zip(signals, satellites)]
+        values = siggen.render(shifted, length, noise_sigma=E6_NOISE_SIGMA, seed=seed * 1000 + chunk, memory=memory,
+                               start=first)
+        i, q = siggen.quantize(values)
+        sample_i[0, first:first + length] = 2 * i
+        sample_q[0, first:first + length] = 2 * q
+    samples = CondSamples(sample_i, sample_q, np.zeros((1, count), dtype=bool))
+
+    ref = LoopRef()
+    for index, value in enumerate(profile):
+        ref.write_profile(E6_PROFILE, index, value)
+    for address, value in enumerate(memory.scode):
+        ref.sec_words[address] = value
+    runs = {}
+    for sat in satellites:
+        steps = []
+
+        def loop(record, steps=steps):
+            update, symbol, loss = ref.dump(record)
+            steps.append((record, update, symbol, loss))
+            return (Update(**update) if update else None), symbol
+
+        sim = ChannelSim(sat.channel, samples, memory)
+        sim.run(count, [Command(0, "START", sat.start_words(start, data_entry))], loop=loop)
+        runs[sat.channel] = steps
+    return ref, memory, runs
+
+
+def test_e6_sync(seed):
+    rng = np.random.default_rng(seed + 600)
+    start = 1000
+    epochs = 240
+    data_entry = 7
+    # Channel 3's pilot sits across the end of the 4,096-word RAM, as a placed E6 code may
+    satellites = [
+        E6Satellite(3, rng, 4056, 40, 5, epoch0=61, doppler=2345.0, code_error=0.12, phase_error=0.08,
+                    doppler_error=1.0, cn0=47.0),
+        E6Satellite(42, rng, 160, 240, 6, epoch0=17, doppler=-1830.0, code_error=-0.2, phase_error=0.47,
+                    doppler_error=-0.8, cn0=46.0),
+    ]
+    profile = e6_profile()
+    ref, memory, runs = e6_model_run(seed, satellites, start, epochs, data_entry, profile)
+
+    bench = Bench("e6_sync", seed)
+    bench.profile(E6_PROFILE, profile)
+    for address, value in enumerate(memory.scode):
+        if value:
+            bench.sec(address, value)
+    steps = sorted((record.sample, channel, record, update, symbol, loss)
+                   for channel, run in runs.items() for record, update, symbol, loss in run)
+    expected_updates, expected_symbols, expected_losses = [], [], []
+    spacing = 300 * len(satellites) + 200
+    for _, channel, record, update, symbol, loss in steps:
+        bench.dump(record)
+        bench.wait(spacing)
+        if update:
+            expected_updates.append(update)
+        if symbol:
+            expected_symbols.append(symbol)
+        if loss:
+            expected_losses.append(channel)
+    want_debug = []
+    for sat in satellites:
+        bench.debug(sat.channel, 13)
+        bench.debug(sat.channel, 24)
+        want_debug += ref.debug_words(sat.channel)
+    events = bench.run()
+    compare_run(events, expected_updates, expected_symbols, expected_losses, "e6_sync")
+    debug = [value for kind, _, value in events if kind == "DBG"]
+    check(debug == want_debug, "e6_sync: debug words 13 and 24 %s, expected %s" % (debug, want_debug))
+
+    # What the stimulus says the model's run must show, channel by channel
+    check(not expected_losses, "e6_sync: the model's run lost lock on channels %s" % expected_losses)
+    polarities = set()
+    for sat in satellites:
+        label = "e6_sync ch %d" % sat.channel
+        run = runs[sat.channel]
+        pilot = [(record, update) for record, update, _, _ in run if update]
+        ladders = [update["status"] & 3 for _, update in pilot]
+        lock_at = next((k for k, value in enumerate(ladders) if value != PULL_IN), None)
+        sync_at = next((k for k, (_, update) in enumerate(pilot) if update["stage_valid"] and update["wipe"]), None)
+        check(lock_at is not None, label + ": never reached phase lock")
+        check(sync_at is not None, label + ": never synced")
+        if lock_at is None or sync_at is None:
+            continue
+        record, update = pilot[sync_at]
+        truth = sat.epoch0 % E6_SEC_LEN
+        check(update["pilot_off"] == truth, label + ": pilot offset %d, expected %d" % (update["pilot_off"], truth))
+        check(update["data_off"] == 0, label + ": data offset %d, expected 0" % update["data_off"])
+        check(update["long"] == 1, label + ": long stage not requested with wipe-on")
+        check(sync_at - lock_at <= 128 + 2,
+              label + ": sync %d pilot updates after phase lock, expected the first full history" % (sync_at - lock_at))
+        polarities.add(update["polarity"])
+        wiped = [rec for rec, _ in pilot[sync_at + 1:] if rec.wipe]
+        check(len(wiped) >= 10, label + ": %d pilot dumps with wipe-on" % len(wiped))
+        positive = sum(1 for rec in wiped if rec.acc[defs.ACC_PILOT_PROMPT][0] > 0)
+        check(positive == len(wiped), label + ": wiped pilot prompt positive on %d of %d dumps" % (positive, len(wiped)))
+        long_dumps = [rec for rec in wiped if rec.long and rec.pilot_len == E6_PILOT_LEN]
+        check(len(long_dumps) > 0, label + ": no pilot dump over %d epochs" % E6_PILOT_LEN)
+        check(ladders[-1] == LOCKED, label + ": ladder %d at the end, expected locked" % ladders[-1])
+        # The data prompt carries the symbol of its epoch; with the pilot prompt wiped onto +I, the data
+        # arm (opposite sign to the pilot) reads -1 for bit 0
+        symbols = [symbol for _, _, symbol, _ in run if symbol]
+        agree = 0
+        for symbol in symbols:
+            record = next(rec for rec, _, sym, _ in run if sym is symbol)
+            epoch = int(round((record.sample - start) / SAMPLES_PER_MS)) - 1
+            bit = int(sat.bits[(sat.epoch0 + epoch) % len(sat.bits)])
+            agree += int((record.acc[defs.ACC_DATA_PROMPT][0] < 0) == (bit == 0))
+        check(len(symbols) >= 30, label + ": %d symbols" % len(symbols))
+        check(agree == len(symbols), label + ": %d of %d symbols carry the sent bit" % (agree, len(symbols)))
+        print("%s: phase lock at pilot update %d, sync at %d (offset %d, polarity %d), %d wiped dumps, %d symbols"
+              % (label, lock_at, sync_at, update["pilot_off"], update["polarity"], len(wiped), len(symbols)))
+    check(polarities == {0, 1}, "e6_sync: polarities %s, the stimulus should give both" % sorted(polarities))
+    print("e6_sync: %d dumps, %d updates, %d symbols" % (len(steps), len(expected_updates), len(expected_symbols)))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", choices=["sched", "jitter", "sync", "cases", "dd_rand", "dd_mixed", "dd_bandwidth",
-                                         "dd_envelope", "dd_envelope_sweep"])
+                                         "dd_envelope", "dd_envelope_sweep", "e6_sync"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--two-state", type=int, default=None,
                         help="start jnd_loop from a random two-state value with this seed")
@@ -1595,7 +1818,8 @@ def main():
     os.environ.setdefault("TWO_STATE_MODULE", "jnd_loop")
     {"sched": test_sched, "jitter": test_jitter, "sync": test_sync, "cases": test_cases, "dd_rand": test_dd_rand,
      "dd_mixed": test_dd_mixed, "dd_bandwidth": test_dd_bandwidth, "dd_envelope": test_dd_envelope,
-     "dd_envelope_sweep": lambda seed: test_dd_envelope(seed, "sweep")}[args.test](args.seed)
+     "dd_envelope_sweep": lambda seed: test_dd_envelope(seed, "sweep"),
+     "e6_sync": test_e6_sync}[args.test](args.seed)
     if MODEL_ONLY:
         print("loop %s: model only, %d failures; nothing was checked against the RTL" % (args.test, len(FAILURES)))
         return 2
