@@ -210,7 +210,7 @@ class Request:
 
     @property
     def input(self):
-        return bits(self.cfg, defs.ACFG_INPUT_LSB, 2)
+        return bits(self.cfg, defs.ACFG_INPUT_LSB, defs.INPUT_SEL_W)
 
     @property
     def quant_shift(self):
@@ -300,10 +300,12 @@ class Request:
     def template(self):
         return bits(self.word(regs.ACQ_HO_CTRL), defs.AHO_TEMPLATE_LSB, 2)
 
-    def refusal(self, waiting, log2n_max=15):
+    def refusal(self, waiting, log2n_max=15, num_inputs=defs.MAX_INPUTS):
         """Why a push of this request is refused with `waiting` requests in the FIFO, or None."""
         if waiting >= defs.ACQ_FIFO_DEPTH:
             return "FIFO full"
+        if self.input >= num_inputs:
+            return f"input {self.input} absent"
         if not defs.ACQ_LOG2N_MIN <= self.log2n <= log2n_max:
             return f"LOG2N {self.log2n}"
         if self.segments == 0 or self.points > defs.ACQ_SNAP_POINTS:
@@ -510,6 +512,7 @@ def handoff_words(template_words, result):
 RECORD_FIELDS = [
     (defs.AREC_TYPE_LSB, 8, "type"), (defs.AREC_STATUS_LSB, defs.ACQ_STATUS_W, "status"),
     (defs.AREC_HO_EN, 1, "HO_EN"), (defs.AREC_CACHED, 1, "cached"), (defs.AREC_INPUT_LSB, 2, "input"),
+    (defs.AREC_INPUT_HI, 1, "input bit 2"),
     (defs.AREC_SEQ_LSB, defs.ACQ_SEQ_W, "sequence"), (defs.AREC_CHANNEL_LSB, 6, "channel"),
     (defs.AREC_SHIFT_LSB, 4, "value shift"), (defs.AREC_LOG2N_LSB, 4, "LOG2N"), (defs.AREC_FINE_LSB, 8, "fine index"),
     (defs.AREC_SEGMENTS_LSB, 6, "segments"), (defs.AREC_STAMP_LSB, defs.AREC_STAMP_W, "stamp"),
@@ -530,6 +533,8 @@ def unpack_record(words):
     value = record_value(words)
     fields = {name: bits(value, lsb, width) for lsb, width, name in RECORD_FIELDS}
     fields["coarse shift"] = signed(fields["coarse shift"], 16)
+    # "input" is the whole select, and its bit 2 is compared once more on its own
+    fields["input"] |= fields["input bit 2"] << 2
     used = 0
     for lsb, width, _ in RECORD_FIELDS:
         used |= ((1 << width) - 1) << lsb
@@ -561,7 +566,7 @@ def expected_record(request, seq, status, stamp=0, cached=False, result=None, ho
     """Record fields for a request that ended with `status` (numbers from ACQ_* in jnd_defs.vh)."""
     fields = {name: 0 for name in FIELD_NAMES}
     fields.update({"type": defs.REC_TYPE_ACQ, "status": status, "HO_EN": int(request.ho_en), "cached": int(cached),
-                   "input": request.input, "sequence": seq & 0xFFFF, "channel": request.ho_channel,
+                   "input": request.input, "input bit 2": request.input >> 2, "sequence": seq & 0xFFFF, "channel": request.ho_channel,
                    "LOG2N": request.log2n, "segments": request.segments, "stamp": stamp & ((1 << 48) - 1),
                    "other bits": 0})
     expected = Expected(fields)

@@ -139,7 +139,8 @@ class AcqReplay:
     """Requests, refusals, records and handoff attempts of one reset segment."""
 
     def __init__(self, accesses, samples, memory, records, end_sample, log2n_max=LOG2N_MAX, num_engines=8,
-                 record_cycles=None, stamps=None, flat_peaks=()):
+                 record_cycles=None, stamps=None, flat_peaks=(), num_inputs=defs.MAX_INPUTS):
+        self.num_inputs = num_inputs
         self.stamps = stamps or {}
         # A code whose chip spans many points has a correlation peak that falls by a fraction of a dB
         # over tens of lags. For these requests any lag whose model value lies within the tolerance of
@@ -237,7 +238,7 @@ class AcqReplay:
             _, sample, access, request, templates = event
             if access.resp not in ("OKAY", "SLVERR"):
                 continue
-            reason = request.refusal(0, self.log2n_max)
+            reason = request.refusal(0, self.log2n_max, self.num_inputs)
             if access.resp == "SLVERR":
                 if reason is None:
                     # only a full FIFO or eight held requests can explain it, judged by check_fifo
@@ -591,6 +592,9 @@ class AcqReplay:
                     outcomes.update({defs.ACQ_TARGET_BUSY, defs.ACQ_FOUND, defs.ACQ_REFUSED})
             elif attempt.start_sample < (attempt.latest if when == attempt.hi else when) + defs.START_LEAD:
                 outcomes.add(defs.ACQ_REFUSED)
+            elif defs.cfg_input(attempt.words[defs.CTX_CFG]) >= self.num_inputs:
+                # the host writes the idle channel's shadow, and the engine refuses the START
+                outcomes.add(defs.ACQ_REFUSED)
             else:
                 outcomes.add(defs.ACQ_FOUND)
         outcomes.discard(None)
@@ -870,7 +874,7 @@ class AcqReplay:
             if event[0] != "push":
                 continue
             access, request = event[2], event[3]
-            if access.resp not in ("OKAY", "SLVERR") or request.refusal(0, self.log2n_max) is not None:
+            if access.resp not in ("OKAY", "SLVERR") or request.refusal(0, self.log2n_max, self.num_inputs) is not None:
                 continue
             (waiting_lo, waiting_hi), (held_lo, held_hi) = self._levels(access)
             if access.resp == "SLVERR":

@@ -13,7 +13,7 @@ noise() runs under either. Signals come from the model's generator:
         case.start_channel(3, context.make_words(code, ...))
         case.wait(30000)
 
-The generator writes fe0.txt .. fe3.txt, params.txt, host.txt and checks.json into DIR.
+The generator writes fe0.txt .. fe5.txt, params.txt, host.txt and checks.json into DIR.
 """
 
 import importlib.util
@@ -37,12 +37,13 @@ class Case:
         self.name = name
         self.reg = SimpleNamespace(**regs.R)
         self.defs = SimpleNamespace(**defs.D)
-        self.params = {"phase0": 0, "phase1": 0, "phase2": 0, "phase3": 0, "samples": samples, "axi_latency": 20,
-                       "axi_aw_stall": 0, "axi_w_stall": 0, "axi_b_stall": 0, "seed": seed}
-        self.signals = [[] for _ in range(defs.NUM_INPUTS)]
-        self.sigma = [1.5] * defs.NUM_INPUTS
-        self.missing_periods = [set() for _ in range(defs.NUM_INPUTS)]
-        self.double_periods = [set() for _ in range(defs.NUM_INPUTS)]
+        self.params = {"phase0": 0, "phase1": 0, "phase2": 0, "phase3": 0, "phase4": 0, "phase5": 0,
+                       "samples": samples, "axi_latency": 20, "axi_aw_stall": 0, "axi_w_stall": 0, "axi_b_stall": 0,
+                       "seed": seed, "num_inputs": defs.MAX_INPUTS}
+        self.signals = [[] for _ in range(defs.MAX_INPUTS)]
+        self.sigma = [1.5] * defs.MAX_INPUTS
+        self.missing_periods = [set() for _ in range(defs.MAX_INPUTS)]
+        self.double_periods = [set() for _ in range(defs.MAX_INPUTS)]
         self.periods = None
         self.host = []
         self.checks = []
@@ -51,7 +52,7 @@ class Case:
     # stimulus
     def noise(self, periods, sigma=2.0):
         self.periods = periods
-        self.sigma = [sigma] * defs.NUM_INPUTS
+        self.sigma = [sigma] * defs.MAX_INPUTS
 
     def add_model_signal(self, k, signal):
         self.signals[k].append(signal)
@@ -146,7 +147,7 @@ class Case:
         count = self.periods or int(self.params["samples"]) + 64
         seed = int(self.params["seed"])
         inputs = []
-        for k in range(defs.NUM_INPUTS):
+        for k in range(defs.MAX_INPUTS):
             values = siggen.render(self.signals[k], count, self.sigma[k], seed * 16 + k, self.memory)
             inputs.append(siggen.fe_input(values, sorted(self.missing_periods[k]), sorted(self.double_periods[k]),
                                           seed * 16 + k))

@@ -26,7 +26,8 @@ CHANNEL_FIELDS = [
     (2, 0, 32, "carrier cycles"), (2, 32, 32, "code rate"), (3, 0, 48, "carrier rate"), (3, 48, 16, "status"),
 ]
 HEADER_FIELDS = [
-    (0, 0, 8, "type"), (0, 16, 12, "strobe phases"), (0, 28, 1, "time mark flag"), (0, 32, 32, "sequence"),
+    (0, 0, 8, "type"), (0, defs.MEAS_HDR_PHASE_HI_LSB, 6, "strobe phases of inputs 4 and 5"),
+    (0, defs.MEAS_HDR_PHASE_LO_LSB, 12, "strobe phases of inputs 0 to 3"), (0, 28, 1, "time mark flag"), (0, 32, 32, "sequence"),
     (1, 0, 64, "epoch sample"), (2, 0, 64, "epoch cycle"), (3, 0, 64, "TMARK"),
 ]
 
@@ -180,7 +181,7 @@ def account_drops(number, accesses, missing_symbols, missing_records, report):
 
 
 def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
-    required = ["params.txt", "host_log.txt", "axi_writes.txt"] + [f"fe{k}.txt" for k in range(4)]
+    required = ["params.txt", "host_log.txt", "axi_writes.txt"] + [f"fe{k}.txt" for k in range(defs.LOW_INPUTS)]
     for name in required:
         if not os.path.exists(os.path.join(case_dir, name)):
             out(f"check: {name} missing in {case_dir}")

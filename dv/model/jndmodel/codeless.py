@@ -38,7 +38,8 @@ RUN_OFFSETS = (regs.MON_CTRL, regs.MON_AID, regs.MON_CHIP_RATIO, regs.MON_CARR_R
                regs.MON_CARR_OFFSET, regs.MON_SPACING, regs.MON_SUBCARRIER)
 LOOP_OFFSETS = (regs.MON_PLL_K1, regs.MON_PLL_K2, regs.MON_SLL_K1, regs.MON_SLL_TAP, regs.MON_PRES_THR,
                 regs.MON_ASYM_THR, regs.MON_POWER_MIN, regs.MON_ALARM_MASK)
-READ_ONLY = (regs.MON_STATUS, regs.MON_RECORD_COUNT, regs.MON_BREAK_COUNT, regs.MON_DROP_COUNT)
+READ_ONLY = (regs.MON_STATUS, regs.MON_RECORD_COUNT, regs.MON_BREAK_COUNT, regs.MON_DROP_COUNT,
+             regs.MON_REFUSED_COUNT)
 MASKS = {
     regs.MON_CTRL: regs.MON_CTRL_MASK, regs.MON_AID: regs.MON_AID_MASK, regs.MON_CHIP_RATIO: 0xFFFF,
     regs.MON_CARR_RATIO: 0xFFFF, regs.MON_CODE_OFFSET: MASK32, regs.MON_CARR_OFFSET: MASK32,
@@ -94,13 +95,21 @@ class Write:
 WINDOW_SIZE = 0x100
 
 
-def monitor_writes(accesses, present=True):
+def aid_refused(data, num_inputs):
+    """True for a MON_AID value that selects its own input, one that the build does not have."""
+    own = data >> regs.MON_AID_OWN_INPUT & 1
+    return bool(own) and (data >> regs.MON_AID_INPUT_LSB & ((1 << defs.INPUT_SEL_W) - 1)) >= num_inputs
+
+
+def monitor_writes(accesses, present=True, num_inputs=defs.MAX_INPUTS):
     """The monitor's writes of a reset segment from the host log, the channels that may aid it, and
     the answers in the window that disagree with the register map (every access answers SLVERR
-    in a build without the monitor)."""
+    in a build without the monitor). A MON_AID write that selects an absent input is refused and
+    counted in MON_REFUSED_COUNT, whose reads are judged here."""
     writes = []
     aiding = {0}
     problems = []
+    refused = 0
     for access in accesses:
         offset = access.addr - regs.CODELESS_WINDOW
         if not 0 <= offset < WINDOW_SIZE or access.resp == "LOST":
@@ -111,6 +120,8 @@ def monitor_writes(accesses, present=True):
         elif write:
             # the host refuses a partial write to a unit window before the monitor sees it
             expect = "OKAY" if offset in MASKS and access.strb == 0xF else "SLVERR"
+            if expect == "OKAY" and offset == regs.MON_AID and aid_refused(access.data, num_inputs):
+                expect = "SLVERR"
         else:
             expect = "OKAY" if offset in MASKS or offset in READ_ONLY else "SLVERR"
         if access.resp != expect:
@@ -119,6 +130,12 @@ def monitor_writes(accesses, present=True):
         if not write and expect == "SLVERR" and access.resp == "SLVERR" and access.data != 0:
             problems.append(f"host_log line {access.line}: read of {access.addr:04x} answered SLVERR with data "
                             f"{access.data:08x}, expected 0")
+        if write and present and offset == regs.MON_AID and access.strb == 0xF and aid_refused(access.data, num_inputs):
+            refused += 1
+        if not write and present and offset == regs.MON_REFUSED_COUNT and access.resp == "OKAY" \
+                and access.data != refused:
+            problems.append(f"host_log line {access.line}: MON_REFUSED_COUNT read {access.data}, model expects "
+                            f"{refused}")
         if write and present and access.resp == "OKAY" and offset in MASKS:
             # The monitor answers in the cycle before the host's bvalid
             m = (access.cycle - 1) // defs.CLK_PER_SAMPLE
@@ -169,7 +186,7 @@ class Settings:
 
     @property
     def aid_input(self):
-        return self.field(regs.MON_AID, regs.MON_AID_INPUT_LSB, 2)
+        return self.field(regs.MON_AID, regs.MON_AID_INPUT_LSB, defs.INPUT_SEL_W)
 
     @property
     def own_input(self):
@@ -710,8 +727,8 @@ def check_reads(accesses, result):
         if access.cmd not in ("R", "RV") or access.resp != "OKAY":
             continue
         offset = access.addr - regs.CODELESS_WINDOW
-        # MON_DROP_COUNT belongs to the symbol FIFO, which judges it
-        if offset not in READ_ONLY or offset == regs.MON_DROP_COUNT:
+        # MON_DROP_COUNT belongs to the symbol FIFO and MON_REFUSED_COUNT to monitor_writes, which judge them
+        if offset not in READ_ONLY or offset in (regs.MON_DROP_COUNT, regs.MON_REFUSED_COUNT):
             continue
         high = access.sample
         low = (access.cycle - defs.CLK_PER_SAMPLE * READ_LAG) // defs.CLK_PER_SAMPLE

@@ -70,7 +70,7 @@ def lfsr_code(code):
 
 
 def memory_code(code, mcode_ram):
-    """One epoch of a memory code from the 1,024-word RAM (a list or array of 64-bit ints)."""
+    """One epoch of a memory code from the 4,096-word RAM (a list or array of 64-bit ints)."""
     base = code.a_taps & (defs.MCODE_DEPTH - 1)
     chips = np.arange(code.code_len, dtype=np.int64)
     words = (base + chips // 64) % defs.MCODE_DEPTH
@@ -89,7 +89,7 @@ def secondary_code(code, scode_ram):
 
 @dataclass
 class CodeMemory:
-    """Contents of the memory-code RAM (1,024 x 64) and secondary-code RAM (128 x 64)."""
+    """Contents of the memory-code RAM (4,096 x 64) and secondary-code RAM (128 x 64)."""
 
     mcode: list = field(default_factory=lambda: [0] * defs.MCODE_DEPTH)
     scode: list = field(default_factory=lambda: [0] * defs.SCODE_DEPTH)

@@ -232,7 +232,7 @@ def front_chain(conditioned, count, blanker_writes=(), notch_writes=(), notch_bu
 
 @dataclass
 class CondSamples:
-    """Conditioned samples of the four inputs indexed by correlator sample n (FE_DELAY applied)."""
+    """Conditioned samples of the six inputs indexed by correlator sample n (FE_DELAY applied)."""
 
     i: np.ndarray
     q: np.ndarray
@@ -244,10 +244,10 @@ class CondSamples:
 
     @classmethod
     def from_conditioned(cls, per_input, count):
-        """per_input: list of four (out_i, out_q, blank) by sample period."""
-        i = np.zeros((defs.NUM_INPUTS, count), dtype=np.int64)
-        q = np.zeros((defs.NUM_INPUTS, count), dtype=np.int64)
-        blank = np.ones((defs.NUM_INPUTS, count), dtype=bool)
+        """per_input: list of up to six (out_i, out_q, blank) by sample period."""
+        i = np.zeros((defs.MAX_INPUTS, count), dtype=np.int64)
+        q = np.zeros((defs.MAX_INPUTS, count), dtype=np.int64)
+        blank = np.ones((defs.MAX_INPUTS, count), dtype=bool)
         delay = defs.FE_DELAY
         for k, (out_i, out_q, flag) in enumerate(per_input):
             usable = max(0, min(count - delay, len(out_i)))
@@ -258,7 +258,7 @@ class CondSamples:
 
     @classmethod
     def from_chain(cls, per_input):
-        """per_input: list of four (i, q, blank) by correlator sample, from front_chain."""
+        """per_input: list of six (i, q, blank) by correlator sample, from front_chain."""
         return cls(np.stack([np.asarray(c[0], dtype=np.int64) for c in per_input]),
                    np.stack([np.asarray(c[1], dtype=np.int64) for c in per_input]),
                    np.stack([np.asarray(c[2], dtype=bool) for c in per_input]))

@@ -66,7 +66,7 @@ class Context:
 
     @property
     def input(self):
-        return field(self.cfg, defs.CFG_INPUT_LSB, defs.INPUT_SEL_W)
+        return defs.cfg_input(self.cfg)
 
     @property
     def profile(self):

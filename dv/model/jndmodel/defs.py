@@ -45,3 +45,27 @@ PROF_DD_K1 = 14
 PROF_DD_K2 = 15
 DN_MAX = 255
 DBG_WORD_DD = 25
+
+# Inputs. The model carries MAX_INPUTS of them, and a case's build has num_inputs (4 or 6,
+# params.txt); NUM_INPUTS stays as the number the model carries, for older callers.
+NUM_INPUTS = MAX_INPUTS
+D["NUM_INPUTS"] = NUM_INPUTS
+BUILD_INPUTS = (4, 6)
+LOW_INPUTS = 4
+
+
+def cfg_input(cfg):
+    """Input select of a channel CFG word: bits 1 and 0, and bit 2 in CFG_INPUT_HI."""
+    return ((cfg >> CFG_INPUT_LSB) & 3) | (((cfg >> CFG_INPUT_HI) & 1) << 2)
+
+
+def cfg_input_bits(fe_input):
+    """The CFG bits that select an input."""
+    return ((fe_input & 3) << CFG_INPUT_LSB) | (((fe_input >> 2) & 1) << CFG_INPUT_HI)
+
+
+def header_phase_lsb(fe_input):
+    """LSB of an input's strobe phase in measurement header word 0."""
+    if fe_input < LOW_INPUTS:
+        return MEAS_HDR_PHASE_LO_LSB + SAMPLE_PHASE_W * fe_input
+    return MEAS_HDR_PHASE_HI_LSB + SAMPLE_PHASE_W * (fe_input - LOW_INPUTS)

@@ -146,12 +146,14 @@ def saturating_add(acc, values, bound):
 class ChannelSim:
     """One channel of an engine, driven sample by sample in closed-form stretches."""
 
-    def __init__(self, channel, samples, memory=None, cache=None, num_engines=defs.MAX_ENGINES):
+    def __init__(self, channel, samples, memory=None, cache=None, num_engines=defs.MAX_ENGINES,
+                 num_inputs=defs.MAX_INPUTS):
         self.channel = channel
         self.samples = samples
         self.memory = memory if memory is not None else CodeMemory()
         self.cache = cache or CodeCache()
         self.exists = channel < defs.SLOTS_PER_ENGINE * num_engines
+        self.num_inputs = num_inputs
         self.state = defs.CH_IDLE
         self.gen = 0
         self.status = 0
@@ -241,6 +243,10 @@ class ChannelSim:
         m = command.sample
         op = command.op
         if not self.exists:
+            return False
+        # a shadow that names an absent input is refused by every command that uses it
+        if op in (defs.CMD_START, defs.CMD_COMMIT, defs.CMD_RESTART) and \
+                Context(command.words).input >= self.num_inputs:
             return False
         if op == defs.CMD_START:
             if self.state != defs.CH_IDLE:

@@ -14,7 +14,7 @@ def readback_masks():
              regs.REG_EPOCH_START_HI: 0xFFFFFFFF, regs.REG_EPOCH_PERIOD: 0xFFFFFFFF, regs.REG_EPOCH_CTRL: 1,
              regs.REG_PPS_PERIOD: 0xFFFFFFFF, regs.REG_PPS_WIDTH: 0xFFFFFFFF, regs.REG_PPS_CTRL: 1,
              regs.REG_LOOP_DBG_ADDR: regs.LOOP_DBG_ADDR_MASK}
-    for k in range(defs.NUM_INPUTS):
+    for k in range(defs.MAX_INPUTS):
         masks[regs.cond(k, regs.COND_CTRL)] = regs.COND_CTRL_MASK
         masks[regs.cond(k, regs.COND_NCO_RATE)] = 0xFFFFFFFF
         masks[regs.cond(k, regs.COND_HIST_ADDR)] = (1 << regs.HIST_ADDR_W) - 1
@@ -44,7 +44,8 @@ MASKS = readback_masks()
 class ReadModel:
     """Follows the accepted writes in log order and predicts the reads that depend on them alone."""
 
-    def __init__(self):
+    def __init__(self, num_inputs=defs.MAX_INPUTS):
+        self.num_inputs = num_inputs
         self.values = {}
         self.mcode_addr = 0
         self.scode_addr = 0
@@ -85,6 +86,9 @@ class ReadModel:
             return VERSION_VALUE, 0xFFFFFFFF
         if addr == regs.REG_FE_DELAY:
             return FE_DELAY_VALUE, 0xFFFFFFFF
+        if addr == regs.REG_CAPS:
+            # the build's inputs; the other fields are left to the cases that know the build
+            return self.num_inputs << regs.CAPS_INPUTS_LSB, 0xF << regs.CAPS_INPUTS_LSB
         if addr in MASKS:
             return self.values.get(addr, 0) & MASKS[addr], MASKS[addr]
         if addr == regs.REG_MCODE_ADDR:

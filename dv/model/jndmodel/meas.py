@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 from . import defs
 
 HEADER_TYPE_LSB = 0
-HEADER_PHASES_LSB = 16
+HEADER_PHASES_LSB = defs.MEAS_HDR_PHASE_LO_LSB
+HEADER_PHASES_HI_LSB = defs.MEAS_HDR_PHASE_HI_LSB
 HEADER_TMARK_FLAG = 28
 HEADER_SEQ_LSB = 32
 SET_BYTES = defs.MEAS_SET_WORDS * 8
@@ -15,7 +16,7 @@ SYMBOL_BYTES = defs.SYM_WORDS * 8
 def header_words(seq, sample, phases, tmark_seen, tmark):
     word0 = defs.REC_TYPE_MEAS | (int(tmark_seen) << HEADER_TMARK_FLAG) | ((seq & 0xFFFFFFFF) << HEADER_SEQ_LSB)
     for k, phase in enumerate(phases):
-        word0 |= (phase & 7) << (HEADER_PHASES_LSB + 3 * k)
+        word0 |= (phase & 7) << defs.header_phase_lsb(k)
     cycle = sample * defs.CLK_PER_SAMPLE
     mask = (1 << 64) - 1
     return [word0, sample & mask, cycle & mask, tmark & mask]

@@ -1,6 +1,6 @@
 """Whole-block replay of a test case: stimulus files and the testbench's host log in, records out.
 
-replay(case_dir) reads fe0..fe3.txt, params.txt and host_log.txt (and the time marks of
+replay(case_dir) reads fe0..fe5.txt, params.txt and host_log.txt (and the time marks of
 params.txt), rebuilds what the host programmed, and runs conditioning, channels, the loop and
 the measurement epochs on the sample grid of every reset segment. The result holds the expected
 measurement record sets, symbols, queue settings and the model's view of every command.
@@ -45,6 +45,34 @@ def read_params(path):
 def param_int(params, key, default=0):
     values = params.get(key)
     return int(values[0], 0) if values else default
+
+
+def absent_input(count):
+    """An input that never strobes: every period missing."""
+    return FeInput(np.full(count, ord("M"), dtype=np.uint8), np.zeros(count, dtype=np.int64),
+                   np.zeros(count, dtype=np.int64))
+
+
+def case_inputs(case_dir, params):
+    """The build's input count, the strobe phases of all six inputs and their sample files.
+
+    Inputs that the build does not have, and inputs 4 and 5 of a case written without their
+    files, never strobe.
+    """
+    num_inputs = param_int(params, "num_inputs", defs.MAX_INPUTS)
+    if num_inputs not in defs.BUILD_INPUTS:
+        raise ValueError(f"params.txt: num_inputs {num_inputs}, a build has 4 or 6")
+    phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.MAX_INPUTS)]
+    fes = []
+    for k in range(defs.MAX_INPUTS):
+        path = os.path.join(case_dir, f"fe{k}.txt")
+        if k < num_inputs and (k < defs.LOW_INPUTS or os.path.exists(path)):
+            fes.append(read_fe(path))
+        else:
+            fes.append(None)
+    count = max(len(fe) for fe in fes if fe is not None)
+    fes = [absent_input(count) if fe is None else fe for fe in fes]
+    return num_inputs, phases, fes
 
 
 @dataclass
@@ -126,6 +154,7 @@ class Expected:
     segments: list
     params: dict
     host_segments: list = field(default_factory=list)
+    num_inputs: int = defs.MAX_INPUTS
 
 
 class HostState:
@@ -138,11 +167,11 @@ class HostState:
         self.mcode_hi = 0
         self.scode_addr = 0
         self.scode_hi = 0
-        self.cond = [[CondSetting(0)] for _ in range(defs.NUM_INPUTS)]
-        self.cond_ctrl = [0] * defs.NUM_INPUTS
-        self.blanker_writes = [[] for _ in range(defs.NUM_INPUTS)]
-        self.notch_writes = [[] for _ in range(defs.NUM_INPUTS)]
-        self.nco_rate = [0] * defs.NUM_INPUTS
+        self.cond = [[CondSetting(0)] for _ in range(defs.MAX_INPUTS)]
+        self.cond_ctrl = [0] * defs.MAX_INPUTS
+        self.blanker_writes = [[] for _ in range(defs.MAX_INPUTS)]
+        self.notch_writes = [[] for _ in range(defs.MAX_INPUTS)]
+        self.nco_rate = [0] * defs.MAX_INPUTS
         self.epoch_start = 0
         self.epoch_period = 0
         self.epoch_arms = []
@@ -184,7 +213,7 @@ class HostState:
         if not ok:
             return
         full = access.strb == 0xF
-        for k in range(defs.NUM_INPUTS):
+        for k in range(defs.MAX_INPUTS):
             if addr == regs.cond(k, regs.COND_CTRL):
                 self.cond_ctrl[k] = _merge(self.cond_ctrl[k], data, access.strb) & regs.COND_CTRL_MASK
                 self.cond[k].append(CondSetting(m + COND_APPLY_DELAY, self.cond_ctrl[k], self.nco_rate[k]))
@@ -192,10 +221,10 @@ class HostState:
                 self.nco_rate[k] = _merge(self.nco_rate[k], data, access.strb)
                 self.cond[k].append(CondSetting(m + COND_APPLY_DELAY, self.cond_ctrl[k], self.nco_rate[k]))
         slice_offset = addr % regs.BLANK_STRIDE
-        if full and regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.NUM_INPUTS:
+        if full and regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.MAX_INPUTS:
             k = (addr - regs.BLANKER_WINDOW) // regs.BLANK_STRIDE
             self.blanker_writes[k].append(BlankerWrite(m + FRONT_APPLY_DELAY, slice_offset, data))
-        elif full and regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.NUM_INPUTS:
+        elif full and regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.MAX_INPUTS:
             k = (addr - regs.NOTCH_WINDOW) // regs.NOTCH_STRIDE
             if slice_offset < regs.NOTCH_SECTION_STRIDE * defs.NOTCH_SECTIONS:
                 section = slice_offset // regs.NOTCH_SECTION_STRIDE
@@ -248,6 +277,22 @@ class HostState:
                 if enable != queue.enabled:
                     queue.switches.append((m, enable))
                 queue.enabled = enable
+
+
+def absent_window(addr, num_inputs):
+    """True for an address in a window of an input that the build does not have, or past the
+    slices of six inputs in the blanker and notch windows: these are unmapped."""
+    cond_end = regs.COND_BASE + regs.COND_STRIDE * defs.MAX_INPUTS
+    cond_present = regs.COND_BASE + regs.COND_STRIDE * num_inputs
+    if cond_present <= addr < cond_end:
+        return True
+    for window, stride in ((regs.BLANKER_WINDOW, regs.BLANK_STRIDE), (regs.NOTCH_WINDOW, regs.NOTCH_STRIDE)):
+        if window + stride * num_inputs <= addr < window + WINDOW_BYTES:
+            return True
+    return False
+
+
+WINDOW_BYTES = 0x100
 
 
 def _merge(old, data, strb):
@@ -321,13 +366,12 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
         # a run that stops with its host program ends before the stimulus does
         with open(run_end) as handle:
             total_samples = min(total_samples, int(handle.read().split()[0]) // defs.CLK_PER_SAMPLE)
-    phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
+    num_inputs, phases, fes = case_inputs(case_dir, params)
     engines = num_engines or param_int(params, "num_engines", defs.MAX_ENGINES)
     codeless = bool(param_int(params, "codeless", 1))
     memory_drops = bool(param_int(params, "memory_drops", 0))
     # acquisition requests whose peak is flat over several lags, by sequence number
     flat_peaks = {int(value) for value in params.get("acq_flat_peak", [])}
-    fes = [read_fe(os.path.join(case_dir, f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
     marks = [float(v) for v in params.get("time_mark", [])]
     segments = read_host_log(host_log or os.path.join(case_dir, "host_log.txt"))
     if loop_factory is None:
@@ -342,8 +386,8 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
         seg_bursts = [b for b in (bursts or []) if b.segment == number]
         stamps = (acq_stamps or {}).get(number)
         results.append(_replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker,
-                                       codeless, seg_bursts, stamps, memory_drops, flat_peaks))
-    return Expected(results, params, segments)
+                                       codeless, seg_bursts, stamps, memory_drops, flat_peaks, num_inputs))
+    return Expected(results, params, segments, num_inputs)
 
 
 def acq_records(queue, seg_bursts):
@@ -362,27 +406,27 @@ def acq_records(queue, seg_bursts):
 
 
 def _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result, stamps=None,
-                        flat_peaks=()):
+                        flat_peaks=(), num_inputs=defs.MAX_INPUTS):
     records, completing = acq_records(host.queues[defs.Q_ACQ], seg_bursts)
     pushes = [a for a in segment.accesses if a.addr == regs.ACQ_WINDOW + regs.ACQ_PUSH]
     if not pushes and not records:
         return None
     cycles = {offset: burst.aw_cycle for offset, burst in completing.items() if burst.aw_cycle is not None}
     run = acqrun.AcqReplay(segment.accesses, samples, memory, records, end_sample, num_engines=engines,
-                           stamps=stamps, record_cycles=cycles, flat_peaks=flat_peaks).run()
+                           stamps=stamps, record_cycles=cycles, flat_peaks=flat_peaks, num_inputs=num_inputs).run()
     run.resolve()
     run.plan_handoffs()
     result.acq = run
     return run
 
 
-def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample):
+def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample, num_inputs=defs.MAX_INPUTS):
     """START commands of the handoffs to one channel that the model decides are made."""
     extra = []
     if run is None:
         return extra
     for attempt in [a for a in run.attempts if a.channel == ch]:
-        probe = ChannelSim(ch, samples, memory, cache, engines)
+        probe = ChannelSim(ch, samples, memory, cache, engines, num_inputs)
         probe.run(min(attempt.hi + 3, end_sample), [c for c, _ in plan] + extra)
         states = []
         for when in (attempt.lo, attempt.hi):
@@ -399,10 +443,10 @@ def _handoff_commands(run, ch, plan, samples, memory, cache, engines, end_sample
 
 
 def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_factory, exact_blanker=True, codeless=True,
-                    seg_bursts=(), stamps=None, memory_drops=False, flat_peaks=()):
+                    seg_bursts=(), stamps=None, memory_drops=False, flat_peaks=(), num_inputs=defs.MAX_INPUTS):
     result = SegmentResult(segment.release, end_sample)
     host = HostState()
-    reads = ReadModel()
+    reads = ReadModel(num_inputs)
     shadow_reads = []
     written_at = {}
     for access in segment.accesses:
@@ -435,16 +479,16 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     cache = CodeCache()
     memory = TimedMemory(host.memory_log)
     acquisition = _replay_acquisition(segment, host, samples, memory, end_sample, engines, seg_bursts, result,
-                                      stamps, flat_peaks)
+                                      stamps, flat_peaks, num_inputs)
     captures = {}
     sims = {}
     loops = {}
-    writes, aiding, problems = monitor_writes(segment.accesses, codeless)
+    writes, aiding, problems = monitor_writes(segment.accesses, codeless, num_inputs)
     result.problems.extend(problems)
     for ch in range(defs.NUM_CHANNELS):
         plan = host.commands.get(ch, [])
-        handoffs = _handoff_commands(acquisition, ch, plan, samples, memory, cache, engines, end_sample)
-        sim = ChannelSim(ch, samples, memory, cache, engines)
+        handoffs = _handoff_commands(acquisition, ch, plan, samples, memory, cache, engines, end_sample, num_inputs)
+        sim = ChannelSim(ch, samples, memory, cache, engines, num_inputs)
         if codeless and ch in aiding:
             sim.tap = TapRecord(end_sample)
         sims[ch] = sim
@@ -516,15 +560,16 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     _check_channel_reads(segment, sims, result, windows)
     _check_counter_reads(segment, sims, loops, result)
     _check_interrupt_reads(segment, sims, loops, seg_fes, marks, traces, result, memory_drops)
-    _check_input_reads(segment, seg_fes, seg_phases, marks, result)
+    _check_input_reads(segment, seg_fes[:num_inputs], seg_phases, marks, result)
     _check_front_reads(segment, traces, result)
+    _check_absent_windows(segment, num_inputs, result)
     for seq, epoch in enumerate(epochs):
         taken = [c for c in seg_marks if c + 4 <= epoch * defs.CLK_PER_SAMPLE]
         close = [c for c in seg_marks if abs(c + 4 - epoch * defs.CLK_PER_SAMPLE) <= 2]
         if close:
             result.notes.append(f"time mark at cycle {close[0]} is within two cycles of epoch {epoch}")
         record_phases = []
-        for k in range(defs.NUM_INPUTS):
+        for k in range(defs.MAX_INPUTS):
             seen = bool((seg_fes[k].kind[:min(epoch, len(seg_fes[k]))] != ord("M")).any())
             record_phases.append(seg_phases[k] if seen else 0)
         caps = [captures[ch][epoch] for ch in range(defs.NUM_CHANNELS)]
@@ -652,7 +697,7 @@ def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
             expected = ((access.cycle - 24) & 0xFFFFFFFF, access.cycle & 0xFFFFFFFF)
         elif access.addr == regs.REG_TMARK_COUNT:
             expected = (sum(1 for w in seg_marks if w + 3 < access.cycle - 24), sum(1 for w in seg_marks if w + 3 <= access.cycle))
-        for k in range(defs.NUM_INPUTS):
+        for k in range(len(seg_fes)):
             fe = seg_fes[k]
             strobed = fe.kind != ord("M")
             first = int(strobed.argmax()) if strobed.any() else len(fe.kind)
@@ -679,19 +724,33 @@ def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
                                    f"model expects {lo}" + (f" to {hi}" if hi != lo else ""))
 
 
+def _check_absent_windows(segment, num_inputs, result):
+    """Every access to the windows of absent inputs answers SLVERR, and its reads return 0."""
+    for access in segment.accesses:
+        if access.resp == "LOST" or not absent_window(access.addr, num_inputs):
+            continue
+        read = access.cmd in ("R", "RV", "RE")
+        if access.resp != "SLVERR":
+            result.problems.append(f"host_log line {access.line}: {'read' if read else 'write'} of {access.addr:04x} "
+                                   f"answered {access.resp}, but it is unmapped with {num_inputs} inputs")
+        elif read and access.data != 0:
+            result.problems.append(f"host_log line {access.line}: unmapped read of {access.addr:04x} answered SLVERR "
+                                   f"with data {access.data:08x}, expected 0")
+
+
 # A unit read is answered within a few cycles, so the state it returns is one of these periods
 FRONT_READ_SPAN = 4
 
 
 def _front_state(traces, addr):
     """(per-period values, value before period 0, periods a read may run ahead) of a state register, or None."""
-    if regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.NUM_INPUTS:
+    if regs.BLANKER_WINDOW <= addr < regs.BLANKER_WINDOW + regs.BLANK_STRIDE * defs.MAX_INPUTS:
         trace = traces[(addr - regs.BLANKER_WINDOW) // regs.BLANK_STRIDE].blanker
         offset = addr % regs.BLANK_STRIDE
         values = {regs.BLANK_FLOOR: trace.floor, regs.BLANK_COUNT: trace.count, regs.BLANK_DUTY: trace.duty,
                   regs.BLANK_DUTY_SEQ: trace.duty_seq, regs.BLANK_STATUS: trace.training}.get(offset)
         return None if values is None else (values, 0, 0)
-    if regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.NUM_INPUTS:
+    if regs.NOTCH_WINDOW <= addr < regs.NOTCH_WINDOW + regs.NOTCH_STRIDE * defs.MAX_INPUTS:
         offset = addr % regs.NOTCH_STRIDE
         freqs = traces[(addr - regs.NOTCH_WINDOW) // regs.NOTCH_STRIDE].notch_freqs
         if offset in (regs.NOTCH0_FREQ, regs.NOTCH1_FREQ):

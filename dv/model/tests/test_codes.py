@@ -93,11 +93,13 @@ def test_memory_code_bit_order_and_word_wrap():
     memory = CodeMemory()
     rng = np.random.default_rng(5)
     chips = rng.integers(0, 2, 200)
-    memory.set_memory_code(1022, chips)
-    code = CodeDef(code_len=200, a_taps=1022, memory=True)
+    memory.set_memory_code(4094, chips)
+    code = CodeDef(code_len=200, a_taps=4094, memory=True)
     assert np.array_equal(memory_code(code, memory.mcode), chips)
-    assert memory.mcode[1022] & 1 == chips[0]
+    assert memory.mcode[4094] & 1 == chips[0]
     assert (memory.mcode[0] >> 0) & 1 == chips[128]
+    # word 1022 is inside the RAM now, so nothing lands there
+    assert memory.mcode[1024] == 0 and memory.mcode[1022] == 0
 
 
 def test_secondary_code_chip_order():
