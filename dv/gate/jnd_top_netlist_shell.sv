@@ -1,5 +1,6 @@
 // jnd_top around the synthesized netlist, so that the top-level testbench runs on it
 module jnd_top #(
+    parameter integer NUM_INPUTS    = 6,
     parameter integer NOTCH_EN      = 1,
     parameter integer CODELESS_EN   = 1,
     parameter integer NUM_ENGINES   = 8,
@@ -8,9 +9,9 @@ module jnd_top #(
     input wire clk,
     input wire rst_n,
 
-    input wire [ 3:0] fe_strobe,
-    input wire [15:0] fe_i,
-    input wire [15:0] fe_q,
+    input wire [  NUM_INPUTS-1:0] fe_strobe,
+    input wire [4*NUM_INPUTS-1:0] fe_i,
+    input wire [4*NUM_INPUTS-1:0] fe_q,
 
     input  wire [15:0] s_axil_awaddr,
     input  wire [ 2:0] s_axil_awprot,
@@ -58,9 +59,11 @@ module jnd_top #(
 
   // The netlist is the default build, so the testbench must ask for exactly that
   generate
-    if (NOTCH_EN != 1 || CODELESS_EN != 1 || NUM_ENGINES != 8 || ACQ_LOG2N_MAX != 15) begin : g_wrong_build
+    if (NUM_INPUTS != 6 || NOTCH_EN != 1 || CODELESS_EN != 1 || NUM_ENGINES != 8 || ACQ_LOG2N_MAX != 15)
+    begin : g_wrong_build
       $error(
-          "jnd_top netlist: the netlist is the default build, NOTCH_EN %0d CODELESS_EN %0d NUM_ENGINES %0d ACQ_LOG2N_MAX %0d asked for",
+          "jnd_top netlist: the netlist is the default build, NUM_INPUTS %0d NOTCH_EN %0d CODELESS_EN %0d NUM_ENGINES %0d ACQ_LOG2N_MAX %0d asked for",
+          NUM_INPUTS,
           NOTCH_EN,
           CODELESS_EN,
           NUM_ENGINES,

@@ -15,7 +15,8 @@ REPO = Path(__file__).resolve().parents[2]
 
 MEAS_SET_WORDS = 260
 MEAS_SET_BYTES = 8 * MEAS_SET_WORDS
-STROBE_REGS = {0x0208 + 0x40 * k: k for k in range(4)}
+MAX_INPUTS = 6
+STROBE_REGS = {0x0208 + 0x40 * k: k for k in range(MAX_INPUTS)}
 ACCESS_COMMANDS = ("W", "WE", "WV", "R", "RE", "RV")
 
 
@@ -104,8 +105,19 @@ def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
 
+def num_inputs_of(params):
+    return int(params.get("num_inputs", [MAX_INPUTS])[0])
+
+
 def phases_in_segment(params, offset):
-    return [(int(params[f"phase{k}"][0]) - offset) % 8 for k in range(4)]
+    """Strobe phases of the six inputs after a release at `offset`, 0 for an input the build does not have."""
+    present = num_inputs_of(params)
+    return [(int(params[f"phase{k}"][0]) - offset) % 8 if k < present else 0 for k in range(MAX_INPUTS)]
+
+
+def header_phase(header, k):
+    """Strobe phase of input k in header word 0: inputs 0 to 3 in [27:16], 4 in [10:8] and 5 in [13:11]."""
+    return field(header, 16 + 3 * k if k < 4 else 8 + 3 * (k - 4), 3)
 
 
 def segment_offsets(log):
@@ -178,7 +190,7 @@ def check_meas_sets(directory, check):
             header = words[0]
             if field(header, 0, 8) != 0x4D:
                 raise Failure(f"set {index} of segment {segment}: type {field(header, 0, 8):#x}")
-            seen = [field(header, 16 + 3 * k, 3) for k in range(4)]
+            seen = [header_phase(header, k) for k in range(MAX_INPUTS)]
             if seen != phases:
                 raise Failure(f"set {index} of segment {segment}: strobe phases {seen}, expected {phases}")
             if field(header, 32, 32) != sequence:

@@ -145,13 +145,11 @@ def model_prompts(expected, channels, count):
 def without_notches(directory, expected, channels):
     """Pilot dumps of channels in reset period 0, rerun by the model with every notch left off."""
     from jndmodel.codes import CodeCache, TimedMemory
-    from jndmodel.cond import read_fe
     from jndmodel.engine import ChannelSim
-    from jndmodel.top import param_int, read_params, segment_samples
+    from jndmodel.top import case_inputs, read_params, segment_samples
 
     params = read_params(str(Path(directory) / "params.txt"))
-    phases = [param_int(params, f"phase{k}", 0) & 7 for k in range(defs.NUM_INPUTS)]
-    fes = [read_fe(str(Path(directory) / f"fe{k}.txt")) for k in range(defs.NUM_INPUTS)]
+    num_inputs, phases, fes = case_inputs(str(directory), params)
     segment = expected.segments[0]
     host = segment.host
     samples, _, _, _ = segment_samples(fes, phases, segment.release, segment.end_sample, host.cond,
@@ -160,7 +158,8 @@ def without_notches(directory, expected, channels):
     dumps = {}
     for channel in channels:
         commands = [command for command, _ in host.commands.get(channel, [])]
-        result = ChannelSim(channel, samples, memory, CodeCache()).run(segment.end_sample, commands)
+        result = ChannelSim(channel, samples, memory, CodeCache(), num_inputs=num_inputs).run(segment.end_sample,
+                                                                                              commands)
         dumps[channel] = [d for d in result.dumps if d.pilot_done]
     return dumps
 

@@ -1,25 +1,32 @@
-// Behavioral front end: four strobed 4-bit inputs and the time-mark pin
-module tb_fe (
-    input  logic          clk,
-    input  longint        abs_cycle,
-    output logic   [ 3:0] fe_strobe,
-    output logic   [15:0] fe_i,
-    output logic   [15:0] fe_q,
-    output logic          time_mark,
-    output int            errors
+// Behavioral front end: NUM_INPUTS strobed 4-bit inputs and the time-mark pin
+module tb_fe #(
+    parameter int NUM_INPUTS = 6
+) (
+    input  logic                      clk,
+    input  longint                    abs_cycle,
+    output logic   [  NUM_INPUTS-1:0] fe_strobe,
+    output logic   [4*NUM_INPUTS-1:0] fe_i,
+    output logic   [4*NUM_INPUTS-1:0] fe_q,
+    output logic                      time_mark,
+    output int                        errors
 );
 
   timeunit 1ps; timeprecision 1ps;
   import tb_pkg::*;
 
-  int          files      [4];
-  int          phase      [4];
-  byte         kind       [4];
-  int          sample_i   [4] [2];
-  int          sample_q   [4] [2];
+  // Inputs 4 and 5 draw their idle-cycle values from a stream of their own, so
+  // the pins of inputs 0 to 3 are the same in both builds
+  localparam int LowInputs = 4;
+
+  int          files           [NUM_INPUTS];
+  int          phase           [NUM_INPUTS];
+  byte         kind            [NUM_INPUTS];
+  int          sample_i        [NUM_INPUTS] [2];
+  int          sample_q        [NUM_INPUTS] [2];
   longint      lines_read;
   int unsigned junk_state;
-  real         mark_times [$];
+  int unsigned junk_state_high;
+  real         mark_times      [         $];
   longint      mark_width;
 
   initial begin
@@ -30,7 +37,7 @@ module tb_fe (
     errors = 0;
     lines_read = 0;
     #1ps;
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < NUM_INPUTS; k++) begin
       phase[k] = int'(param_int($sformatf("phase%0d", k), 0)) & 7;
       files[k] = $fopen(case_path($sformatf("fe%0d.txt", k)), "r");
       if (files[k] == 0) begin
@@ -39,6 +46,7 @@ module tb_fe (
       kind[k] = "M";
     end
     junk_state = seed_state(param_int("seed", 1), 7);
+    junk_state_high = seed_state(param_int("seed", 1), 11);
     param_real_list("time_mark", mark_times);
     mark_width = param_int("time_mark_width", 40);
   end
@@ -47,7 +55,7 @@ module tb_fe (
   task automatic read_period();
     string line;
     string tokens[$];
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < NUM_INPUTS; k++) begin
       if ($fgets(line, files[k]) <= 0) begin
         errors++;
         $error("fe%0d.txt ended after %0d periods", k, lines_read);
@@ -90,7 +98,7 @@ module tb_fe (
       if (divider == 0) begin
         read_period();
       end
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < NUM_INPUTS; k++) begin
         strobe = 1'b0;
         pair   = 0;
         if (kind[k] == "N" && divider == phase[k]) begin
@@ -109,9 +117,12 @@ module tb_fe (
         if (strobe) begin
           fe_i[4*k+:4] <= sample_i[k][pair][3:0];
           fe_q[4*k+:4] <= sample_q[k][pair][3:0];
-        end else begin
+        end else if (k < LowInputs) begin
           fe_i[4*k+:4] <= next_random(junk_state) % 16;
           fe_q[4*k+:4] <= next_random(junk_state) % 16;
+        end else begin
+          fe_i[4*k+:4] <= next_random(junk_state_high) % 16;
+          fe_q[4*k+:4] <= next_random(junk_state_high) % 16;
         end
       end
     end else begin

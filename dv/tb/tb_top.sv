@@ -4,68 +4,69 @@ module tb_top;
   timeunit 1ps; timeprecision 1ps;
   import tb_pkg::*;
 
+  parameter int NUM_INPUTS = 6;
   parameter int NOTCH_EN = 1;
   parameter int CODELESS_EN = 1;
   parameter int NUM_ENGINES = 8;
   parameter int ACQ_LOG2N_MAX = 15;
 
-  logic          clk = 1'b0;
-  logic          rst_n;
-  longint        cycle = IN_RESET;
-  longint        abs_cycle = IN_RESET;
+  logic                      clk = 1'b0;
+  logic                      rst_n;
+  longint                    cycle = IN_RESET;
+  longint                    abs_cycle = IN_RESET;
 
-  logic   [ 3:0] fe_strobe;
-  logic   [15:0] fe_i;
-  logic   [15:0] fe_q;
-  logic          time_mark;
-  logic          pps;
-  logic   [ 3:0] irq;
+  logic   [  NUM_INPUTS-1:0] fe_strobe;
+  logic   [4*NUM_INPUTS-1:0] fe_i;
+  logic   [4*NUM_INPUTS-1:0] fe_q;
+  logic                      time_mark;
+  logic                      pps;
+  logic   [             3:0] irq;
 
-  logic   [15:0] s_axil_awaddr;
-  logic   [ 2:0] s_axil_awprot;
-  logic          s_axil_awvalid;
-  logic          s_axil_awready;
-  logic   [31:0] s_axil_wdata;
-  logic   [ 3:0] s_axil_wstrb;
-  logic          s_axil_wvalid;
-  logic          s_axil_wready;
-  logic   [ 1:0] s_axil_bresp;
-  logic          s_axil_bvalid;
-  logic          s_axil_bready;
-  logic   [15:0] s_axil_araddr;
-  logic   [ 2:0] s_axil_arprot;
-  logic          s_axil_arvalid;
-  logic          s_axil_arready;
-  logic   [31:0] s_axil_rdata;
-  logic   [ 1:0] s_axil_rresp;
-  logic          s_axil_rvalid;
-  logic          s_axil_rready;
+  logic   [            15:0] s_axil_awaddr;
+  logic   [             2:0] s_axil_awprot;
+  logic                      s_axil_awvalid;
+  logic                      s_axil_awready;
+  logic   [            31:0] s_axil_wdata;
+  logic   [             3:0] s_axil_wstrb;
+  logic                      s_axil_wvalid;
+  logic                      s_axil_wready;
+  logic   [             1:0] s_axil_bresp;
+  logic                      s_axil_bvalid;
+  logic                      s_axil_bready;
+  logic   [            15:0] s_axil_araddr;
+  logic   [             2:0] s_axil_arprot;
+  logic                      s_axil_arvalid;
+  logic                      s_axil_arready;
+  logic   [            31:0] s_axil_rdata;
+  logic   [             1:0] s_axil_rresp;
+  logic                      s_axil_rvalid;
+  logic                      s_axil_rready;
 
-  logic   [ 3:0] m_axi_awid;
-  logic   [31:0] m_axi_awaddr;
-  logic   [ 7:0] m_axi_awlen;
-  logic   [ 2:0] m_axi_awsize;
-  logic   [ 1:0] m_axi_awburst;
-  logic   [ 3:0] m_axi_awcache;
-  logic   [ 2:0] m_axi_awprot;
-  logic          m_axi_awvalid;
-  logic          m_axi_awready;
-  logic   [63:0] m_axi_wdata;
-  logic   [ 7:0] m_axi_wstrb;
-  logic          m_axi_wlast;
-  logic          m_axi_wvalid;
-  logic          m_axi_wready;
-  logic   [ 3:0] m_axi_bid;
-  logic   [ 1:0] m_axi_bresp;
-  logic          m_axi_bvalid;
-  logic          m_axi_bready;
+  logic   [             3:0] m_axi_awid;
+  logic   [            31:0] m_axi_awaddr;
+  logic   [             7:0] m_axi_awlen;
+  logic   [             2:0] m_axi_awsize;
+  logic   [             1:0] m_axi_awburst;
+  logic   [             3:0] m_axi_awcache;
+  logic   [             2:0] m_axi_awprot;
+  logic                      m_axi_awvalid;
+  logic                      m_axi_awready;
+  logic   [            63:0] m_axi_wdata;
+  logic   [             7:0] m_axi_wstrb;
+  logic                      m_axi_wlast;
+  logic                      m_axi_wvalid;
+  logic                      m_axi_wready;
+  logic   [             3:0] m_axi_bid;
+  logic   [             1:0] m_axi_bresp;
+  logic                      m_axi_bvalid;
+  logic                      m_axi_bready;
 
-  int            fe_errors;
-  int            mem_errors;
-  int            host_errors;
-  int            top_errors = 0;
-  longint        bursts_done;
-  bit            host_done;
+  int                        fe_errors;
+  int                        mem_errors;
+  int                        host_errors;
+  int                        top_errors = 0;
+  longint                    bursts_done;
+  bit                        host_done;
 
   always #(CLK_HALF) clk = ~clk;
 
@@ -82,6 +83,7 @@ module tb_top;
   end
 
   jnd_top #(
+      .NUM_INPUTS(NUM_INPUTS),
       .NOTCH_EN(NOTCH_EN),
       .CODELESS_EN(CODELESS_EN),
       .NUM_ENGINES(NUM_ENGINES),
@@ -134,7 +136,9 @@ module tb_top;
       .irq(irq)
   );
 
-  tb_fe front_end (
+  tb_fe #(
+      .NUM_INPUTS(NUM_INPUTS)
+  ) front_end (
       .clk(clk),
       .abs_cycle(abs_cycle),
       .fe_strobe(fe_strobe),

@@ -18,6 +18,10 @@ E5B_TAPS_A = 0x2811
 E5B_TAPS_B = 0x1325
 E5B_STAGES = 14
 
+# Inputs of the default build, and the first of the two that the four-input build leaves out
+MAX_INPUTS = 6
+LOW_INPUTS = 4
+
 
 def load_localparams(*names):
     """Integer localparams of the shared include files, as a namespace."""
@@ -61,6 +65,18 @@ def u32(value):
     return value & 0xFFFFFFFF
 
 
+def build_inputs(variant):
+    """NUM_INPUTS of a build, from the -GNUM_INPUTS line of its file list (6 when it has none)."""
+    rtl = Path(os.environ.get("RTL_DIR", REPO / "rtl"))
+    if not rtl.is_absolute():
+        rtl = REPO / rtl
+    listing = rtl / f"jnd_{variant}.f"
+    if not listing.exists():
+        return MAX_INPUTS
+    match = re.search(r"^\s*-GNUM_INPUTS=(\d+)", listing.read_text(), re.MULTILINE)
+    return int(match.group(1)) if match else MAX_INPUTS
+
+
 class Case:
     def __init__(self, name, seed=1, samples=2000):
         self.name = name
@@ -73,6 +89,9 @@ class Case:
             "phase1": 6,
             "phase2": 3,
             "phase3": 0,
+            "phase4": 4,
+            "phase5": 7,
+            "num_inputs": MAX_INPUTS,
             "samples": samples,
             "axi_latency": 20,
             "axi_aw_stall": 0,
@@ -88,13 +107,28 @@ class Case:
         self.sim_options = {}
 
     # Front end
+    @property
+    def num_inputs(self):
+        return self.params["num_inputs"]
+
+    def phases(self, values):
+        """Strobe phases of inputs 0 to 5 on the front-end timeline."""
+        for k, value in enumerate(values):
+            self.params[f"phase{k}"] = int(value) & 7
+
     def noise(self, periods, sigma=2.0):
-        """Quantized Gaussian noise on all four inputs."""
+        """Quantized Gaussian noise on all six inputs.
+
+        Inputs 4 and 5 take their noise from a generator of their own, so the stimulus of
+        inputs 0 to 3 and every later draw from self.rng are those of a four-input case.
+        """
         self.fe_periods = periods
         self.fe = []
-        for _ in range(4):
-            i = np.clip(np.round(self.rng.normal(0, sigma, periods)), -8, 7).astype(np.int64)
-            q = np.clip(np.round(self.rng.normal(0, sigma, periods)), -8, 7).astype(np.int64)
+        high = np.random.default_rng([self.seed, 0x4E6])
+        for k in range(MAX_INPUTS):
+            rng = self.rng if k < LOW_INPUTS else high
+            i = np.clip(np.round(rng.normal(0, sigma, periods)), -8, 7).astype(np.int64)
+            q = np.clip(np.round(rng.normal(0, sigma, periods)), -8, 7).astype(np.int64)
             self.fe.append({"kind": np.full(periods, "N"), "i": i, "q": q,
                             "i2": np.zeros(periods, np.int64), "q2": np.zeros(periods, np.int64)})
 
@@ -314,7 +348,7 @@ class Case:
         """The 24 shadow words of a channel. pilot and data are (taps_a, init_a, taps_b, init_b, n_a, n_b)."""
         d = self.defs
         data = data or pilot
-        cfg = ((fe_input << d.CFG_INPUT_LSB) | (profile << d.CFG_PROFILE_LSB) | (int(data_en) << d.CFG_DATA_EN)
+        cfg = (self.input_cfg(fe_input) | (profile << d.CFG_PROFILE_LSB) | (int(data_en) << d.CFG_DATA_EN)
                | (pilot_len << d.CFG_PILOT_LEN_LSB) | (data_len << d.CFG_DATA_LEN_LSB))
         words = [0] * 24
         words[d.CTX_CFG] = cfg | cfg_extra
@@ -342,6 +376,11 @@ class Case:
         words[d.CTX_WARM] = warm
         return words
 
+    def input_cfg(self, fe_input):
+        """CFG bits that select an input: bits 1 and 0 at CFG_INPUT_LSB, bit 2 at CFG_INPUT_HI."""
+        d = self.defs
+        return ((fe_input & 3) << d.CFG_INPUT_LSB) | (((fe_input >> 2) & 1) << d.CFG_INPUT_HI)
+
     def start_channel(self, channel, words):
         for index, value in enumerate(words):
             self.w(self.channel_reg(channel, index), value)
@@ -354,6 +393,7 @@ class Case:
         """Picks the build (rtl/jnd_VARIANT.f) and, for a shorter run, fewer engines than the default."""
         self.sim_options["build"] = variant
         self.params["codeless"] = int(variant not in ("no_codeless", "minimal"))
+        self.params["num_inputs"] = build_inputs(variant)
         if engines is not None:
             self.sim_options["engines"] = engines
             self.params["num_engines"] = engines
