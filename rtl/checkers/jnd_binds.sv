@@ -63,17 +63,33 @@ bind jnd_blanker jnd_blanker_chk u_blanker_chk (
 );
 
 bind jnd_top jnd_front_chk #(
-    .NOTCH_EN(NOTCH_EN)
+    .NUM_INPUTS(NUM_INPUTS),
+    .NOTCH_EN  (NOTCH_EN)
 ) u_front_chk (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .tb_tick       (tb_tick),
-    .blank_out_i   (blank_out_i),
-    .blank_out_q   (blank_out_q),
-    .blank_out_flag(blank_out_flag),
-    .front_i       (front_i),
-    .front_q       (front_q),
-    .front_blank   (front_blank)
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .tb_tick          (tb_tick),
+    .fe_strobe        (fe_strobe),
+    .cond_strobe_phase(cond_strobe_phase),
+    .cond_strobe_seen (cond_strobe_seen),
+    .cond_miss_count  (cond_miss_count),
+    .cond_double_count(cond_double_count),
+    .cond_dc_i        (cond_dc_i),
+    .cond_dc_q        (cond_dc_q),
+    .cond_agc_sum_i   (cond_agc_sum_i),
+    .cond_agc_sum_q   (cond_agc_sum_q),
+    .cond_agc_seq     (cond_agc_seq),
+    .cond_hist_data   (cond_hist_data),
+    .cond_ev_phase    (cond_ev_phase),
+    .cond_ev_miss     (cond_ev_miss),
+    .cond_ev_double   (cond_ev_double),
+    .blank_ev_sat     (blank_ev_sat),
+    .blank_out_i      (blank_out_i),
+    .blank_out_q      (blank_out_q),
+    .blank_out_flag   (blank_out_flag),
+    .front_i          (front_i),
+    .front_q          (front_q),
+    .front_blank      (front_blank)
 );
 
 bind jnd_meas jnd_meas_chk u_meas_chk (
