@@ -6,6 +6,12 @@ FRONT_TIMEBASE_SOURCES = $(FRONT_COMMON) $(RTL_DIR)/front/jnd_timebase.v \
 	dv/bench/front/tb_timebase.sv
 FRONT_COND_SOURCES = $(FRONT_COMMON) $(RTL_DIR)/front/jnd_cond.v \
 	$(RTL_DIR)/checkers/jnd_cond_chk.sv dv/bench/front/cond_binds.sv dv/bench/front/tb_cond.sv
+FRONT_CHAIN_SOURCES = $(FRONT_COMMON) $(RTL_DIR)/front/jnd_cond.v $(RTL_DIR)/front/jnd_blanker.v \
+	$(RTL_DIR)/front/jnd_notch_section.v $(RTL_DIR)/front/jnd_notch.v $(RTL_DIR)/front/jnd_front.v \
+	$(RTL_DIR)/checkers/jnd_cond_chk.sv $(RTL_DIR)/checkers/jnd_blanker_chk.sv \
+	$(RTL_DIR)/checkers/jnd_notch_chk.sv $(RTL_DIR)/checkers/jnd_front_chk.sv \
+	dv/bench/front/cond_binds.sv dv/bench/front/blanker_binds.sv $(RTL_DIR)/checkers/jnd_notch_binds.sv \
+	dv/bench/front/tb_cond.sv
 FRONT_MEAS_SOURCES = $(FRONT_COMMON) -F $(RTL_DIR)/jnd_macros.f $(RTL_DIR)/meas/jnd_meas.v \
 	$(RTL_DIR)/checkers/jnd_meas_chk.sv $(RTL_DIR)/checkers/jnd_ram_1r1w_chk.sv \
 	$(RTL_DIR)/checkers/jnd_ram_sp_chk.sv $(RTL_DIR)/checkers/jnd_lib_binds.sv \
@@ -22,6 +28,16 @@ bench_front_cond:
 
 bench_front_meas:
 	$(call run_bench,front_meas_s$(SEED),tb_meas,$(FRONT_MEAS_SOURCES))
+
+# The conditioning bench on one input of the whole front end,
+# COND_INPUT=0 to 5 and COND_NUM_INPUTS=6 or 4
+COND_INPUT ?= 4
+COND_NUM_INPUTS ?= 6
+.PHONY: bench_front_cond_chain
+
+bench_front_cond_chain:
+	$(call run_bench,front_cond_chain_i$(COND_INPUT)_n$(COND_NUM_INPUTS)_s$(SEED),tb_cond,\
+	  $(FRONT_CHAIN_SOURCES) -GINPUT=$(COND_INPUT) -GNUM_INPUTS=$(COND_NUM_INPUTS))
 
 # The same benches with every register of the unit started from a random value
 # $(call run_front_random,NAME,TB,MODULE,SOURCES)

@@ -969,7 +969,7 @@ def main():
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--two-state", type=int, default=None)
-    parser.add_argument("--input", type=int, default=1, choices=range(4), help="the unit's input number")
+    parser.add_argument("--input", type=int, default=1, choices=range(6), help="the unit's input number")
     args = parser.parse_args()
     build = Path(os.environ.get("BUILD", "build"))
     if not build.is_absolute():

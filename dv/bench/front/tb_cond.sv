@@ -2,8 +2,15 @@
 `timescale 1ns / 1ps
 module tb_cond;
 
+  // INPUT -1 runs jnd_cond alone. INPUT 0 to NUM_INPUTS-1 runs that input of
+  // the whole front end, beside the other inputs, with the blankers and notches
+  // at their reset settings, so its samples arrive after the chain's 132 samples.
+  parameter int INPUT = -1;
+  parameter int NUM_INPUTS = 6;
+
   localparam int WATCHDOG_CYCLES = 200000;
-  localparam int FE_DELAY = 4;
+  localparam int FE_DELAY = (INPUT < 0) ? 4 : 132;
+  localparam int MAX_INPUTS = 6;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -64,35 +71,201 @@ module tb_cond;
   assign tb_phase = 3'(grid_cycle % 8);
   assign tb_tick  = (tb_phase == 3'd0);
 
-  jnd_cond u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tb_tick          (tb_tick),
-      .tb_phase         (tb_phase),
-      .fe_strobe        (fe_strobe),
-      .fe_i             (fe_i),
-      .fe_q             (fe_q),
-      .host_cond_ctrl   (host_cond_ctrl),
-      .host_cond_ctrl_wr(host_cond_ctrl_wr),
-      .host_nco_rate    (host_nco_rate),
-      .host_hist_addr   (host_hist_addr),
-      .cond_i           (cond_i),
-      .cond_q           (cond_q),
-      .cond_blank       (cond_blank),
-      .cond_strobe_phase(cond_strobe_phase),
-      .cond_strobe_seen (cond_strobe_seen),
-      .cond_miss_count  (cond_miss_count),
-      .cond_double_count(cond_double_count),
-      .cond_dc_i        (cond_dc_i),
-      .cond_dc_q        (cond_dc_q),
-      .cond_agc_sum_i   (cond_agc_sum_i),
-      .cond_agc_sum_q   (cond_agc_sum_q),
-      .cond_agc_seq     (cond_agc_seq),
-      .cond_hist_data   (cond_hist_data),
-      .cond_ev_phase    (cond_ev_phase),
-      .cond_ev_miss     (cond_ev_miss),
-      .cond_ev_double   (cond_ev_double)
-  );
+  // Unit register bus of the front end
+  logic        unit_req_valid = 1'b0;
+  logic [ 1:0] unit_req_sel = 2'd0;
+  logic        unit_req_write = 1'b0;
+  logic [ 7:0] unit_req_addr = '0;
+  logic [31:0] unit_req_wdata = '0;
+  logic        front_rsp_valid;
+  logic        front_rsp_err;
+  logic [31:0] front_rsp_rdata;
+
+  if (INPUT < 0) begin : g_cond
+    jnd_cond u_dut (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .tb_tick          (tb_tick),
+        .tb_phase         (tb_phase),
+        .fe_strobe        (fe_strobe),
+        .fe_i             (fe_i),
+        .fe_q             (fe_q),
+        .host_cond_ctrl   (host_cond_ctrl),
+        .host_cond_ctrl_wr(host_cond_ctrl_wr),
+        .host_nco_rate    (host_nco_rate),
+        .host_hist_addr   (host_hist_addr),
+        .cond_i           (cond_i),
+        .cond_q           (cond_q),
+        .cond_blank       (cond_blank),
+        .cond_strobe_phase(cond_strobe_phase),
+        .cond_strobe_seen (cond_strobe_seen),
+        .cond_miss_count  (cond_miss_count),
+        .cond_double_count(cond_double_count),
+        .cond_dc_i        (cond_dc_i),
+        .cond_dc_q        (cond_dc_q),
+        .cond_agc_sum_i   (cond_agc_sum_i),
+        .cond_agc_sum_q   (cond_agc_sum_q),
+        .cond_agc_seq     (cond_agc_seq),
+        .cond_hist_data   (cond_hist_data),
+        .cond_ev_phase    (cond_ev_phase),
+        .cond_ev_miss     (cond_ev_miss),
+        .cond_ev_double   (cond_ev_double)
+    );
+
+
+    assign front_rsp_valid = 1'b0;
+    assign front_rsp_err   = 1'b0;
+    assign front_rsp_rdata = '0;
+  end else begin : g_front
+    logic [   NUM_INPUTS-1:0] all_strobe;
+    logic [ 4*NUM_INPUTS-1:0] all_fe_i;
+    logic [ 4*NUM_INPUTS-1:0] all_fe_q;
+    logic [MAX_INPUTS*32-1:0] all_ctrl;
+    logic [   MAX_INPUTS-1:0] all_ctrl_wr;
+    logic [MAX_INPUTS*32-1:0] all_rate;
+    logic [ MAX_INPUTS*5-1:0] all_hist_addr;
+    logic [ MAX_INPUTS*3-1:0] all_phase;
+    logic [   MAX_INPUTS-1:0] all_seen;
+    logic [MAX_INPUTS*16-1:0] all_miss;
+    logic [MAX_INPUTS*16-1:0] all_double;
+    logic [MAX_INPUTS*24-1:0] all_dc_i;
+    logic [MAX_INPUTS*24-1:0] all_dc_q;
+    logic [MAX_INPUTS*32-1:0] all_sum_i;
+    logic [MAX_INPUTS*32-1:0] all_sum_q;
+    logic [MAX_INPUTS*32-1:0] all_seq;
+    logic [MAX_INPUTS*32-1:0] all_hist;
+    logic [   MAX_INPUTS-1:0] all_ev_phase;
+    logic [   MAX_INPUTS-1:0] all_ev_miss;
+    logic [   MAX_INPUTS-1:0] all_ev_double;
+    logic [   MAX_INPUTS-1:0] all_ev_sat;
+    logic [ MAX_INPUTS*6-1:0] all_blank_i;
+    logic [ MAX_INPUTS*6-1:0] all_blank_q;
+    logic [   MAX_INPUTS-1:0] all_blank_flag;
+    logic [ MAX_INPUTS*6-1:0] all_front_i;
+    logic [ MAX_INPUTS*6-1:0] all_front_q;
+    logic [   MAX_INPUTS-1:0] all_front_blank;
+
+    // The other inputs strobe at their own phases, with a few missing strobes
+    logic [   NUM_INPUTS-1:0] other_strobe = '0;
+    logic [ 4*NUM_INPUTS-1:0] other_value = '0;
+
+    always @(posedge clk) begin
+      #0.2;
+      for (int k = 0; k < NUM_INPUTS; k++) begin
+        other_strobe[k] <= rst_n && grid_cycle % 8 == (3 * k + 1) % 8 && $urandom_range(99) >= 3;
+        other_value[4*k+:4] <= 4'($urandom);
+      end
+    end
+
+    always_comb begin
+      all_strobe = other_strobe;
+      all_fe_i = other_value;
+      all_fe_q = ~other_value;
+      all_strobe[INPUT] = fe_strobe;
+      all_fe_i[4*INPUT+:4] = fe_i;
+      all_fe_q[4*INPUT+:4] = fe_q;
+      all_ctrl = '0;
+      all_ctrl[32*INPUT+:32] = host_cond_ctrl;
+      all_ctrl_wr = '0;
+      all_ctrl_wr[INPUT] = host_cond_ctrl_wr;
+      all_rate = '0;
+      all_rate[32*INPUT+:32] = host_nco_rate;
+      all_hist_addr = '0;
+      all_hist_addr[5*INPUT+:5] = host_hist_addr;
+    end
+
+    jnd_front #(
+        .NUM_INPUTS(NUM_INPUTS),
+        .NOTCH_EN  (1)
+    ) u_front (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .tb_tick          (tb_tick),
+        .tb_phase         (tb_phase),
+        .fe_strobe        (all_strobe),
+        .fe_i             (all_fe_i),
+        .fe_q             (all_fe_q),
+        .host_cond_ctrl   (all_ctrl),
+        .host_cond_ctrl_wr(all_ctrl_wr),
+        .host_nco_rate    (all_rate),
+        .host_hist_addr   (all_hist_addr),
+        .cond_strobe_phase(all_phase),
+        .cond_strobe_seen (all_seen),
+        .cond_miss_count  (all_miss),
+        .cond_double_count(all_double),
+        .cond_dc_i        (all_dc_i),
+        .cond_dc_q        (all_dc_q),
+        .cond_agc_sum_i   (all_sum_i),
+        .cond_agc_sum_q   (all_sum_q),
+        .cond_agc_seq     (all_seq),
+        .cond_hist_data   (all_hist),
+        .cond_ev_phase    (all_ev_phase),
+        .cond_ev_miss     (all_ev_miss),
+        .cond_ev_double   (all_ev_double),
+        .unit_req_valid   (unit_req_valid),
+        .unit_req_sel     (unit_req_sel),
+        .unit_req_write   (unit_req_write),
+        .unit_req_addr    (unit_req_addr),
+        .unit_req_wdata   (unit_req_wdata),
+        .front_rsp_valid  (front_rsp_valid),
+        .front_rsp_err    (front_rsp_err),
+        .front_rsp_rdata  (front_rsp_rdata),
+        .blank_ev_sat     (all_ev_sat),
+        .blank_out_i      (all_blank_i),
+        .blank_out_q      (all_blank_q),
+        .blank_out_flag   (all_blank_flag),
+        .front_i          (all_front_i),
+        .front_q          (all_front_q),
+        .front_blank      (all_front_blank)
+    );
+
+    jnd_front_chk #(
+        .NUM_INPUTS(NUM_INPUTS),
+        .NOTCH_EN  (1)
+    ) u_front_chk (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .tb_tick          (tb_tick),
+        .fe_strobe        (all_strobe),
+        .cond_strobe_phase(all_phase),
+        .cond_strobe_seen (all_seen),
+        .cond_miss_count  (all_miss),
+        .cond_double_count(all_double),
+        .cond_dc_i        (all_dc_i),
+        .cond_dc_q        (all_dc_q),
+        .cond_agc_sum_i   (all_sum_i),
+        .cond_agc_sum_q   (all_sum_q),
+        .cond_agc_seq     (all_seq),
+        .cond_hist_data   (all_hist),
+        .cond_ev_phase    (all_ev_phase),
+        .cond_ev_miss     (all_ev_miss),
+        .cond_ev_double   (all_ev_double),
+        .blank_ev_sat     (all_ev_sat),
+        .blank_out_i      (all_blank_i),
+        .blank_out_q      (all_blank_q),
+        .blank_out_flag   (all_blank_flag),
+        .front_i          (all_front_i),
+        .front_q          (all_front_q),
+        .front_blank      (all_front_blank)
+    );
+
+    assign cond_i            = all_front_i[6*INPUT+:6];
+    assign cond_q            = all_front_q[6*INPUT+:6];
+    assign cond_blank        = all_front_blank[INPUT];
+    assign cond_strobe_phase = all_phase[3*INPUT+:3];
+    assign cond_strobe_seen  = all_seen[INPUT];
+    assign cond_miss_count   = all_miss[16*INPUT+:16];
+    assign cond_double_count = all_double[16*INPUT+:16];
+    assign cond_dc_i         = all_dc_i[24*INPUT+:24];
+    assign cond_dc_q         = all_dc_q[24*INPUT+:24];
+    assign cond_agc_sum_i    = all_sum_i[32*INPUT+:32];
+    assign cond_agc_sum_q    = all_sum_q[32*INPUT+:32];
+    assign cond_agc_seq      = all_seq[32*INPUT+:32];
+    assign cond_hist_data    = all_hist[32*INPUT+:32];
+    assign cond_ev_phase     = all_ev_phase[INPUT];
+    assign cond_ev_miss      = all_ev_miss[INPUT];
+    assign cond_ev_double    = all_ev_double[INPUT];
+  end
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -586,6 +759,58 @@ module tb_cond;
     return {19'd0, 5'(window), 4'(shift), 2'b00, mix, dc};
   endfunction
 
+  // Blanker and notch windows of the front end: slices 0 to NUM_INPUTS-1
+  // answer OKAY, every other slice SLVERR with data 0, and the other unit
+  // selects get no answer from the front end
+  int window_accesses = 0;
+
+  task automatic check_windows();
+    int answers, errors_seen;
+    logic [31:0] data_seen;
+    for (int select = 0; select < 4; select++) begin
+      for (int slice = 0; slice < 8; slice++) begin
+        for (int write = 0; write < 2; write++) begin
+          drive_cycle();
+          unit_req_valid = 1'b1;
+          unit_req_sel = 2'(select);
+          unit_req_write = write[0];
+          unit_req_addr = 8'(32 * slice);
+          unit_req_wdata = '0;
+          answers = 0;
+          errors_seen = 0;
+          data_seen = '0;
+          for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) begin
+            drive_cycle();
+            unit_req_valid = 1'b0;
+            @(negedge clk);
+            if (front_rsp_valid) begin
+              answers++;
+              errors_seen += front_rsp_err;
+              if (front_rsp_err) data_seen |= front_rsp_rdata;
+            end
+          end
+          if (select == 1 || select == 2) begin
+            if (answers != 1 || errors_seen != ((slice >= NUM_INPUTS) ? 1 : 0) ||
+                data_seen != 0) begin
+              fail($sformatf(
+                   "window select %0d slice %0d write %0d: %0d answers, %0d SLVERR, data %h",
+                   select,
+                   slice,
+                   write,
+                   answers,
+                   errors_seen,
+                   data_seen
+                   ));
+            end
+          end else if (answers != 0) begin
+            fail($sformatf("unit select %0d slice %0d: the front end answered", select, slice));
+          end
+          window_accesses++;
+        end
+      end
+    end
+  endtask
+
   int seq_before_restart;
 
   initial begin
@@ -602,6 +827,8 @@ module tb_cond;
         fail($sformatf("strobe phase register %0d, expected %0d", cond_strobe_phase, phase));
       end
     end
+
+    if (INPUT >= 0) check_windows();
 
     // Phase changes, then missing and double strobes
     apply_reset();
@@ -690,10 +917,17 @@ module tb_cond;
            saturated_low
            ));
     end
+    if (INPUT >= 0 && window_accesses != 64) begin
+      fail($sformatf("%0d window accesses checked, expected 64", window_accesses));
+    end
     if (errors == 0 && samples_checked > 3000 && agc_seq >= 1 && bins_checked == 128) begin
       $display("cond: %0d samples, %0d bins checked, %0d missing, %0d double, y saturated %0d/%0d",
                samples_checked, bins_checked, miss_count, double_count, saturated_high,
                saturated_low);
+      if (INPUT >= 0) begin
+        $display("cond: input %0d of a %0d-input front end, %0d window accesses checked", INPUT,
+                 NUM_INPUTS, window_accesses);
+      end
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: %0d errors, %0d samples, %0d bins checked", errors, samples_checked,

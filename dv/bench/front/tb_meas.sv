@@ -15,7 +15,7 @@ module tb_meas;
   logic [    63:0] tb_cycle_count = '0;
   logic [    63:0] tb_tmark_cycle = '0;
   logic [    31:0] tb_tmark_count = '0;
-  logic [    11:0] cond_strobe_phase = '0;
+  logic [    17:0] cond_strobe_phase = '0;
   logic            cap_rd_valid;
   logic [     5:0] cap_rd_ch;
   logic [MC_W-1:0] cap_rd_data;
@@ -95,12 +95,15 @@ module tb_meas;
   longint        latency_max = 0;
   int            ticks_on_last = 0;
 
+  // Input k of 0 to 3 in [18+3k:16+3k], input 4 in [10:8], input 5 in [13:11]
   function automatic logic [63:0] header_word0(input int sequence_number, input bit seen,
-                                               input logic [11:0] phases);
+                                               input logic [17:0] phases);
     logic [63:0] word;
     word = '0;
     word[7:0] = 8'h4D;
-    word[27:16] = phases;
+    for (int k = 0; k < 4; k++) word[16+3*k+:3] = phases[3*k+:3];
+    word[10:8] = phases[14:12];
+    word[13:11] = phases[17:15];
     word[28] = seen;
     word[63:32] = 32'(sequence_number);
     return word;
@@ -199,7 +202,7 @@ module tb_meas;
     #0.3;
     tb_sample_count = tb_sample_count + 64'(sample_step);
     tb_cycle_count = tb_sample_count * 8;
-    cond_strobe_phase = 12'($urandom);
+    cond_strobe_phase = 18'($urandom);
     if ($urandom_range(3) == 0) begin
       tb_tmark_count = tb_tmark_count + 1;
       tb_tmark_cycle = tb_cycle_count - 64'($urandom_range(1, 5000));
