@@ -407,18 +407,17 @@ module jnd_corr_engine_chk #(
   a_input_select :
   assert property (@(posedge clk) disable iff (!rst_n) (eng_valid_s0 && eng_active_s0) |->
       eng_input_s0 == slot_cfg_input)
-  else
-    $error("engine: slot %0d selects input %0d of %0d", eng_slot_s0, eng_input_s0, slot_cfg_input);
+  else $error("engine: slot %0d selects another input than its CFG", $sampled(eng_slot_s0));
 
   a_active_input_present :
   assert property (@(posedge clk) disable iff (!rst_n) (eng_valid_s0 && eng_active_s0) |->
       int'(eng_input_s0) < NUM_INPUTS)
-  else $error("engine: active slot %0d on absent input %0d", eng_slot_s0, eng_input_s0);
+  else $error("engine: active slot %0d on an absent input", $sampled(eng_slot_s0));
 
   a_tap_input_present :
   assert property (@(posedge clk) disable iff (!rst_n) (eng_tap_valid && tap_active) |->
       int'(tap_input) < NUM_INPUTS)
-  else $error("engine: tap of slot %0d names absent input %0d", eng_tap_slot, tap_input);
+  else $error("engine: tap of slot %0d names an absent input", $sampled(eng_tap_slot));
 
   // START, COMMIT and RESTART on an absent input are refused and leave the
   // hold register empty, the only path from a command into the slots

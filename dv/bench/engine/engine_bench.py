@@ -32,8 +32,9 @@ CARR_HALF = 1 << 47
 class Case:
     """A scripted run of engine 0: host writes and commands, loop updates and epochs."""
 
-    def __init__(self, name, samples, seed):
+    def __init__(self, name, samples, seed, num_inputs=defs.MAX_INPUTS):
         self.name = name
+        self.num_inputs = num_inputs
         self.samples = samples
         self.rng = np.random.default_rng(seed)
         self.events = []
@@ -46,11 +47,15 @@ class Case:
 
     # stimulus
     def noise(self, amplitude=20, blank_rate=0.02):
-        shape = (defs.NUM_INPUTS, self.samples)
+        shape = (defs.MAX_INPUTS, self.samples)
         self.i = self.rng.integers(-amplitude, amplitude + 1, shape)
         self.q = self.rng.integers(-amplitude, amplitude + 1, shape)
         self.blank = self.rng.random(shape) < blank_rate
         self.blank[:, :8] = True
+        # absent inputs are blanked zeros, as the front end drives them
+        self.i[self.num_inputs:, :] = 0
+        self.q[self.num_inputs:, :] = 0
+        self.blank[self.num_inputs:, :] = True
 
     def secondary(self, entry, length):
         chips = self.rng.integers(0, 2, length)
@@ -64,8 +69,8 @@ class Case:
     def write_word(self, sample, channel, word, value, expect_refused=False):
         self.events.append(("W", sample, channel, word, value & 0xFFFFFFFF, expect_refused))
 
-    def command(self, sample, channel, op):
-        self.events.append(("C", sample, channel, CMD.get(op, op), 0, False))
+    def command(self, sample, channel, op, expect_refused=None):
+        self.events.append(("C", sample, channel, CMD.get(op, op), 0, expect_refused))
 
     def read(self, sample, channel, word, expect=None):
         self.events.append(("R", sample, channel, word, 0, expect))
@@ -93,10 +98,12 @@ class Case:
     # files
     def write_files(self, directory):
         os.makedirs(directory, exist_ok=True)
+        with open(os.path.join(directory, "params.txt"), "w") as handle:
+            handle.write("num_inputs %d\n" % self.num_inputs)
         with open(os.path.join(directory, "samples.txt"), "w") as handle:
             for n in range(self.samples):
                 fields = []
-                for k in range(defs.NUM_INPUTS):
+                for k in range(defs.MAX_INPUTS):
                     fields += [int(self.i[k, n]), int(self.q[k, n]), int(self.blank[k, n])]
                 handle.write(" ".join(str(v) for v in fields) + "\n")
         with open(os.path.join(directory, "scode.txt"), "w") as handle:
@@ -145,7 +152,7 @@ def context(pilot, data=None, **fields):
 
 
 def cfg_word(input_index=0, profile=0, pilot_len=1, data_len=1, data_en=1):
-    return (input_index | (profile << defs.CFG_PROFILE_LSB) | (data_en << defs.CFG_DATA_EN)
+    return (defs.cfg_input_bits(input_index) | (profile << defs.CFG_PROFILE_LSB) | (data_en << defs.CFG_DATA_EN)
             | (pilot_len << defs.CFG_PILOT_LEN_LSB) | (data_len << defs.CFG_DATA_LEN_LSB))
 
 
@@ -158,15 +165,15 @@ def case_basic():
     case.noise()
     case.secondary(1, 20)
     case.secondary(2, 4)
-    # slots 2 and 6 take memory codes, of 200 chips from word 1,020 (wrapping
+    # slots 2 and 6 take memory codes, of 200 chips from word 4,094 (wrapping
     # at the end of the RAM) and of 130 chips from word 40
-    case.memory.set_memory_code(1020, case.rng.integers(0, 2, 256))
+    case.memory.set_memory_code(4094, case.rng.integers(0, 2, 256))
     case.memory.set_memory_code(40, case.rng.integers(0, 2, 192))
     for slot in range(8):
         pilot = lfsr_code(0x1001 + 37 * slot, 0x2A5 + 11 * slot, 61 + 8 * slot, boc=(slot % 3 == 1),
                           sec_entry=1, sec_len=20)
         if slot == 2:
-            pilot = CodeDef(code_len=200, a_taps=1020, memory=True, sec_entry=1, sec_len=20)
+            pilot = CodeDef(code_len=200, a_taps=4094, memory=True, sec_entry=1, sec_len=20)
         if slot == 6:
             pilot = CodeDef(code_len=130, a_taps=40, memory=True, boc=True, sec_entry=1, sec_len=20)
         data = lfsr_code(0x3003 + slot, 0x155 + slot, pilot.code_len, sec_entry=2, sec_len=4, boc=(slot == 5))
@@ -617,6 +624,97 @@ def case_spacing_long():
     return case
 
 
+def absent_input_script(case, absent):
+    """START, COMMIT and RESTART of slot 0 with the shadow CFG naming each input of
+    `absent` are refused and change nothing, a STOP is not checked against the
+    input, and slot 3 runs on input 1 throughout."""
+    code = lfsr_code(0x0C1A, 0x0D2B, 97)
+    other = lfsr_code(0x0E3C, 0x0F4D, 89)
+    taps = (-90, -30, 0, 30, 90)
+    case.write(4, 3, context(other, cfg=cfg_word(1), carr_rate=0x3333333, code_rate=RATE_ONE, start_sample=120))
+    case.command(30, 3, "START", expect_refused=False)
+    # starts on absent inputs, then one on the last present input
+    sample = 40
+    for fe_input in absent:
+        case.write(sample, 0, context(code, cfg=cfg_word(fe_input), taps=taps, carr_rate=0x1234567,
+                                      code_rate=RATE_ONE, start_sample=sample + 150))
+        case.command(sample + 30, 0, "START", expect_refused=True)
+        case.read(sample + 34, 0, defs.CTX_STATE, expect=0)
+        sample += 40
+    present = case.num_inputs - 1
+    case.write(sample, 0, context(code, cfg=cfg_word(present), taps=taps, carr_rate=0x1234567,
+                                  code_rate=RATE_ONE, start_sample=sample + 100))
+    case.command(sample + 30, 0, "START", expect_refused=False)
+    case.read(sample + 34, 0, defs.CTX_STATE, expect=0x101)
+    # the active channel: commits and restarts on absent inputs leave no pending
+    # commit or restart, and the dumps keep the old taps and input
+    sample += 200
+    for fe_input in absent:
+        case.write_word(sample, 0, defs.CTX_CFG, cfg_word(fe_input, 3))
+        case.write_word(sample + 1, 0, defs.CTX_TAPS_LO, 0x20100000)
+        case.command(sample + 4, 0, "COMMIT", expect_refused=True)
+        case.read(sample + 8, 0, defs.CTX_STATE, expect=0x102)
+        case.command(sample + 12, 0, "RESTART", expect_refused=True)
+        case.read(sample + 16, 0, defs.CTX_STATE, expect=0x102)
+        sample += 30
+    # a commit onto input 0 is taken at the next dump
+    case.write_word(sample, 0, defs.CTX_CFG, cfg_word(0, 3))
+    case.command(sample + 4, 0, "COMMIT", expect_refused=False)
+    case.read(sample + 8, 0, defs.CTX_STATE, expect=0x106)
+    sample += 300
+    # STOP does not use the shadow, so it stops the channel whatever input it names
+    case.write_word(sample, 0, defs.CTX_CFG, cfg_word(absent[0]))
+    case.command(sample + 4, 0, "STOP", expect_refused=False)
+    case.read(sample + 8, 0, defs.CTX_STATE, expect=0x200)
+    case.command(sample + 12, 0, "START", expect_refused=True)
+    case.read(sample + 16, 0, defs.CTX_STATE, expect=0x200)
+    case.epoch_every(150, 131)
+    return sample + 16
+
+
+def case_absent_input():
+    """Six-input build: START, COMMIT and RESTART naming input 6 or 7 are refused."""
+    case = Case("absent_input", 1500, 27)
+    case.noise()
+    absent_input_script(case, (6, 7))
+    return case
+
+
+def case_absent_input_four():
+    """Four-input build: START, COMMIT and RESTART naming input 4, 5, 6 or 7 are refused."""
+    case = Case("absent_input_four", 2000, 28, num_inputs=4)
+    case.noise()
+    absent_input_script(case, (4, 5, 6, 7))
+    return case
+
+
+def case_inputs_4_5():
+    """Channels on inputs 4 and 5 beside channels on inputs 0 to 3, a commit from
+    input 2 onto input 5 and a restart from input 3 onto input 4, with the taps of
+    every slot compared, so the input's bit 2 is checked in the tap as well."""
+    case = Case("inputs_4_5", 2400, 29)
+    case.noise()
+    case.memory.set_memory_code(3000, case.rng.integers(0, 2, 128))
+    inputs = (4, 5, 4, 5, 0, 1, 2, 3)
+    for slot, fe_input in enumerate(inputs):
+        pilot = lfsr_code(0x1357 + 29 * slot, 0x0ACE + 13 * slot, 71 + 6 * slot, boc=(slot == 1))
+        if slot == 3:
+            pilot = CodeDef(code_len=128, a_taps=3000, memory=True)
+        words = context(pilot, cfg=cfg_word(fe_input, slot), taps=(-64, -32, 0, 32, 64),
+                        carr_rate=(-1) ** slot * (0x2468ACE + slot * 0x1000000), code_rate=RATE_ONE + slot * 0x1000000,
+                        start_frac=0x10000000 * slot, start_sample=200 + 3 * slot)
+        case.write(4 + 12 * slot, slot, words)
+        case.command(14 + 12 * slot, slot, "START", expect_refused=False)
+    case.update(0, 2, 70, 0x2468ACE + 0x100, RATE_ONE + 0x10, status=0x0101)
+    case.write_word(500, 6, defs.CTX_CFG, cfg_word(5, 6))
+    case.command(504, 6, "COMMIT", expect_refused=False)
+    case.write_word(700, 7, defs.CTX_CFG, cfg_word(4, 7))
+    case.command(704, 7, "RESTART", expect_refused=False)
+    case.epoch_every(180, 173)
+    case.tap_window = (190, 1300)
+    return case
+
+
 CASES = {
     "basic": case_basic,
     "doppler_wrap": case_doppler_wrap,
@@ -634,6 +732,9 @@ CASES = {
     "tap": case_tap,
     "spacing_short": case_spacing_short,
     "spacing_long": case_spacing_long,
+    "absent_input": case_absent_input,
+    "absent_input_four": case_absent_input_four,
+    "inputs_4_5": case_inputs_4_5,
 }
 
 
@@ -821,6 +922,9 @@ def check(case, directory):
             words = list(shadows[channel])
             if unknown in words:
                 failures.append("case error: command on ch %d with shadow words unknown after a reset" % channel)
+            if expect is not None and logged[2] != int(expect):
+                failures.append("command ch %d op %d at m=%d: refused %d, the case expects %d"
+                                % (channel, word, logged[3], logged[2], int(expect)))
             commands[channel].append((Command(logged[3], word, words), logged[2]))
         elif kind == "R":
             expected_reads.append((channel, word, shadows[channel][word] if word <= defs.CTX_RESTART_LAST
@@ -850,7 +954,7 @@ def check(case, directory):
     for begin, stop in zip(bounds[:-1], bounds[1:]):
         margin = 4 if stop != end else 1
         for channel in range(8):
-            sim = ReferenceSim(channel, samples, case.memory)
+            sim = ReferenceSim(channel, samples, case.memory, num_inputs=case.num_inputs)
             plan = [(command, refused) for command, refused in commands[channel] if begin <= command.sample < stop]
             result = sim.run(stop, commands=[command for command, _ in plan],
                              updates=[event for event in updates[channel] if begin <= event.dump_sample < stop],
@@ -909,7 +1013,7 @@ def check(case, directory):
             failures.append("case error: the tap check runs without resets")
         compared = 0
         for channel in range(8):
-            sim = ReferenceSim(channel, samples, case.memory)
+            sim = ReferenceSim(channel, samples, case.memory, num_inputs=case.num_inputs)
             result = sim.run(end, commands=[command for command, _ in commands[channel]],
                              updates=list(updates[channel]), captures=range(first - 1, last))
             captures = {capture.sample: capture for capture in result.captures}

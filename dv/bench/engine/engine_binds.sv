@@ -1,5 +1,8 @@
 // Checker binding for the engine bench (the same line goes into rtl/checkers/jnd_binds.sv)
-bind jnd_corr_engine jnd_corr_engine_chk u_engine_chk (
+bind jnd_corr_engine jnd_corr_engine_chk #(
+    .NUM_INPUTS(NUM_INPUTS),
+    .TAP_WIDTH (TAP_W)
+) u_engine_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .eng_phase             (eng_phase),
@@ -9,6 +12,8 @@ bind jnd_corr_engine jnd_corr_engine_chk u_engine_chk (
     .eng_slot_s0           (eng_slot_s0),
     .eng_state_s0          (eng_state_s0),
     .eng_active_s0         (u_pipe.eng_active_s0),
+    .eng_cfg_s0            (u_pipe.u_context.eng_cfg_s0),
+    .eng_input_s0          (u_pipe.eng_input_s0),
     .eng_start_s0          (u_pipe.eng_start_s0),
     .eng_pilot_dump_s0     (u_pipe.eng_pilot_dump_s0),
     .eng_commit_apply_s0   (eng_commit_apply_s0),
@@ -39,6 +44,11 @@ bind jnd_corr_engine jnd_corr_engine_chk u_engine_chk (
     .ctx_wr_valid          (ctx_wr_valid),
     .ctx_rd_valid          (ctx_rd_valid),
     .eng_cmd_state         (u_ctl.u_cmd.eng_cmd_state),
+    .eng_cmd_kind          (u_ctl.u_cmd.eng_cmd_kind),
+    .eng_shadow_cfg        (u_ctl.u_cmd.eng_shadow_cfg),
+    .eng_cmd_done          (eng_cmd_done),
+    .eng_cmd_refused       (eng_cmd_refused),
+    .eng_hold_valid        (u_ctl.u_cmd.eng_hold_valid),
     .eng_tap_valid         (eng_tap_valid),
     .eng_tap_slot          (eng_tap_slot),
     .eng_tap_data          (eng_tap_data),

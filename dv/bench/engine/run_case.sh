@@ -10,6 +10,7 @@ bench=dv/bench/engine
 
 python3 "$bench/engine_bench.py" gen "$case_name" "$work"
 rm -f "$work/log.txt"
+num_inputs=$(awk '$1 == "num_inputs" { print $2 }' "$work/params.txt")
 
 # RANDOM_INIT=N starts the engine from a random state drawn with seed N
 random_init=()
@@ -19,7 +20,7 @@ if [ -n "${RANDOM_INIT:-}" ]; then
 fi
 
 tools/sim.sh --top tb_engine --seed "$seed" --build "${BUILD:-build}/engine/sim" "${random_init[@]}" -- \
-  --timescale 1ns/1ps \
+  --timescale 1ns/1ps -GNUM_INPUTS="$num_inputs" \
   +incdir+"$rtl/include" -F "$rtl/jnd_lib.f" -F "$rtl/jnd_macros.f" \
   "$rtl"/code/jnd_code_*.v "$rtl"/engine/jnd_*.v \
   "$rtl/checkers/jnd_corr_engine_chk.sv" "$bench/engine_binds.sv" "$bench/tb_engine.sv" \

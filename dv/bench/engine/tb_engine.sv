@@ -1,12 +1,16 @@
 // Correlator engine bench: plays a case directory written by engine_bench.py
 module tb_engine;
 
+  parameter int NUM_INPUTS = 6;
+
   `include "jnd_defs.vh"
 
   localparam int MAX_SAMPLES = 65536;
   localparam int MAX_EVENTS = 4096;
   localparam int MAX_UPDATES = 256;
-  localparam int RAM_LATENCY = 2;
+  // The memory-code RAM answers three cycles after the grant, behind its bank
+  // multiplexer
+  localparam int RAM_LATENCY = 3;
 
   // Clock, reset and the sample grid
   // The sample grid starts with the first reset release and keeps running
@@ -27,9 +31,9 @@ module tb_engine;
   wire [SAMPLE_COUNT_W-1:0] tb_sample_count = cycle >> 3;
 
   // Case data
-  logic [CS_W-1:0] sample_i[NUM_INPUTS][MAX_SAMPLES];
-  logic [CS_W-1:0] sample_q[NUM_INPUTS][MAX_SAMPLES];
-  logic sample_blank[NUM_INPUTS][MAX_SAMPLES];
+  logic [CS_W-1:0] sample_i[MAX_INPUTS][MAX_SAMPLES];
+  logic [CS_W-1:0] sample_q[MAX_INPUTS][MAX_SAMPLES];
+  logic sample_blank[MAX_INPUTS][MAX_SAMPLES];
   logic epoch_flag[MAX_SAMPLES];
   logic [SCODE_WORD_W-1:0] scode_ram[SCODE_DEPTH];
   logic [MCODE_WORD_W-1:0] mcode_ram[MCODE_DEPTH];
@@ -63,18 +67,25 @@ module tb_engine;
   int log_fd;
   int errors = 0;
 
-  // DUT
-  wire [NUM_INPUTS*CS_W-1:0] cond_i;
-  wire [NUM_INPUTS*CS_W-1:0] cond_q;
-  wire [NUM_INPUTS-1:0] cond_blank;
+  // DUT. The slices of absent inputs are constant, blanked zeros, as the
+  // front end drives them.
+  wire [MAX_INPUTS*CS_W-1:0] cond_i;
+  wire [MAX_INPUTS*CS_W-1:0] cond_q;
+  wire [MAX_INPUTS-1:0] cond_blank;
   wire tb_epoch = epoch_flag[tb_sample_count];
 
   genvar input_index;
   generate
-    for (input_index = 0; input_index < NUM_INPUTS; input_index++) begin : g_cond
-      assign cond_i[CS_W*input_index+:CS_W] = sample_i[input_index][tb_sample_count];
-      assign cond_q[CS_W*input_index+:CS_W] = sample_q[input_index][tb_sample_count];
-      assign cond_blank[input_index] = sample_blank[input_index][tb_sample_count];
+    for (input_index = 0; input_index < MAX_INPUTS; input_index++) begin : g_cond
+      if (input_index < NUM_INPUTS) begin : g_present
+        assign cond_i[CS_W*input_index+:CS_W] = sample_i[input_index][tb_sample_count];
+        assign cond_q[CS_W*input_index+:CS_W] = sample_q[input_index][tb_sample_count];
+        assign cond_blank[input_index] = sample_blank[input_index][tb_sample_count];
+      end else begin : g_absent
+        assign cond_i[CS_W*input_index+:CS_W] = '0;
+        assign cond_q[CS_W*input_index+:CS_W] = '0;
+        assign cond_blank[input_index] = 1'b1;
+      end
     end
   endgenerate
 
@@ -125,7 +136,8 @@ module tb_engine;
   logic [SCODE_WORD_W-1:0] sc_rsp_data;
 
   jnd_corr_engine #(
-      .ENGINE(0)
+      .ENGINE    (0),
+      .NUM_INPUTS(NUM_INPUTS)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -184,7 +196,7 @@ module tb_engine;
       .sc_rsp_data       (sc_rsp_data)
   );
 
-  // Code RAMs: every request is granted at once and answered two cycles later
+  // Code RAMs: every request is granted at once and answered RAM_LATENCY cycles later
   logic [RAM_LATENCY-1:0] mc_pipe_valid = '0;
   logic [4:0] mc_pipe_tag[RAM_LATENCY];
   logic [MCODE_WORD_W-1:0] mc_pipe_data[RAM_LATENCY];
@@ -219,7 +231,7 @@ module tb_engine;
     int fd;
     int count;
     string kind;
-    int values[13];
+    int values[3*MAX_INPUTS];
     logic [63:0] wide;
     logic [31:0] word;
 
@@ -229,7 +241,7 @@ module tb_engine;
 
     for (int n = 0; n < MAX_SAMPLES; n++) begin
       epoch_flag[n] = 1'b0;
-      for (int k = 0; k < NUM_INPUTS; k++) begin
+      for (int k = 0; k < MAX_INPUTS; k++) begin
         sample_i[k][n] = '0;
         sample_q[k][n] = '0;
         sample_blank[k][n] = 1'b1;
@@ -242,9 +254,10 @@ module tb_engine;
     while (!$feof(
         fd
     )) begin
+      // One line per sample: I, Q and the blanked flag of each of the six inputs
       count = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           values[0],
           values[1],
           values[2],
@@ -256,10 +269,16 @@ module tb_engine;
           values[8],
           values[9],
           values[10],
-          values[11]
+          values[11],
+          values[12],
+          values[13],
+          values[14],
+          values[15],
+          values[16],
+          values[17]
       );
-      if (count != 12) break;
-      for (int k = 0; k < NUM_INPUTS; k++) begin
+      if (count != 3 * MAX_INPUTS) break;
+      for (int k = 0; k < MAX_INPUTS; k++) begin
         sample_i[k][sample_total] = values[3*k][CS_W-1:0];
         sample_q[k][sample_total] = values[3*k+1][CS_W-1:0];
         sample_blank[k][sample_total] = (values[3*k+2] != 0);
