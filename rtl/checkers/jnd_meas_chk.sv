@@ -3,6 +3,7 @@ module jnd_meas_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        tb_epoch_tick,
+    input logic [17:0] cond_strobe_phase,
     input logic        cap_rd_valid,
     input logic [ 5:0] cap_rd_ch,
     input logic        meas_valid,
@@ -87,6 +88,33 @@ module jnd_meas_chk (
   a_accept_when_free :
   assert property (accepted |-> sets_open == 0)
   else $error("jnd_meas %m: epoch accepted on top of an unsent set");
+
+  // Header word 0 carries the six strobe phases of its epoch tick: inputs 0 to
+  // 3 in [27:16], input 4 in [10:8] and input 5 in [13:11], type 0x4D, and
+  // zeros in the spare bits
+  logic [17:0] tick_phases_q;
+  logic [17:0] set_phases_q;
+
+  always_ff @(posedge clk) begin
+    if (tb_epoch_tick) tick_phases_q <= cond_strobe_phase;
+    if (accepted) set_phases_q <= tick_phases_q;
+  end
+
+  a_header_phases :
+  assert property (word_taken && words_sent == 0 |->
+                   meas_data[27:16] == set_phases_q[11:0] && meas_data[10:8] == set_phases_q[14:12] &&
+                   meas_data[13:11] == set_phases_q[17:15] && meas_data[7:0] == 8'h4D &&
+                   meas_data[15:14] == 2'b00 && meas_data[31:29] == 3'b000)
+  else
+    $error(
+        "jnd_meas %m: header word 0 %h does not carry the strobe phases %h of its epoch",
+        $sampled(
+            meas_data[31:0]
+        ),
+        $sampled(
+            set_phases_q
+        )
+    );
 
   a_capture_order :
   assert property (cap_rd_valid |-> !accepted && int'(cap_rd_ch) == reads_done &&
