@@ -7,9 +7,9 @@
 // boundaries).
 module engine_context (
     input logic         clk,
-    input logic [ 23:0] cond_i,
-    input logic [ 23:0] cond_q,
-    input logic [  3:0] cond_blank,
+    input logic [ 35:0] cond_i,
+    input logic [ 35:0] cond_q,
+    input logic [  5:0] cond_blank,
     input logic         epoch_in,
     input logic         ctx_wr_valid,
     input logic [  5:0] ctx_wr_ch,
@@ -55,7 +55,7 @@ module engine_context (
   wire eng_sat;
   wire eng_mbox_overrun;
   wire mc_req_valid;
-  wire [9:0] mc_req_addr;
+  wire [MCODE_ADDR_W-1:0] mc_req_addr;
   wire [4:0] mc_req_tag;
   wire sc_req_valid;
   wire [6:0] sc_req_addr;
@@ -230,7 +230,7 @@ module jnd_code_gen (
     output logic [24:0] cg_chip,
     output logic cg_epoch,
     output logic mc_req_valid,
-    output logic [9:0] mc_req_addr,
+    output logic [11:0] mc_req_addr,
     output logic [4:0] mc_req_tag,
     input logic mc_req_ready,
     input logic mc_rsp_valid,
