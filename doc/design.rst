@@ -1,9 +1,10 @@
 Jundiai-GNSS design description
 ===============================
 
-Jundiai-GNSS tracks up to 64 GNSS channels on four front-end inputs with one
-450 MHz clock. Each input delivers a 4-bit complex sample every eight cycles.
-We condition the four inputs, hand every sample to eight correlator engines that
+Jundiai-GNSS tracks up to 64 GNSS channels on six front-end inputs (four in the
+build with the ports of release 1.0) with one 450 MHz clock. Each input
+delivers a 4-bit complex sample every eight cycles. We condition the inputs,
+hand every sample to eight correlator engines that
 each serve eight channels in turn, close the carrier and code loops in a shared
 loop processor, and write measurements and symbols to memory through one AXI4
 write master. Software talks to the block through an AXI4-Lite slave. What is
@@ -12,7 +13,7 @@ explains how we built it.
 
 .. code-block:: text
 
-     fe_* ──> cond x4 ──> engines x8 (8 slots each) ──> dump mailboxes ──> loop
+     fe_* ──> cond x6 ──> engines x8 (8 slots each) ──> dump mailboxes ──> loop
                  │            │    ▲  code_gen, code RAM      │               │
                  │            │    └──── updates (dump + 84 samples) ─────────┘
      time_mark ─ timebase ── epoch ──> captures ──> meas ──> DMA ──> m_axi
@@ -37,6 +38,16 @@ Unit interfaces
 Units connect by name in ``jnd_top``. Vectors over engines or inputs are flat,
 with element ``k`` at ``[W*k +: W]``. All handshakes are valid and ready unless
 noted, and every response has the fixed latency given.
+
+The top-level parameter ``NUM_INPUTS`` (6 or 4, any other value stops
+elaboration) sets the width of the pins ``fe_strobe``, ``fe_i`` and ``fe_q``.
+Every bus over inputs between units carries ``MAX_INPUTS`` (6) inputs in both
+builds, so the port widths of the units never change with the build.
+``jnd_top`` passes ``NUM_INPUTS`` to ``jnd_front``, ``jnd_host``, every
+``jnd_corr_engine``, ``jnd_acq`` and ``jnd_codeless``. The front end holds the
+slices of absent inputs at constants, and the other units use the parameter
+only to refuse selects of absent inputs and, in the host, to map the
+conditioning windows of present inputs.
 
 Time base (``jnd_timebase``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -291,9 +302,9 @@ Measurement (``jnd_meas``)
    * - ``tb_epoch_tick``, ``tb_sample_count``, ``tb_cycle_count``, ``tb_tmark_cycle``, ``tb_tmark_count``
      - in
      - epoch and header inputs
-   * - ``cond_strobe_phase[11:0]``
+   * - ``cond_strobe_phase[17:0]``
      - in
-     - the four strobe phases
+     - the six strobe phases, input ``k`` at ``[3k+2:3k]``
    * - ``cap_rd_valid``, ``cap_rd_ch[5:0]``, ``cap_rd_data[MC_W-1:0]``
      - out, in
      - capture read, data two cycles after the request
@@ -425,16 +436,22 @@ settings or on the build. Between the units a sample is ``CS_W``-bit I and Q
 and a blanked flag, changing on the tick. The blanker also passes its own
 blanked flag on, so the engines count every sample that any unit blanked.
 
-The chains of all four inputs sit in one module, ``jnd_front`` (parameter
-``NOTCH_EN``), which ``jnd_top`` instantiates once. We chose one instance for
-the four inputs rather than one per input because the blanker and notch
-register windows belong to the front end as a whole: the four inputs share
-them in slices of 0x20 bytes, and offsets 0x80 to 0xFF of both windows belong
-to no input. ``jnd_front`` answers those offsets itself with SLVERR and ORs the
-answers of its eight units (four when the build has no notches) into one
-response, so ``jnd_top`` sees the front end as one unit on the register bus.
-The conditioning ports are those of ``jnd_cond`` above, four wide, with input
-``k`` at ``[W*k +: W]``. The others are:
+The chains of all inputs sit in one module, ``jnd_front`` (parameters
+``NUM_INPUTS`` and ``NOTCH_EN``), which ``jnd_top`` instantiates once. A
+generate loop builds a full chain for each input below ``NUM_INPUTS``, all on
+the one tick, and ties the outputs of the others to constants: a blanked zero
+sample, strobe phase and seen flag 0, and counters, sums, histogram data and
+events 0. We chose one instance for all inputs rather than one per input
+because the blanker and notch register windows belong to the front end as a
+whole: the inputs share them in slices of 0x20 bytes (inputs 4 and 5 at 0x80
+and 0xA0), and the slices from ``NUM_INPUTS`` up belong to no input (0xC0 to
+0xFF, or 0x80 to 0xFF in the four-input build). ``jnd_front`` answers those
+slices itself with SLVERR and ORs the answers of its units (two per present
+input, one when the build has no notches) into one response, so ``jnd_top``
+sees the front end as one unit on the register bus. The conditioning ports
+are those of ``jnd_cond`` above, ``MAX_INPUTS`` wide, with input ``k`` at
+``[W*k +: W]``, except the pins, which are ``NUM_INPUTS`` wide. The others
+are:
 
 .. list-table::
    :header-rows: 1
@@ -451,14 +468,14 @@ The conditioning ports are those of ``jnd_cond`` above, four wide, with input
      - unit register bus; the blankers answer window 1 and the notches window 2
    * - ``front_rsp_valid``, ``front_rsp_err``, ``front_rsp_rdata[31:0]``
      - out
-     - OR of the blanker and notch answers and of the answer to the unused upper half of both windows
-   * - ``blank_ev_sat[3:0]``
+     - OR of the blanker and notch answers and of the answer to the slices of absent inputs in both windows
+   * - ``blank_ev_sat[5:0]``
      - out
      - blanker saturation events, one per input
-   * - ``blank_out_i[23:0]``, ``blank_out_q[23:0]``, ``blank_out_flag[3:0]``
+   * - ``blank_out_i[35:0]``, ``blank_out_q[35:0]``, ``blank_out_flag[5:0]``
      - out
      - the blankers' outputs, read outside the chain only by ``jnd_front_chk``
-   * - ``front_i[23:0]``, ``front_q[23:0]``, ``front_blank[3:0]``
+   * - ``front_i[35:0]``, ``front_q[35:0]``, ``front_blank[5:0]``
      - out
      - the chain's output to the engines, the acquisition engine and the codeless monitor, ``FE_DELAY`` samples after capture
 

@@ -6,13 +6,59 @@ in cycles. Each input then passes a chain of three units: the conditioning
 (``jnd_cond``) turns the raw 4-bit samples into 6-bit samples, the pulse
 blanker (``jnd_blanker``) zeroes the samples around pulses, and the adaptive
 notch (``jnd_notch``) removes up to two CW interferers. The chain's output is
-what the correlators see. The chains of the four inputs are instantiated
+what the correlators see. The chains of the inputs are instantiated
 together in ``jnd_front``, which also answers for the blanker and notch
 register windows as one unit. The measurement unit (``jnd_meas``) turns each
 epoch's channel captures into a record set for the DMA. All of them work on
 the grid of eight cycles per sample, so most of their arithmetic is spread
 over the phases of a sample and no path holds more than one 32-bit add or one
 small multiply.
+
+Inputs and the front-end module
+-------------------------------
+
+``jnd_front`` takes the parameter ``NUM_INPUTS`` (6, or 4 in the build with
+the ports of release 1.0) from ``jnd_top``. Its pin-side ports
+(``fe_strobe``, ``fe_i``, ``fe_q``) are ``NUM_INPUTS`` wide, like the top's,
+and every other bus carries ``MAX_INPUTS`` (6) inputs whatever the build, with
+input ``k`` at ``[W*k +: W]``. A generate loop over the six inputs builds the
+full chain of conditioning, blanker and notch (or its delay) for each input
+below ``NUM_INPUTS``. All chains run on the one tick of the time base, so
+every input has the same ``FE_DELAY`` of 132 samples and the engines see all
+six samples of index ``n`` on the same tick.
+
+The slices of an absent input are tied to constants, so no unit downstream
+needs to know the build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Slice of an absent input
+     - Value
+   * - ``front_i``, ``front_q``, ``blank_out_i``, ``blank_out_q``
+     - 0
+   * - ``front_blank``, ``blank_out_flag``
+     - 1
+   * - ``cond_strobe_phase``, ``cond_strobe_seen``, miss and double counts
+     - 0
+   * - DC, AGC sums, ``AGC_SEQ``, histogram data
+     - 0
+   * - ``cond_ev_*``, ``blank_ev_sat``
+     - 0
+
+The host's controls for an absent input (``host_cond_ctrl`` and the rest) go
+nowhere. The host maps the conditioning windows of present inputs only, so
+software cannot reach them anyway.
+
+The blankers and notches decode their slice from address bits [7:5] against
+their input number, so inputs 4 and 5 sit at offsets 0x80 and 0xA0 with no
+change in those units. ``jnd_front`` answers every access to a slice from
+``NUM_INPUTS`` up, that is 0xC0 to 0xFF, or 0x80 to 0xFF in the four-input
+build, with SLVERR and data 0 one cycle after the request, for the blanker
+window and, when the build has notches, the notch window. Reads and writes
+are treated alike there. The unit answers are OR-ed, and at most one unit
+answers a request.
 
 Time base
 ---------
@@ -320,6 +366,13 @@ whole and ``meas_drop`` pulses in the next cycle. The header is latched in the
 tick cycle. Its sequence number counts every epoch since reset, dropped ones
 included, so software sees a drop as a gap.
 
+Word 0 of the header takes the six strobe phases from ``cond_strobe_phase``
+in the tick cycle. Inputs 0 to 3 stay in bits 27 to 16, where release 1.0 had
+them, and inputs 4 and 5 go into the spare bits 10 to 8 and 13 to 11
+(``MEAS_HDR_PHASE_HI_LSB``). An absent input reads 0 there, because the front
+end ties its phase to 0. For example, inputs 0 to 5 at phases 2, 6, 7, 4, 1
+and 5 give a low word of ``0x09F2_294D``.
+
 The engines write their captures during the epoch sample, so we wait
 ``CAP_WAIT`` (16) cycles and read the 64 captures on consecutive cycles from
 cycle 17 after the tick. Every engine must have its capture for the epoch
@@ -351,9 +404,9 @@ Checkers
    * - ``jnd_notch_chk`` (each section)
      - output changes only on the tick, blanked outputs are zero and known, the flag of every sample is passed one period later, a disabled section passes the sample unchanged, ``R`` in 2 to 8, the state input within 24 bits so that its saturation never acts
    * - ``jnd_front_chk`` (bound in ``jnd_top``)
-     - each input hands the engines one known sample per tick, zero when blanked, with the blanker's flag of two ticks before, and without notches exactly the blanker's sample of two ticks before
+     - each present input hands the engines one known sample per tick, zero when blanked, with the blanker's flag of two ticks before, and without notches exactly the blanker's sample of two ticks before; a sample period without a strobe reaches the engines flagged exactly ``FE_DELAY`` ticks later on every present input (the whole chain's latency); every slice of an absent input holds the constants above
    * - ``jnd_meas_chk``
-     - valid held with stable data until taken, last flag exactly on word 260, words only inside an accepted set, at most one set open, drops only while a set is open, captures read once each in channel order
+     - valid held with stable data until taken, last flag exactly on word 260, words only inside an accepted set, at most one set open, drops only while a set is open, captures read once each in channel order, header word 0 carries the six strobe phases of its epoch tick
 
 Verification
 ------------
@@ -378,6 +431,9 @@ record tables.
    * - ``tb_cond``
      - strobe phases 0 to 7 from reset, phase changes, 20 % missing and double strobes, DC removal at several shifts with a saturating transient, mixing at several rates, settings written at random phases and at phase 7, histograms of three windows, a restart on the last sample of a window, reset in mid-traffic with a strobe in the first cycle after it
      - seeds 1 to 5 pass, in both simulators
+   * - ``tb_cond`` on one input of ``jnd_front`` (``bench_front_cond_chain``, ``COND_INPUT`` 0 to 5, ``COND_NUM_INPUTS`` 6 or 4)
+     - the same run on the chosen input of a whole front end, with the blankers and notches at reset, so the bench's model output is checked ``FE_DELAY`` (132) samples after the strobe. The other inputs strobe at their own phases with 3 % missing strobes, and ``jnd_front_chk`` is bound. Before the missing and double strobes, every slice 0 to 7 of the blanker and notch windows is read and written once: slices below ``NUM_INPUTS`` answer OKAY, the others SLVERR with data 0, and the other unit selects get no answer from the front end
+     - inputs 4 and 5 of six, input 0 of six and input 3 of four pass, 64 window accesses each. A fault moving the absent-slice decode by one, a blanked flag of 0 on an absent input and a latency check one tick early were each caught
    * - ``tb_cond`` against the project model
      - the same run, with every conditioned sample compared with the model's conditioning (``dv/model``)
      - fails on one sample of 3,932. After ``DC_SHIFT`` drops from 6 to 0 the model gives -462, which a 6-bit sample cannot hold, and the design gives the saturated -32. The interface specification must say what happens there.
@@ -387,9 +443,12 @@ record tables.
    * - ``tb_front_unit`` with the notch (``front_notch_*``)
      - two tones with blanked stretches and frequency reads, random control and frequency writes with probes of unmapped offsets and of the other windows, a reset in mid-run with an access in the first cycle after it, a full-scale input at ``R`` = 8, a random start
      - every presented sample and answer matches the bench reference and the project model; the two-tone case also runs in Verilator
+   * - ``tb_front_unit`` window cases on inputs 4 and 5 (``--input 4`` and ``5``)
+     - ``blanker_window`` and ``notch_window`` with the unit at input 4 or 5, so its slice is at 0x80 or 0xA0 and the probes of the other seven slices include 0 to 3
+     - pass against the reference (seeds 5 and 6)
    * - ``tb_meas``
-     - free stream, ready at 70, 40, 10 and 3 %, drops, an epoch on the cycle of the last word, reset in mid-stream with an epoch in the first cycle after it
-     - seeds 1 to 5 pass, in both simulators
+     - free stream, ready at 70, 40, 10 and 3 %, drops, an epoch on the cycle of the last word, reset in mid-stream with an epoch in the first cycle after it, random strobe phases of all six inputs in every header
+     - seeds 1 to 5 passed with four inputs in both simulators. With six inputs, seeds 1 and 2 and the random start (seed 5) pass in the four-state simulator
 
 Together with the engine checker, which asserts that every sample of an
 active channel enters its accumulators once or is counted as blanked, the
@@ -411,9 +470,10 @@ simulate. The project's mutant table was not drawn for these units yet.
 
 Synthesis of each unit alone at 450 MHz, slow corner, gives the figures
 below. The blanker and notch rows are from ``make synth TOP=jnd_blanker`` and
-``make synth TOP=jnd_notch``, and the last row from ``make synth
-TOP=jnd_front``, which holds the four inputs' conditioning, blankers and
-notches.
+``make synth TOP=jnd_notch``, and the last rows from ``make synth
+TOP=jnd_front``, which holds the inputs' conditioning, blankers and notches.
+The ``jnd_meas`` and six-input ``jnd_front`` rows are from the six-input
+tree, the others from the four-input release.
 
 .. list-table::
    :header-rows: 1
@@ -432,9 +492,9 @@ notches.
      - 2,419
      - 287 ps
    * - ``jnd_meas``
-     - 1,502 and 4 macros
-     - 388
-     - 112 ps
+     - 1,975 and 4 macros
+     - 460
+     - 329 ps
    * - ``jnd_blanker``
      - 10,389
      - 2,670
@@ -443,10 +503,14 @@ notches.
      - 18,226
      - 3,231
      - 192 ps
-   * - ``jnd_front``
+   * - ``jnd_front``, four inputs (release 1.0)
      - 149,328
      - 32,719
      - 30 ps
+   * - ``jnd_front``, six inputs
+     - 222,671
+     - 52,145
+     - 83 ps
 
 The notch first missed the clock by 78 ps. Its late paths were the 16 x 9
 rotation and coefficient products and the gradient products, each alone in its
@@ -496,5 +560,11 @@ At the top level the blankers and notches are exercised through the host's
 unit windows by the cases ``top_blank_*``, ``top_notch_*`` and ``top_dme_snr``
 of the test plan, against the project model.
 
-Not run: a full ``2^24``-sample AGC window (the default after reset), and
-layout.
+In the six-input run of ``jnd_front`` the worst endpoints are the notch
+rotation products (``part_sr_q`` and ``part_cr_q``) at 83 to 84 ps, the same
+in every input, so the two new chains add no path of their own. The six-input
+front end was not synthesized with ``NUM_INPUTS`` = 4, and the four-input
+figure above is from the four-input release.
+
+Not run: a full ``2^24``-sample AGC window (the default after reset), the
+conditioning bench on the whole front end under Verilator, and layout.
