@@ -433,7 +433,7 @@ record tables.
      - seeds 1 to 5 pass, in both simulators
    * - ``tb_cond`` on one input of ``jnd_front`` (``bench_front_cond_chain``, ``COND_INPUT`` 0 to 5, ``COND_NUM_INPUTS`` 6 or 4)
      - the same run on the chosen input of a whole front end, with the blankers and notches at reset, so the bench's model output is checked ``FE_DELAY`` (132) samples after the strobe. The other inputs strobe at their own phases with 3 % missing strobes, and ``jnd_front_chk`` is bound. Before the missing and double strobes, every slice 0 to 7 of the blanker and notch windows is read and written once: slices below ``NUM_INPUTS`` answer OKAY, the others SLVERR with data 0, and the other unit selects get no answer from the front end
-     - inputs 4 and 5 of six, input 0 of six and input 3 of four pass, 64 window accesses each. A fault moving the absent-slice decode by one, a blanked flag of 0 on an absent input and a latency check one tick early were each caught
+     - inputs 4 and 5 of six, input 0 of six and input 3 of four pass, 64 window accesses each, and input 4 of six and input 3 of four also in Verilator. A fault moving the absent-slice decode by one, a blanked flag of 0 on an absent input and a latency check one tick early were each caught
    * - ``tb_cond`` against the project model
      - the same run, with every conditioned sample compared with the model's conditioning (``dv/model``)
      - fails on one sample of 3,932. After ``DC_SHIFT`` drops from 6 to 0 the model gives -462, which a 6-bit sample cannot hold, and the design gives the saturated -32. The interface specification must say what happens there.
@@ -566,5 +566,5 @@ in every input, so the two new chains add no path of their own. The six-input
 front end was not synthesized with ``NUM_INPUTS`` = 4, and the four-input
 figure above is from the four-input release.
 
-Not run: a full ``2^24``-sample AGC window (the default after reset), the
-conditioning bench on the whole front end under Verilator, and layout.
+Not run: a full ``2^24``-sample AGC window (the default after reset), and
+layout.
