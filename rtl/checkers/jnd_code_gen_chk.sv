@@ -138,6 +138,7 @@ module jnd_code_gen_chk (
   longint ready_since     [ 8];
   bit     ready_open      [ 8];
   longint least_start_margin;
+  longint least_load_to_start;
   longint starts;
   bit     next_closing;
   longint next_wait;
@@ -150,6 +151,7 @@ module jnd_code_gen_chk (
       worst_next_wait <= 0;
       worst_load_wait <= 0;
       least_start_margin <= -1;
+      least_load_to_start <= -1;
       starts <= 0;
       for (int stream = 0; stream < 16; stream++) begin
         next_open[stream] <= 1'b0;
@@ -190,6 +192,9 @@ module jnd_code_gen_chk (
         starts <= starts + 1;
         if (least_start_margin < 0 || cycle - ready_since[cg_op_slot] < least_start_margin) begin
           least_start_margin <= cycle - ready_since[cg_op_slot];
+        end
+        if (least_load_to_start < 0 || cycle - load_since[cg_op_slot] < least_load_to_start) begin
+          least_load_to_start <= cycle - load_since[cg_op_slot];
         end
       end
       if (cg_load_valid) begin
@@ -247,6 +252,7 @@ module jnd_code_gen_chk (
     $display("jnd_code_gen %m: %0d operations met an update of their slot", update_meets_op);
     $display("jnd_code_gen %m: %0d starts, least margin from ready to start %0d cycles", starts,
              least_start_margin);
+    $display("jnd_code_gen %m: least load to start %0d cycles", least_load_to_start);
   end
 
 endmodule
