@@ -424,6 +424,101 @@ def scenario_prep_meets_op(scenario):
     return 12 * (ops * 8 + 56 + START_LEAD_CYCLES) + 20000
 
 
+E6_LEN = 5115
+# 5.115 Mchip/s at 56.25 MS/s
+E6_RATE = round(5.115e6 / 56.25e6 * RATE_ONE)
+
+
+def scenario_e6_wrap(scenario):
+    """E6-like memory codes, 5,115 chips in 80 words, data and pilot placed
+    near the top of the RAM so that both run past word 4,095 into word 0, with
+    a 100-chip secondary code on the pilot. Most slots run at 2.0 chips per
+    sample for two epochs; a few run at the E6 chip rate from bases that wrap
+    within their first words."""
+    rng = scenario.rng
+    scenario.setup()
+    scenario.add("hammer 1")
+    words = (E6_LEN + 63) // 64
+    fixed = [MC_DEPTH - 40, MC_DEPTH - 1, MC_DEPTH - words + 1, MC_DEPTH - 2]
+    rates = {}
+    for slot in range(SLOTS):
+        for engine in range(ENGINES):
+            index = engine * SLOTS + slot
+            slow = index % 8 == 5
+            if slow:
+                pilot_base = MC_DEPTH - rng.randint(1, 7)
+                data_base = MC_DEPTH - rng.randint(1, 7)
+            elif index < len(fixed):
+                pilot_base = fixed[index]
+                data_base = fixed[(index + 1) % len(fixed)]
+            else:
+                pilot_base = MC_DEPTH - rng.randint(1, words - 1)
+                data_base = MC_DEPTH - rng.randint(1, words - 1)
+            pilot = Code(mem=True, a_taps=pilot_base | rng.getrandbits(13) << 12,
+                         sec_entry=rng.randrange(64), sec_len=100)
+            data = Code(mem=True, a_taps=data_base, sec_entry=rng.randrange(64), sec_len=0)
+            scenario.load(engine, slot, SlotCode(E6_LEN, pilot, data))
+            rates[(engine, slot)] = E6_RATE if slow else rng.randrange(RATE_MAX - RATE_ONE // 64,
+                                                                      RATE_MAX + 1)
+        scenario.wait(1)
+    scenario.wait(START_LEAD_CYCLES)
+    ops = 5200
+    for engine in range(ENGINES):
+        for slot in range(SLOTS):
+            scenario.start(engine, slot, rates[(engine, slot)], rng.getrandbits(32), ops)
+    scenario.wait(ops * 8 + 64)
+    scenario.add("hammer 0")
+    return ops * 8 + 20000
+
+
+PRELOAD_ENGINE = 0
+PRELOAD_SLOT = 7
+# The running slots cross words in the sample of this operation
+PRELOAD_OP = 31 + 32 * 3
+
+
+def scenario_start_preload(scenario):
+    """The start-preload worst case. 63 slots run memory codes at 2.0 chips per
+    sample, started in one sample so that all 126 streams enter a new word in
+    the same samples. In one of those samples the last slot of engine 0 is
+    loaded after the other seven slots of its engine have raised their
+    fetches, and it is started exactly the start lead (64 samples) after the
+    load, with the host, acquisition and sync ports busy throughout."""
+    rng = scenario.rng
+    scenario.setup()
+    scenario.add("hammer 1")
+    for slot in range(SLOTS):
+        for engine in range(ENGINES):
+            if (engine, slot) == (PRELOAD_ENGINE, PRELOAD_SLOT):
+                continue
+            pilot = Code(mem=True, a_taps=rng.randrange(MC_DEPTH), sec_entry=rng.randrange(64),
+                         sec_len=rng.randint(1, 128))
+            data = Code(mem=True, a_taps=rng.randrange(MC_DEPTH), sec_entry=rng.randrange(64),
+                        sec_len=rng.randint(1, 128))
+            scenario.load(engine, slot, SlotCode(E6_LEN, pilot, data))
+        scenario.wait(1)
+    # Twice the lead, so that the preload slot has the least margin of its engine
+    scenario.wait(2 * START_LEAD_CYCLES)
+    ops = 400
+    scenario.add("phase 0")
+    for engine in range(ENGINES):
+        for slot in range(SLOTS):
+            if (engine, slot) != (PRELOAD_ENGINE, PRELOAD_SLOT):
+                scenario.start(engine, slot, RATE_MAX, 0, ops)
+
+    # Load in the cycle of the idle slot's own operation in sample PRELOAD_OP,
+    # then start it so that its first operation comes 512 cycles after the load
+    scenario.wait(8 * PRELOAD_OP + PRELOAD_SLOT)
+    pilot = Code(mem=True, a_taps=MC_DEPTH - 40, sec_entry=rng.randrange(64), sec_len=100)
+    data = Code(mem=True, a_taps=MC_DEPTH - 3, sec_entry=rng.randrange(64), sec_len=100)
+    scenario.load_sync(PRELOAD_ENGINE, PRELOAD_SLOT, SlotCode(E6_LEN, pilot, data))
+    scenario.wait(START_LEAD_CYCLES - 1)
+    scenario.start(PRELOAD_ENGINE, PRELOAD_SLOT, RATE_MAX, 0, ops)
+    scenario.wait(ops * 8 + 64)
+    scenario.add("hammer 0")
+    return ops * 8 + 8 * PRELOAD_OP + 20000
+
+
 SCENARIOS = {
     "prep_meets_op": scenario_prep_meets_op,
     "reload_running": scenario_reload_running,
@@ -434,6 +529,8 @@ SCENARIOS = {
     "trunc_two_chip": scenario_trunc_two_chip,
     "mc_streams": scenario_mc_streams,
     "start_reload": scenario_start_reload,
+    "e6_wrap": scenario_e6_wrap,
+    "start_preload": scenario_start_preload,
 }
 
 
@@ -667,13 +764,60 @@ def main():
         if invalid < 20:
             failures.append("too few operations with taps before chip 0")
 
+    if args.test == "e6_wrap":
+        wrapped = 0
+        for key, run in scenario.runs.items():
+            expected = expected_all.get(key)
+            if not expected:
+                continue
+            top_chip = min(max(op["prompt"] for op in expected) + 2, E6_LEN - 1)
+            bases = (run["code"].pilot.a_taps % MC_DEPTH, run["code"].data.a_taps % MC_DEPTH)
+            if all(base + top_chip // 64 >= MC_DEPTH for base in bases):
+                wrapped += 1
+        print(f"cover runs whose pilot and data codes both ran past word {MC_DEPTH - 1}: "
+              f"{wrapped} of {len(scenario.runs)}")
+        if wrapped != len(scenario.runs):
+            failures.append(f"only {wrapped} runs crossed the end of the RAM")
+
+    if args.test == "start_preload":
+        crossing = 0
+        for (engine, slot, run), expected in expected_all.items():
+            if (engine, slot) == (PRELOAD_ENGINE, PRELOAD_SLOT):
+                continue
+            op = expected[PRELOAD_OP]
+            length = max(scenario.runs[(engine, slot, run)]["code"].code_len, 2)
+            before = (op["prompt"] + 2) % length
+            after = (op["prompt"] + 2 + op["advance"]) % length
+            last_word = (length - 1) // 64
+            if before // 64 != after // 64 and after // 64 < last_word:
+                crossing += 2
+        print(f"cover streams raising a next-word fetch in the sample of the load: {crossing}")
+        if crossing != 2 * (ENGINES * SLOTS - 1):
+            failures.append(f"{crossing} streams crossed words in the sample of the load, not 126")
+        to_start = {int(engine): int(value) for engine, value in
+                    re.findall(r"g_engine\[(\d+)\].*least load to start (-?\d+) cycles", output)}
+        margins = {int(engine): int(value) for engine, value in
+                   re.findall(r"g_engine\[(\d+)\].*least margin from ready to start (-?\d+) cycles",
+                              output)}
+        if len(to_start) != ENGINES or len(margins) != ENGINES:
+            failures.append("the checkers reported no start margins")
+        else:
+            print(f"preload slot: load to start {to_start[PRELOAD_ENGINE]} cycles, ready "
+                  f"{margins[PRELOAD_ENGINE]} cycles before its start, so ready "
+                  f"{to_start[PRELOAD_ENGINE] - margins[PRELOAD_ENGINE]} cycles after its load")
+            if to_start[PRELOAD_ENGINE] != START_LEAD_CYCLES:
+                failures.append(f"the preload slot started {to_start[PRELOAD_ENGINE]} cycles after its "
+                                f"load, not at the lead of {START_LEAD_CYCLES}")
+            if margins[PRELOAD_ENGINE] < 0:
+                failures.append("the preload slot was not ready at its start")
+
     waits = [int(value) for value in re.findall(r"worst next-word wait (\d+) cycles", output)]
     loads = [int(value) for value in re.findall(r"worst load to ready (\d+) cycles", output)]
     if waits:
         print(f"worst next-word fetch wait {max(waits)} cycles (one word time is {WORD_TIME_CYCLES})")
     if loads:
         print(f"worst load to ready {max(loads)} cycles (start lead {START_LEAD_CYCLES})")
-    if args.test in ("mc_streams", "mc_reload_storm"):
+    if args.test in ("mc_streams", "mc_reload_storm", "e6_wrap", "start_preload"):
         if len(waits) != ENGINES or len(loads) != ENGINES:
             failures.append("the checkers reported no fetch waits")
         elif max(waits) >= WORD_TIME_CYCLES:

@@ -664,6 +664,13 @@ module tb_codegen;
           armed[int'(values[0])][int'(values[1])]   = 1'b0;
           running[int'(values[0])][int'(values[1])] = 1'b0;
         end
+        "phase": begin
+          // Wait for the cycle in which the given slot operates
+          void'($fscanf(script_fd, "%d", values[0]));
+          while (op_phase != values[0][2:0]) begin
+            step(1);
+          end
+        end
         "idleops": begin
           void'($fscanf(script_fd, "%d %d", values[0], values[1]));
           idle_ops[int'(values[0])] = values[1][1:0];
