@@ -94,6 +94,13 @@ and the next word and swap as the head enters a word. When the head enters word
 the last word of the epoch, whose successor is the first word. Entering the
 first word again at the epoch end fetches word 1.
 
+``BASE`` is bits 11:0 of ``A_TAPS``, and the RAM address of word ``k`` is
+``BASE + k`` in 12 bits, so a code runs from word 4,095 on into word 0 without
+any special case. For example an E6 code of 5,115 chips (80 words) at ``BASE``
+4,056 reads words 4,056 to 4,095 and then 0 to 39. Bits 24:12 of ``A_TAPS``
+are ignored for a memory code. The acquisition engine's replica
+(``jnd_acq_code``) forms its addresses the same way.
+
 We keep the first word because the last word of an epoch can be as short as one
 chip. A two-chip advance can then cross from word ``k - 1`` through the one-chip
 last word into chip 0 of the next epoch, and with only two buffers word
@@ -126,12 +133,42 @@ at the positions given with the operation.
 Code RAMs
 ---------
 
-The memory-code RAM (1,024 x 64) and the secondary RAM (128 x 64) each sit
-behind ``jnd_ram_sp`` with a round-robin arbiter. The memory-code arbiter serves
-the engines, the host and the acquisition engine's replica, and the secondary
-arbiter serves the engines, the host and the sync engine. A request is granted in the cycle it is seen, the RAM is
-accessed in the next cycle, and the response comes two cycles after the grant.
-Neither RAM is reset.
+The memory-code RAM holds 4,096 words of 64 bits and the secondary RAM 128 words
+of 64 bits. Each sits behind ``jnd_ram_sp`` with a round-robin arbiter
+(``jnd_code_ram_bank``). The memory-code arbiter serves the eight engines, the
+host and the acquisition engine's replica (ten requesters), and the secondary
+arbiter serves the engines, the host and the sync engine (also ten). Neither RAM
+is reset.
+
+The wrapper tiles the memory-code RAM from four ``fakeram7_2048x39`` macros, two
+rows of two, and picks the row with a registered row select after the macros.
+We register the read data once more after that multiplexer, because the macro's
+218 ps clock-to-output, the row multiplexer and the wire to eight generators,
+the host and the acquisition engine would otherwise share one cycle. The
+memory-code RAM therefore answers one cycle later than the secondary RAM, which
+keeps its single macro and its release 1.0 timing:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - RAM
+     - Shape
+     - Macros
+     - Response after the grant
+   * - memory code
+     - 4,096 x 64
+     - 4 x ``fakeram7_2048x39``
+     - 3 cycles
+   * - secondary
+     - 128 x 64
+     - 1 x ``fakeram7_128x64``
+     - 2 cycles
+
+A request is granted in the cycle it is seen and the RAM is accessed in the
+next cycle. A held request waits at most nine cycles for its grant, one for each
+other requester, and one cycle more if it was already held in the first cycle
+after reset, when the bank grants nothing.
 
 .. list-table::
    :header-rows: 1
@@ -141,53 +178,109 @@ Neither RAM is reset.
      - Behaviour
    * - ``mc_req_*``, ``sc_req_*`` (engine)
      - Valid and ready. The generator drives them from registers and holds the
-       payload until the grant.
+       payload until the grant. ``mc_req_addr`` is ``MCODE_ADDR_W`` (12) bits
+       per engine.
    * - ``mc_req_tag``, ``sc_req_tag``
      - ``{slot, data code, kind}``. The kind is 1 for the next word of a memory
        code and 0 for the first word. For the secondary RAM it is the upper half
        of the entry.
    * - ``mc_rsp_valid``, ``sc_rsp_valid``
-     - One bit per engine, two cycles after its grant. Tag and data are shared.
+     - One bit per engine, three cycles (memory code) or two cycles (secondary)
+       after its grant. Tag and data are shared.
    * - ``host_mc_*``, ``host_sc_*``
-     - Valid and ready. Reads answer with ``rsp_valid`` two cycles after the
-       grant. Writes give no response.
+     - Valid and ready, with a 12-bit ``host_mc_addr``. Reads answer with
+       ``rsp_valid`` three cycles (memory code) or two cycles (secondary)
+       after the grant. Writes give no response.
+   * - ``acq_mc_*``
+     - As the engine ports, with a 12-bit address, answered three cycles after
+       the grant.
    * - ``mc_host_write_event``
      - One pulse in the cycle after each granted host write to the memory-code
        RAM, which is the cycle of the write itself.
 
-Fetch bound
------------
+The generator's fetch logic tracks its grants for as many cycles as each RAM
+takes (``MC_LATENCY`` 3 and ``SC_LATENCY`` 2 in ``jnd_code_fetch``), so a slot is
+prepared only after its last word has landed. Nothing else in the generator
+depends on the latency.
 
-The requirement is that no memory-code word is late with all 128 streams
-running at 2.0 chips per sample (DR-9). A word lasts 64 chips, so a stream
-enters a new word at most once per 32 samples, which is 256 cycles.
+Fetch bounds
+------------
 
-When the head enters word ``k`` at its chip 0 or 1, word ``k + 1`` is first
-needed by the operation that moves the head past chip 63 of word ``k``. At
-fewer than two chips per sample that operation comes at least 32 operations
-later, 256 cycles after the one that raised the fetch. The fetch flag is set
-three cycles after that operation (the request is registered once on its way
-to the flags), so the word must land within 252 cycles of the flag.
+Two bounds must hold with all 128 streams running memory codes at 2.0 chips per
+sample and the host and acquisition ports requesting in every cycle. Both rest
+on two grant bounds, each proved at small size (see Verification):
 
-On the RAM side, the memory-code arbiter has ten requesters, so a held request
-is granted within ten cycles. Within an engine, next-word fetches of running
-slots go ahead of the start fetches of loading slots, and each stream has at
-most one fetch outstanding. In the worst case all 16 streams of an engine raise
-their fetches together, behind one start fetch already waiting in the request
-register. The last of them is then granted within 17 x 10 = 170 cycles, and its
-word lands within 173 cycles of its flag, which leaves 79 cycles in hand. The
-host and the acquisition engine cannot take more than their own turns, however
-hard they drive their ports.
+* The RAM grants an engine's held request within ten cycles, and the engine
+  presents its next request in the cycle after a grant, so the ``n``-th grant
+  of one engine after a cycle ``F`` comes no later than ``F + 10n``.
+* Within an engine, next-word fetches of running slots go ahead of the start
+  fetches of loading slots and are picked in round-robin order. A running
+  stream's request therefore waits behind at most 15 grants of its engine's
+  port (the request already waiting, then each other stream once) and is then
+  granted next, as the 16th grant at the latest. It is 15 and not 16, because
+  a start fetch in the request register belongs to a loading slot whose two
+  streams are not running.
 
-Starts use the same argument. A load raises at most four fetches per RAM, so
-eight slots loaded together queue 32 fetches per engine. On the secondary RAM,
-with ten requesters, they are served within 33 x 10 = 330 cycles, and the slot
-is prepared within a further 12 cycles, well inside the 64-sample start lead
-(512 cycles).
+Running streams
+~~~~~~~~~~~~~~~
 
-The bound checker asserts that no chip is ever taken from a next word that has
-not arrived, and reports the worst wait from a fetch flag to its word, and from
-a load to ``cg_ready``.
+A word lasts 64 chips, so a stream enters a new word at most once per 32
+samples (256 cycles), and each stream has at most one fetch outstanding. When
+the operation in stage 0 at cycle ``T`` moves the head into word ``k``, at its
+chip 0 or 1, the fetch of word ``k + 1`` goes to the fetch logic at ``T + 2``
+and its flag is set in ``T + 3``. The first operation that reads word
+``k + 1`` is the one that moves the head past chip 63 of word ``k``, at least
+32 operations later (stage 0 at ``T + 256``, stage 1 at ``T + 257``), because
+the rate is below 2.0 chips per sample. So the response must come by
+``T + 256``, which is 253 cycles after the flag.
+
+With the bounds above the fetch is granted by ``T + 3 + 160 = T + 163`` and
+answered by ``T + 166``, 90 cycles before it is needed. The host and the
+acquisition engine take only their own turns however hard they drive their
+ports, and they are already counted among the ten requesters.
+
+Start preload
+~~~~~~~~~~~~~
+
+A load raises at most four memory-code fetches (the first two words of each
+memory code) and four secondary fetches per slot. The generator reports ready
+once they have all landed and it has prepared the slot, and the engine may
+start the slot only then.
+
+Take a start among running streams, as in the interface specification: the
+slot is loaded in cycle ``L`` of a sample in which the other seven slots of its
+engine (14 streams) and the 112 streams of the other engines enter new words.
+The load's flags are set in ``L + 2``. In the worst case its engine's port
+serves the 14 running next-word fetches (one of them may already be waiting in
+the request register) and then the four start fetches, which is 18 grants, the
+last by ``L + 2 + 180 = L + 182``. Its response lands by ``L + 185``, the slot is
+idle in the next cycle, and the prepare follows within eight cycles (an idle
+cycle or the slot's own operation) and one more of pipeline, so the slot is
+ready by ``L + 195``. The secondary fetches need four grants of the secondary
+RAM, answered by ``L + 44``. The
+next wave of next-word fetches comes 256 cycles after the first, after the
+start fetches have all been granted.
+
+In general an engine with ``k`` slots loading and ``8 - k`` running asks for
+``4k`` start fetches, and within the 512-cycle lead each running stream raises
+at most two next-word fetches. That is at most ``1 + 4k + 4(8 - k) = 33``
+grants, so every slot is ready within 2 + 330 + 3 + 10 = 345 cycles of its
+load. Eight slots loaded together queue 32 secondary fetches, answered within
+324 cycles.
+
+The start lead of 64 samples (512 cycles) therefore stays as it is. The engine
+checks a start in sample ``m`` and loads the generator when the latch of sample
+``m + 1`` applies it, which leaves about 63 samples (some 500 cycles) between
+the load and the slot's first operation, against the 195 cycles needed (345 in
+the general case).
+
+The bound checker asserts that no running stream ever takes a chip from a next
+word that has not arrived (``a_no_late_word``), that a next-word fetch lands
+within one word time (``a_next_within_word_time``), that a slot is ready within
+the lead after its load (``a_load_within_lead``) and that a start finds no
+fetch of its slot outstanding (``a_start_has_words``). It reports the worst wait
+from a fetch flag to its word, the worst load to ready, and the least margin
+from ready to start and from load to start.
 
 Decisions
 ---------
@@ -206,6 +299,9 @@ These rules complete the interface specification for values it leaves open.
 * An advance of 3 acts as 2 (the checker flags it).
 * The code RAMs grant nothing in reset, and their first grant can come in the
   second cycle after it.
+* For a memory code, bits 24:12 of ``A_TAPS`` are ignored.
+* The memory-code RAM's read data register loads on reads only, so
+  ``mc_rsp_data`` holds the last word read, as a macro would.
 
 Verification
 ------------
@@ -213,8 +309,12 @@ Verification
 The bench in ``dv/bench/codegen`` drives eight generators and the code RAMs from
 a script, the way the engines would, and logs every window. A Python reference
 written from the interface specification computes the expected windows, valid
-bits, prompt chips, epoch flags and secondary chips. galois runs Berlekamp-Massey
-on the prompt chips that the RTL produced.
+bits, prompt chips, epoch flags and secondary chips, with memory-code words at
+``(BASE + floor(c/64)) mod 4096``. galois runs Berlekamp-Massey on the prompt
+chips that the RTL produced. The bench fills all 4,096 memory-code words with
+random data, and its host, acquisition and sync ports check every read they
+make, three cycles after the grant on the memory-code RAM and two on the
+secondary RAM.
 
 .. list-table::
    :header-rows: 1
@@ -232,25 +332,43 @@ on the prompt chips that the RTL produced.
    * - ``trunc_two_chip``
      - 32 slots with short LFSR and memory codes at random rates. Epoch ends and
        short cycles at both steps of a two-chip advance, thousands of each.
-     - pass
+     - pass (seeds 1 and 2)
    * - ``mc_streams``
      - 128 memory-code streams at 2.0 chips per sample, all crossing words in
-       the same samples, with the host ports, the acquisition port and the
-       sync port busy
-     - pass, worst wait 135 cycles
+       the same samples, some from ``BASE`` 4,072 so that they wrap at the end
+       of the RAM, with the host ports, the acquisition port and the sync port
+       busy
+     - pass, worst wait 136 cycles
+   * - ``e6_wrap``
+     - 64 slots with E6-like pilot and data memory codes (5,115 chips, 80
+       words, a 100-chip secondary on the pilot), both placed so that they run
+       past word 4,095 into word 0 (among them ``BASE`` 4,056, 4,095 and
+       4,017, whose last word is word 0). 56 slots run at 2.0 chips per sample
+       over two epochs, eight at the E6 rate from bases in the last seven
+       words. ``A_TAPS`` bits 24:12 carry random values, which must be ignored.
+     - pass, every pilot and data code wrapped, worst wait 139 cycles
+   * - ``start_preload``
+     - The start-preload worst case: 63 slots at 2.0 chips per sample, started
+       in one sample so that all 126 streams enter a new word in the same
+       samples. In one of those samples the idle last slot of engine 0 is
+       loaded, after its seven neighbours have raised their fetches, and it is
+       started exactly 512 cycles after the load. Host, acquisition and sync
+       ports busy.
+     - pass, 126 streams crossing, ready 170 cycles after the load (342 before
+       its start), worst wait 156 cycles
    * - ``mc_reload_storm``
      - One running slot per engine at 2.0 chips per sample while the other
        seven are loaded again every 250 to 252 cycles
-     - pass, worst wait 32 cycles
+     - pass, worst wait 33 cycles
    * - ``reload_running``
      - Slots running memory codes are loaded with a new code in the cycle of
        their own operation, so that the last operation of the old code raises
-       a fetch as the load lands (24 such cases at seed 1)
-     - pass, worst wait 146 cycles
+       a fetch as the load lands (31 such cases at seed 1)
+     - pass, worst wait 143 cycles
    * - ``load_storm``
      - 16 rounds in which all 64 slots are loaded in random order and spacing,
        started after the lead and checked over their first 40 operations
-     - pass, worst load to ready 317 cycles
+     - pass, worst load to ready 322 cycles
    * - ``start_reload``
      - Taps before chip 0 read invalid, and slots reloaded with a new code
        (LFSR and memory in every order, reloads while fetching). One run
@@ -258,29 +376,70 @@ on the prompt chips that the RTL produced.
      - pass
    * - ``prep_meets_op``
      - 12 rounds of loads with idle operations on random cycles, so that an
-       operation lands on its slot in the cycle after the prepare (40 such
+       operation lands on its slot in the cycle after the prepare (41 such
        cases at seed 1), then every slot started and checked
      - pass
    * - ``reset_traffic``
      - Reset during running codes and host traffic, host writes from the first
        cycle after it, then fresh starts
      - pass
+   * - ``code_reset``
+     - RAMs and a generator held in reset under requests, then a host write
+       and read in each of the two macro rows (words 517 and 3,589)
+     - pass
+
+The worst next-word wait is counted from the cycle in which the fetch reaches
+the fetch logic to its response, so by the bound above it can be at most 164
+cycles, and it must stay below 254 for the word to be in time. The worst load
+to ready, 331 cycles, is that of ``mc_reload_storm``, where seven slots of an
+engine are loaded together.
+
+Two SymbiYosys proofs in ``dv/formal`` carry the grant bounds that the fetch
+bounds rest on. Both are unbounded proofs by PDR, and each property also runs
+as a concurrent assertion in the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Proof
+     - What it proves
+     - Result
+   * - ``code_ram_grant``
+     - ``jnd_code_ram_bank`` at four requesters, depth 4 and with the response
+       register, requesters free but holding their payload until the grant:
+       one grant a cycle and only to a requester, no idle cycle with a request
+       waiting, a held request waits at most three cycles (four when it was
+       held as the bank left reset), and every read answers exactly three
+       cycles after its grant with its tag and the last word written
+     - pass, about 1 s
+   * - ``code_fetch_next``
+     - ``jnd_code_fetch`` at full size (16 streams) with loads, next-word
+       requests, the RAM's ready and the slots' loading flags free (a flag
+       drops only when its slot has nothing outstanding): a running stream's
+       next-word request waits for at most 15 grants of the port and is the
+       next request granted once it leaves its flag
+     - pass, about 30 s
+
+Both proofs fail when their bound is lowered by one, and ``code_fetch_next``
+fails when the next-word fetches of running slots lose their priority. The
+response-data part of ``code_ram_grant`` holds the RAM at a depth that stays in
+flops, so the macro rows and their multiplexer are covered by simulation only
+(``code_reset`` and every bench test, which read all 4,096 words).
 
 All tests also pass under Verilator at seed 1. Line and branch coverage was not
-measured, and no formal proof of the arbiter or the fetch bound was written.
-The outcome of a host write that meets an engine fetch of the same word is not
-tested with changing data, because the bench rewrites every word with its own
-value.
+measured. The outcome of a host write that meets an engine fetch of the same
+word is not tested with changing data, because the bench rewrites every word
+with its own value.
 
-Synthesized alone for the slow corner with the block's port budgets
-(``make synth TOP=jnd_code_gen``), one generator has 42,244 cells, of which
-11,669 are flops, and meets the 450 MHz clock with 220 ps of setup slack after
-area recovery (the synthesis estimate for a build for speed is about 1.15 ns).
-The worst paths are the window write-back from the slot number in stage 1. The
-word buffer flags (``mw_ptr``) have 1,215 ps, against 388 ps before their
-entry decision was taken from the old head. In ``make synth
-TOP=jnd_corr_engine`` they have 1,358 ps (420 ps before), and no path runs
-from the prepare flag to them any more. The code RAMs (``make synth
-TOP=jnd_code_ram``) have 1,281 cells, five of them RAM macros, and 214 ps of
-setup slack. All figures are estimates before layout, and the full-size build
-was not synthesized again after the change.
+Synthesized alone for the slow corner with the block's port budgets, the code
+RAMs (``make synth TOP=jnd_code_ram``) have 1,391 cells, 311 of them flops,
+and five RAM macros (four ``fakeram7_2048x39`` and one ``fakeram7_128x64``),
+with 181 ps of setup slack (201 ps by the estimate with layout loads). The
+worst paths run from the engines' request valids to the host's ready through
+the round-robin pick, as before, and the read data register after the row
+multiplexer is not among the 100 worst endpoints. One generator (``make synth
+TOP=jnd_code_gen``) has 42,292 cells, of which 11,741 are flops, and 248 ps of
+setup slack (66 ps by the estimate with layout loads), its worst paths being
+the window write-back from the slot number in stage 1. All figures are
+estimates before layout.
