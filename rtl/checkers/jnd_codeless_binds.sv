@@ -1,5 +1,7 @@
 // Bind of the codeless monitor's checker, for the builds that have the monitor
-bind jnd_codeless jnd_codeless_chk u_codeless_chk (
+bind jnd_codeless jnd_codeless_chk #(
+    .NUM_INPUTS(NUM_INPUTS)
+) u_codeless_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .tb_sample_count (tb_sample_count[31:0]),
@@ -22,5 +24,13 @@ bind jnd_codeless jnd_codeless_chk u_codeless_chk (
     .loop_done       (loop_done),
     .rec_busy        (rec_busy),
     .mon_upd_valid   (mon_upd_valid),
-    .mon_upd_apply   (mon_upd_apply)
+    .mon_upd_apply   (mon_upd_apply),
+    .mon_rsp_err     (mon_rsp_err),
+    .mon_run_write   (mon_run_write),
+    .mon_reg_aid     (mon_reg_aid),
+    .aid_refused     (u_regs.reg_aid_refused),
+    .refused_count   (u_regs.reg_refused_count),
+    .mon_step        (u_front.mon_step),
+    .mon_sample_used (u_front.mon_keep || u_front.mon_start),
+    .mon_input       (u_front.mon_input)
 );

@@ -1,5 +1,7 @@
 // Checker bound into jnd_codeless
-module jnd_codeless_chk (
+module jnd_codeless_chk #(
+    parameter int NUM_INPUTS = 6
+) (
     input logic         clk,
     input logic         rst_n,
     input logic [ 31:0] tb_sample_count,
@@ -22,10 +24,19 @@ module jnd_codeless_chk (
     input logic         loop_done,
     input logic         rec_busy,
     input logic         mon_upd_valid,
-    input logic [ 31:0] mon_upd_apply
+    input logic [ 31:0] mon_upd_apply,
+    input logic         mon_rsp_err,
+    input logic         mon_run_write,
+    input logic [ 31:0] mon_reg_aid,
+    input logic         aid_refused,
+    input logic [ 31:0] refused_count,
+    input logic [  2:0] mon_step,
+    input logic         mon_sample_used,
+    input logic [  2:0] mon_input
 );
 
   `include "jnd_defs.vh"
+  `include "jnd_regs.vh"
 
   localparam int LOOP_BOUND = 1500;
 
@@ -136,6 +147,41 @@ module jnd_codeless_chk (
       snapshot_age[2] && (mon_running || mon_break_event) |-> sample_picks == 1)
   else
     $error("jnd_codeless %m: %0d taps of the aiding channel in one sample of a run", sample_picks);
+
+  // Inputs: the register never holds an absent input of its own, a refused
+  // write changes nothing and is counted, and no sample that a run keeps or
+  // starts on comes from an absent input
+  wire [2:0] aid_input = mon_reg_aid[MON_AID_INPUT_LSB+:3];
+
+  a_aid_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_reg_aid[MON_AID_OWN_INPUT] |-> int'(aid_input) < NUM_INPUTS)
+  else $error("jnd_codeless %m: MON_AID holds absent input %0d", aid_input);
+
+  a_aid_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aid_refused |=> mon_rsp_valid && mon_rsp_err && $stable(
+      mon_reg_aid
+  ) && !mon_run_write)
+  else $error("jnd_codeless %m: refused MON_AID write answered or applied");
+
+  a_refused_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 refused_count == $past(
+      refused_count
+  ) + (($past(
+      aid_refused
+  ) && ($past(
+      refused_count
+  ) != 32'hFFFF_FFFF)) ? 32'd1 : 32'd0))
+  else $error("jnd_codeless %m: refused count %0d does not follow the refusals", refused_count);
+
+  // The sample decided in step 2 was taken at the snapshot two cycles before
+  a_sample_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_step == 3'd2 && mon_sample_used |-> int'($past(
+      mon_input, 2
+  )) < NUM_INPUTS)
+  else $error("jnd_codeless %m: run sample from absent input %0d", $past(mon_input, 2));
 
   // One loop update per integration, finished within its bound
   int update_age;

@@ -4,6 +4,7 @@
 // end it updates its codeless PLL and SLL, tests the squared correlation shape
 // and power, and writes a monitor record into the symbol queue.
 module jnd_codeless #(
+    parameter integer NUM_INPUTS  = 6,
     parameter integer NUM_ENGINES = 8
 ) (
     clk,
@@ -43,9 +44,9 @@ module jnd_codeless #(
   input wire tb_tick;
   input wire [63:0] tb_sample_count;
 
-  input wire [NUM_INPUTS*CS_W-1:0] cond_i;
-  input wire [NUM_INPUTS*CS_W-1:0] cond_q;
-  input wire [NUM_INPUTS-1:0] cond_blank;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_i;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_q;
+  input wire [MAX_INPUTS-1:0] cond_blank;
 
   input wire [NUM_ENGINES-1:0] eng_tap_valid;
   input wire [3*NUM_ENGINES-1:0] eng_tap_slot;
@@ -97,7 +98,9 @@ module jnd_codeless #(
   wire        rec_taken;
   wire        mon_break_event;
 
-  jnd_codeless_regs u_regs (
+  jnd_codeless_regs #(
+      .NUM_INPUTS(NUM_INPUTS)
+  ) u_regs (
       .clk                (clk),
       .rst_n              (rst_n),
       .unit_req_valid     (unit_req_valid),
@@ -170,6 +173,7 @@ module jnd_codeless #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   jnd_codeless_front #(
+      .NUM_INPUTS (NUM_INPUTS),
       .NUM_ENGINES(NUM_ENGINES)
   ) u_front (
       .clk                (clk),

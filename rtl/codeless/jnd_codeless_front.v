@@ -5,6 +5,7 @@
 // cycles after the tap snapshot, and its results reach the delay bank at the
 // next snapshot.
 module jnd_codeless_front #(
+    parameter integer NUM_INPUTS  = 6,
     parameter integer NUM_ENGINES = 8
 ) (
     clk,
@@ -77,9 +78,9 @@ module jnd_codeless_front #(
   input wire [63:0] tb_sample_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  input wire [NUM_INPUTS*CS_W-1:0] cond_i;
-  input wire [NUM_INPUTS*CS_W-1:0] cond_q;
-  input wire [NUM_INPUTS-1:0] cond_blank;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_i;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_q;
+  input wire [MAX_INPUTS-1:0] cond_blank;
 
   input wire [NUM_ENGINES-1:0] eng_tap_valid;
   input wire [3*NUM_ENGINES-1:0] eng_tap_slot;
@@ -148,12 +149,15 @@ module jnd_codeless_front #(
   localparam [4:0] LEN_MAX = INT_LEN_MAX[4:0];
   localparam integer COND_LAG = (SNAP_OFFSET - CAPTURE_PHASE) / CLK_PER_SAMPLE;
   localparam integer HIST_DEPTH = COND_LAG + 1;
-  localparam integer CAPTURE_W = 2 * NUM_INPUTS * CS_W + NUM_INPUTS;
+  localparam integer CAPTURE_W = 2 * MAX_INPUTS * CS_W + MAX_INPUTS;
   localparam integer SAMPLE_W = 48;
   localparam integer PICK_LEAD = TAP_LATENCY - 1;
   localparam integer PICK_PHASE_INT = PICK_LEAD % CLK_PER_SAMPLE;
   localparam [2:0] PICK_PHASE = PICK_PHASE_INT[2:0];
   localparam [31:0] PICK_LAG = PICK_LEAD / CLK_PER_SAMPLE;
+  localparam [INPUT_SEL_W-1:0] INPUT_LIMIT = NUM_INPUTS[INPUT_SEL_W-1:0];
+  localparam integer SELECTS = 1 << INPUT_SEL_W;
+  localparam integer PAD_W = (SELECTS - MAX_INPUTS) * CS_W;
 
   // Phase of the sample grid, 0 in the tick cycle
   reg [2:0] mon_grid_phase;
@@ -260,11 +264,18 @@ module jnd_codeless_front #(
     end
   end
 
+  // The register and the engines refuse absent inputs, so a run never sees
+  // one. Such a select still reads as blanked, and the captured sample is
+  // padded to every select value so that the read stays within it.
   wire [CAPTURE_W-1:0] mon_cap = mon_hist_sample[COND_LAG];
-  wire [NUM_INPUTS*CS_W-1:0] mon_cap_q = mon_cap[NUM_INPUTS*CS_W+:NUM_INPUTS*CS_W];
-  wire [NUM_INPUTS-1:0] mon_cap_blank = mon_cap[2*NUM_INPUTS*CS_W+:NUM_INPUTS];
+  wire [SELECTS*CS_W-1:0] mon_cap_i = {{PAD_W{1'b0}}, mon_cap[0+:MAX_INPUTS*CS_W]};
+  wire [SELECTS*CS_W-1:0] mon_cap_q = {{PAD_W{1'b0}}, mon_cap[MAX_INPUTS*CS_W+:MAX_INPUTS*CS_W]};
+  wire [SELECTS-1:0] mon_cap_blank = {
+    {(SELECTS - MAX_INPUTS) {1'b1}}, mon_cap[2*MAX_INPUTS*CS_W+:MAX_INPUTS]
+  };
   wire [INPUT_SEL_W-1:0] mon_input = snap_aid[MON_AID_OWN_INPUT] ?
       snap_aid[MON_AID_INPUT_LSB+:INPUT_SEL_W] : mon_hold_data[TAP_INPUT_LSB+:INPUT_SEL_W];
+  wire mon_input_present = (mon_input < INPUT_LIMIT);
 
   // Snapshot of one sample
   reg [SAMPLE_W-1:0] mon_n_s1;
@@ -291,9 +302,9 @@ module jnd_codeless_front #(
       mon_chip_ratio_s1 <= snap_chip_ratio;
       mon_carr_ratio_s1 <= snap_carr_ratio;
       mon_tap_s1        <= mon_hold_data;
-      mon_si_s1         <= mon_cap[CS_W*mon_input+:CS_W];
+      mon_si_s1         <= mon_cap_i[CS_W*mon_input+:CS_W];
       mon_sq_s1         <= mon_cap_q[CS_W*mon_input+:CS_W];
-      mon_blank_s1      <= mon_cap_blank[mon_input];
+      mon_blank_s1      <= mon_cap_blank[mon_input] || !mon_input_present;
     end
   end
 

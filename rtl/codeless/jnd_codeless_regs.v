@@ -1,8 +1,11 @@
 // Register window of the codeless monitor on the unit register bus.
 // A request is decoded in the cycle after it arrives and answered in the cycle
 // after that. Writes of the run settings also pulse mon_run_write in the
-// answer cycle, which the front end uses to restart the monitor.
-module jnd_codeless_regs (
+// answer cycle, which the front end uses to restart the monitor. A MON_AID
+// write that names an absent input of its own is refused and only counted.
+module jnd_codeless_regs #(
+    parameter integer NUM_INPUTS = 6
+) (
     input wire clk,
     input wire rst_n,
 
@@ -46,6 +49,7 @@ module jnd_codeless_regs (
   `include "jnd_regs.vh"
 
   localparam [1:0] MON_WINDOW_SEL = 2'd3;
+  localparam [INPUT_SEL_W-1:0] INPUT_LIMIT = NUM_INPUTS[INPUT_SEL_W-1:0];
 
   // Request stage
   reg        reg_req_valid_s1;
@@ -79,18 +83,23 @@ module jnd_codeless_regs (
   reg [20:0] reg_pll_k1;
   reg [20:0] reg_pll_k2;
   reg [20:0] reg_sll_k1;
-  reg [ 3:0] reg_sll_tap;
+  reg [3:0] reg_sll_tap;
   reg [15:0] reg_pres_thr;
   reg [15:0] reg_asym_thr;
   reg [31:0] reg_power_min;
-  reg [ 4:0] reg_alarm_mask;
+  reg [4:0] reg_alarm_mask;
   reg [31:0] reg_record_count;
   reg [31:0] reg_break_count;
   reg [31:0] reg_drop_count;
+  reg [31:0] reg_refused_count;
+
+  // Own input of a MON_AID write
+  wire reg_aid_absent = reg_req_wdata_s1[MON_AID_OWN_INPUT] &&
+      (reg_req_wdata_s1[MON_AID_INPUT_LSB+:INPUT_SEL_W] >= INPUT_LIMIT);
 
   // Decode
-  reg        reg_mapped;
-  reg        reg_writable;
+  reg reg_mapped;
+  reg reg_writable;
   reg [31:0] reg_read_value;
 
   always @(*) begin
@@ -99,7 +108,10 @@ module jnd_codeless_regs (
     reg_read_value = 32'd0;
     case (reg_req_addr_s1)
       MON_CTRL:        reg_read_value = reg_ctrl;
-      MON_AID:         reg_read_value = reg_aid;
+      MON_AID: begin
+        reg_writable   = !reg_aid_absent;
+        reg_read_value = reg_aid;
+      end
       MON_CHIP_RATIO:  reg_read_value = {16'd0, reg_chip_ratio};
       MON_CARR_RATIO:  reg_read_value = {16'd0, reg_carr_ratio};
       MON_CODE_OFFSET: reg_read_value = reg_code_offset;
@@ -133,6 +145,10 @@ module jnd_codeless_regs (
         reg_writable   = 1'b0;
         reg_read_value = reg_drop_count;
       end
+      MON_REFUSED_COUNT: begin
+        reg_writable   = 1'b0;
+        reg_read_value = reg_refused_count;
+      end
       default: begin
         reg_mapped   = 1'b0;
         reg_writable = 1'b0;
@@ -143,6 +159,8 @@ module jnd_codeless_regs (
   wire reg_write_ok = reg_req_valid_s1 && reg_req_write_s1 && reg_writable;
   wire reg_run_setting = (reg_req_addr_s1 <= MON_RUN_LAST);
   wire [31:0] reg_wdata = reg_req_wdata_s1;
+  wire reg_aid_refused = reg_req_valid_s1 && reg_req_write_s1 && (reg_req_addr_s1 == MON_AID) &&
+      reg_aid_absent;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +208,8 @@ module jnd_codeless_regs (
     if (!rst_n) begin
       reg_record_count <= 32'd0;
       reg_break_count  <= 32'd0;
-      reg_drop_count   <= 32'd0;
+      reg_drop_count    <= 32'd0;
+      reg_refused_count <= 32'd0;
     end else begin
       if (mon_record_taken && (reg_record_count != 32'hFFFF_FFFF)) begin
         reg_record_count <= reg_record_count + 1'b1;
@@ -200,6 +219,9 @@ module jnd_codeless_regs (
       end
       if (mon_record_drop && (reg_drop_count != 32'hFFFF_FFFF)) begin
         reg_drop_count <= reg_drop_count + 1'b1;
+      end
+      if (reg_aid_refused && (reg_refused_count != 32'hFFFF_FFFF)) begin
+        reg_refused_count <= reg_refused_count + 1'b1;
       end
     end
   end
