@@ -5,51 +5,83 @@
 // searched again for the second peak, the ratio test decides, and a found
 // satellite is handed to a channel through the host's handoff load port.
 module jnd_acq #(
-    parameter integer LOG2N_MAX = 15
+    parameter integer NUM_INPUTS = 6,
+    parameter integer LOG2N_MAX  = 15
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Sample grid and conditioned inputs
-    input wire        tb_tick,
-    input wire [63:0] tb_sample_count,
-    input wire [23:0] cond_i,
-    input wire [23:0] cond_q,
-    input wire [ 3:0] cond_blank,
-
-    // Unit register bus
-    input  wire        unit_req_valid,
-    input  wire [ 1:0] unit_req_sel,
-    input  wire        unit_req_write,
-    input  wire [ 7:0] unit_req_addr,
-    input  wire [31:0] unit_req_wdata,
-    output wire        acq_rsp_valid,
-    output wire        acq_rsp_err,
-    output wire [31:0] acq_rsp_rdata,
-
-    // Handoff load port
-    output wire         acq_ho_valid,
-    output wire [  5:0] acq_ho_ch,
-    output wire [767:0] acq_ho_words,
-    input  wire         host_ho_done,
-    input  wire [  1:0] host_ho_result,
-
-    // Memory-code RAM port
-    output wire        acq_mc_req_valid,
-    output wire [ 9:0] acq_mc_req_addr,
-    output wire [ 4:0] acq_mc_req_tag,
-    input  wire        acq_mc_req_ready,
-    input  wire        acq_mc_rsp_valid,
-    input  wire [63:0] acq_mc_rsp_data,
-    input  wire        mc_host_write_event,
-
-    // Result records to DMA queue 2
-    output wire         acq_valid,
-    output wire [255:0] acq_data
+    clk,
+    rst_n,
+    tb_tick,
+    tb_sample_count,
+    cond_i,
+    cond_q,
+    cond_blank,
+    unit_req_valid,
+    unit_req_sel,
+    unit_req_write,
+    unit_req_addr,
+    unit_req_wdata,
+    acq_rsp_valid,
+    acq_rsp_err,
+    acq_rsp_rdata,
+    acq_ho_valid,
+    acq_ho_ch,
+    acq_ho_words,
+    host_ho_done,
+    host_ho_result,
+    acq_mc_req_valid,
+    acq_mc_req_addr,
+    acq_mc_req_tag,
+    acq_mc_req_ready,
+    acq_mc_rsp_valid,
+    acq_mc_rsp_data,
+    mc_host_write_event,
+    acq_valid,
+    acq_data
 );
 
   `include "jnd_defs.vh"
   `include "jnd_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Sample grid and conditioned inputs
+  input wire tb_tick;
+  input wire [63:0] tb_sample_count;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_i;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_q;
+  input wire [MAX_INPUTS-1:0] cond_blank;
+
+  // Unit register bus
+  input wire unit_req_valid;
+  input wire [1:0] unit_req_sel;
+  input wire unit_req_write;
+  input wire [7:0] unit_req_addr;
+  input wire [31:0] unit_req_wdata;
+  output wire acq_rsp_valid;
+  output wire acq_rsp_err;
+  output wire [31:0] acq_rsp_rdata;
+
+  // Handoff load port
+  output wire acq_ho_valid;
+  output wire [5:0] acq_ho_ch;
+  output wire [767:0] acq_ho_words;
+  input wire host_ho_done;
+  input wire [1:0] host_ho_result;
+
+  // Memory-code RAM port
+  output wire acq_mc_req_valid;
+  output wire [MCODE_ADDR_W-1:0] acq_mc_req_addr;
+  output wire [4:0] acq_mc_req_tag;
+  input wire acq_mc_req_ready;
+  input wire acq_mc_rsp_valid;
+  input wire [63:0] acq_mc_rsp_data;
+  input wire mc_host_write_event;
+
+  // Result records to DMA queue 2
+  output wire acq_valid;
+  output wire [255:0] acq_data;
+
 
   localparam integer TAG_W = 195;
 
@@ -63,7 +95,7 @@ module jnd_acq #(
   wire         regs_flushed_waiting;
   wire         ctl_flushed_take;
   wire [ 15:0] regs_flushed_seq;
-  wire [  1:0] regs_flushed_input;
+  wire [  2:0] regs_flushed_input;
   wire [  3:0] regs_flushed_log2n;
   wire [  5:0] regs_flushed_segments;
   wire         regs_flushed_ho_en;
@@ -85,7 +117,8 @@ module jnd_acq #(
   wire         cache_transform_busy;
 
   jnd_acq_regs #(
-      .LOG2N_MAX(LOG2N_MAX)
+      .NUM_INPUTS(NUM_INPUTS),
+      .LOG2N_MAX (LOG2N_MAX)
   ) u_regs (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -570,7 +603,8 @@ module jnd_acq #(
   );
 
   // Result record: a flushed request's fields come from the record RAM
-  wire [1:0] rec_input = ctl_rec_flushed ? regs_flushed_input : req_cfg[ACFG_INPUT_LSB+:INPUT_SEL_W];
+  wire [INPUT_SEL_W-1:0] rec_input = ctl_rec_flushed ? regs_flushed_input :
+      req_cfg[ACFG_INPUT_LSB+:INPUT_SEL_W];
   wire [3:0] rec_log2n = ctl_rec_flushed ? regs_flushed_log2n : req_log2n;
   wire [5:0] rec_segments = ctl_rec_flushed ? regs_flushed_segments : req_segments;
   wire rec_ho_en = ctl_rec_flushed ? regs_flushed_ho_en : req_ho_ctrl[AHO_EN];

@@ -9,7 +9,7 @@ module jnd_acq_record (
     input wire        ctl_rec_stamp,
     input wire        ctl_rec_cached,
     input wire [15:0] ctl_seq,
-    input wire [ 1:0] req_input,
+    input wire [ 2:0] req_input,
     input wire [ 3:0] req_log2n,
     input wire [ 5:0] req_segments,
     input wire        req_ho_en,
@@ -68,7 +68,8 @@ module jnd_acq_record (
       acq_data[AREC_TYPE_LSB+:8] <= REC_TYPE_ACQ;
       acq_data[AREC_STATUS_LSB+:ACQ_STATUS_W] <= ctl_rec_status;
       acq_data[AREC_HO_EN] <= req_ho_en;
-      acq_data[AREC_INPUT_LSB+:INPUT_SEL_W] <= req_input;
+      acq_data[AREC_INPUT_LSB+:INPUT_SEL_W-1] <= req_input[INPUT_SEL_W-2:0];
+      acq_data[AREC_INPUT_HI] <= req_input[INPUT_SEL_W-1];
       acq_data[AREC_SEQ_LSB+:ACQ_SEQ_W] <= ctl_seq;
       acq_data[AREC_CHANNEL_LSB+:CHANNEL_W] <= req_ho_channel;
       acq_data[AREC_LOG2N_LSB+:ACQ_LOG2N_W] <= req_log2n;

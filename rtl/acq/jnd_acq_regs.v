@@ -1,6 +1,6 @@
 // Register window of the acquisition engine. The staging registers are copied
 // into a request FIFO of four entries by a push, which we refuse when a field is
-// out of range or the FIFO is full. The FIFO's read register holds the request
+// out of range, the input is absent from the build or the FIFO is full. The FIFO's read register holds the request
 // in progress, because the control reads an entry again only after that
 // request's record. A flush empties the FIFO at once and leaves the flushed
 // requests' record fields in a small RAM by sequence number, where the control
@@ -8,7 +8,8 @@
 // reaches through an address and data pair, and a host write to a template that
 // a waiting or running request hands off with is refused.
 module jnd_acq_regs #(
-    parameter integer LOG2N_MAX = 15
+    parameter integer NUM_INPUTS = 6,
+    parameter integer LOG2N_MAX  = 15
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,7 +33,7 @@ module jnd_acq_regs #(
     output wire        regs_flushed_waiting,
     input  wire        ctl_flushed_take,
     output wire [15:0] regs_flushed_seq,
-    output wire [ 1:0] regs_flushed_input,
+    output wire [ 2:0] regs_flushed_input,
     output wire [ 3:0] regs_flushed_log2n,
     output wire [ 5:0] regs_flushed_segments,
     output wire        regs_flushed_ho_en,
@@ -74,6 +75,7 @@ module jnd_acq_regs #(
   localparam [1:0] WINDOW_SEL = 2'd0;
   localparam integer TPL_DEPTH = ACQ_TPL_COUNT * ACQ_TPL_WORDS;
   localparam integer TPL_SEL_W = ACQ_TPL_ADDR_W - 4;
+  localparam [INPUT_SEL_W-1:0] INPUT_LIMIT = NUM_INPUTS[INPUT_SEL_W-1:0];
 
   // Named fields of each staging word
   function [31:0] word_mask;
@@ -158,6 +160,7 @@ module jnd_acq_regs #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] stage_log2n = stage_cfg[ACFG_LOG2N_LSB+:ACQ_LOG2N_W];
   wire [6:0] stage_segments = {1'b0, stage_cfg[ACFG_SEGMENTS_LSB+:ACQ_SEGMENTS_W]};
+  wire [INPUT_SEL_W-1:0] stage_input = stage_cfg[ACFG_INPUT_LSB+:INPUT_SEL_W];
   reg [6:0] stage_segments_limit;
   reg stage_ok;
   wire stage_log2n_high_ok;
@@ -188,7 +191,7 @@ module jnd_acq_regs #(
           (stage_segments != 7'd0) && (stage_segments <= stage_segments_limit) &&
           (stage_rate >= ACQ_RATE_MIN) && (stage_rate <= ACQ_RATE_MAX) &&
           (stage_cells[ACELLS_FINE_LSB+:ACQ_COUNT_W] != 8'd0) &&
-          (stage_cells[ACELLS_COARSE_LSB+:ACQ_COUNT_W] != 8'd0);
+          (stage_cells[ACELLS_COARSE_LSB+:ACQ_COUNT_W] != 8'd0) && (stage_input < INPUT_LIMIT);
     end
   end
 
@@ -273,7 +276,7 @@ module jnd_acq_regs #(
     rq_next_seq,
     stage_ho_ctrl[AHO_EN],
     stage_ho_ctrl[AHO_CHANNEL_LSB+:CHANNEL_W],
-    stage_cfg[ACFG_INPUT_LSB+:INPUT_SEL_W],
+    stage_input,
     stage_log2n,
     stage_segments[ACQ_SEGMENTS_W-1:0]
   };

@@ -4,34 +4,54 @@
 // Q, and four points fill one RAM word. The search reads the words back while
 // no snapshot is being taken.
 module jnd_acq_snap (
-    input wire clk,
-    input wire rst_n,
-
-    // Sample grid and conditioned inputs
-    input wire        tb_tick,
-    input wire [63:0] tb_sample_count,
-    input wire [23:0] cond_i,
-    input wire [23:0] cond_q,
-    input wire [ 3:0] cond_blank,
-
-    // Control
-    input  wire        ctl_snap_start,
-    input  wire        ctl_snap_stop,
-    input  wire [ 1:0] ctl_snap_input,
-    input  wire [ 2:0] ctl_snap_quant,
-    input  wire [31:0] ctl_snap_rate,
-    input  wire [17:0] ctl_snap_points,
-    output reg         snap_busy,
-    output reg         snap_done,
-    output reg  [63:0] snap_stamp,
-
-    // Search reads: data two cycles after the address
-    input  wire        feed_rd_valid,
-    input  wire [14:0] feed_rd_addr,
-    output reg  [31:0] snap_rd_data
+    clk,
+    rst_n,
+    tb_tick,
+    tb_sample_count,
+    cond_i,
+    cond_q,
+    cond_blank,
+    ctl_snap_start,
+    ctl_snap_stop,
+    ctl_snap_input,
+    ctl_snap_quant,
+    ctl_snap_rate,
+    ctl_snap_points,
+    snap_busy,
+    snap_done,
+    snap_stamp,
+    feed_rd_valid,
+    feed_rd_addr,
+    snap_rd_data
 );
 
   `include "jnd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Sample grid and conditioned inputs
+  input wire tb_tick;
+  input wire [63:0] tb_sample_count;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_i;
+  input wire [MAX_INPUTS*CS_W-1:0] cond_q;
+  input wire [MAX_INPUTS-1:0] cond_blank;
+
+  // Control
+  input wire ctl_snap_start;
+  input wire ctl_snap_stop;
+  input wire [INPUT_SEL_W-1:0] ctl_snap_input;
+  input wire [2:0] ctl_snap_quant;
+  input wire [31:0] ctl_snap_rate;
+  input wire [17:0] ctl_snap_points;
+  output reg snap_busy;
+  output reg snap_done;
+  output reg [63:0] snap_stamp;
+
+  // Search reads: data two cycles after the address
+  input wire feed_rd_valid;
+  input wire [14:0] feed_rd_addr;
+  output reg [31:0] snap_rd_data;
 
   localparam integer SUM_W = 11;
   localparam integer ROUND_W = 12;
@@ -124,15 +144,33 @@ module jnd_acq_snap (
     end
   end
 
+  // Selects past the bus are refused at the push. The bus is padded to
+  // every select value, blanked, so that the read stays within it.
+  localparam integer SELECTS = 1 << INPUT_SEL_W;
+  localparam integer PAD_W = (SELECTS - MAX_INPUTS) * CS_W;
+  wire [SELECTS*CS_W-1:0] select_i = {{PAD_W{1'b0}}, cond_i};
+  wire [SELECTS*CS_W-1:0] select_q = {{PAD_W{1'b0}}, cond_q};
+  wire [SELECTS-1:0] select_blank = {{(SELECTS - MAX_INPUTS) {1'b1}}, cond_blank};
+
   always @(posedge clk) begin
     if (tick_d2) begin
-      if (cond_blank[ctl_snap_input]) begin
+      if (select_blank[ctl_snap_input]) begin
         sample_i_s1 <= {CS_W{1'b0}};
         sample_q_s1 <= {CS_W{1'b0}};
       end else begin
-        sample_i_s1 <= cond_i[CS_W*ctl_snap_input+:CS_W];
-        sample_q_s1 <= cond_q[CS_W*ctl_snap_input+:CS_W];
+        sample_i_s1 <= select_i[CS_W*ctl_snap_input+:CS_W];
+        sample_q_s1 <= select_q[CS_W*ctl_snap_input+:CS_W];
       end
+    end
+  end
+
+  // The rate is copied at the start, so that the NCO add begins at a flop of
+  // its own rather than behind the FIFO's read port
+  reg [31:0] snap_rate;
+
+  always @(posedge clk) begin
+    if (ctl_snap_start) begin
+      snap_rate <= ctl_snap_rate;
     end
   end
 
@@ -148,7 +186,7 @@ module jnd_acq_snap (
   reg                    dump_s3;
   reg signed [SUM_W-1:0] dump_i_s3;
   reg signed [SUM_W-1:0] dump_q_s3;
-  wire [31:0] nco_next = {1'b0, nco_phase} + ctl_snap_rate;
+  wire [31:0] nco_next = {1'b0, nco_phase} + snap_rate;
   wire signed [SUM_W-1:0] sum_i_next = sum_i + {{(SUM_W - CS_W) {sample_i_s2[CS_W-1]}}, sample_i_s2};
   wire signed [SUM_W-1:0] sum_q_next = sum_q + {{(SUM_W - CS_W) {sample_q_s2[CS_W-1]}}, sample_q_s2};
 

@@ -1,7 +1,9 @@
 // Checker bound into jnd_acq: the request FIFO and the flushed requests, the
 // unit bus answers, the memory-code port, the handoff handshake, the result
 // push and the one-port RAM schedules inside the engine.
-module jnd_acq_chk (
+module jnd_acq_chk #(
+    parameter int NUM_INPUTS = 6
+) (
     input logic         clk,
     input logic         rst_n,
     // Unit bus
@@ -16,6 +18,11 @@ module jnd_acq_chk (
     input logic         ctl_fifo_pop,
     input logic         ctl_busy,
     input logic [ 31:0] push_ho_ctrl,
+    input logic [  2:0] push_input,
+    input logic         push_done,
+    input logic         push_ok,
+    input logic [  2:0] req_input,
+    input logic         snap_busy,
     // Abort
     input logic         ctl_abort_held,
     input logic         ctl_abort_now,
@@ -30,7 +37,7 @@ module jnd_acq_chk (
     input logic         ctl_flushed_take,
     // Memory-code port
     input logic         acq_mc_req_valid,
-    input logic [  9:0] acq_mc_req_addr,
+    input logic [ 11:0] acq_mc_req_addr,
     input logic         acq_mc_req_ready,
     input logic         acq_mc_rsp_valid,
     // Handoff load port
@@ -239,6 +246,49 @@ module jnd_acq_chk (
   a_tpl_free_written :
   assert property (tpl_host_write && !tpl_guarded[tpl_addr[5:4]] |-> tpl_write)
   else $error("acq %m: write to template %0d refused with no request naming it", tpl_addr[5:4]);
+
+  // Inputs: a push naming an absent input is refused, so neither the request
+  // in progress (from the cycle after its pop to its record), the snapshot
+  // nor any record, flushed ones included, names one
+  logic pop_d1;
+  logic req_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_d1   <= 1'b0;
+      req_held <= 1'b0;
+    end else begin
+      pop_d1 <= ctl_fifo_pop;
+      if (pop_d1) req_held <= 1'b1;
+      else if (ctl_rec_push) req_held <= 1'b0;
+    end
+  end
+
+  wire [2:0] record_input = {acq_data[AREC_INPUT_HI], acq_data[AREC_INPUT_LSB+:2]};
+
+  a_push_absent :
+  assert property (push_done && int'(push_input) >= NUM_INPUTS |-> !push_ok && !fifo_write)
+  else $error("acq %m: push of absent input %0d accepted", push_input);
+
+  a_push_absent_err :
+  assert property (push_done && int'(push_input) >= NUM_INPUTS |=> acq_rsp_valid && acq_rsp_err)
+  else $error("acq %m: push of absent input %0d not answered with an error", $past(push_input));
+
+  a_queued_present :
+  assert property (fifo_write |-> int'(push_input) < NUM_INPUTS)
+  else $error("acq %m: request of absent input %0d queued", push_input);
+
+  a_req_present :
+  assert property (req_held |-> int'(req_input) < NUM_INPUTS)
+  else $error("acq %m: request in progress names absent input %0d", req_input);
+
+  a_snap_present :
+  assert property (snap_busy |-> int'(req_input) < NUM_INPUTS)
+  else $error("acq %m: snapshot of absent input %0d", req_input);
+
+  a_rec_present :
+  assert property (acq_valid |-> int'(record_input) < NUM_INPUTS)
+  else $error("acq %m: record of absent input %0d", record_input);
 
   // Unit bus: one answer per request, within the bus bound
   localparam int RSP_MAX = 16;
