@@ -6,11 +6,12 @@
 // read buses are OR-ed over the engines and registered once here, which is the
 // second cycle of their two-cycle read latency.
 module jnd_top #(
-    parameter integer NUM_INPUTS    = 6,
     parameter integer NOTCH_EN      = 1,
     parameter integer CODELESS_EN   = 1,
     parameter integer NUM_ENGINES   = 8,
-    parameter integer ACQ_LOG2N_MAX = 15
+    parameter integer ACQ_LOG2N_MAX = 15,
+    // Last, so that a positional override written for release 1.0 still lines up
+    parameter integer NUM_INPUTS    = 6
 ) (
     input wire clk,
     input wire rst_n,
