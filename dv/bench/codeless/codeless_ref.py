@@ -23,9 +23,9 @@ LO_COS = [15, 14, 13, 12, 10, 7, 4, 1, -1, -4, -7, -10, -12, -13, -14, -15,
 # Register offsets
 CTRL, AID, CHIP_RATIO, CARR_RATIO, CODE_OFFSET, CARR_OFFSET, SPACING, SUBCARRIER = range(0x00, 0x20, 4)
 PLL_K1, PLL_K2, SLL_K1, SLL_TAP, PRES_THR, ASYM_THR, POWER_MIN, ALARM_MASK = range(0x20, 0x40, 4)
-STATUS, RECORD_COUNT, BREAK_COUNT, DROP_COUNT = 0x80, 0x84, 0x88, 0x8C
+STATUS, RECORD_COUNT, BREAK_COUNT, DROP_COUNT, REFUSED_COUNT = 0x80, 0x84, 0x88, 0x8C, 0x90
 RUN_SETTINGS = range(0x00, 0x20, 4)
-MASKS = {CTRL: 0x1F07, AID: 0x133F, CHIP_RATIO: 0xFFFF, CARR_RATIO: 0xFFFF, CODE_OFFSET: M32, CARR_OFFSET: M32,
+MASKS = {CTRL: 0x1F07, AID: 0x173F, CHIP_RATIO: 0xFFFF, CARR_RATIO: 0xFFFF, CODE_OFFSET: M32, CARR_OFFSET: M32,
          SPACING: M32, SUBCARRIER: 0x000F013F, PLL_K1: 0x1FFFFF, PLL_K2: 0x1FFFFF, SLL_K1: 0x1FFFFF, SLL_TAP: 0xF,
          PRES_THR: 0xFFFF, ASYM_THR: 0xFFFF, POWER_MIN: M32, ALARM_MASK: 0x1F}
 
@@ -68,10 +68,18 @@ class Tap:
         self.epoch, self.state, self.gen, self.input = epoch, state, gen, input_sel
 
 
+AID_OWN_INPUT = 1 << 12
+
+
+def aid_input(value):
+    return (value >> 8) & 7
+
+
 class Monitor:
-    def __init__(self, refuse=()):
+    def __init__(self, refuse=(), num_inputs=6):
         # Records refused by the symbol FIFO, by their order since reset
         self.refuse = frozenset(refuse)
+        self.num_inputs = num_inputs
         self.reset()
 
     def reset(self):
@@ -84,6 +92,7 @@ class Monitor:
         self.record_count = 0
         self.break_count = 0
         self.drop_count = 0
+        self.refused_count = 0
         self.ordinal = 0
         self.last_flags = 0
         self.pending = None
@@ -98,6 +107,12 @@ class Monitor:
     # Registers
     def write(self, offset, value, m):
         if offset not in MASKS:
+            return True
+        # An own input that the build does not have is refused, and the
+        # register and the run stay as they were
+        if offset == AID and value & AID_OWN_INPUT and aid_input(value) >= self.num_inputs:
+            self.refused_count = min(self.refused_count + 1, M32)
+            self.log.append(("refused", m))
             return True
         self.regs[offset] = value & MASKS[offset]
         if offset in RUN_SETTINGS:
@@ -118,6 +133,8 @@ class Monitor:
             return self.break_count, False
         if offset == DROP_COUNT:
             return self.drop_count, False
+        if offset == REFUSED_COUNT:
+            return self.refused_count, False
         return 0, True
 
     def lock_loss(self, channel):
@@ -147,7 +164,7 @@ class Monitor:
 
     def sample(self, n, tap_of, cond):
         """Process sample n. tap_of(channel) gives that channel's Tap or None;
-        cond is ((i, q, blank) x 4). Returns the record of an integration that
+        cond is ((i, q, blank) x 6). Returns the record of an integration that
         ends on n, or None. The run follows the channel it started on, and a
         start looks at the channel in the registers."""
         ctrl = self.regs[CTRL]
@@ -220,7 +237,8 @@ class Monitor:
         self.phi_next = (phi + rs + self.rate_corr) & M48
 
         # Wipe-off
-        input_sel = (inf[AID] >> 8) & 3 if inf[AID] & (1 << 12) else tap.input
+        input_sel = aid_input(inf[AID]) if inf[AID] & AID_OWN_INPUT else tap.input
+        assert input_sel < self.num_inputs, f"run on absent input {input_sel}"
         si, sq, blank = cond[input_sel]
         j = (phi >> 43) & 31
         c, s = LO_COS[j], LO_COS[(j - 8) & 31]

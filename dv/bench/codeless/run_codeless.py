@@ -2,7 +2,7 @@
 """Codeless monitor bench: builds a case, runs tb_codeless and checks every
 record entry, alarm and register answer against codeless_ref.
 
-Usage: run_codeless.py CASE [--seed N] [--two-state N]
+Usage: run_codeless.py CASE [--seed N] [--two-state N] [--inputs 6|4]
 
 Honours BUILD (build folder), RTL_DIR (RTL root) and SIM (simulator).
 """
@@ -32,6 +32,7 @@ DECISION_LAG = TAP_LATENCY + 11
 WRITE_LAG = DECISION_LAG - 3
 CODE_LEN = 100
 CHIP_RATIO = 2.5
+MAX_INPUTS = defs.MAX_INPUTS
 FAILURES = []
 
 
@@ -61,8 +62,9 @@ class AidTap(ref.Tap):
 class Case:
     """Signal, aiding channel and events of one bench case."""
 
-    def __init__(self, name, seed):
+    def __init__(self, name, seed, inputs):
         self.name = name
+        self.inputs = inputs        # NUM_INPUTS of the build
         self.rng = np.random.default_rng(seed)
         self.samples = 26000
         self.ready_gap = 8
@@ -89,6 +91,9 @@ class Case:
         self.end_writes = []        # (register, integration end, side of the end)
         self.read_samples = []      # first samples of the status reads, if not the default
         self.refuse = []            # records the DMA refuses, by their order since reset
+        self.signal_input = None    # the only input with the component, or None for all
+        self.reads = []             # (sample, offset) of extra register reads
+        self.refused_writes = []    # samples of MON_AID writes that must be refused
 
     def program(self, sample, offset, value, phase=3):
         self.writes.append((sample, phase, offset, value))
@@ -123,8 +128,8 @@ def enable(case, sample, regs):
     case.program(sample, ref.CTRL, regs[ref.CTRL])
 
 
-def build_case(name, seed):
-    case = Case(name, seed)
+def build_case(name, seed, inputs):
+    case = Case(name, seed, inputs)
     if name == "basic":
         # Loops closed, pull-in from a code and a carrier offset
         case.true_code_offset = 0.04
@@ -240,6 +245,35 @@ def build_case(name, seed):
         enable(case, 40, default_regs(case))
         case.refuse = [0, 3, 4, 6]
         case.min_records = 8
+    elif name == "own_input":
+        # The component is only on input 4 (3 in the four-input build), named
+        # by OWN_INPUT, while the aiding channel's own input carries noise.
+        # Before the enable, a write with OWN_INPUT clear may name input 7,
+        # and one with OWN_INPUT set and an absent input is refused. During
+        # the run every absent input is written with OWN_INPUT set: each write
+        # is refused, counted, and neither changes MON_AID nor restarts the run.
+        case.true_code_offset = 0.04
+        case.true_carr_offset = 0.07
+        case.samples = 38000
+        target = 4 if inputs > 4 else 3
+        case.signal_input = target
+        own = ref.AID_OWN_INPUT
+        case.program(10, ref.AID, case.aid_channel | (7 << 8))
+        case.reads.append((12, ref.AID))
+        case.program(14, ref.AID, case.aid_channel | own | (7 << 8))
+        case.refused_writes.append(14)
+        case.reads.append((16, ref.AID))
+        regs = default_regs(case)
+        regs[ref.AID] = case.aid_channel | own | (target << 8)
+        enable(case, 40, regs)
+        epochs = [n for n, tap in enumerate(make_stimulus(case, taps_only=True)) if tap.epoch]
+        for index, absent in enumerate(range(inputs, 8)):
+            sample = epochs[3 + index] + 1500
+            case.program(sample, ref.AID, case.aid_channel | own | (absent << 8))
+            case.refused_writes.append(sample)
+            case.reads.append((sample + 4, ref.AID))
+            case.reads.append((sample + 5, ref.REFUSED_COUNT))
+        case.min_records = 8
     else:
         raise SystemExit(f"unknown case {name}")
     return case
@@ -250,7 +284,7 @@ def build_case(name, seed):
 
 
 def make_stimulus(case, taps_only=False):
-    """Per sample: the conditioned samples of four inputs and the aiding tap."""
+    """Per sample: the conditioned samples of every input and the aiding tap."""
     rng = case.rng
     n_total = case.samples
     taps = []
@@ -331,13 +365,16 @@ def make_stimulus(case, taps_only=False):
     signal = case.signal_amp * baseband * np.exp(1j * angle)
     noise = case.noise * (rng.standard_normal(n_total) + 1j * rng.standard_normal(n_total))
     total = signal + noise
-    conds = np.zeros((n_total, 4, 3), np.int64)
-    for k in range(4):
-        scale = 1.0 if k == 1 else 0.5
-        conds[:, k, 0] = np.clip(np.round(total.real * scale), -32, 31)
-        conds[:, k, 1] = np.clip(np.round(total.imag * scale), -32, 31)
+    # The front end drives an absent input as zeros with the blanked flag
+    conds = np.zeros((n_total, MAX_INPUTS, 3), np.int64)
+    for k in range(case.inputs):
+        scale = 1.0 if k in (1, case.signal_input) else 0.5
+        value = total if case.signal_input in (None, k) else noise
+        conds[:, k, 0] = np.clip(np.round(value.real * scale), -32, 31)
+        conds[:, k, 1] = np.clip(np.round(value.imag * scale), -32, 31)
         if case.blank_every and k == 1:
             conds[::case.blank_every, k, 2] = 1
+    conds[:, case.inputs:, 2] = 1
     conds[:, :, 0][conds[:, :, 2] == 1] = 0
     conds[:, :, 1][conds[:, :, 2] == 1] = 0
     return taps, conds
@@ -359,9 +396,12 @@ def event_list(case):
     # A few reads of the status and counters, away from everything else
     reads = case.read_samples if case.read_samples else range(1000, case.samples, 3001)
     for sample in reads:
-        for offset in (ref.STATUS, ref.RECORD_COUNT, ref.BREAK_COUNT, ref.SLL_TAP, 0x40, ref.DROP_COUNT):
+        for offset in (ref.STATUS, ref.RECORD_COUNT, ref.BREAK_COUNT, ref.SLL_TAP, 0x40, ref.DROP_COUNT,
+                       ref.REFUSED_COUNT):
             events.append((8 * sample + 5 + 3 * (offset & 0xF), "R", offset, 0))
             sample += 1
+    for sample, offset in case.reads:
+        events.append((8 * sample + 5, "R", offset, 0))
     for ordinal in case.refuse:
         events.append((0, "F", ordinal, 0))
     events.append((8 * case.samples - 8, "Q", 0, 0))
@@ -370,7 +410,7 @@ def event_list(case):
 
 
 def run_reference(case, taps, conds, events):
-    monitor = ref.Monitor(case.refuse)
+    monitor = ref.Monitor(case.refuse, case.inputs)
     case.monitor = monitor
     records = []
     answers = []
@@ -397,7 +437,7 @@ def run_reference(case, taps, conds, events):
         channels = {case.aid_channel: taps[n]}
         if case.second_channel is not None:
             channels[case.second_channel] = case.second_taps[n]
-        cond = [(int(conds[n, k, 0]), int(conds[n, k, 1]), int(conds[n, k, 2])) for k in range(4)]
+        cond = [(int(conds[n, k, 0]), int(conds[n, k, 1]), int(conds[n, k, 2])) for k in range(MAX_INPUTS)]
         record = monitor.sample(n, channels.get, cond)
         if record:
             records.append(record)
@@ -416,10 +456,10 @@ def write_files(case, work, taps, conds, events):
             words = []
             for rail in (0, 1):
                 value = 0
-                for k in range(4):
+                for k in range(MAX_INPUTS):
                     value |= (int(conds[n, k, rail]) & 0x3F) << (6 * k)
-                words.append(f"{value:06x}")
-            blank = sum(int(conds[n, k, 2]) << k for k in range(4))
+                words.append(f"{value:09x}")
+            blank = sum(int(conds[n, k, 2]) << k for k in range(MAX_INPUTS))
             other = 0 if case.second_channel is None else pack_tap(case.second_taps[n])
             handle.write(f"{words[0]} {words[1]} {blank:x} {pack_tap(taps[n]):050x} {other:050x}\n")
     with open(os.path.join(work, "events.txt"), "w") as handle:
@@ -434,7 +474,8 @@ def simulate(case, work, seed, two_state):
     if two_state:
         command += ["--two-state", str(two_state)]
         env["TWO_STATE_MODULE"] = "jnd_codeless"
-    command += ["--", "--timescale", "1ns/1ps", f"+incdir+{rtl}/include", "-F", f"{rtl}/jnd_lib.f",
+    command += ["--", "--timescale", "1ns/1ps", f"+incdir+{rtl}/include", f"+define+TB_NUM_INPUTS={case.inputs}",
+                "-F", f"{rtl}/jnd_lib.f",
                 f"{rtl}/engine/jnd_engine_lo.v", "-F", f"{rtl}/jnd_codeless.f",
                 "-F", f"{rtl}/jnd_codeless_checkers.f",
                 "dv/bench/codeless/tb_codeless.sv", f"+case={work}"]
@@ -525,6 +566,16 @@ def case_checks(case, records):
               f"reference drop count {case.monitor.drop_count} after {len(case.refuse)} refusals")
     if case.name == "saturation":
         check(all(flag & 8 for flag in flags), f"SATURATED not raised: {flags}")
+    if case.name == "own_input":
+        log = case.monitor.log
+        check(all(abs(record["ep16"]) < 2500 for record in tail), f"PLL not pulled in: eP16 {[r['ep16'] for r in tail]}")
+        check(all(flag & 1 == 0 for flag in flags[2:]), f"ABSENT raised with the component on the own input: {flags}")
+        check([sample for kind, sample in log if kind == "refused"] == case.refused_writes,
+              f"refused writes at {[s for k, s in log if k == 'refused']}, the case asks for {case.refused_writes}")
+        check(case.monitor.refused_count == len(case.refused_writes),
+              f"reference refused count {case.monitor.refused_count} after {len(case.refused_writes)} refusals")
+        check(not any(kind in ("abort", "break") for kind, sample in log if sample > 40 + 20),
+              f"a refused write abandoned the run: {log}")
     if case.name == "aiding_events":
         check(any(flag & 16 for flag in flags), f"AID_LOCK_LOST never raised: {flags}")
     if case.name == "end_writes":
@@ -553,14 +604,16 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--two-state", type=int, default=0)
     parser.add_argument("--ref-only", action="store_true")
+    parser.add_argument("--inputs", type=int, choices=(4, 6), default=6)
     args = parser.parse_args()
 
     build = os.environ.get("BUILD", "build")
-    suffix = f"_s{args.seed}" + (f"_x{args.two_state}" if args.two_state else "")
+    suffix = f"_s{args.seed}" + (f"_x{args.two_state}" if args.two_state else "") + \
+        (f"_i{args.inputs}" if args.inputs != 6 else "")
     work = os.path.abspath(os.path.join(ROOT, build, "codeless", args.case + suffix))
     os.makedirs(work, exist_ok=True)
 
-    case = build_case(args.case, args.seed)
+    case = build_case(args.case, args.seed, args.inputs)
     taps, conds = make_stimulus(case)
     events = event_list(case)
     records, ref_answers = run_reference(case, taps, conds, events)

@@ -8,6 +8,11 @@ module tb_codeless;
 
   `include "jnd_defs.vh"
 
+`ifdef TB_NUM_INPUTS
+  localparam int NUM_INPUTS = `TB_NUM_INPUTS;
+`else
+  localparam int NUM_INPUTS = MAX_INPUTS;
+`endif
   localparam int NE = 8;
   localparam int MAX_SAMPLES = 200000;
   localparam int MAX_EVENTS = 4096;
@@ -18,9 +23,9 @@ module tb_codeless;
   int aid_channel;
   int ready_gap;
   int second_channel;
-  logic [NUM_INPUTS*CS_W-1:0] stim_i[MAX_SAMPLES];
-  logic [NUM_INPUTS*CS_W-1:0] stim_q[MAX_SAMPLES];
-  logic [NUM_INPUTS-1:0] stim_blank[MAX_SAMPLES];
+  logic [MAX_INPUTS*CS_W-1:0] stim_i[MAX_SAMPLES];
+  logic [MAX_INPUTS*CS_W-1:0] stim_q[MAX_SAMPLES];
+  logic [MAX_INPUTS-1:0] stim_blank[MAX_SAMPLES];
   logic [TAP_W-1:0] stim_tap[MAX_SAMPLES];
   logic [TAP_W-1:0] stim_second[MAX_SAMPLES];
 
@@ -42,9 +47,9 @@ module tb_codeless;
   assign tb_sample_count = 64'(cycle / 8);
 
   // Inputs of the monitor
-  logic [NUM_INPUTS*CS_W-1:0] cond_i;
-  logic [NUM_INPUTS*CS_W-1:0] cond_q;
-  logic [NUM_INPUTS-1:0] cond_blank;
+  logic [MAX_INPUTS*CS_W-1:0] cond_i;
+  logic [MAX_INPUTS*CS_W-1:0] cond_q;
+  logic [MAX_INPUTS-1:0] cond_blank;
   logic [NE-1:0] eng_tap_valid;
   logic [3*NE-1:0] eng_tap_slot;
   logic [TAP_W*NE-1:0] eng_tap_data;
@@ -66,6 +71,7 @@ module tb_codeless;
   logic mon_ev_alarm;
 
   jnd_codeless #(
+      .NUM_INPUTS (NUM_INPUTS),
       .NUM_ENGINES(NE)
   ) dut (
       .clk              (clk),
