@@ -101,6 +101,25 @@ samples after the last write, so both samples see the same registers. The bank c
 when the settings in force change, which touches only the integration that
 the abort discards.
 
+The monitored sample comes from the input that the aiding channel's tap
+names (three bits, as in the channel's ``CFG``), or from ``AID_INPUT`` when
+``OWN_INPUT`` is set. The history captures all six inputs of the
+conditioned bus whatever the build, because ``jnd_front`` drives the slices
+of absent inputs as blanked zeros. The select is taken at the snapshot
+together with the other snapshot settings.
+
+A select of an absent input cannot reach the snapshot. The engines refuse a
+channel whose ``CFG`` names one, and ``jnd_codeless_regs`` refuses a
+``MON_AID`` write with ``OWN_INPUT`` set and ``AID_INPUT`` at or above the
+build's ``NUM_INPUTS``. The refused write answers SLVERR, leaves ``MON_AID``
+as it was, raises no ``mon_run_write`` (so the run goes on untouched) and
+increments ``MON_REFUSED_COUNT``. A write with ``OWN_INPUT`` clear is not a
+select, so any ``AID_INPUT`` is accepted with it. The front end still treats
+a select at or above ``NUM_INPUTS`` as a blanked sample, and the captured
+sample is padded with blanked entries up to select 7, so that no read falls
+outside the vectors. The checker asserts that no run ever uses such a
+sample.
+
 A loop update arrives from the loop with the run tag of its integration and
 its apply sample. It is applied only if the tag still matches when that sample
 is decided, so an update of a run that has since been broken or restarted is
@@ -198,6 +217,20 @@ the loop pushes. In the cycles in which an entry is pushed, ``jnd_top`` tells
 the DMA that it is entry 0 of a monitor record (``sym_mon_start``) or a later
 entry (``sym_mon_rest``).
 
+``jnd_top`` passes its ``NUM_INPUTS`` to the monitor, and the conditioned
+bus always carries six inputs.
+
+Synthesis
+---------
+
+Synthesized alone for the slow corner at the block's port budgets (``make
+synth TOP=jnd_codeless``), the monitor with six inputs has about 59,900 cells,
+15,880 of them registers, and a worst setup slack of +111 ps before layout,
+on the loop's ``loop_tau``. The ratio products of the phase unit follow with
++129 ps. Synthesis's own estimate of the layout leaves 13 ps on the phase
+unit's ``PHI`` add, and that estimate moved between 2 and 21 ps over three
+runs during this change.
+
 Checker
 -------
 
@@ -206,7 +239,11 @@ later and no answer without one; entries of type ``0x43``, held while waiting,
 in index order with one sequence number per record, and a record that starts
 with entry 0; ``mon_sym_first`` on entry 0 alone; a refusal only in the cycle
 after an entry 0 is taken, and ``MON_DROP_COUNT`` moving by one on each
-refusal and on nothing else; the alarm only after an entry 0; exactly one tap of the aiding
+refusal and on nothing else; the alarm only after an entry 0; ``MON_AID`` never holding an absent input
+with ``OWN_INPUT`` set, a refused ``MON_AID`` write answered with SLVERR
+without changing the register or restarting the run, and
+``MON_REFUSED_COUNT`` moving by one on each refusal and on nothing else; no
+sample that a run keeps or starts on taken from an absent input; exactly one tap of the aiding
 channel in every sample that a run keeps, starts or breaks on (checked after
 the sample's decision, so the sample on which a write abandons the run, whose
 tap already comes from the new channel, is not checked); an integration end
@@ -228,7 +265,10 @@ channel 13 (engine 1, slot 5), or 63, 15 and 0 in the ``long``,
 are covered. The ``end_writes`` case adds channel 42 as a second aiding
 channel, on the first one's code timing with its own carrier, generation and
 input, and its reference follows the channel that each run started on. The
-cases are:
+bench plays all six inputs of the conditioned bus. With ``--inputs 4`` it
+builds the monitor with ``NUM_INPUTS`` = 4 and drives inputs 4 and 5 as
+blanked zeros, as ``jnd_front`` does in that build. Every case reads
+``MON_REFUSED_COUNT`` with the other counters. The cases are:
 
 .. list-table::
    :header-rows: 1
@@ -254,6 +294,8 @@ cases are:
      - every run setting written three times, so that ``m + 2`` is one sample before, on and one sample after an integration end, with ``MON_AID`` switching between two channels with the same epochs: no break is counted, only the write after the end leaves its record, and a write on or before the end restarts the run on the end sample. A last write is answered in the cycle that takes the abort of the write before it, and must still abandon the run restarted on that end sample
    * - ``record_drops``
      - the bench refuses records 0, 3, 4 and 6 as a symbol FIFO without room would. Every entry is still offered, each refusal comes in the cycle after the entry 0 was taken, ``MON_DROP_COUNT`` reads the refusals so far and the sequence numbers and ``MON_RECORD_COUNT`` go on as if the records had been kept
+   * - ``own_input``
+     - the component only on input 4 (input 3 with ``--inputs 4``), named by ``OWN_INPUT``, while the aiding channel's own input carries noise: the loops pull in and no record is ``ABSENT``. Before the enable, a write with ``OWN_INPUT`` clear and ``AID_INPUT`` 7 is accepted and one with ``OWN_INPUT`` set and input 7 refused. During the run every absent input (6 and 7, or 4 to 7) is written with ``OWN_INPUT`` set: each write answers SLVERR, ``MON_AID`` reads back unchanged, ``MON_REFUSED_COUNT`` counts it and the run is neither abandoned nor broken
    * - ``basic_random_init``
      - ``basic`` from a random initial state
    * - ``echo_verilator``
