@@ -219,6 +219,58 @@ module jnd_code_gen_chk (
       );
   end
 
+  // Grants of the generator's port ahead of a running stream's next-word
+  // fetch, from the cycle after the fetch reaches the fetch logic to its own
+  // grant. The fetch logic serves it after at most 15 others.
+  localparam int NEXT_GRANTS_AHEAD_MAX = 15;
+  int  grants_ahead      [16];
+  bit  ahead_open        [16];
+  int  worst_grants_ahead;
+  wire mc_granted = mc_req_valid && mc_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      worst_grants_ahead <= 0;
+      for (int stream = 0; stream < 16; stream++) begin
+        ahead_open[stream]   <= 1'b0;
+        grants_ahead[stream] <= 0;
+      end
+    end else begin
+      for (int stream = 0; stream < 16; stream++) begin
+        if (ahead_open[stream] && mc_granted) begin
+          if (mc_req_tag == {stream[3:0], 1'b1}) begin
+            ahead_open[stream] <= 1'b0;
+            if (grants_ahead[stream] > worst_grants_ahead) begin
+              worst_grants_ahead <= grants_ahead[stream];
+            end
+          end else begin
+            grants_ahead[stream] <= grants_ahead[stream] + 1;
+          end
+        end
+      end
+      for (int code = 0; code < 2; code++) begin
+        if (wb_fetch_valid_q[code]) begin
+          ahead_open[{wb_fetch_slot_q, code[0]}]   <= 1'b1;
+          grants_ahead[{wb_fetch_slot_q, code[0]}] <= 0;
+        end
+      end
+      if (cg_load_valid_q) begin
+        ahead_open[{cg_load_slot_q, 1'b0}] <= 1'b0;
+        ahead_open[{cg_load_slot_q, 1'b1}] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar stream = 0; stream < 16; stream++) begin : g_ahead
+    a_next_grants_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grants_ahead[stream] <= NEXT_GRANTS_AHEAD_MAX)
+    else
+      $error(
+          "jnd_code_gen %m: stream %0d waited behind %0d grants", stream, grants_ahead[stream]
+      );
+  end
+
   // Stage 0 reads a slot's state while stage 1 may still be updating it, so
   // no operation that updates may follow an update of its slot directly
   a_no_stale_copy :
@@ -253,6 +305,7 @@ module jnd_code_gen_chk (
     $display("jnd_code_gen %m: %0d starts, least margin from ready to start %0d cycles", starts,
              least_start_margin);
     $display("jnd_code_gen %m: least load to start %0d cycles", least_load_to_start);
+    $display("jnd_code_gen %m: at most %0d grants ahead of a next-word fetch", worst_grants_ahead);
   end
 
 endmodule
