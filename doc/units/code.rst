@@ -276,11 +276,13 @@ the general case).
 
 The bound checker asserts that no running stream ever takes a chip from a next
 word that has not arrived (``a_no_late_word``), that a next-word fetch lands
-within one word time (``a_next_within_word_time``), that a slot is ready within
+within one word time (``a_next_within_word_time``), that at most 15 grants of
+the port go ahead of it (``a_next_grants_ahead``), that a slot is ready within
 the lead after its load (``a_load_within_lead``) and that a start finds no
 fetch of its slot outstanding (``a_start_has_words``). It reports the worst wait
 from a fetch flag to its word, the worst load to ready, and the least margin
-from ready to start and from load to start.
+from ready to start and from load to start, and the most grants that went
+ahead of a next-word fetch.
 
 Decisions
 ---------
@@ -355,7 +357,8 @@ secondary RAM.
        started exactly 512 cycles after the load. Host, acquisition and sync
        ports busy.
      - pass, 126 streams crossing, ready 170 cycles after the load (342 before
-       its start), worst wait 156 cycles
+       its start), worst wait 156 cycles, 15 grants ahead of a next-word fetch
+       (the proved bound)
    * - ``mc_reload_storm``
      - One running slot per engine at 2.0 chips per sample while the other
        seven are loaded again every 250 to 252 cycles
@@ -396,7 +399,8 @@ engine are loaded together.
 
 Two SymbiYosys proofs in ``dv/formal`` carry the grant bounds that the fetch
 bounds rest on. Both are unbounded proofs by PDR, and each property also runs
-as a concurrent assertion in the bound checkers.
+as a concurrent assertion in the bound checkers (``jnd_code_ram_chk`` and
+``a_next_grants_ahead`` of ``jnd_code_gen_chk``).
 
 .. list-table::
    :header-rows: 1

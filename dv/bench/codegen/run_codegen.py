@@ -813,8 +813,11 @@ def main():
 
     waits = [int(value) for value in re.findall(r"worst next-word wait (\d+) cycles", output)]
     loads = [int(value) for value in re.findall(r"worst load to ready (\d+) cycles", output)]
+    ahead = [int(value) for value in re.findall(r"at most (\d+) grants ahead of a next-word fetch", output)]
     if waits:
         print(f"worst next-word fetch wait {max(waits)} cycles (one word time is {WORD_TIME_CYCLES})")
+    if ahead:
+        print(f"most grants ahead of a next-word fetch {max(ahead)} (bound 15)")
     if loads:
         print(f"worst load to ready {max(loads)} cycles (start lead {START_LEAD_CYCLES})")
     if args.test in ("mc_streams", "mc_reload_storm", "e6_wrap", "start_preload"):
