@@ -1,7 +1,9 @@
 // Bind of the acquisition checker for the unit bench (the FFT checkers come
 // from the FFT bench's binds)
 
-bind jnd_acq jnd_acq_chk u_acq_chk (
+bind jnd_acq jnd_acq_chk #(
+    .NUM_INPUTS(NUM_INPUTS)
+) u_acq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .unit_req_valid  (unit_req_valid),
@@ -14,6 +16,11 @@ bind jnd_acq jnd_acq_chk u_acq_chk (
     .ctl_fifo_pop    (ctl_fifo_pop),
     .ctl_busy        (ctl_busy),
     .push_ho_ctrl    (u_regs.stage_ho_ctrl),
+    .push_input      (u_regs.stage_input),
+    .push_done       (u_regs.rq_push_done),
+    .push_ok         (u_regs.rq_push_ok),
+    .req_input       (req_cfg[ACFG_INPUT_LSB+:INPUT_SEL_W]),
+    .snap_busy       (u_snap.snap_busy),
     .ctl_abort_held  (u_ctl.abort_held),
     .ctl_abort_now   (u_ctl.abort_now),
     .ctl_rec_push    (ctl_rec_push),

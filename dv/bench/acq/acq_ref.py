@@ -43,7 +43,7 @@ class Request:
 
     @property
     def input(self):
-        return self["CFG"] & 3
+        return self["CFG"] & 7
 
     @property
     def quant(self):

@@ -30,6 +30,8 @@ REFUSED_COUNT = 0x7C
 TRANSFORM_COUNT = 0x80
 CACHE = 0x84
 TOLERANCE_DB = 0.5
+MAX_INPUTS = 6
+MCODE_DEPTH = 4096
 
 FOUND, NOT_FOUND, TARGET_BUSY, REFUSED, ABORTED, INVALID = range(6)
 
@@ -54,21 +56,28 @@ def db(a, b):
 
 
 class Scenario:
+    # NUM_INPUTS of the build under test, from the command line
+    inputs = MAX_INPUTS
+
     def __init__(self, name, log2n_max, seed, samples):
         self.name = name
         self.log2n_max = log2n_max
         self.rng = np.random.default_rng(seed)
         self.lines = []
-        self.samples_i = np.zeros((samples, 4), dtype=np.int64)
-        self.samples_q = np.zeros((samples, 4), dtype=np.int64)
-        self.blank = np.zeros((samples, 4), dtype=np.int64)
+        self.samples_i = np.zeros((samples, MAX_INPUTS), dtype=np.int64)
+        self.samples_q = np.zeros((samples, MAX_INPUTS), dtype=np.int64)
+        self.blank = np.zeros((samples, MAX_INPUTS), dtype=np.int64)
+        # Drawn in the order of the four-input bench of release 1.0, so that
+        # its scenarios keep their stimulus: the first 1,024 code words, inputs
+        # 0 to 3, then inputs 4 and 5 and the rest of the code RAM
         self.mc_image = [int(v) for v in self.rng.integers(0, 1 << 63, 1024, dtype=np.int64)]
         self.templates = [[0] * 16 for _ in range(4)]
         self.max_cycles = 3_000_000
         self.mc_image_at_transform = {}
-        for k in range(4):
+        for k in range(MAX_INPUTS):
             self.samples_i[:, k] = self.rng.integers(-6, 7, samples)
             self.samples_q[:, k] = self.rng.integers(-6, 7, samples)
+        self.mc_image += [int(v) for v in self.rng.integers(0, 1 << 63, MCODE_DEPTH - 1024, dtype=np.int64)]
 
     # Script
     def write(self, name_or_offset, value):
@@ -105,17 +114,21 @@ class Scenario:
         self.samples_q[first:last, input_index] = np.clip(np.round(value.imag), -32, 31)
 
     def files(self, work):
+        # The front end drives an absent input as zeros with the blanked flag
+        self.samples_i[:, self.inputs:] = 0
+        self.samples_q[:, self.inputs:] = 0
+        self.blank[:, self.inputs:] = 1
         os.makedirs(work, exist_ok=True)
         with open(os.path.join(work, "script.txt"), "w") as handle:
             handle.write("\n".join(self.lines + ["END"]) + "\n")
         with open(os.path.join(work, "samples.txt"), "w") as handle:
             for row in range(self.samples_i.shape[0]):
                 value = 0
-                for k in range(4):
+                for k in range(MAX_INPUTS):
                     field = ((int(self.samples_i[row, k]) & 63) | ((int(self.samples_q[row, k]) & 63) << 6)
                              | (int(self.blank[row, k]) << 12))
                     value |= field << (13 * k)
-                handle.write("%013x\n" % value)
+                handle.write("%020x\n" % value)
         with open(os.path.join(work, "mcode.txt"), "w") as handle:
             for word in self.mc_image:
                 handle.write("%016x\n" % word)
@@ -141,6 +154,7 @@ def run(scenario, work, seed, two_state=None):
                os.path.join(HERE, "acq_tpl_meet.sv"),
                os.path.join(HERE, "tb_acq.sv"),
                "+define+ACQ_LOG2N_MAX=%d" % scenario.log2n_max,
+               "+define+TB_NUM_INPUTS=%d" % scenario.inputs,
                "+ACQ_MAX_CYCLES=%d" % scenario.max_cycles,
                "+ACQ_SCRIPT=" + os.path.join(work, "script.txt"),
                "+ACQ_SAMPLES=" + os.path.join(work, "samples.txt"),
@@ -214,10 +228,10 @@ def parse(path):
 def decode(record):
     w0, w1, w2, w3 = record["words"]
     return {"type": w0 & 0xFF, "status": (w0 >> 8) & 7, "ho_en": (w0 >> 12) & 1,
-            "cached": (w0 >> 13) & 1, "input": (w0 >> 14) & 3, "seq": (w0 >> 16) & 0xFFFF,
+            "cached": (w0 >> 13) & 1, "input": (w0 >> 14) & 3 | ((w0 >> 11) & 1) << 2, "seq": (w0 >> 16) & 0xFFFF,
             "channel": (w0 >> 32) & 63, "shift": (w0 >> 40) & 15, "log2n": (w0 >> 44) & 15,
             "fine": (w0 >> 48) & 255, "segments": (w0 >> 56) & 63,
-            "reserved0": (w0 >> 11) & 1 | ((w0 >> 38) & 3) << 1 | ((w0 >> 62) & 3) << 3,
+            "reserved0": ((w0 >> 38) & 3) | ((w0 >> 62) & 3) << 2,
             "stamp": w1 & acq_ref.MASK48, "coarse": acq_ref.signed(w1 >> 48, 16),
             "peak": w2 & 0xFFFFFFFF, "second": w2 >> 32,
             "start": w3 & acq_ref.MASK48, "lag": (w3 >> 48) & 0x7FFF, "reserved3": w3 >> 63}
@@ -520,7 +534,7 @@ def scenario_regs(args):
             s.write(name, request[name])
 
     # Staging masks
-    masks = {"CFG": 0x033F0F73, "CODE_LEN": 0x01FFFFFF, "A_TAPS": 0x01FFFFFF, "B_TAPS": 0x01FFFFFF,
+    masks = {"CFG": 0x033F0F77, "CODE_LEN": 0x01FFFFFF, "A_TAPS": 0x01FFFFFF, "B_TAPS": 0x01FFFFFF,
              "A_INIT": 0x01FFFFFF, "B_INIT": 0x01FFFFFF, "CODE_GEN": 0x1FFF1F1F, "CELLS": 0x00FF00FF,
              "PEAK": 0x3FFFFFFF, "HO_CTRL": 0x0000313F, "HO_PERIOD_HI": 0x0000FFFF}
     for name in Request.NAMES:
@@ -1684,11 +1698,96 @@ def scenario_strong_sizes(args):
           "of numpy.fft (limit %.1f dB)" % (worst, TOLERANCE_DB))
 
 
+def scenario_inputs(args):
+    """Input selects of the build: pushes naming an absent input (6 and 7, and
+    4 and 5 in the four-input build) are refused with SLVERR, counted, and
+    take no sequence number and leave no record, while the staging CFG keeps
+    the value. Then a search on the highest input, the same request again
+    from the cache, and two requests on the two highest inputs flushed
+    behind it, whose records carry their inputs (bit 2 included)."""
+    log2n = 12
+    s = Scenario("inputs", 12, args.seed, 200000)
+    top = Scenario.inputs - 1
+    s.signal(top, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=211.6, phase=0.4)
+    good = gold_request(log2n, 1, CFG=top | (1 << 4) | (log2n << 8) | (1 << 16), RATE=1 << 31)
+    reads = []
+
+    def variant(input_index, segments):
+        words = dict(good.words)
+        words["CFG"] = (good["CFG"] & ~0x003F0007) | input_index | (segments << 16)
+        return Request(**words)
+
+    # Refused pushes, each fully staged
+    absent = list(range(Scenario.inputs, 8))
+    for input_index in absent:
+        s.push(variant(input_index, 1))
+        expect_read(s, reads, OFFSETS["CFG"], "staging CFG with input %d" % input_index,
+                    variant(input_index, 1)["CFG"])
+    expect_read(s, reads, REFUSED_COUNT, "refused count after the absent inputs", len(absent))
+    expect_read(s, reads, NEXT_SEQ, "next sequence after the absent inputs", 0)
+    expect_read(s, reads, STATUS, "status after the absent inputs", 0)
+
+    # A search on the highest input, then the same request from the cache
+    s.push(good)
+    s.add("WAITREC 1")
+    s.push(good)
+    s.add("WAITSTAGE 1")
+
+    # Two requests flushed behind it
+    flushed = [variant(top - 1, 2), variant(top, 3)]
+    for request in flushed:
+        s.push(request)
+    s.write(CTRL, 2)
+    s.add("WAITREC 4")
+    expect_read(s, reads, DONE_COUNT, "done count at the end", 4)
+    expect_read(s, reads, NEXT_SEQ, "next sequence at the end", 4)
+    expect_read(s, reads, REFUSED_COUNT, "refused count at the end", len(absent))
+
+    log = run(s, args.work, args.seed, args.two_state)
+    check_reads(log, reads)
+    pushes = push_answers(log)
+    check(len(pushes) == len(absent) + 4, "%d push answers" % len(pushes))
+    for index, input_index in enumerate(absent):
+        check(pushes[index]["err"] == 1, "push on absent input %d answered OKAY" % input_index)
+    accepted = pushes[len(absent):]
+    for index, push in enumerate(accepted):
+        check(push["err"] == 0, "push %d on a present input refused" % index)
+    if not check(len(log["rec"]) == 4, "%d records, expected 4" % len(log["rec"])):
+        return
+    for index in range(2):
+        fields, _ = check_search_record(s, log, log["rec"][index], good, accepted[index],
+                                        "search on input %d, request %d" % (top, index), expect_cached=index)
+        check(fields["seq"] == index, "request %d: sequence %d" % (index, fields["seq"]))
+    for index, request in enumerate(flushed):
+        expect_short_record(log["rec"][2 + index], request, 2 + index, ABORTED,
+                            "request on input %d (flushed)" % request.input)
+
+
+def scenario_mcode_wrap(args):
+    """An E6-size memory code of 5,115 chips (80 words) placed at word 4,056,
+    so that it runs across the end of the 4,096-word code RAM into words 0 to
+    39, searched at N = 8,192 over one segment and then again from the cache."""
+    log2n = 13
+    s = Scenario("mcode_wrap", 13, args.seed, 60000)
+    base = 4056
+    code_len = 5115
+    half = 1 << (log2n - 1)
+    chips = memory_chips(s.mc_image, base, code_len)
+    s.signal(0, chips, code_len / half, 0.0, 3.0, 2.0, start_chip=1234.5, phase=0.9)
+    request = memory_request(log2n, base, code_len)
+    plan = Plan(s)
+    plan.add(request, "memory code across the end of the RAM")
+    plan.add(request, "the same from the cache", cached=1)
+    log = run(s, args.work, args.seed, args.two_state)
+    plan.check(log)
+
+
 SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenario_regs,
              "rotate": scenario_rotate, "large": scenario_large, "flush": scenario_flush,
              "templates": scenario_templates, "corners": scenario_corners, "strong": scenario_strong,
              "two_chips": scenario_two_chips, "abort_sweep": scenario_abort_sweep,
-             "template_guard": scenario_template_guard, "strong_sizes": scenario_strong_sizes}
+             "template_guard": scenario_template_guard, "strong_sizes": scenario_strong_sizes,
+             "inputs": scenario_inputs, "mcode_wrap": scenario_mcode_wrap}
 
 
 def main():
@@ -1699,12 +1798,15 @@ def main():
     parser.add_argument("--two-state", type=int, default=None)
     parser.add_argument("--segments", type=int, nargs="+", default=[4, 8])
     parser.add_argument("--work", default=None)
+    parser.add_argument("--inputs", type=int, choices=(4, 6), default=MAX_INPUTS)
     args = parser.parse_args()
+    Scenario.inputs = args.inputs
     build = os.environ.get("BUILD", "build")
     if not os.path.isabs(build):
         build = os.path.join(ROOT, build)
     if args.work is None:
-        args.work = os.path.join(build, "acq_unit", "%s_%d_s%d" % (args.scenario, args.log2n, args.seed))
+        args.work = os.path.join(build, "acq_unit", "%s_%d_s%d" % (args.scenario, args.log2n, args.seed)
+                                 + ("_i%d" % args.inputs if args.inputs != MAX_INPUTS else ""))
     started = time.time()
     SCENARIOS[args.scenario](args)
     print("acq %s: %d failures, %.1f s" % (args.scenario, len(failures), time.time() - started))

@@ -3,12 +3,18 @@
 // and logs every answer, record and handoff request for run_acq.py to check.
 module tb_acq;
 
+  `include "jnd_defs.vh"
+
 `ifndef ACQ_LOG2N_MAX
   `define ACQ_LOG2N_MAX 12
 `endif
+`ifndef TB_NUM_INPUTS
+  `define TB_NUM_INPUTS 6
+`endif
 
   localparam int LOG2N_MAX = `ACQ_LOG2N_MAX;
-  localparam int MC_DEPTH = 1024;
+  localparam int NUM_INPUTS = `TB_NUM_INPUTS;
+  localparam int MC_DEPTH = MCODE_DEPTH;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,9 +36,9 @@ module tb_acq;
   logic        tb_tick;
   logic [63:0] tb_sample_count;
   logic [ 2:0] phase;
-  logic [23:0] cond_i;
-  logic [23:0] cond_q;
-  logic [ 3:0] cond_blank;
+  logic [MAX_INPUTS*CS_W-1:0] cond_i;
+  logic [MAX_INPUTS*CS_W-1:0] cond_q;
+  logic [MAX_INPUTS-1:0] cond_blank;
   int          sample_fd;
   bit          samples_done = 1'b0;
 
@@ -56,10 +62,10 @@ module tb_acq;
   int sample_line = 0;
 
   task automatic next_sample();
-    logic [51:0] packed_sample;
+    logic [13*MAX_INPUTS-1:0] packed_sample;
     if (!samples_done && $fscanf(sample_fd, "%h\n", packed_sample) == 1) begin
       sample_line++;
-      for (int input_index = 0; input_index < 4; input_index++) begin
+      for (int input_index = 0; input_index < MAX_INPUTS; input_index++) begin
         cond_i[6*input_index+:6] = packed_sample[13*input_index+:6];
         cond_q[6*input_index+:6] = packed_sample[13*input_index+6+:6];
         cond_blank[input_index]  = packed_sample[13*input_index+12];
@@ -101,7 +107,7 @@ module tb_acq;
 
   // Memory-code port
   logic         acq_mc_req_valid;
-  logic [  9:0] acq_mc_req_addr;
+  logic [MCODE_ADDR_W-1:0] acq_mc_req_addr;
   logic [  4:0] acq_mc_req_tag;
   logic         acq_mc_req_ready;
   logic         acq_mc_rsp_valid;
@@ -116,7 +122,8 @@ module tb_acq;
   int           records = 0;
 
   jnd_acq #(
-      .LOG2N_MAX(LOG2N_MAX)
+      .NUM_INPUTS(NUM_INPUTS),
+      .LOG2N_MAX (LOG2N_MAX)
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -149,10 +156,12 @@ module tb_acq;
       .acq_data           (acq_data)
   );
 
-  // Memory-code RAM model: random grants, the word two cycles after the grant
-  logic       mc_ready_q = 1'b0;
-  logic [1:0] mc_rsp_pipe;
-  logic [9:0] mc_addr_pipe[2];
+  // Memory-code RAM model: random grants, the word three cycles after the
+  // grant as the banked RAM answers
+  localparam int MC_LATENCY = 3;
+  logic                    mc_ready_q = 1'b0;
+  logic [  MC_LATENCY-1:0] mc_rsp_pipe;
+  logic [MCODE_ADDR_W-1:0] mc_addr_pipe [MC_LATENCY];
 
   always @(negedge clk) begin
     mc_ready_q <= rst_n && ($urandom_range(0, 99) < mc_grant_percent);
@@ -162,19 +171,21 @@ module tb_acq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mc_rsp_pipe <= 2'b00;
+      mc_rsp_pipe <= '0;
     end else begin
-      mc_rsp_pipe     <= {mc_rsp_pipe[0], acq_mc_req_valid && acq_mc_req_ready};
+      mc_rsp_pipe     <= {mc_rsp_pipe[MC_LATENCY-2:0], acq_mc_req_valid && acq_mc_req_ready};
       mc_addr_pipe[0] <= acq_mc_req_addr;
-      mc_addr_pipe[1] <= mc_addr_pipe[0];
+      for (int stage = 1; stage < MC_LATENCY; stage++) begin
+        mc_addr_pipe[stage] <= mc_addr_pipe[stage-1];
+      end
       if (acq_mc_req_valid && acq_mc_req_ready) begin
         mc_reads++;
       end
     end
   end
 
-  assign acq_mc_rsp_valid = mc_rsp_pipe[1];
-  assign acq_mc_rsp_data  = mc_rsp_pipe[1] ? mc_image[mc_addr_pipe[1]] : 64'hx;
+  assign acq_mc_rsp_valid = mc_rsp_pipe[MC_LATENCY-1];
+  assign acq_mc_rsp_data = mc_rsp_pipe[MC_LATENCY-1] ? mc_image[mc_addr_pipe[MC_LATENCY-1]] : 64'hx;
 
   // In reset every output toward the block is low and known, so no port
   // takes or offers a transfer while the unit is in reset
@@ -352,12 +363,12 @@ module tb_acq;
         count = $fscanf(script_fd, "%h %h", value_a, value_word);
         @(posedge clk);
         #0.2;
-        mc_image[value_a[9:0]] = value_word;
+        mc_image[value_a[MCODE_ADDR_W-1:0]] = value_word;
         mc_host_write_event = 1'b1;
         @(posedge clk);
         #0.2;
         mc_host_write_event = 1'b0;
-        $fdisplay(log_fd, "MCW %0d %03h", cycle, value_a[9:0]);
+        $fdisplay(log_fd, "MCW %0d %03h", cycle, value_a[MCODE_ADDR_W-1:0]);
       end else if (command == "RESET") begin
         count = $fscanf(script_fd, "%d", value_a);
         @(posedge clk);
