@@ -32,16 +32,16 @@ Structure
      - Lines
      - Job
    * - ``jnd_acq``
-     - 605
+     - 639
      - Top of the unit: request fields, instances and wiring
    * - ``jnd_acq_regs``
-     - 509
+     - 512
      - Register decode, staging registers, push checks, request FIFO, flushed requests, templates, counters
    * - ``jnd_acq_ctl``
      - 389
      - Request sequencing, drains, abort and flush
    * - ``jnd_acq_snap``
-     - 307
+     - 345
      - Resampler and snapshot RAM
    * - ``jnd_acq_code``
      - 311
@@ -65,7 +65,7 @@ Structure
      - 184
      - Serial signed multiply-add used by the handoff
    * - ``jnd_acq_record``
-     - 94
+     - 95
      - Result record
 
 The request FIFO's read register holds the request in progress, because the
@@ -114,7 +114,28 @@ each get a cycle of their own. Four points (8 bits each, I in the low
 nibble) fill a 32-bit word, and the snapshot RAM is ``jnd_ram_sp`` of
 32,768 x 32, which maps to 16 ``fakeram7_2048x39`` macros. The snapshot is
 written only while it is taken and read only during the search, so the one
-port is never shared.
+port is never shared. The rate is copied into a register of the resampler at
+the start, so that the NCO's 32-bit add begins at a flop and not behind the
+request FIFO's read port.
+
+Inputs
+------
+
+The engine takes all six inputs of the conditioned bus in every build, and
+its parameter ``NUM_INPUTS`` (4 or 6, from ``jnd_top``) says which of them
+exist. The push check in ``jnd_acq_regs`` refuses a request whose three-bit
+``ACQ_CFG`` input is ``NUM_INPUTS`` or more, like any other refused push
+(SLVERR, nothing queued, ``ACQ_REFUSED_COUNT`` + 1, no sequence number and
+no record). The staging register itself keeps any value. So neither the
+request in progress nor a flushed request ever names an absent input, and
+the resampler's select needs no check of its own. Its six-way select is
+padded with two blanked entries to eight, so that selects 6 and 7, which
+the push refuses, would still read inside the bus.
+
+The record carries the input as the specification lays it out, bits 1 and 0
+in [15:14] of word 0 and bit 2 in [11]. Inputs 0 to 3 keep their release 1.0
+encoding there. A flushed request takes its input from the small RAM of
+flushed requests, which holds all three bits (see "Abort and reset").
 
 Code replica
 ------------
@@ -129,7 +150,8 @@ N/2 (1 + chips per point) + N/2 cycles. It follows the channel code
 definition exactly (the same truncation, short cycle, stage clamps and memory
 words) and the bench compares its result through the surfaces. Memory codes
 keep the current and the next word, the next one fetched through the arbiter
-while the current one is used. The fetch of the next word can wait at most
+while the current one is used. ``BASE`` and ``acq_mc_req_addr`` are
+``MCODE_ADDR_W`` (12) bits wide, and word addresses wrap modulo 4,096. The fetch of the next word can wait at most
 one word time, which at up to two chips per point is 32 points, far more
 than the arbiter's ten-requester round.
 
@@ -314,7 +336,7 @@ A flush empties the FIFO in one cycle. It moves the read pointer to the write
 pointer, sets the level to 0 and adds the requests it removed to a flushed
 count, so the host can push four new requests at once. The records of the
 flushed requests need only the fields of word 0, and those sit in a second
-small RAM (``jnd_ram_1r1w``, 8 x 35 bits in flops) that every accepted push
+small RAM (``jnd_ram_1r1w``, 8 x 36 bits in flops) that every accepted push
 writes at its sequence number modulo 8. The control takes one flushed request
 whenever it is idle, ahead of any pop, and writes its aborted record from
 that RAM, which takes four cycles a record. Until the flushed count is 0, no
@@ -391,14 +413,43 @@ control's coarse range product (``coarse_span``) came out at +25 ps and
 +41 ps, and +299 ps in the run above. The full-size synthesis of the block
 (``make synth``) has not been run with these changes.
 
+For the six inputs we synthesized the changed parts alone, at the same port
+budgets, rather than the whole engine again:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Part
+     - Worst setup slack
+     - Path
+   * - ``jnd_acq_regs``
+     - +56 ps
+     - ``ctl_fifo_pop`` port to ``ACQ_REFUSED_COUNT``
+   * - ``jnd_acq_snap``
+     - +115 ps
+     - ``ctl_snap_quant`` port through the rounding to the point register
+   * - ``jnd_acq_record``
+     - +557 ps
+     - the peak's value shift into the record
+
+Before the rate copy the resampler alone missed by 93 ps, from the
+``ctl_snap_rate`` port through the NCO add, and the release 1.0 resampler
+alone misses by 90 ps on the same path. Inside the engine that port is a
+register, which is why the engine as a whole met timing, but we moved the
+add behind a flop of its own so that the part meets timing on its own too.
+
 Verification
 ------------
 
 The unit has its own bench in ``dv/bench/acq`` (tests ``acq_unit_*``). It
 plays conditioned samples on the sample grid, runs a register script on the
-unit bus, answers the memory-code port with random grants and the handoff
+unit bus, answers the memory-code port with random grants (each word three
+cycles after its grant, as the banked code RAM answers) and the handoff
 port with scripted outcomes, and logs every answer, record and handoff
-request. ``run_acq.py`` checks the log against ``acq_ref.py``, which follows
+request. It plays all six inputs of the conditioned bus, and with
+``--inputs 4`` it builds the engine with ``NUM_INPUTS`` = 4 and drives
+inputs 4 and 5 as blanked zeros, as ``jnd_front`` does in that build. ``run_acq.py`` checks the log against ``acq_ref.py``, which follows
 the interface specification: the resampler bit for bit from the samples, the
 replica from the channel code definition (the code generator bench's
 reference), the surfaces in floating point with ``numpy.fft``, and the
@@ -423,7 +474,7 @@ start sample and handoff words bit for bit. The checker
      - The same from a random initial state of the unit
      - 27 s
    * - ``acq_unit_cache``
-     - On a two-region build: a memory code across the end of the code RAM
+     - On a two-region build: a memory code of 16 words from word 1,000
        found again in the cache, a code-RAM write between two requests for it
        forcing a new transform whose surface matches the new code (DR-12),
        eviction by the pointer and by an 8,192-point transform, a write while
@@ -500,6 +551,23 @@ start sample and handoff words bit for bit. The checker
        and word follows the guard, and the handoff gives the words of its
        push
      - 16 s
+   * - ``acq_unit_inputs``, ``acq_unit_inputs_four``
+     - Pushes on every absent input (6 and 7, or 4 to 7 in the four-input
+       build) answer SLVERR, count in ``ACQ_REFUSED_COUNT``, take no
+       sequence number and leave no record, while ``ACQ_CFG`` reads back
+       what was written. Then a search on the highest input (5, or 3) and the
+       same request from the cache, against the model, and two requests on
+       the two highest inputs flushed behind the second, whose aborted
+       records carry their inputs (bit 2 included in the six-input build)
+     - 8 s, 7 s
+   * - ``acq_unit_mcode_wrap``
+     - An E6-size memory code (5,115 chips, 80 words) at word 4,056, so that
+       it runs across the end of the 4,096-word code RAM into words 0 to 39,
+       searched at N = 8,192 and again from the cache
+     - 13 s
+   * - ``acq_unit_regs_four``
+     - ``acq_unit_regs`` in the four-input build
+     - 11 s
    * - ``acq_unit_strong_sizes``
      - A strong Gold-code signal at every size from 4,096 to 32,768 points on
        a full-size build, one input per size. It prints the worst difference
@@ -512,7 +580,9 @@ size of the segment check, all against the values of the specification. The
 corner requests are aimed with the script's waits. An abort in the template
 copy, for example, waits for the handoff's state in the bench, because the
 host cannot see that step. Run times are from one run of ``make test
-FILTER='^(acq_unit_|fft_)' JOBS=2`` on a machine that also ran synthesis. The bench also checks that every output toward
+FILTER='^(acq_unit_|fft_)' JOBS=2`` on a machine that also ran synthesis,
+and those of the cases added with the six inputs from single runs of
+``run_acq.py``, two at a time. The bench also checks that every output toward
 the block is low and known while the unit is in reset.
 
 A strong signal gives peaks and second peaks within 0.05 dB of the model at
