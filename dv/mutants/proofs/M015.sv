@@ -1,10 +1,11 @@
 // Unchanged code RAM banks against the mutant whose response tag resets to all
-// ones, with the shapes of the memory-code bank and the secondary bank
+// ones, with the shapes of the memory-code bank (registered response) and the
+// secondary bank
 module M015 (
     input logic clk,
     input logic rst_in_n,
     input logic [8:0] mc_req_valid,
-    input logic [89:0] mc_req_addr,
+    input logic [107:0] mc_req_addr,
     input logic [44:0] mc_req_tag,
     input logic [8:0] mc_req_write,
     input logic [575:0] mc_req_wdata,
@@ -33,10 +34,11 @@ module M015 (
 
   jnd_code_ram_bank #(
       .REQUESTERS(9),
-      .DEPTH(1024),
-      .ADDR_W(10),
+      .DEPTH(4096),
+      .ADDR_W(12),
       .WIDTH(64),
-      .TAG_W(5)
+      .TAG_W(5),
+      .RSP_REG(1)
   ) u_ref_mc (
       .clk(clk),
       .rst_n(rst_n),
@@ -54,10 +56,11 @@ module M015 (
 
   jnd_code_ram_bank_mutant #(
       .REQUESTERS(9),
-      .DEPTH(1024),
-      .ADDR_W(10),
+      .DEPTH(4096),
+      .ADDR_W(12),
       .WIDTH(64),
-      .TAG_W(5)
+      .TAG_W(5),
+      .RSP_REG(1)
   ) u_mut_mc (
       .clk(clk),
       .rst_n(rst_n),
@@ -152,14 +155,16 @@ module M015 (
 
   // Outputs. The response tag differs in the first cycle after a reset, while
   // no response is valid, and the code generators take a tag only with its valid.
+  // The memory-code bank's read data register has no reset, so its word is
+  // compared only with a valid response, the only time a requester takes it.
   always_comb begin
     if (started) begin
       assert (ref_mc_req_ready == mut_mc_req_ready);
       assert (ref_mc_rsp_valid == mut_mc_rsp_valid);
-      assert (ref_mc_rsp_data == mut_mc_rsp_data);
       assert (ref_mc_write_event == mut_mc_write_event);
       if (|ref_mc_rsp_valid) begin
         assert (ref_mc_rsp_tag == mut_mc_rsp_tag);
+        assert (ref_mc_rsp_data == mut_mc_rsp_data);
       end
       assert (ref_sc_req_ready == mut_sc_req_ready);
       assert (ref_sc_rsp_valid == mut_sc_rsp_valid);
@@ -182,6 +187,7 @@ module M015 (
       assert (u_ref_mc.bank_access_wdata == u_mut_mc.bank_access_wdata);
       assert (u_ref_mc.bank_access_tag == u_mut_mc.bank_access_tag);
       assert (u_ref_mc.bank_access_reader == u_mut_mc.bank_access_reader);
+      assert (u_ref_mc.bank_read_valid == u_mut_mc.bank_read_valid);
       assert (u_ref_mc.bank_rsp_valid == u_mut_mc.bank_rsp_valid);
       assert (u_ref_mc.bank_write_event == u_mut_mc.bank_write_event);
       assert (u_ref_sc.bank_live == u_mut_sc.bank_live);
@@ -200,8 +206,12 @@ module M015 (
   // The tag is loaded from the access stage in every cycle out of reset, and
   // a response is valid only from the second cycle on
   always_comb begin
+    if (started && |u_ref_mc.bank_read_valid) begin
+      assert (u_ref_mc.bank_read_tag == u_mut_mc.bank_read_tag);
+    end
     if (started && |u_ref_mc.bank_rsp_valid) begin
       assert (u_ref_mc.bank_rsp_tag == u_mut_mc.bank_rsp_tag);
+      assert (u_ref_mc.bank_rsp_data == u_mut_mc.bank_rsp_data);
     end
     if (started && |u_ref_sc.bank_rsp_valid) begin
       assert (u_ref_sc.bank_rsp_tag == u_mut_sc.bank_rsp_tag);
