@@ -14,7 +14,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 import acqcase  # noqa: E402
 from acqcase import AcqHost, AcqSatellite, acq, defs, regs  # noqa: E402
 from tbcase import e5b_code, plain_secondary, tracking_profile  # noqa: E402
-from top_e6_mcode_wrap import input_cfg  # noqa: E402
 
 FE_INPUT = 5
 CODE_LEN = 1023
@@ -82,8 +81,8 @@ def build(case):
     case.queue(0, RING_BASE, RING_SIZE)
     acquisition = AcqHost(case)
     acquisition.ring()
-    template = case.channel_words(CODE_LEN, e5b_code(*PILOT), e5b_code(*DATA), data_en=True, sec=sec)[:16]
-    template[defs.CTX_CFG] |= input_cfg(defs, FE_INPUT)
+    template = case.channel_words(CODE_LEN, e5b_code(*PILOT), e5b_code(*DATA), fe_input=FE_INPUT, data_en=True,
+                                  sec=sec)[:16]
     acquisition.template(2, template)
     acquisition.stage(words)
     acquisition.read(regs.ACQ_CFG, words[regs.ACQ_CFG])

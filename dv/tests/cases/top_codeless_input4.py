@@ -16,10 +16,8 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
-from tbcase import (MonitoredComponent, Satellite, carrier_rate_word, code_rate_word, exact_doppler,  # noqa: E402
-                    plain_secondary, E5B_CHIP_RATE)
+from tbcase import MonitoredComponent, Satellite, code_rate_word, exact_doppler, plain_secondary, E5B_CHIP_RATE  # noqa: E402,E501
 from top_e5b_track import fast_lock_profile  # noqa: E402
-from top_e6_mcode_wrap import input_cfg  # noqa: E402
 
 SAMPLES = 6400
 CODE_LEN = 52
@@ -56,7 +54,6 @@ def aid_value(channel, fe_input, own):
 
 def build(case):
     reg = case.reg
-    defs = case.defs
     case.build("default", engines=1)
     case.noise(SAMPLES + 64)
     sat, copy = satellites()
@@ -69,11 +66,7 @@ def build(case):
     case.queue(1, SYMBOL_BASE, SYMBOL_SIZE)
     for channel, source in ((FIRST, sat), (SECOND, copy)):
         start, frac, phase = source.aligned_start(450)
-        words = case.channel_words(CODE_LEN, source.pilot, source.data, data_en=True, sec=sec,
-                                   carr_rate=carrier_rate_word(source.doppler), code_rate=code_rate_word(source.rate),
-                                   start_frac=frac, start_phase=phase, start_sample=start,
-                                   cfg_extra=input_cfg(defs, source.fe_input))
-        case.start_channel(channel, words)
+        case.start_channel(channel, source.words(case, start, frac, phase, sec))
 
     # First run: channel 3's timing, input 4's samples
     first_aid = aid_value(FIRST, MONITORED_INPUT, True)

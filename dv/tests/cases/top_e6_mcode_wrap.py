@@ -53,11 +53,6 @@ EPOCH_SAMPLES = 56250
 SAMPLES = EARLIEST_START + 200 + EPOCHS * EPOCH_SAMPLES + 1400
 
 
-def input_cfg(defs, fe_input):
-    """CFG bits of a three-bit input select: bits 1 and 0 in [1:0], bit 2 in [21]."""
-    return ((fe_input & 3) << defs.CFG_INPUT_LSB) | (((fe_input >> 2) & 1) << defs.CFG_INPUT_HI)
-
-
 def chips_value(chips):
     return sum(int(bit) << index for index, bit in enumerate(chips))
 
@@ -176,7 +171,7 @@ def build(case):
                                  sec=sec_a, carr_rate=carr_rate, code_rate=code_rate, start_frac=frac,
                                  start_phase=sat.phase_word(start), start_sample=start,
                                  pilot_len=PILOT_LEN, data_len=1, warm=warm)
-    words_a[defs.CTX_CFG] |= memory | input_cfg(defs, INPUT_A)
+    words_a[defs.CTX_CFG] |= memory | case.input_cfg(INPUT_A)
 
     # channel B has the codes the other way round, so its data stream reads the pilot code across the wrap
     sec_b = ((0 << defs.SEC_PILOT_IDX_LSB) | (1 << defs.SEC_PILOT_LEN_LSB)
@@ -184,7 +179,7 @@ def build(case):
     words_b = case.channel_words(CODE_LEN, (DATA_BASE, 0, 0, 0, 0, 0), (PILOT_BASE, 0, 0, 0, 0, 0), data_en=True,
                                  sec=sec_b, carr_rate=carr_rate, code_rate=code_rate, start_frac=frac,
                                  start_phase=sat.phase_word(start), start_sample=start)
-    words_b[defs.CTX_CFG] |= memory | input_cfg(defs, INPUT_B)
+    words_b[defs.CTX_CFG] |= memory | case.input_cfg(INPUT_B)
     case.start_channel(CHANNEL_A, words_a)
     case.start_channel(CHANNEL_B, words_b)
     case.epochs(EPOCH_FIRST, EPOCH_PERIOD)

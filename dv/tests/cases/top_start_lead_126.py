@@ -20,7 +20,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 from tbcase import carrier_rate_word, plain_secondary, tracking_profile  # noqa: E402
-from top_e6_mcode_wrap import input_cfg, memory_words  # noqa: E402
+from top_e6_mcode_wrap import memory_words  # noqa: E402
 
 CODE_LEN = 1024
 FULL_RATE = 0x7FFFFFFF
@@ -80,7 +80,7 @@ def build(case):
         words = case.channel_words(CODE_LEN, pilot, data, data_en=True, sec=sec,
                                    carr_rate=carrier_rate_word(-2500.0 + 83.0 * channel), code_rate=FULL_RATE,
                                    start_frac=HALF_CHIP, start_sample=START)
-        words[defs.CTX_CFG] |= memory | input_cfg(defs, channel % 6)
+        words[defs.CTX_CFG] |= memory | case.input_cfg(channel % 6)
         case.start_channel(channel, words)
     case.r(reg.REG_REFUSED_COUNT, 0)
 
@@ -88,7 +88,7 @@ def build(case):
     words = case.channel_words(CODE_LEN, (LATE_PILOT_BASE, 0, 0, 0, 0, 0), (LATE_DATA_BASE, 0, 0, 0, 0, 0),
                                data_en=True, sec=sec, carr_rate=0, code_rate=FULL_RATE, start_frac=HALF_CHIP,
                                start_sample=ATTEMPT_FIRST)
-    words[defs.CTX_CFG] |= memory | input_cfg(defs, LATE_INPUT)
+    words[defs.CTX_CFG] |= memory | case.input_cfg(LATE_INPUT)
     for index, value in enumerate(words):
         case.w(case.channel_reg(LATE, index), value)
     plan = attempts(case)
