@@ -30,7 +30,7 @@ BLANKER_STATE = (0x0C, 0x10)
 BLANKER_RO = (0x14, 0x18, 0x1C)
 NOTCH_RW = {0x00: 0x0000_1FF1, 0x08: 0x0000_1FF1}
 NOTCH_STATE = (0x04, 0x0C)
-ACQ_RW = {0x00: 0x033F_0F73, 0x04: 0xFFFF_FFFF, 0x08: 0x01FF_FFFF, 0x0C: 0x01FF_FFFF, 0x10: 0x01FF_FFFF,
+ACQ_RW = {0x00: 0x033F_0F77, 0x04: 0xFFFF_FFFF, 0x08: 0x01FF_FFFF, 0x0C: 0x01FF_FFFF, 0x10: 0x01FF_FFFF,
           0x14: 0x01FF_FFFF, 0x18: 0x01FF_FFFF, 0x1C: 0x1FFF_1F1F, 0x20: 0xFFFF_FFFF, 0x24: 0xFFFF_FFFF,
           0x28: 0xFFFF_FFFF, 0x2C: 0xFFFF_FFFF, 0x30: 0x00FF_00FF, 0x34: 0x3FFF_FFFF, 0x38: 0x0000_313F,
           0x3C: 0xFFFF_FFFF, 0x40: 0xFFFF_FFFF, 0x44: 0xFFFF_FFFF, 0x48: 0xFFFF_FFFF, 0x4C: 0x0000_FFFF,
@@ -38,24 +38,27 @@ ACQ_RW = {0x00: 0x033F_0F73, 0x04: 0xFFFF_FFFF, 0x08: 0x01FF_FFFF, 0x0C: 0x01FF_
 ACQ_TPL_ADDR, ACQ_TPL_DATA = 0x68, 0x6C
 ACQ_WRITE_ONLY = (0x60, 0x64)
 ACQ_RO = (0x70, 0x74, 0x78, 0x7C, 0x80, 0x84)
-MON_RW = {0x00: 0x0000_1F07, 0x04: 0x0000_133F, 0x08: 0x0000_FFFF, 0x0C: 0x0000_FFFF, 0x10: 0xFFFF_FFFF,
+MON_RW = {0x00: 0x0000_1F07, 0x04: 0x0000_173F, 0x08: 0x0000_FFFF, 0x0C: 0x0000_FFFF, 0x10: 0xFFFF_FFFF,
           0x14: 0xFFFF_FFFF, 0x18: 0xFFFF_FFFF, 0x1C: 0x000F_013F, 0x20: 0x001F_FFFF, 0x24: 0x001F_FFFF,
           0x28: 0x001F_FFFF, 0x2C: 0x0000_000F, 0x30: 0x0000_FFFF, 0x34: 0x0000_FFFF, 0x38: 0xFFFF_FFFF,
           0x3C: 0x0000_001F}
-MON_RO = (0x80, 0x84, 0x88, 0x8C)
+MON_RO = (0x80, 0x84, 0x88, 0x8C, 0x90)
 MON_AID = 0x04
 
 
 class Registers:
     """The unit windows' register file as the specification defines it."""
 
-    def __init__(self, case):
+    def __init__(self, case, inputs=range(4), slices_only=False):
         reg = case.reg
         self.rw = {}
         self.state = []
         self.read_only = []
         self.unmapped = []
-        for k in range(4):
+        self.values = {}
+        self.template = {}
+        self.template_addr = 0
+        for k in inputs:
             blanker = reg.BLANKER_WINDOW + 0x20 * k
             notch = reg.NOTCH_WINDOW + 0x20 * k
             self.rw.update({blanker + o: m for o, m in BLANKER_RW.items()})
@@ -63,17 +66,16 @@ class Registers:
             self.state += [blanker + o for o in BLANKER_STATE] + [notch + o for o in NOTCH_STATE]
             self.read_only += [blanker + o for o in BLANKER_RO]
             self.unmapped += [notch + o for o in (0x10, 0x14, 0x18, 0x1C)]
+        if slices_only:
+            return
         self.rw.update({reg.ACQ_WINDOW + o: m for o, m in ACQ_RW.items()})
         self.rw.update({reg.CODELESS_WINDOW + o: m for o, m in MON_RW.items()})
         self.read_only += [reg.ACQ_WINDOW + o for o in ACQ_RO] + [reg.CODELESS_WINDOW + o for o in MON_RO]
-        self.unmapped += [reg.BLANKER_WINDOW + o for o in (0x80, 0xA4, 0xFC)]
-        self.unmapped += [reg.NOTCH_WINDOW + o for o in (0x80, 0xC8, 0xFC)]
+        self.unmapped += [reg.BLANKER_WINDOW + o for o in (0xC0, 0xE4, 0xFC)]
+        self.unmapped += [reg.NOTCH_WINDOW + o for o in (0xC0, 0xC8, 0xFC)]
         self.unmapped += [reg.ACQ_WINDOW + o for o in (0x88, 0x8C, 0xB0, 0xFC)]
-        self.unmapped += [reg.CODELESS_WINDOW + o for o in (0x40, 0x7C, 0x90, 0xFC)]
+        self.unmapped += [reg.CODELESS_WINDOW + o for o in (0x40, 0x7C, 0x94, 0xFC)]
         self.unmapped += [0x0A00, 0x0A40, 0x0B04, 0x0BFC]
-        self.values = {}
-        self.template = {}
-        self.template_addr = 0
 
 
 def random_write(case, regs_file, addr, rng, idle):
@@ -84,6 +86,10 @@ def random_write(case, regs_file, addr, rng, idle):
     if rng.random() < 0.15:
         # a partial write to a unit window is refused before any unit sees it
         case.we(addr, data, int(rng.integers(1, 15)))
+        return
+    if addr == case.reg.CODELESS_WINDOW + MON_AID and data >> 12 & 1 and (data >> 8 & 7) >= case.num_inputs:
+        # an own input that the build does not have is refused, and the register keeps its value
+        case.we(addr, data)
         return
     case.w(addr, data)
     regs_file.values[addr] = data & regs_file.rw[addr]
@@ -217,9 +223,19 @@ def build(case):
     random_traffic(case, regs_file, ACCESSES, idle)
     refused_push(case, regs_file)
 
+    # The blanker and notch slices of inputs 4 and 5 get traffic of their own after the rest, so
+    # the draws for inputs 0 to 3 stay those of the four-input map
+    extra = Registers(case, inputs=range(4, case.num_inputs), slices_only=True)
+    if extra.rw:
+        extra.template = regs_file.template
+        extra.template_addr = regs_file.template_addr
+        random_traffic(case, extra, ACCESSES // 4, idle)
+        regs_file.template_addr = extra.template_addr
+
     # every read-write register once more, and the request's record in the ring
-    for addr, mask in sorted(regs_file.rw.items()):
-        case.r(addr, regs_file.values.get(addr, 0), mask)
+    for registers in (regs_file, extra):
+        for addr, mask in sorted(registers.rw.items()):
+            case.r(addr, registers.values.get(addr, 0), mask)
     case.wait(SAMPLES - 600)
     host.read(reg.ACQ_NEXT_SEQ, 1)
     host.read(reg.ACQ_REFUSED_COUNT, 2)
