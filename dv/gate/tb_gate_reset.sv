@@ -19,9 +19,10 @@ module tb_gate_reset;
   logic          rst_n;
   longint        cycle = -2;
 
-  logic   [ 3:0] fe_strobe;
-  logic   [15:0] fe_i;
-  logic   [15:0] fe_q;
+  // The netlist comes from the default build, which has every input
+  logic   [  MAX_INPUTS-1:0] fe_strobe;
+  logic   [4*MAX_INPUTS-1:0] fe_i;
+  logic   [4*MAX_INPUTS-1:0] fe_q;
   logic          time_mark;
   logic          pps;
   logic   [ 3:0] irq;
