@@ -90,6 +90,38 @@ have, and a partial write to any unit page, answer SLVERR in the execute cycle
 without a request, so a unit only ever sees full-word accesses of its own
 window. A unit error answers SLVERR and its read data is replaced by 0.
 
+Inputs and the code RAM address
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``jnd_host`` takes the build's ``NUM_INPUTS`` (6 or 4) as a parameter and
+reports it in ``CAPS`` [19:16]. The conditioning buses to and from the front
+end always carry ``MAX_INPUTS`` (6) slices, input ``k`` in slice ``k``, so
+the ports are the same in both builds. The register file keeps the control,
+NCO rate and histogram address registers of six inputs, but in the
+four-input build the slices of inputs 4 and 5 are tied to 0 at the outputs
+and their registers are never written, so synthesis removes them.
+
+The conditioning page spans 0x0200 to 0x03FF, and ``acc_addr`` [8:6] selects
+the input block. A block is decoded only when its input is below
+``NUM_INPUTS``. Every other block (0x0380 to 0x03FF always, and 0x0300 to
+0x037F in the four-input build) falls through to the global decode, which
+has no register there, so its reads and writes answer SLVERR with read data
+0 and no control write reaches the front end. For example, a read of
+``STROBE`` of input 5 at 0x0348 returns the strobe phase of input 5 in the
+six-input build and SLVERR in the four-input build.
+
+``MCODE_ADDR`` holds 12 bits (``MCODE_ADDR_W``) and ``host_mc_addr`` carries
+them to the code RAM. The increment after a ``MCODE_DATA_LO`` write or a
+``MCODE_DATA_HI`` read is a plain 12-bit add, so the address wraps from 4,095
+to 0. Bits above 11 of a write are dropped and read 0.
+
+The host modules declare their ports in the body, after ``jnd_defs.vh`` and
+``jnd_regs.vh``, as the engine does, so that every bus width is one of the
+named widths of those files (``MAX_INPUTS * DC_ACC_W`` for ``cond_dc_i``, for
+example) rather than a number. A few local names cover the rest:
+``AXIL_STRB_W`` for the write strobes, ``CTX_OP_W`` for the context port
+operation and ``HO_WORDS_W`` (768) for the handoff template words.
+
 Context port and handoff loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -284,6 +316,18 @@ saturation. Across a reset, a fallback held through it is not counted, a read
 of ``DD_FALLBACK_COUNT`` offered in the first cycle after it is accepted and
 returns 0, and a fallback in that first cycle is counted.
 
+The bound checker ``jnd_host_chk`` asserts that an access to the conditioning
+block of an absent input answers SLVERR (``a_cond_absent_error``) and that no
+control write ever goes to an absent input (``a_cond_absent_write``). The
+host bench in this tree still declares the four-input conditioning buses and
+the 10-bit code RAM address, so it does not build against this host until it
+is brought to the new widths. A copy brought to them (six stub inputs,
+``NUM_INPUTS`` as a bench parameter, the conditioning blocks of absent inputs
+among the unmapped addresses, ``CAPS`` [19:16], and a 4,096-word reference of
+the memory-code RAM with the address test at 4,094 and 4,095) passed seeds 1
+to 4 of the four released runs with six inputs and seed 1 with four inputs,
+with 2,649 to 2,681 checks a run.
+
 The unit windows are checked against a responder model that answers after a
 latency set from 1 to 16 cycles and with an error on some offsets, with
 partial writes and absent windows, which must not reach it. Each run builds
@@ -405,5 +449,7 @@ counts of words accepted, sent, read and committed rather than tagged data.
      - 518 cycles (bound 520)
    * - handoff load to an idle channel, without host traffic (``host_regs_e8_s1``)
      - 108 cycles (bound 145)
-   * - ``jnd_host`` synthesized alone, slow corner, 450 MHz (``make synth TOP=jnd_host``)
+   * - ``jnd_host`` synthesized alone, slow corner, 450 MHz (``make synth TOP=jnd_host``), four inputs
      - 7,948 cells, worst setup slack +382 ps, before layout
+   * - the same with six inputs and the 12-bit ``MCODE_ADDR``
+     - 8,782 cells, worst setup slack +317.6 ps, before layout (the synthesis estimate of layout leaves 187 ps)
