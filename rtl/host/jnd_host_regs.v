@@ -88,6 +88,8 @@ module jnd_host_regs (
 
   localparam integer AXIL_STRB_W = AXIL_DATA_W / 8;
   localparam [INPUT_SEL_W-1:0] INPUT_LIMIT = NUM_INPUTS[INPUT_SEL_W-1:0];
+  localparam integer COND_BLOCKS = 1 << INPUT_SEL_W;
+  localparam integer PAD_BLOCKS = COND_BLOCKS - MAX_INPUTS;
 
   input wire clk;
   input wire rst_n;
@@ -194,21 +196,21 @@ module jnd_host_regs (
   reg  [           31:0] regs_sample_hi_q;
   reg  [           31:0] regs_cycle_hi_q;
   reg  [           31:0] regs_tmark_hi_q;
-  reg  [           31:0] regs_cond_ctrl_q                                [0:MAX_INPUTS-1];
-  reg  [           31:0] regs_nco_rate_q                                 [0:MAX_INPUTS-1];
-  reg  [HIST_ADDR_W-1:0] regs_hist_addr_q                                [0:MAX_INPUTS-1];
+  reg  [           31:0] regs_cond_ctrl_q                                [0:COND_BLOCKS-1];
+  reg  [           31:0] regs_nco_rate_q                                 [0:COND_BLOCKS-1];
+  reg  [HIST_ADDR_W-1:0] regs_hist_addr_q                                [0:COND_BLOCKS-1];
   reg  [           31:0] regs_mcode_rd_hi_q;
   reg  [           31:0] regs_scode_rd_hi_q;
-  reg  [           31:0] regs_q_base_q                                   [           0:2];
-  reg  [           21:0] regs_q_size_q                                   [           0:2];
-  reg  [           21:0] regs_q_read_idx_q                               [           0:2];
+  reg  [           31:0] regs_q_base_q                                   [            0:2];
+  reg  [           21:0] regs_q_size_q                                   [            0:2];
+  reg  [           21:0] regs_q_read_idx_q                               [            0:2];
   reg  [            2:0] regs_q_enable_q;
 
   // Queue fields padded to four entries, so that the two-bit queue number of
   // the unmapped fourth block reads zeros
-  wire [           31:0] regs_q_base_pad                                 [           0:3];
-  wire [           21:0] regs_q_size_pad                                 [           0:3];
-  wire [           21:0] regs_q_read_idx_pad                             [           0:3];
+  wire [           31:0] regs_q_base_pad                                 [            0:3];
+  wire [           21:0] regs_q_size_pad                                 [            0:3];
+  wire [           21:0] regs_q_read_idx_pad                             [            0:3];
   wire [            3:0] regs_q_enable_pad = {1'b0, regs_q_enable_q};
   wire [          127:0] regs_write_idx_pad = {32'd0, dma_q_write_idx};
   wire [            3:0] regs_halted_pad = {1'b0, dma_q_halted};
@@ -218,6 +220,34 @@ module jnd_host_regs (
   assign regs_q_base_pad[3] = 32'd0;
   assign regs_q_size_pad[3] = 22'd0;
   assign regs_q_read_idx_pad[3] = 22'd0;
+
+  // Conditioning status padded to the eight blocks that the three-bit block
+  // number can name, so that no read runs past the end of a vector. Blocks
+  // from NUM_INPUTS up are never decoded.
+  wire [COND_BLOCKS*SAMPLE_PHASE_W-1:0] regs_strobe_phase_pad = {
+    {(PAD_BLOCKS * SAMPLE_PHASE_W) {1'b0}}, cond_strobe_phase
+  };
+  wire [COND_BLOCKS-1:0] regs_strobe_seen_pad = {{PAD_BLOCKS{1'b0}}, cond_strobe_seen};
+  wire [COND_BLOCKS*STROBE_COUNT_W-1:0] regs_miss_count_pad = {
+    {(PAD_BLOCKS * STROBE_COUNT_W) {1'b0}}, cond_miss_count
+  };
+  wire [COND_BLOCKS*STROBE_COUNT_W-1:0] regs_double_count_pad = {
+    {(PAD_BLOCKS * STROBE_COUNT_W) {1'b0}}, cond_double_count
+  };
+  wire [COND_BLOCKS*DC_ACC_W-1:0] regs_dc_i_pad = {{(PAD_BLOCKS * DC_ACC_W) {1'b0}}, cond_dc_i};
+  wire [COND_BLOCKS*DC_ACC_W-1:0] regs_dc_q_pad = {{(PAD_BLOCKS * DC_ACC_W) {1'b0}}, cond_dc_q};
+  wire [COND_BLOCKS*AGC_SUM_W-1:0] regs_agc_sum_i_pad = {
+    {(PAD_BLOCKS * AGC_SUM_W) {1'b0}}, cond_agc_sum_i
+  };
+  wire [COND_BLOCKS*AGC_SUM_W-1:0] regs_agc_sum_q_pad = {
+    {(PAD_BLOCKS * AGC_SUM_W) {1'b0}}, cond_agc_sum_q
+  };
+  wire [COND_BLOCKS*AXIL_DATA_W-1:0] regs_agc_seq_pad = {
+    {(PAD_BLOCKS * AXIL_DATA_W) {1'b0}}, cond_agc_seq
+  };
+  wire [COND_BLOCKS*HIST_COUNT_W-1:0] regs_hist_data_pad = {
+    {(PAD_BLOCKS * HIST_COUNT_W) {1'b0}}, cond_hist_data
+  };
 
   // Address fields
   wire [13:0] regs_word_addr = acc_addr[15:2];
@@ -290,29 +320,29 @@ module jnd_host_regs (
         end
         COND_STROBE: begin
           regs_rdata[SAMPLE_PHASE_W-1:0] =
-              cond_strobe_phase[SAMPLE_PHASE_W*regs_cond_sel+:SAMPLE_PHASE_W];
-          regs_rdata[STROBE_SEEN] = cond_strobe_seen[regs_cond_sel];
+              regs_strobe_phase_pad[SAMPLE_PHASE_W*regs_cond_sel+:SAMPLE_PHASE_W];
+          regs_rdata[STROBE_SEEN] = regs_strobe_seen_pad[regs_cond_sel];
         end
         COND_MISS_COUNT:
-        regs_rdata[STROBE_COUNT_W-1:0] = cond_miss_count[STROBE_COUNT_W*regs_cond_sel+:STROBE_COUNT_W];
+        regs_rdata[STROBE_COUNT_W-1:0] = regs_miss_count_pad[STROBE_COUNT_W*regs_cond_sel+:STROBE_COUNT_W];
         COND_DOUBLE_COUNT:
-        regs_rdata[STROBE_COUNT_W-1:0] = cond_double_count[STROBE_COUNT_W*regs_cond_sel+:STROBE_COUNT_W];
+        regs_rdata[STROBE_COUNT_W-1:0] = regs_double_count_pad[STROBE_COUNT_W*regs_cond_sel+:STROBE_COUNT_W];
         COND_DC_I: begin
-          regs_rdata = {AXIL_DATA_W{cond_dc_i[DC_ACC_W*regs_cond_sel+DC_ACC_W-1]}};
-          regs_rdata[DC_ACC_W-1:0] = cond_dc_i[DC_ACC_W*regs_cond_sel+:DC_ACC_W];
+          regs_rdata = {AXIL_DATA_W{regs_dc_i_pad[DC_ACC_W*regs_cond_sel+DC_ACC_W-1]}};
+          regs_rdata[DC_ACC_W-1:0] = regs_dc_i_pad[DC_ACC_W*regs_cond_sel+:DC_ACC_W];
         end
         COND_DC_Q: begin
-          regs_rdata = {AXIL_DATA_W{cond_dc_q[DC_ACC_W*regs_cond_sel+DC_ACC_W-1]}};
-          regs_rdata[DC_ACC_W-1:0] = cond_dc_q[DC_ACC_W*regs_cond_sel+:DC_ACC_W];
+          regs_rdata = {AXIL_DATA_W{regs_dc_q_pad[DC_ACC_W*regs_cond_sel+DC_ACC_W-1]}};
+          regs_rdata[DC_ACC_W-1:0] = regs_dc_q_pad[DC_ACC_W*regs_cond_sel+:DC_ACC_W];
         end
-        COND_AGC_SUM_I: regs_rdata = cond_agc_sum_i[AGC_SUM_W*regs_cond_sel+:AGC_SUM_W];
-        COND_AGC_SUM_Q: regs_rdata = cond_agc_sum_q[AGC_SUM_W*regs_cond_sel+:AGC_SUM_W];
-        COND_AGC_SEQ: regs_rdata = cond_agc_seq[AXIL_DATA_W*regs_cond_sel+:AXIL_DATA_W];
+        COND_AGC_SUM_I: regs_rdata = regs_agc_sum_i_pad[AGC_SUM_W*regs_cond_sel+:AGC_SUM_W];
+        COND_AGC_SUM_Q: regs_rdata = regs_agc_sum_q_pad[AGC_SUM_W*regs_cond_sel+:AGC_SUM_W];
+        COND_AGC_SEQ: regs_rdata = regs_agc_seq_pad[AXIL_DATA_W*regs_cond_sel+:AXIL_DATA_W];
         COND_HIST_ADDR: begin
           regs_kind = HOST_KIND_REG;
           regs_rdata[HIST_ADDR_W-1:0] = regs_hist_addr_q[regs_cond_sel];
         end
-        COND_HIST_DATA: regs_rdata = cond_hist_data[HIST_COUNT_W*regs_cond_sel+:HIST_COUNT_W];
+        COND_HIST_DATA: regs_rdata = regs_hist_data_pad[HIST_COUNT_W*regs_cond_sel+:HIST_COUNT_W];
         default: regs_kind = HOST_KIND_ERR;
       endcase
     end else if (regs_in_queue) begin
@@ -499,7 +529,7 @@ module jnd_host_regs (
       regs_dbg_word_q <= 8'd0;
       regs_q_enable_q <= 3'd0;
       host_q_clear <= 3'd0;
-      for (index = 0; index < MAX_INPUTS; index = index + 1) begin
+      for (index = 0; index < COND_BLOCKS; index = index + 1) begin
         regs_cond_ctrl_q[index] <= 32'd0;
         regs_nco_rate_q[index]  <= 32'd0;
         regs_hist_addr_q[index] <= {HIST_ADDR_W{1'b0}};
