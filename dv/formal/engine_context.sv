@@ -1,10 +1,11 @@
-// One correlator engine with its code generator and RAM macros cut out, so
-// their outputs are free. Two properties are proved whatever commands, updates
-// and mailbox reads do: every slot takes each sample exactly once and an active
-// slot accumulates it five cycles later (context swaps lose or duplicate no
-// sample), and a commit, restart or stage change applies only on the sample of
-// a pilot dump that the channel has posted (shadow contexts apply only at dump
-// boundaries).
+// One correlator engine with its code generator and the mailbox RAM macros cut
+// out, so their outputs are free. The shadow RAM is the macro's simulation
+// model. Three properties are proved whatever commands, updates and mailbox
+// reads do: every slot takes each sample exactly once and an active slot
+// accumulates it five cycles later (context swaps lose or duplicate no sample),
+// a commit, restart or stage change applies only on the sample of a pilot dump
+// that the channel has posted (shadow contexts apply only at dump boundaries),
+// and no active slot selects an input that the build does not have.
 module engine_context (
     input logic         clk,
     input logic [ 35:0] cond_i,
@@ -190,9 +191,17 @@ module engine_context (
     if (rst_n && apply) assert (posted[rd_slot]);
   end
 
+  // The engine is built with six inputs, so inputs 6 and 7 are absent, and
+  // START, COMMIT and RESTART naming them are refused
+  always_comb begin
+    if (rst_n && s0_go) assert (u_dut.u_pipe.eng_input_s0 < 3'd6);
+  end
+
 endmodule
 
-// Cut-outs: the code generator and the RAM macros, outputs left free
+// Cut-outs: the code generator and the mailbox RAM macros, outputs left free.
+// The shadow RAM keeps its model, because with its output left free the flow
+// gave a trace in which two readers of one shadow word saw different values.
 module jnd_code_gen (
     input logic clk,
     input logic rst_n,
@@ -243,16 +252,6 @@ module jnd_code_gen (
     input logic sc_rsp_valid,
     input logic [4:0] sc_rsp_tag,
     input logic [63:0] sc_rsp_data
-);
-endmodule
-
-module fakeram_256x64 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 7:0] addr_in,
-    input  logic [63:0] wd_in,
-    output logic [63:0] rd_out
 );
 endmodule
 
