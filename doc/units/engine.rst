@@ -2,7 +2,7 @@ Correlator engine
 =================
 
 Each correlator engine (``jnd_corr_engine``) serves eight channel slots on one
-pipeline. Once per sample the engine latches the sample count and the four
+pipeline. Once per sample the engine latches the sample count and the six
 conditioned samples, and then the slots enter the pipeline one per cycle, so
 every slot correlates the same sample and comes back exactly eight cycles
 later. The per-slot state (NCOs, positions, counters, accumulators) lives in
@@ -125,6 +125,24 @@ decoded from it drives logic in every engine. With the 64-bit start compare in
 stage 0 behind it, that path missed 450 MHz before layout at the pending flags
 of the slots.
 
+Inputs
+------
+
+The engine takes the build's ``NUM_INPUTS`` (6 or 4) as a parameter, while
+``cond_i``, ``cond_q`` and ``cond_blank`` always carry ``MAX_INPUTS`` (6)
+inputs. The channel's input select is three bits, ``{CFG[21], CFG[1:0]}``, so
+inputs 0 to 3 keep their release 1.0 encoding and bit 2 of ``CFG`` stays the
+loop profile's low bit. Stage 0 forms the select from the context that the
+slot runs with after its applies, and the multiplexer in front of the stage 1
+registers picks the input's I, Q and blanked flag. It is an AND-OR over the
+``NUM_INPUTS`` present inputs, so in the four-input build it has four legs,
+and a select of an absent input gives a blanked zero, never another input.
+That case never arises, because the commands refuse it (below), and the
+checker asserts that no active slot selects an absent input.
+
+For example, ``CFG`` = 0x0020_0001 selects input 5 (bit 21 and bit 0), and
+``CFG`` = 0x0000_0005 selects input 1 with loop profile 1.
+
 Integration and dumps
 ---------------------
 
@@ -202,11 +220,11 @@ moment as a measurement capture.
      - 8
      - generation
    * - ``TAP_INPUT``
-     - 2
-     - input select of ``CFG``
+     - 3
+     - input select of ``CFG``, ``{CFG[21], CFG[1:0]}``
 
 The fields lie in this order from bit 0, at the offsets ``TAP_*_LSB`` of
-``jnd_defs.vh``, in ``TAP_W`` (198) bits. A slot that is not active shows only
+``jnd_defs.vh``, in ``TAP_W`` (199) bits. A slot that is not active shows only
 its state and generation, and zero elsewhere. For example, a channel that
 starts at fraction 0 on a 100-chip code at exactly one chip per sample shows
 ``TAP_EPOCH`` on its start sample and then on every 100th sample, each time
@@ -223,6 +241,19 @@ armed channel whose start sample has come counted as active, and
 in the same sample ``m``, and the latch of sample ``m + 1`` applies the
 command. A command is answered within about 50 cycles. The start lead is
 checked as ``START_SAMPLE >= m + 64``.
+
+``START``, ``COMMIT`` and ``RESTART`` are also refused when the input of the
+shadow ``CFG`` is not below ``NUM_INPUTS`` (6 or 7, and 4 or 5 as well in the
+four-input build). The flag is registered in the check cycle from the ``CFG``
+word that the command read into its buffer, and it joins the state and lead
+conditions of the decision, so the refusal takes the same path as any other.
+A refused command never reaches the hold register, which is the only way a
+command changes a slot, so the channel state, a pending commit or restart,
+the staged context and the active context stay as they were. ``STOP`` reads
+no shadow and is not checked, so a channel can be stopped whatever its
+shadow names. The host answers a refusal with SLVERR, ``CMD_REFUSED`` and
+``REFUSED_COUNT``, and a handoff load whose template names an absent input
+ends with ``host_ho_result`` = 2 from the refused ``START``.
 
 A start loads the code definition into the code generator at that latch and
 stages the rest of the shadow per slot. A commit or restart stages the
@@ -278,7 +309,15 @@ every advance, one sample for all captures of an epoch, applies only on pilot
 dump samples, readiness of the code at a start, no mailbox overrun, one tap
 per slot read five cycles after it with only state and generation for a slot
 that is not active, and a spacing event only with a posted pilot dump that is
-not the first.
+not the first. For the inputs it asserts that an active slot's select is
+``{CFG[21], CFG[1:0]}`` of its context (``a_input_select``), that no active
+slot and no tap of an active slot names an absent input
+(``a_active_input_present``, ``a_tap_input_present``), and that a ``START``,
+``COMMIT`` or ``RESTART`` decided on a shadow ``CFG`` with an absent input is
+answered refused and leaves the hold register empty
+(``a_absent_input_refused``). The bench builds the engine at the case's
+``NUM_INPUTS`` and drives the slices of absent inputs as blanked zeros, as the
+front end does.
 
 .. list-table::
    :header-rows: 1
@@ -332,24 +371,55 @@ not the first.
    * - ``spacing_long``
      - 1,023-chip codes near one chip per sample, in sync in the long stage,
        through a restart and a stop and start, with no spacing event
+   * - ``absent_input``
+     - six inputs: ``START`` with input 6 and with 7 refused and the channel
+       still idle, a start on input 5, ``COMMIT`` and ``RESTART`` with inputs
+       6 and 7 refused with no pending commit or restart and the dumps still
+       on the old taps and input, a commit onto input 0 taken, ``STOP`` with an
+       absent input in the shadow taken, while another channel runs on input 1
+   * - ``absent_input_four``
+     - the same in the four-input build with inputs 4, 5, 6 and 7, the start on
+       input 3
+   * - ``inputs_4_5``
+     - channels on inputs 4 and 5 beside channels on inputs 0 to 3, one of
+       them on a memory code at word 3,000, a commit from input 2 onto input
+       5 and a restart from input 3 onto input 4, with every tap of all eight
+       slots compared over 1,110 samples
 
 Expected values come from the reference model, except in ``saturation``, where
-the deposited accumulators must read exactly the limits. The tap and spacing
+the deposited accumulators must read exactly the limits. In the refusal cases
+the script also states which commands must be refused and what each
+``STATE`` read returns, so the case fails if the engine and the model agree on
+a wrong outcome. The bench's memory-code RAM answers three cycles after the
+request, as the 4,096-word RAM does, and ``basic`` places one of its memory
+codes at word 4,094 so that it wraps past the end of the RAM. The tap and spacing
 checks read the model's status word at each epoch edge and its input select
 and code length at each capture, through a subclass of the model's channel in
 the bench script. The epoch flag is worked out from the model's chip, fraction
 and rate of the sample before. The bench runs under
 both simulators and with a random initial state of the engine.
 
-The SymbiYosys job ``dv/formal/engine_context.sby`` proves two properties on
-one engine with the code generator and RAM macros cut out, for any commands,
-updates and mailbox reads: every slot reaches stage 0 exactly eight cycles
+The SymbiYosys job ``dv/formal/engine_context.sby`` proves three properties on
+one engine with the code generator and the mailbox RAM macros cut out, for any
+commands, updates and mailbox reads: every slot reaches stage 0 exactly eight cycles
 after its last visit with one sample latch in between, and an active slot
 accumulates five cycles later (context swaps lose or duplicate no sample), and
 a commit, restart or stage change applies only at the first stage 0 after the
-channel posted a pilot dump (shadow contexts apply only at dump boundaries).
-The proof is unbounded. After the split into modules the job passed in 7
+channel posted a pilot dump (shadow contexts apply only at dump boundaries),
+and no active slot selects input 6 or 7 of the six-input engine. The proof is
+unbounded. After the split into modules the job passed in 7
 minutes 47 seconds of processor time, run alone as ``make formal`` runs it.
+With six conditioned inputs and the 12-bit memory-code address in the harness
+it passed in 93 s of wall time, run alone with SymbiYosys while other jobs
+shared the machine, and with the input property added in 83 s.
+
+The shadow RAM is not cut out but read from its simulation model. With its
+output left free, the input property failed on a 44-step trace in which a
+``START`` checked as present applied a staged ``CFG`` that names input 6, and
+registers added for the purpose showed the command sequencer and the slot's
+staging register taking different values from the same shadow word, which no
+circuit does. With the model in place a bounded check to depth 46 and the unbounded
+proof both pass.
 
 The engine was synthesized within the full-size top (``make synth``, one run
 of this tree) at the slow corner for 450 MHz. Before layout its tightest
@@ -364,6 +434,16 @@ equal sample count registers into one that drives all eight, and it compares
 the high half of ``START_SAMPLE`` minus one, formed in that same cycle, with
 the high half of ``m``. The engine has not been laid out.
 
+With six inputs, the three-bit select and the absent-input refusal, the
+engine synthesized alone (``make synth TOP=jnd_corr_engine``, slow corner,
+450 MHz, with the code generator of this tree) has 110,882 cells and a worst
+setup slack of +169.8 ps before layout, at the accumulator carry select of
+stage 5. The synthesis estimate of layout leaves 13 ps, on the code NCO
+advance in stage 2. The four-input engine of the tree before this feature,
+synthesized the same way, gave 111,833 cells, +125.9 ps at the held update's
+reduced offsets and a layout estimate of 40 ps. Neither the input multiplexer
+nor the refusal flag is among the 100 worst endpoints.
+
 Known limits
 ------------
 
@@ -377,3 +457,4 @@ Known limits
   before the first applies replaces it, which the loop never does.
 * A mailbox overrun is only flagged by the checker and by
   ``eng_mbox_overrun``. No test produces one.
+
