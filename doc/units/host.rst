@@ -452,4 +452,4 @@ counts of words accepted, sent, read and committed rather than tagged data.
    * - ``jnd_host`` synthesized alone, slow corner, 450 MHz (``make synth TOP=jnd_host``), four inputs
      - 7,948 cells, worst setup slack +382 ps, before layout
    * - the same with six inputs and the 12-bit ``MCODE_ADDR``
-     - 8,782 cells, worst setup slack +317.6 ps, before layout (the synthesis estimate of layout leaves 187 ps)
+     - 8,781 cells, worst setup slack +203.8 ps at bit 11 of ``MCODE_ADDR``, before layout (the synthesis estimate of layout leaves 101 ps)
