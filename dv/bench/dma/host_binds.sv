@@ -19,6 +19,7 @@ bind jnd_host jnd_axil_chk u_axil_chk (
 );
 
 bind jnd_host jnd_host_chk #(
+    .NUM_INPUTS  (NUM_INPUTS),
     .NUM_ENGINES (NUM_ENGINES),
     .UNIT_PRESENT(UNIT_PRESENT)
 ) u_host_chk (
@@ -26,7 +27,10 @@ bind jnd_host jnd_host_chk #(
     .rst_n                 (rst_n),
     .acc_start             (acc_start),
     .acc_done              (acc_done),
+    .acc_error             (acc_error),
+    .acc_addr              (acc_addr),
     .acc_wstrb             (acc_wstrb),
+    .host_cond_ctrl_wr     (host_cond_ctrl_wr),
     .unit_req_valid        (unit_req_valid),
     .unit_req_sel          (unit_req_sel),
     .unit_req_write        (unit_req_write),

@@ -1,6 +1,10 @@
 // Stub models of the units around jnd_host, for the host register bench.
 // Every stub answers as doc/design.rst gives the unit's side of its port.
 package host_bench_pkg;
+  // Widths and fields shared with the design
+  `include "jnd_defs.vh"
+  `include "jnd_regs.vh"
+
   // One operation on the context port
   typedef struct {
     longint cycle;
@@ -14,6 +18,7 @@ endpackage
 module host_stubs
   import host_bench_pkg::*;
 #(
+    parameter int NUM_INPUTS  = 6,
     parameter int NUM_ENGINES = 8
 ) (
     input logic clk,
@@ -29,17 +34,17 @@ module host_stubs
     input  logic [31:0] host_pps_wdata,
 
     // Conditioning
-    input  logic [ 19:0] host_hist_addr,
-    output logic [ 11:0] cond_strobe_phase,
-    output logic [  3:0] cond_strobe_seen,
-    output logic [ 63:0] cond_miss_count,
-    output logic [ 63:0] cond_double_count,
-    output logic [ 95:0] cond_dc_i,
-    output logic [ 95:0] cond_dc_q,
-    output logic [127:0] cond_agc_sum_i,
-    output logic [127:0] cond_agc_sum_q,
-    output logic [127:0] cond_agc_seq,
-    output logic [127:0] cond_hist_data,
+    input  logic [   MAX_INPUTS*HIST_ADDR_W-1:0] host_hist_addr,
+    output logic [          STROBE_PHASES_W-1:0] cond_strobe_phase,
+    output logic [               MAX_INPUTS-1:0] cond_strobe_seen,
+    output logic [MAX_INPUTS*STROBE_COUNT_W-1:0] cond_miss_count,
+    output logic [MAX_INPUTS*STROBE_COUNT_W-1:0] cond_double_count,
+    output logic [      MAX_INPUTS*DC_ACC_W-1:0] cond_dc_i,
+    output logic [      MAX_INPUTS*DC_ACC_W-1:0] cond_dc_q,
+    output logic [     MAX_INPUTS*AGC_SUM_W-1:0] cond_agc_sum_i,
+    output logic [     MAX_INPUTS*AGC_SUM_W-1:0] cond_agc_sum_q,
+    output logic [   MAX_INPUTS*AXIL_DATA_W-1:0] cond_agc_seq,
+    output logic [  MAX_INPUTS*HIST_COUNT_W-1:0] cond_hist_data,
 
     // Engines
     input  logic        ctx_wr_valid,
@@ -60,20 +65,20 @@ module host_stubs
     output logic        eng_cmd_refused,
 
     // Code RAMs
-    input  logic        host_mc_valid,
-    input  logic        host_mc_write,
-    input  logic [ 9:0] host_mc_addr,
-    input  logic [63:0] host_mc_wdata,
-    output logic        host_mc_ready,
-    output logic        host_mc_rsp_valid,
-    output logic [63:0] host_mc_rdata,
-    input  logic        host_sc_valid,
-    input  logic        host_sc_write,
-    input  logic [ 6:0] host_sc_addr,
-    input  logic [63:0] host_sc_wdata,
-    output logic        host_sc_ready,
-    output logic        host_sc_rsp_valid,
-    output logic [63:0] host_sc_rdata,
+    input  logic                    host_mc_valid,
+    input  logic                    host_mc_write,
+    input  logic [MCODE_ADDR_W-1:0] host_mc_addr,
+    input  logic [            63:0] host_mc_wdata,
+    output logic                    host_mc_ready,
+    output logic                    host_mc_rsp_valid,
+    output logic [            63:0] host_mc_rdata,
+    input  logic                    host_sc_valid,
+    input  logic                    host_sc_write,
+    input  logic [             6:0] host_sc_addr,
+    input  logic [            63:0] host_sc_wdata,
+    output logic                    host_sc_ready,
+    output logic                    host_sc_rsp_valid,
+    output logic [            63:0] host_sc_rdata,
 
     // Loop
     input  logic        prof_wr_valid,
@@ -154,27 +159,33 @@ module host_stubs
     for (int ch = 0; ch < 64; ch++) refuse_wr[ch] = ($urandom_range(3) == 0);
   end
 
-  // Conditioning status: fixed per input, and a histogram bin per address
+  // Conditioning status: fixed per input, and a histogram bin per address.
+  // Absent inputs carry status too, unlike the front end, which ties their
+  // slices to 0, so that a read of an unmapped block that passed one on would
+  // show.
   always_comb begin
-    for (int unit = 0; unit < 4; unit++) begin
-      cond_strobe_phase[3*unit+:3] = 3'(unit * 3 + 1);
+    for (int unit = 0; unit < MAX_INPUTS; unit++) begin
+      cond_strobe_phase[SAMPLE_PHASE_W*unit+:SAMPLE_PHASE_W] = SAMPLE_PHASE_W'(unit * 3 + 1);
       cond_strobe_seen[unit] = (unit != 2);
-      cond_miss_count[16*unit+:16] = 16'h0100 + 16'(unit);
-      cond_double_count[16*unit+:16] = 16'h0200 + 16'(unit);
-      cond_dc_i[24*unit+:24] = (unit % 2 == 0) ? 24'hFF_FF80 - 24'(unit) : 24'h00_0040 + 24'(unit);
-      cond_dc_q[24*unit+:24] = 24'h80_0000 + 24'(unit);
-      cond_agc_sum_i[32*unit+:32] = 32'h1000_0000 + 32'(unit);
-      cond_agc_sum_q[32*unit+:32] = 32'h2000_0000 + 32'(unit);
-      cond_agc_seq[32*unit+:32] = 32'h3000_0000 + 32'(unit);
-      cond_hist_data[32*unit+:32] = hist_word(unit, int'(host_hist_addr[5*unit+:5]));
+      cond_miss_count[STROBE_COUNT_W*unit+:STROBE_COUNT_W] = 16'h0100 + 16'(unit);
+      cond_double_count[STROBE_COUNT_W*unit+:STROBE_COUNT_W] = 16'h0200 + 16'(unit);
+      cond_dc_i[DC_ACC_W*unit+:DC_ACC_W] = (unit % 2 == 0) ? 24'hFF_FF80 - 24'(unit) :
+          24'h00_0040 + 24'(unit);
+      cond_dc_q[DC_ACC_W*unit+:DC_ACC_W] = 24'h80_0000 + 24'(unit);
+      cond_agc_sum_i[AGC_SUM_W*unit+:AGC_SUM_W] = 32'h1000_0000 + 32'(unit);
+      cond_agc_sum_q[AGC_SUM_W*unit+:AGC_SUM_W] = 32'h2000_0000 + 32'(unit);
+      cond_agc_seq[AXIL_DATA_W*unit+:AXIL_DATA_W] = 32'h3000_0000 + 32'(unit);
+      cond_hist_data[HIST_COUNT_W*unit+:HIST_COUNT_W] =
+          hist_word(unit, int'(host_hist_addr[HIST_ADDR_W*unit+:HIST_ADDR_W]));
     end
   end
 
   // Engines: shadows, status words, commands. With state_model set, the
   // engines keep each channel's state as the interface specification gives it:
   // word 28 reads it, START needs idle, STOP armed or active, COMMIT and
-  // RESTART active, and shadow writes are refused with a commit or restart
-  // pending. refuse_start stands for a start inside the lead.
+  // RESTART active and a shadow CFG that names a present input, and shadow
+  // writes are refused with a commit or restart pending. refuse_start stands
+  // for a start inside the lead.
   logic [31:0] shadow[64][24];
   int cmd_wait;
   bit cmd_busy;
@@ -203,11 +214,17 @@ module host_stubs
     };
   endfunction
 
+  // Input that a shadow CFG names, three bits split over two fields
+  function automatic int cfg_input(logic [31:0] cfg);
+    return int'({cfg[CFG_INPUT_HI], cfg[CFG_INPUT_LSB+:2]});
+  endfunction
+
   function automatic bit model_refusal(int channel, int op);
+    bit absent_input = cfg_input(shadow[channel][CTX_CFG]) >= NUM_INPUTS;
     case (op)
-      1: return ch_state[channel] != 0 || refuse_start[channel];
+      1: return ch_state[channel] != 0 || refuse_start[channel] || absent_input;
       2: return ch_state[channel] == 0;
-      3, 4: return ch_state[channel] != 2;
+      3, 4: return ch_state[channel] != 2 || absent_input;
       default: return 1'b1;
     endcase
   endfunction
@@ -303,33 +320,39 @@ module host_stubs
     end
   end
 
-  // Code RAMs: a grant after a random wait, read data two cycles later
-  logic [63:0] mcode[1024];
+  // Code RAMs: a grant after a random wait, read data two cycles later, or
+  // mc_latency cycles for the memory-code RAM, whose bank multiplexer may add
+  // one
+  localparam int MC_LATENCY_MAX = 3;
+  int mc_latency = MC_LATENCY_MAX;
+  logic [63:0] mcode[MCODE_DEPTH];
   logic [63:0] scode[128];
-  logic [1:0] mc_pipe;
+  logic [MC_LATENCY_MAX-1:0] mc_pipe;
   logic [1:0] sc_pipe;
-  logic [63:0] mc_data_pipe[2];
+  logic [63:0] mc_data_pipe[MC_LATENCY_MAX];
   logic [63:0] sc_data_pipe[2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_mc_ready <= 1'b0;
       host_sc_ready <= 1'b0;
-      mc_pipe <= 2'b00;
+      mc_pipe <= '0;
       sc_pipe <= 2'b00;
     end else begin
       host_mc_ready <= ($urandom_range(99) >= ram_stall_pct);
       host_sc_ready <= ($urandom_range(99) >= ram_stall_pct);
-      mc_pipe <= {mc_pipe[0], 1'b0};
+      mc_pipe <= {mc_pipe[MC_LATENCY_MAX-2:0], 1'b0};
       sc_pipe <= {sc_pipe[0], 1'b0};
-      mc_data_pipe[1] <= mc_data_pipe[0];
+      for (int stage = 1; stage < MC_LATENCY_MAX; stage++)
+      mc_data_pipe[stage] <= mc_data_pipe[stage-1];
       sc_data_pipe[1] <= sc_data_pipe[0];
       if (host_mc_valid && host_mc_ready) begin
         if (host_mc_write) begin
           mcode[host_mc_addr] = host_mc_wdata;
         end else begin
-          mc_pipe[0] <= 1'b1;
-          mc_data_pipe[0] <= mcode[host_mc_addr];
+          // Enter the pipe at the stage that leaves mc_latency cycles
+          mc_pipe[MC_LATENCY_MAX-mc_latency] <= 1'b1;
+          mc_data_pipe[MC_LATENCY_MAX-mc_latency] <= mcode[host_mc_addr];
         end
       end
       if (host_sc_valid && host_sc_ready) begin
@@ -343,8 +366,8 @@ module host_stubs
     end
   end
 
-  assign host_mc_rsp_valid = mc_pipe[1];
-  assign host_mc_rdata = mc_pipe[1] ? mc_data_pipe[1] : 64'd0;
+  assign host_mc_rsp_valid = mc_pipe[MC_LATENCY_MAX-1];
+  assign host_mc_rdata = mc_pipe[MC_LATENCY_MAX-1] ? mc_data_pipe[MC_LATENCY_MAX-1] : 64'd0;
   assign host_sc_rsp_valid = sc_pipe[1];
   assign host_sc_rdata = sc_pipe[1] ? sc_data_pipe[1] : 64'd0;
 
@@ -391,9 +414,10 @@ module host_stubs
   end
 
   // Unit register bus: every window is a file of 64 words, answered after
-  // unit_latency cycles (1 to UNIT_RSP_MAX). Offsets from 0xE0 up, and 0x44 of
-  // the blankers, answer with an error and a nonzero word that the host must
-  // not pass on.
+  // unit_latency cycles (1 to UNIT_RSP_MAX). Offsets from 0xE0 up, 0x44 of the
+  // blankers, and in the blanker and notch windows the slices past the build's
+  // inputs (0x20 bytes an input) answer with an error and a nonzero word that
+  // the host must not pass on.
   int unit_latency = 1;
   int unit_req_count[4];
   logic [31:0] unit_regs[4][64];
@@ -403,7 +427,9 @@ module host_stubs
   logic [31:0] unit_data_held;
 
   function automatic bit unit_error(int sel, int offset);
-    return offset >= 32'hE0 || (sel == 1 && offset == 32'h44);
+    bit sliced = (sel == 1 || sel == 2);
+    return offset >= 32'hE0 || (sel == 1 && offset == 32'h44) ||
+        (sliced && offset >= 32'h20 * NUM_INPUTS);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin

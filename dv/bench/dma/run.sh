@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Host and DMA unit benches: run.sh dma|host SEED [NUM_ENGINES]
+# Host and DMA unit benches: run.sh dma|host SEED [NUM_ENGINES [NUM_INPUTS]]
+# NUM_INPUTS (6 or 4, default 6) sets the inputs of the host bench's build.
 # TWO_STATE=N starts the unit under test from a random two-state value set by N.
 # HOST_UNITS=MASK sets the units the host bench builds in (default 5: acquisition
 # and notches).
@@ -7,6 +8,7 @@ set -euo pipefail
 bench="${1:?bench name: dma or host}"
 seed="${2:-1}"
 engines="${3:-8}"
+inputs="${4:-6}"
 rtl="${RTL_DIR:-rtl}"
 build="${BUILD:-build}"
 here="$(dirname "$0")"
@@ -27,7 +29,7 @@ case "$bench" in
   host)
     top=tb_host
     unit=jnd_host
-    files=(-GNUM_ENGINES="$engines" -GUNIT_MASK="${HOST_UNITS:-5}" "${common[@]}" "$rtl"/host/jnd_host_counter.v "$rtl"/host/jnd_host_events.v
+    files=(-GNUM_INPUTS="$inputs" -GNUM_ENGINES="$engines" -GUNIT_MASK="${HOST_UNITS:-5}" "${common[@]}" "$rtl"/host/jnd_host_counter.v "$rtl"/host/jnd_host_events.v
       "$rtl"/host/jnd_host_axil.v "$rtl"/host/jnd_host_regs.v "$rtl"/host/jnd_host_seq.v
       "$rtl"/host/jnd_host_ctx.v "$rtl"/host/jnd_host.v "$rtl"/checkers/jnd_axil_chk.sv "$rtl"/checkers/jnd_host_chk.sv
       "$here"/host_binds.sv "$here"/host_stubs.sv "$here"/tb_host.sv)
@@ -44,7 +46,11 @@ if [ -n "${TWO_STATE:-}" ]; then
   export TWO_STATE_MODULE="$unit"
 fi
 
-log="$work/run_s${seed}_e${engines}${TWO_STATE:+_r$TWO_STATE}${HOST_UNITS:+_u$HOST_UNITS}.log"
+suffix=""
+if [ "$bench" = host ] && [ "$inputs" != 6 ]; then
+  suffix="_i$inputs"
+fi
+log="$work/run_s${seed}_e${engines}${suffix}${TWO_STATE:+_r$TWO_STATE}${HOST_UNITS:+_u$HOST_UNITS}.log"
 status=0
 BUILD="$work" "$here"/../../../tools/sim.sh --top "$top" --seed "$seed" "${random_start[@]}" -- "${files[@]}" \
   >"$log" 2>&1 || status=$?

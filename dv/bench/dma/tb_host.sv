@@ -1,10 +1,11 @@
 // Host register bench: AXI4-Lite accesses of every register class against a
 // reference of the register map, with stub models of the units behind it.
 // UNIT_MASK gives the units present (bit 0 acquisition, 1 blankers, 2 notches,
-// 3 codeless monitor).
+// 3 codeless monitor), and NUM_INPUTS the build's inputs (6 or 4).
 module tb_host
   import host_bench_pkg::*;
 #(
+    parameter int NUM_INPUTS  = 6,
     parameter int NUM_ENGINES = 8,
     parameter int UNIT_MASK   = 4'b0101
 ) ();
@@ -16,7 +17,6 @@ module tb_host
   localparam int FAIR_BOUND = 520;
   localparam int HO_LOAD_BOUND = 290;
   localparam int HO_QUIET_BOUND = 145;
-  localparam int UNIT_RSP_MAX = 16;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int IRQ_EVENT_LINE = 3;
@@ -74,23 +74,23 @@ module tb_host
   logic [31:0] tb_tmark_count;
   logic tb_tmark_event = 1'b0;
   logic [63:0] tb_pps_next;
-  logic [127:0] host_cond_ctrl;
-  logic [3:0] host_cond_ctrl_wr;
-  logic [127:0] host_nco_rate;
-  logic [19:0] host_hist_addr;
-  logic [11:0] cond_strobe_phase;
-  logic [3:0] cond_strobe_seen;
-  logic [63:0] cond_miss_count;
-  logic [63:0] cond_double_count;
-  logic [95:0] cond_dc_i;
-  logic [95:0] cond_dc_q;
-  logic [127:0] cond_agc_sum_i;
-  logic [127:0] cond_agc_sum_q;
-  logic [127:0] cond_agc_seq;
-  logic [127:0] cond_hist_data;
-  logic [3:0] cond_ev_phase = '0;
-  logic [3:0] cond_ev_miss = '0;
-  logic [3:0] cond_ev_double = '0;
+  logic [MAX_INPUTS*AXIL_DATA_W-1:0] host_cond_ctrl;
+  logic [MAX_INPUTS-1:0] host_cond_ctrl_wr;
+  logic [MAX_INPUTS*COND_NCO_W-1:0] host_nco_rate;
+  logic [MAX_INPUTS*HIST_ADDR_W-1:0] host_hist_addr;
+  logic [STROBE_PHASES_W-1:0] cond_strobe_phase;
+  logic [MAX_INPUTS-1:0] cond_strobe_seen;
+  logic [MAX_INPUTS*STROBE_COUNT_W-1:0] cond_miss_count;
+  logic [MAX_INPUTS*STROBE_COUNT_W-1:0] cond_double_count;
+  logic [MAX_INPUTS*DC_ACC_W-1:0] cond_dc_i;
+  logic [MAX_INPUTS*DC_ACC_W-1:0] cond_dc_q;
+  logic [MAX_INPUTS*AGC_SUM_W-1:0] cond_agc_sum_i;
+  logic [MAX_INPUTS*AGC_SUM_W-1:0] cond_agc_sum_q;
+  logic [MAX_INPUTS*AXIL_DATA_W-1:0] cond_agc_seq;
+  logic [MAX_INPUTS*HIST_COUNT_W-1:0] cond_hist_data;
+  logic [MAX_INPUTS-1:0] cond_ev_phase = '0;
+  logic [MAX_INPUTS-1:0] cond_ev_miss = '0;
+  logic [MAX_INPUTS-1:0] cond_ev_double = '0;
   logic ctx_wr_valid;
   logic [5:0] ctx_wr_ch;
   logic [4:0] ctx_wr_word;
@@ -111,7 +111,7 @@ module tb_host
   logic [NUM_ENGINES-1:0] eng_stale = '0;
   logic [NUM_ENGINES-1:0] eng_sat = '0;
   logic [NUM_ENGINES-1:0] eng_spacing = '0;
-  logic [3:0] blank_ev_sat = '0;
+  logic [MAX_INPUTS-1:0] blank_ev_sat = '0;
   logic mon_ev_alarm = 1'b0;
   logic unit_req_valid;
   logic [1:0] unit_req_sel;
@@ -128,7 +128,7 @@ module tb_host
   logic [1:0] host_ho_result;
   logic host_mc_valid;
   logic host_mc_write;
-  logic [9:0] host_mc_addr;
+  logic [MCODE_ADDR_W-1:0] host_mc_addr;
   logic [63:0] host_mc_wdata;
   logic host_mc_ready;
   logic host_mc_rsp_valid;
@@ -173,6 +173,7 @@ module tb_host
   assign dma_q_drop_count = {32'd9, 32'd123, 32'd0};
 
   jnd_host #(
+      .NUM_INPUTS   (NUM_INPUTS),
       .NUM_ENGINES  (NUM_ENGINES),
       .ACQ_EN       (UNIT_MASK[0]),
       .BLANKER_EN   (UNIT_MASK[1]),
@@ -184,6 +185,7 @@ module tb_host
   );
 
   host_stubs #(
+      .NUM_INPUTS (NUM_INPUTS),
       .NUM_ENGINES(NUM_ENGINES)
   ) u_stubs (
       .clk               (clk),
@@ -264,7 +266,7 @@ module tb_host
   logic [31:0] ref_mask[int];
   logic [31:0] ref_shadow[64][24];
   logic [31:0] ref_prof[128];
-  logic [63:0] ref_mcode[1024];
+  logic [63:0] ref_mcode[MCODE_DEPTH];
   logic [63:0] ref_scode[128];
   logic [31:0] ref_mc_wr_hi;
   logic [31:0] ref_mc_rd_hi;
@@ -310,12 +312,12 @@ module tb_host
     add_rw(32'h0128, 32'hFFFF_FFFF);
     add_rw(32'h012C, 32'hFFFF_FFFF);
     add_rw(32'h0130, 32'h0000_0001);
-    for (int unit = 0; unit < 4; unit++) begin
+    for (int unit = 0; unit < NUM_INPUTS; unit++) begin
       add_rw(32'h0200 + 32'h40 * unit, 32'h0000_1FF3);
       add_rw(32'h0204 + 32'h40 * unit, 32'hFFFF_FFFF);
       add_rw(32'h0228 + 32'h40 * unit, 32'h0000_001F);
     end
-    add_rw(32'h0400, 32'h0000_03FF);
+    add_rw(32'h0400, 32'h0000_0FFF);
     add_rw(32'h0410, 32'h0000_007F);
     add_rw(32'h0420, 32'h0000_FF3F);
     for (int queue = 0; queue < 3; queue++) begin
@@ -346,14 +348,19 @@ module tb_host
   function automatic logic [31:0] cond_status(int unit, int offset);
     case (offset)
       8'h08:
-      return {23'd0, u_stubs.cond_strobe_seen[unit], 5'd0, u_stubs.cond_strobe_phase[3*unit+:3]};
-      8'h0C: return {16'd0, u_stubs.cond_miss_count[16*unit+:16]};
-      8'h10: return {16'd0, u_stubs.cond_double_count[16*unit+:16]};
-      8'h14: return 32'(signed'(u_stubs.cond_dc_i[24*unit+:24]));
-      8'h18: return 32'(signed'(u_stubs.cond_dc_q[24*unit+:24]));
-      8'h1C: return u_stubs.cond_agc_sum_i[32*unit+:32];
-      8'h20: return u_stubs.cond_agc_sum_q[32*unit+:32];
-      8'h24: return u_stubs.cond_agc_seq[32*unit+:32];
+      return {
+        23'd0,
+        u_stubs.cond_strobe_seen[unit],
+        5'd0,
+        u_stubs.cond_strobe_phase[SAMPLE_PHASE_W*unit+:SAMPLE_PHASE_W]
+      };
+      8'h0C: return {16'd0, u_stubs.cond_miss_count[STROBE_COUNT_W*unit+:STROBE_COUNT_W]};
+      8'h10: return {16'd0, u_stubs.cond_double_count[STROBE_COUNT_W*unit+:STROBE_COUNT_W]};
+      8'h14: return 32'(signed'(u_stubs.cond_dc_i[DC_ACC_W*unit+:DC_ACC_W]));
+      8'h18: return 32'(signed'(u_stubs.cond_dc_q[DC_ACC_W*unit+:DC_ACC_W]));
+      8'h1C: return u_stubs.cond_agc_sum_i[AGC_SUM_W*unit+:AGC_SUM_W];
+      8'h20: return u_stubs.cond_agc_sum_q[AGC_SUM_W*unit+:AGC_SUM_W];
+      8'h24: return u_stubs.cond_agc_seq[AXIL_DATA_W*unit+:AXIL_DATA_W];
       8'h2C: return u_stubs.hist_word(unit, int'(ref_rw[32'h0228+32'h40*unit]));
       default: return 32'hDEAD_BEEF;
     endcase
@@ -428,8 +435,9 @@ module tb_host
       return result;
     end
 
-    // Conditioning status
-    if (addr >= 32'h0200 && addr < 32'h0300) begin
+    // Conditioning status of the build's inputs. The blocks of absent inputs,
+    // and the two blocks past input 5, are unmapped.
+    if (addr >= 32'h0200 && addr < 32'h0200 + 32'h40 * NUM_INPUTS) begin
       int unit = (addr - 32'h0200) / 32'h40;
       int offset = addr % 32'h40;
       if (offset inside {8'h08, 8'h0C, 8'h10, 8'h14, 8'h18, 8'h1C, 8'h20, 8'h24, 8'h2C}) begin
@@ -459,7 +467,7 @@ module tb_host
       32'h0004: if (!write) return '{OKAY, 32'h0001_0000, 1'b1};
       32'h0008:
       if (!write) begin
-        logic [31:0] caps = 32'(NUM_ENGINES) | 32'h0000_5300;
+        logic [31:0] caps = 32'(NUM_ENGINES) | 32'h0000_5300 | (32'(NUM_INPUTS) << 16);
         caps[4] = UNIT_MASK[2];
         caps[5] = UNIT_MASK[3];
         caps[6] = UNIT_MASK[0];
@@ -530,7 +538,7 @@ module tb_host
         if (write) begin
           if (!full) return '{SLVERR, 32'd0, 1'b1};
           ref_mcode[word]  = {ref_mc_wr_hi, wdata};
-          ref_rw[32'h0400] = (word + 1) % 1024;
+          ref_rw[32'h0400] = (word + 1) % MCODE_DEPTH;
           return result;
         end
         ref_mc_rd_hi = ref_mcode[word][63:32];
@@ -542,7 +550,7 @@ module tb_host
           ref_mc_wr_hi = wdata;
           return result;
         end
-        ref_rw[32'h0400] = (ref_rw[32'h0400] + 1) % 1024;
+        ref_rw[32'h0400] = (ref_rw[32'h0400] + 1) % MCODE_DEPTH;
         return '{OKAY, ref_mc_rd_hi, 1'b1};
       end
       32'h0414: begin
@@ -675,6 +683,46 @@ module tb_host
     end
   endtask
 
+  // Control write pulses of each input, and none ever to an absent input
+  int cond_write_count[MAX_INPUTS];
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int unit = 0; unit < MAX_INPUTS; unit++) begin
+        if (host_cond_ctrl_wr[unit] === 1'b1) cond_write_count[unit]++;
+      end
+      if (host_cond_ctrl_wr >> NUM_INPUTS != '0) begin
+        errors++;
+        $error("control write pulse %b to an absent input", host_cond_ctrl_wr);
+      end
+    end
+  end
+
+  // The conditioning outputs of every input against the reference: each
+  // present input's registers, and 0 in the slices of absent inputs
+  task automatic check_cond_outputs();
+    for (int unit = 0; unit < MAX_INPUTS; unit++) begin
+      logic [31:0] ctrl = 32'd0;
+      logic [31:0] rate = 32'd0;
+      logic [31:0] bin = 32'd0;
+      if (unit < NUM_INPUTS) begin
+        ctrl = ref_rw[32'h0200+32'h40*unit];
+        rate = ref_rw[32'h0204+32'h40*unit];
+        bin  = ref_rw[32'h0228+32'h40*unit];
+      end
+      checks++;
+      if (host_cond_ctrl[AXIL_DATA_W*unit+:AXIL_DATA_W] !== ctrl ||
+          host_nco_rate[COND_NCO_W*unit+:COND_NCO_W] !== rate ||
+          host_hist_addr[HIST_ADDR_W*unit+:HIST_ADDR_W] !== bin[HIST_ADDR_W-1:0]) begin
+        errors++;
+        $error("input %0d: control %h rate %h bin %h at the outputs, expected %h %h %h", unit,
+               host_cond_ctrl[AXIL_DATA_W*unit+:AXIL_DATA_W],
+               host_nco_rate[COND_NCO_W*unit+:COND_NCO_W],
+               host_hist_addr[HIST_ADDR_W*unit+:HIST_ADDR_W], ctrl, rate, bin);
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------
@@ -722,11 +770,15 @@ module tb_host
     mapped.delete();
     unmapped.delete();
     foreach (fixed[i]) mapped.push_back(fixed[i]);
-    for (int unit = 0; unit < 4; unit++) begin
-      for (int offset = 0; offset < 32'h30; offset += 4)
-      mapped.push_back(32'h0200 + 32'h40 * unit + offset);
-      for (int offset = 32'h30; offset < 32'h40; offset += 4)
-      unmapped.push_back(32'h0200 + 32'h40 * unit + offset);
+    // Conditioning blocks: the registers of present inputs are mapped, and
+    // every word of an absent input's block and of the two blocks that the
+    // three-bit input number names past input 5 is unmapped
+    for (int unit = 0; unit < 8; unit++) begin
+      for (int offset = 0; offset < 32'h40; offset += 4) begin
+        if (unit < NUM_INPUTS && offset < 32'h30)
+          mapped.push_back(32'h0200 + 32'h40 * unit + offset);
+        else unmapped.push_back(32'h0200 + 32'h40 * unit + offset);
+      end
     end
     for (int queue = 0; queue < 3; queue++) begin
       for (int offset = 0; offset < 32'h1C; offset += 4)
@@ -802,9 +854,9 @@ module tb_host
                               logic [5:0] dd_channel = 6'd21);
     @(negedge clk);
     dma_q_done = which[2:0];
-    cond_ev_phase = {3'd0, which[8]};
-    cond_ev_miss = {which[9], 3'd0};
-    cond_ev_double = {1'b0, which[10], 2'd0};
+    cond_ev_phase = MAX_INPUTS'(which[8]);
+    cond_ev_miss = MAX_INPUTS'(which[9]) << 3;
+    cond_ev_double = MAX_INPUTS'(which[10]) << 2;
     eng_late = which[12] ? NUM_ENGINES'(5) : '0;
     meas_drop = which[13];
     dma_q_full_event = which[14];
@@ -817,7 +869,7 @@ module tb_host
     eng_sat = which[18] ? NUM_ENGINES'(2) : '0;
     eng_stale = which[12] ? NUM_ENGINES'(3) : '0;
     eng_spacing = which[19] ? NUM_ENGINES'(6) : '0;
-    blank_ev_sat = which[20] ? 4'b0100 : 4'b0000;
+    blank_ev_sat = MAX_INPUTS'(which[20]) << 2;
     mon_ev_alarm = which[21];
     @(negedge clk);
     {dma_q_done, cond_ev_phase, cond_ev_miss, cond_ev_double, eng_late, eng_stale, eng_sat} = '0;
@@ -889,6 +941,51 @@ module tb_host
     check_read(32'h0020);
     write(32'h0020, 32'h0000_0002);
     check_read(32'h0020);
+  endtask
+
+  // One strobe or blanker event on the given inputs, for one cycle
+  localparam int INPUT_EVENT_BITS[4] = '{8, 9, 10, 20};
+
+  task automatic pulse_input_event(int kind, logic [MAX_INPUTS-1:0] inputs);
+    @(negedge clk);
+    case (kind)
+      0: cond_ev_phase = inputs;
+      1: cond_ev_miss = inputs;
+      2: cond_ev_double = inputs;
+      default: blank_ev_sat = inputs;
+    endcase
+    @(negedge clk);
+    {cond_ev_phase, cond_ev_miss, cond_ev_double, blank_ev_sat} = '0;
+    ref_int_status[INPUT_EVENT_BITS[kind]] = 1'b1;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Strobe events and blanker saturation of each input alone, then of every
+  // input in one cycle. The front end ties the events of absent inputs to 0,
+  // so the four-input build drives inputs 0 to 3 only.
+  task automatic test_input_events();
+    logic [MAX_INPUTS-1:0] present = MAX_INPUTS'((1 << NUM_INPUTS) - 1);
+    write(32'h0020, 32'hFFFF_FFFF);
+    write(32'h0024, 32'h0010_0700);
+    for (int unit = 0; unit < NUM_INPUTS; unit++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        pulse_input_event(kind, MAX_INPUTS'(1) << unit);
+        check_read(32'h0020);
+        check_irq();
+        expect_event_line($sformatf("event bit %0d of input %0d", INPUT_EVENT_BITS[kind], unit),
+                          1'b1);
+        write(32'h0020, 32'(1) << INPUT_EVENT_BITS[kind]);
+        check_read(32'h0020);
+        check_irq();
+      end
+    end
+    for (int kind = 0; kind < 4; kind++) pulse_input_event(kind, present);
+    check_read(32'h0020);
+    check_irq();
+    write(32'h0020, 32'hFFFF_FFFF);
+    check_read(32'h0020);
+    write(32'h0024, 32'h0000_0000);
+    check_irq();
   endtask
 
   // The checker follows each loop event counter from cycle to cycle, so its
@@ -1098,9 +1195,51 @@ module tb_host
     end
   endtask
 
+  // Six memory-code words written from `first` on and read back
+  task automatic mcode_words(int first);
+    write(32'h0400, first);
+    for (int word = 0; word < 6; word++) begin
+      write(32'h0408, $urandom);
+      write(32'h0404, $urandom);
+    end
+    check_read(32'h0400);
+    write(32'h0400, first);
+    for (int word = 0; word < 6; word++) begin
+      check_read(32'h0404);
+      check_read(32'h0408);
+    end
+    check_read(32'h0400);
+  endtask
+
+  // Every word of the stub RAM against the reference, which catches a word
+  // stored at the wrong address even where reads would alias the same way
+  task automatic compare_mcode();
+    int wrong = 0;
+    for (int word = 0; word < MCODE_DEPTH; word++) begin
+      if (u_stubs.mcode[word] !== ref_mcode[word]) begin
+        if (wrong == 0)
+          $error(
+              "memory-code word %0d holds %h, expected %h",
+              word,
+              u_stubs.mcode[word],
+              ref_mcode[word]
+          );
+        wrong++;
+      end
+    end
+    checks++;
+    if (wrong != 0) begin
+      errors++;
+      $error("%0d memory-code words differ from the reference", wrong);
+    end
+  endtask
+
   task automatic test_code_windows();
     logic [31:0] data;
-    write(32'h0400, 32'h0000_03FE);
+    // Across the top of the RAM, where the address wraps from 4,095 to 0, with
+    // the RAM answering three cycles after the grant
+    u_stubs.mc_latency = 3;
+    write(32'h0400, 32'h0000_0FFE);
     for (int word = 0; word < 6; word++) begin
       write(32'h0408, $urandom);
       write(32'h0404, $urandom);
@@ -1110,12 +1249,33 @@ module tb_host
     write(32'h0408, 32'h1, 4'b0011);
     write(32'h0400, 32'h0000_0002, 4'b0001);
     check_read(32'h0400);
-    write(32'h0400, 32'h0000_03FE);
+    write(32'h0400, 32'h0000_0FFE);
     for (int word = 0; word < 6; word++) begin
       check_read(32'h0404);
       check_read(32'h0408);
     end
     check_read(32'h0400);
+
+    // Across the end of the 1,024-word RAM of release 1.0, which the address
+    // must pass without wrapping, with the RAM answering after two cycles.
+    // Words 0 to 3 keep what the first run wrote there.
+    u_stubs.mc_latency = 2;
+    mcode_words(32'h0000_03FE);
+    write(32'h0400, 32'h0000_0000);
+    for (int word = 0; word < 4; word++) begin
+      check_read(32'h0404);
+      check_read(32'h0408);
+    end
+    mcode_words(32'h0000_07FC);
+    u_stubs.mc_latency = 3;
+    mcode_words(32'h0000_0BFF);
+
+    // The address field takes bits 11:8 from byte lane 1 and drops the rest
+    write(32'h0400, 32'hFFFF_F5FF, 4'b0010);
+    check_read(32'h0400);
+    write(32'h0400, 32'hFFFF_FFFF);
+    check_read(32'h0400);
+    compare_mcode();
 
     write(32'h0410, 32'h0000_007F);
     for (int word = 0; word < 4; word++) begin
@@ -1165,6 +1325,37 @@ module tb_host
         end
       end
     join
+    // Inputs 4 and 5 pulse their own slice, or in the four-input build answer
+    // SLVERR with no pulse at all
+    for (int unit = 4; unit < MAX_INPUTS; unit++) begin
+      logic [31:0] value = 32'h0000_1A02 + 32'(unit << 4);
+      int pulses_before = cond_write_count[unit];
+      if (unit < NUM_INPUTS) begin
+        fork
+          write(32'h0200 + 32'h40 * unit, value);
+          begin
+            @(posedge host_cond_ctrl_wr[unit]);
+            checks++;
+            @(negedge clk);
+            if (host_cond_ctrl[AXIL_DATA_W*unit+:AXIL_DATA_W] !== value) begin
+              errors++;
+              $error("conditioning control of input %0d is %h", unit,
+                     host_cond_ctrl[AXIL_DATA_W*unit+:AXIL_DATA_W]);
+            end
+          end
+        join
+      end else begin
+        write(32'h0200 + 32'h40 * unit, value);
+        repeat (4) @(negedge clk);
+      end
+      checks++;
+      if (cond_write_count[unit] - pulses_before != ((unit < NUM_INPUTS) ? 1 : 0)) begin
+        errors++;
+        $error("control write to input %0d gave %0d pulses", unit,
+               cond_write_count[unit] - pulses_before);
+      end
+    end
+    check_cond_outputs();
     write(32'h0530, 32'h0000_0001);
     write(32'h0520, 32'h0001_0000);
     write(32'h0524, 32'h0000_0100);
@@ -1355,6 +1546,24 @@ module tb_host
       if (u_stubs.unit_req_count[sel] - requests_before[sel] != (UNIT_MASK[sel] ? (sel == 1 ? 5 : 4) : 0)) begin
         errors++;
         $error("window %0d: partial writes or an absent unit reached the bus", sel);
+      end
+    end
+
+    // The blanker and notch slices of inputs 4 and 5 (offsets 0x80 to 0xBF)
+    // reach the unit like any other offset, and a four-input unit answers
+    // them with an error
+    for (int sel = 1; sel <= 2; sel++) begin
+      for (int unit = 4; unit < MAX_INPUTS; unit++) begin
+        int addr = 32'h0600 + 32'h100 * sel + 32'h20 * unit + 4 * $urandom_range(7);
+        requests_before[sel] = u_stubs.unit_req_count[sel];
+        write(addr, $urandom);
+        check_read(addr);
+        checks++;
+        if (u_stubs.unit_req_count[sel] - requests_before[sel] != (UNIT_MASK[sel] ? 2 : 0)) begin
+          errors++;
+          $error("window %0d: %0d unit requests for two accesses to the slice of input %0d", sel,
+                 u_stubs.unit_req_count[sel] - requests_before[sel], unit);
+        end
       end
     end
     u_stubs.unit_latency = 1;
@@ -1623,8 +1832,12 @@ module tb_host
   // ---------------------------------------------------------------------
   logic [31:0] ho_words[64][24];
 
+  // Random template words on a present input
   task automatic fill_words(int channel);
+    int input_sel = $urandom_range(NUM_INPUTS - 1);
     for (int word = 0; word < 24; word++) ho_words[channel][word] = $urandom;
+    ho_words[channel][CTX_CFG][CFG_INPUT_HI] = input_sel[2];
+    ho_words[channel][CTX_CFG][CFG_INPUT_LSB+:2] = input_sel[1:0];
   endtask
 
   task automatic handoff(int channel, output logic [1:0] result, output int cycles);
@@ -1693,6 +1906,68 @@ module tb_host
     $display("handoff %s: result %0d after %0d cycles", what, result, cycles);
   endtask
 
+  task automatic expect_command(string what, int channel, int op, logic [1:0] want);
+    logic [1:0] resp;
+    raw_write(32'h0080, {21'd0, 3'(op), 2'd0, 6'(channel)}, 4'hF, resp);
+    if (want == SLVERR) begin
+      ref_refused++;
+      ref_int_status[11] = 1'b1;
+    end
+    checks++;
+    if (resp !== want) begin
+      errors++;
+      $error("%s: command %0d to channel %0d answered %b, expected %b", what, op, channel, resp,
+             want);
+    end
+  endtask
+
+  task automatic set_cfg_input(int channel, int input_sel);
+    logic [31:0] cfg = 32'h0000_0024;
+    logic [ 1:0] resp;
+    cfg[CFG_INPUT_HI] = input_sel[2];
+    cfg[CFG_INPUT_LSB+:2] = input_sel[1:0];
+    raw_write(32'h2000 + 32'h80 * channel + 4 * CTX_CFG, cfg, 4'hF, resp);
+    checks++;
+    if (resp !== OKAY) begin
+      errors++;
+      $error("shadow CFG of channel %0d on input %0d answered %b", channel, input_sel, resp);
+    end
+  endtask
+
+  // With the engine stubs' state model on
+  task automatic test_absent_input_commands(int channel);
+    int absent = (NUM_INPUTS < MAX_INPUTS) ? NUM_INPUTS : MAX_INPUTS;
+    set_cfg_input(channel, absent);
+    expect_command("START on an absent input", channel, 1, SLVERR);
+    set_cfg_input(channel, 7);
+    expect_command("START on input 7", channel, 1, SLVERR);
+    checks++;
+    if (u_stubs.ch_state[channel] != 0) begin
+      errors++;
+      $error("refused START left channel %0d in state %0d", channel, u_stubs.ch_state[channel]);
+    end
+    set_cfg_input(channel, NUM_INPUTS - 1);
+    expect_command("START on the highest input", channel, 1, OKAY);
+
+    // Active channel: COMMIT and RESTART on an absent input leave nothing pending
+    u_stubs.ch_state[channel] = 2;
+    set_cfg_input(channel, absent);
+    expect_command("COMMIT on an absent input", channel, 3, SLVERR);
+    expect_command("RESTART on an absent input", channel, 4, SLVERR);
+    checks++;
+    if (u_stubs.ch_state[channel] != 2 || u_stubs.ch_commit[channel] || u_stubs.ch_restart[channel])
+    begin
+      errors++;
+      $error("refused COMMIT or RESTART changed channel %0d", channel);
+    end
+    set_cfg_input(channel, NUM_INPUTS - 1);
+    expect_command("COMMIT on the highest input", channel, 3, OKAY);
+    expect_command("STOP", channel, 2, OKAY);
+    check_read(32'h0038);
+    check_read(32'h0020);
+    write(32'h0020, 32'hFFFF_FFFF);
+  endtask
+
   task automatic test_handoff();
     logic [1:0] result;
     logic [1:0] resp;
@@ -1737,6 +2012,28 @@ module tb_host
     handoff(7, result, cycles);
     expect_handoff("start refused", 7, result, cycles, 2'd2, from, HO_QUIET_BOUND);
     u_stubs.refuse_start[7] = 1'b0;
+
+    // Templates whose CFG names an absent input: the engine refuses the START.
+    // The highest present input loads.
+    for (int input_sel = NUM_INPUTS - 1; input_sel < 8; input_sel++) begin
+      int channel = 12 + input_sel;
+      ho_words[channel][CTX_CFG][CFG_INPUT_HI] = input_sel[2];
+      ho_words[channel][CTX_CFG][CFG_INPUT_LSB+:2] = input_sel[1:0];
+      from = u_stubs.port_log.size();
+      handoff(channel, result, cycles);
+      expect_handoff($sformatf("template on input %0d", input_sel), channel, result, cycles,
+                     (input_sel < NUM_INPUTS) ? 2'd0 : 2'd2, from, HO_QUIET_BOUND);
+      checks++;
+      if (u_stubs.ch_state[channel] != ((input_sel < NUM_INPUTS) ? 1 : 0)) begin
+        errors++;
+        $error("template on input %0d: channel %0d in state %0d", input_sel, channel,
+               u_stubs.ch_state[channel]);
+      end
+    end
+
+    // Commands on a shadow CFG that names an absent input are refused and
+    // counted, and change nothing
+    test_absent_input_commands(20);
 
     // A channel that the build does not have
     if (CH_LIMIT < 64) begin
@@ -1790,7 +2087,8 @@ module tb_host
     // Host traffic to another channel keeps going during a load, except a
     // command, which waits for the load to end
     busy_ch = 9;
-    other = 10;
+    other   = 10;
+    set_cfg_input(other, $urandom_range(NUM_INPUTS - 1));
     from = u_stubs.port_log.size();
     fork
       begin
@@ -1997,12 +2295,14 @@ module tb_host
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    if (NUM_INPUTS != 4 && NUM_INPUTS != 6)
+      $fatal(1, "NUM_INPUTS %0d, 4 or 6 expected", NUM_INPUTS);
     for (int ch = 0; ch < 64; ch++)
     for (int word = 0; word < 24; word++) begin
       ref_shadow[ch][word] = 32'd0;
       u_stubs.shadow[ch][word] = 32'd0;
     end
-    for (int word = 0; word < 1024; word++) begin
+    for (int word = 0; word < MCODE_DEPTH; word++) begin
       ref_mcode[word] = 64'd0;
       u_stubs.mcode[word] = 64'd0;
     end
@@ -2021,8 +2321,11 @@ module tb_host
 
     test_reset_values();
     test_read_write();
+    check_cond_outputs();
     test_read_only_and_unmapped();
+    check_cond_outputs();
     test_interrupts();
+    test_input_events();
     test_counters_saturate();
     test_dd_fallback();
     test_latches();
@@ -2038,10 +2341,13 @@ module tb_host
     test_handoff();
     test_random(600);
     test_reset_in_traffic();
+    check_cond_outputs();
     test_reset_dd_fallback();
     test_random(200);
+    compare_mcode();
 
-    $display("host bench: %0d checks, %0d errors, NUM_ENGINES %0d", checks, errors, NUM_ENGINES);
+    $display("host bench: %0d checks, %0d errors, NUM_ENGINES %0d, NUM_INPUTS %0d", checks, errors,
+             NUM_ENGINES, NUM_INPUTS);
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED");
     end else begin
