@@ -57,7 +57,7 @@ export PLACE_DENSITY = 0.55
 # Units with RAM macros get a larger core, because the halos take several
 # times the area of the small macros themselves. The acquisition engine is
 # mostly macros (104 of them, about 285,000 um2 of its 326,000). The host has
-# 3,664 pins and little logic, so its die is sized for the pins.
+# 4,238 pins with six inputs and little logic, so its die is sized for the pins.
 ifeq ($(PNR_TOP),jnd_acq)
 export CORE_UTILIZATION = 35
 endif
@@ -74,5 +74,5 @@ ifeq ($(PNR_TOP),jnd_meas)
 export CORE_UTILIZATION = 15
 endif
 ifeq ($(PNR_TOP),jnd_host)
-export CORE_UTILIZATION = 15
+export CORE_UTILIZATION = 13
 endif
