@@ -154,7 +154,7 @@ fetched during the start lead.
    * - ``cg_win_pilot[4:0]``, ``cg_win_pilot_valid[4:0]``, ``cg_win_data[4:0]``, ``cg_win_data_valid[4:0]``, ``cg_sec_pilot``, ``cg_sec_data``, ``cg_chip[24:0]``, ``cg_epoch``
      - out
      - ``CG_LATENCY`` cycles after the operation: windows (index 2 is the prompt), secondary chips at the given positions, prompt chip, and whether the advance ends the epoch
-   * - ``mc_req_valid``, ``mc_req_addr[9:0]``, ``mc_req_tag[4:0]``, ``mc_req_ready``
+   * - ``mc_req_valid``, ``mc_req_addr[11:0]``, ``mc_req_tag[4:0]``, ``mc_req_ready``
      - out, in
      - memory-code word fetch
    * - ``mc_rsp_valid``, ``mc_rsp_tag[4:0]``, ``mc_rsp_data[63:0]``
@@ -167,11 +167,14 @@ fetched during the start lead.
 Code RAMs (``jnd_code_ram``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two one-port RAMs behind ``jnd_ram_sp``: 1,024 x 64 memory-code words and
-128 x 64 secondary-code words. Each has a round-robin arbiter over the engines'
-request ports, the host and (secondary RAM only) the loop's sync engine. A
-grant is given the cycle the request is seen, one per cycle, and the response
-comes ``CODE_RAM_LATENCY`` (2) cycles after the grant with the requester's tag.
+Two one-port RAMs behind ``jnd_ram_sp``: 4,096 x 64 memory-code words (four
+2,048-word macros in two rows) and 128 x 64 secondary-code words. Each has a
+round-robin arbiter over the engines' request ports, the host and the
+acquisition engine (memory-code RAM) or the loop's sync engine (secondary
+RAM). A grant is given the cycle the request is seen, one per cycle, and the
+response comes with the requester's tag three cycles after the grant from the
+memory-code RAM, whose read data is registered after the row multiplexer, and
+two cycles after it from the secondary RAM.
 
 .. list-table::
    :header-rows: 1
@@ -180,7 +183,7 @@ comes ``CODE_RAM_LATENCY`` (2) cycles after the grant with the requester's tag.
    * - Signal
      - Dir
      - Meaning
-   * - ``mc_req_valid[E]``, ``mc_req_addr[10E]``, ``mc_req_tag[5E]``, ``mc_req_ready[E]``
+   * - ``mc_req_valid[E]``, ``mc_req_addr[12E]``, ``mc_req_tag[5E]``, ``mc_req_ready[E]``
      - in, out
      - engine requests
    * - ``mc_rsp_valid[E]``, ``mc_rsp_tag[4:0]``, ``mc_rsp_data[63:0]``
@@ -192,7 +195,7 @@ comes ``CODE_RAM_LATENCY`` (2) cycles after the grant with the requester's tag.
    * - ``sync_sc_req_valid``, ``sync_sc_req_addr[6:0]``, ``sync_sc_req_ready``, ``sync_sc_rsp_valid``, ``sync_sc_rsp_data[63:0]``
      - 
      - loop sync engine read port
-   * - ``host_mc_valid``, ``host_mc_write``, ``host_mc_addr[9:0]``, ``host_mc_wdata[63:0]``, ``host_mc_ready``, ``host_mc_rsp_valid``, ``host_mc_rdata[63:0]``
+   * - ``host_mc_valid``, ``host_mc_write``, ``host_mc_addr[11:0]``, ``host_mc_wdata[63:0]``, ``host_mc_ready``, ``host_mc_rsp_valid``, ``host_mc_rdata[63:0]``
      - 
      - host window (``host_sc_*`` the same for the secondary RAM)
    * - ``mc_host_write_event``
@@ -214,9 +217,9 @@ Parameter ``ENGINE`` (0 to 7) sets the channel numbers ``8*ENGINE + slot``.
    * - ``tb_tick``, ``tb_sample_count[63:0]``, ``tb_epoch``
      - in
      - sample grid
-   * - ``cond_i[23:0]``, ``cond_q[23:0]``, ``cond_blank[3:0]``
+   * - ``cond_i[35:0]``, ``cond_q[35:0]``, ``cond_blank[5:0]``
      - in
-     - the four conditioned samples of the current sample
+     - the six conditioned samples of the current sample (those of absent inputs are blanked zeros)
    * - ``ctx_wr_valid``, ``ctx_wr_ch[5:0]``, ``ctx_wr_word[4:0]``, ``ctx_wr_data[31:0]``
      - in
      - shadow write (every engine sees it, the addressed one answers)
@@ -388,7 +391,7 @@ commands.
 
 Three more event inputs set interrupt status bits. A pulse on any bit of
 ``eng_spacing[NUM_ENGINES-1:0]`` sets bit 19, and ``SPACING_COUNT`` adds every
-engine that pulses. A pulse on any bit of ``blank_ev_sat[3:0]`` (one per input)
+engine that pulses. A pulse on any bit of ``blank_ev_sat[5:0]`` (one per input)
 sets bit 20, and ``mon_ev_alarm`` sets bit 21.
 
 The DMA takes the measurement stream and the symbol and acquisition pushes,
@@ -495,7 +498,7 @@ of one channel. Both are listed with the host above.
 Acquisition ports
 ~~~~~~~~~~~~~~~~~
 
-The acquisition engine reads the four conditioned inputs on the same tick grid
+The acquisition engine reads the six conditioned inputs on the same tick grid
 as the engines, so its snapshot stamp is a sample index that a channel
 understands. It has its own request port on the memory-code RAM arbiter
 (``acq_mc_req_*`` and ``acq_mc_rsp_*``, as an engine's), takes
@@ -526,9 +529,9 @@ The monitor (``jnd_codeless``, parameter ``NUM_ENGINES``) has these ports:
    * - ``tb_tick``, ``tb_sample_count[63:0]``
      - in
      - sample grid
-   * - ``cond_i[23:0]``, ``cond_q[23:0]``, ``cond_blank[3:0]``
+   * - ``cond_i[35:0]``, ``cond_q[35:0]``, ``cond_blank[5:0]``
      - in
-     - the four conditioned samples, as the engines see them
+     - the six conditioned samples, as the engines see them
    * - ``eng_tap_valid[E]``, ``eng_tap_slot[3E]``, ``eng_tap_data[TAP_W*E]``
      - in
      - the engines' taps, slot ``s`` of sample ``n`` at ``TAP_LATENCY + s`` cycles after tick ``n``
