@@ -7,7 +7,12 @@ shown were reported. A second reading of the plan
 against the requirements added DR-14 to DR-18, and a reading of the finished
 RTL added DR-19 to DR-25. The double-delta code discriminator changed the
 loop's architecture, so its section of the plan was reviewed the same way
-before its RTL was written, which added DR-26 to DR-30. Each row gives the failing case,
+before its RTL was written, which added DR-26 to DR-30. The section of the
+plan on two more inputs, for E6 and L2, was reviewed the same way before its
+RTL was written. Its findings on the memory-code RAM and on CI time are DR-33
+and DR-34 below. Its two findings on L2C codes (a 2 ms epoch with codes of
+several epochs, and commits at a named epoch) will be DR-31 and DR-32 when the
+L2C codes are built, which they are not in this tree. Each row gives the failing case,
 its severity, the fix now in the specification, and the test or run that covers
 it. Test names are those of ``dv/tests.list``, and a row whose test does not
 exist yet says so.
@@ -171,3 +176,13 @@ exist yet says so.
      - medium
      - The envelope is checked closed loop on the loop bench with model dumps computed in lockstep from the RTL's rates. The top level runs one reflection per mode on a 1,023-chip code with a warm start, and the full sweep runs in ``make figures``.
      - ``loop_dd_envelope``, ``top_dd_multipath``, ``loop_dd_envelope_sweep`` in ``make figures``, and the CI time in the test plan
+   * - DR-33
+     - The 16-sample start lead of the plan does not cover a start's preload once the memory-code RAM has 4,096 words. With 126 streams raising fetches on one sample, a start armed at the lead is served last, and the two 2,048-word banks add read latency, so its first word arrives after its first sample and the first dump is wrong.
+     - high
+     - The lead has been 64 samples since release 1.0, because 64 channels started together must all fetch their first words. The interface specification states both fetch bounds at the new read latency (a running stream's next word, and a start's preload at ``START_LEAD`` with 126 other streams fetching), and the lead stays 64 samples. A start inside the lead stays refused.
+     - ``top_start_lead_126`` (a start at exactly ``START_LEAD`` while 126 streams cross words on the same sample, first dump bit-exact, and a start one sample inside the lead refused), the code generator bench's fetch-bound cases and checker assertions (``doc/units/code.rst``), and ``codegen_mc_streams`` in ``make figures``
+   * - DR-34
+     - CI would grow past its aim. It takes 31 to 40 minutes against an aim of 30, and the feature adds a fifth build and cases as long as the DME case (sync through a 100-chip secondary code is millions of cycles at the top level).
+     - lesser
+     - The four-input build gets lint, elaboration and one short case. Sync through the 100-chip secondary code runs on the loop bench, and the top-level E6 case tracks a few epochs.
+     - ``.ci/run`` time before and after the feature in the test plan, ``top_four_input``, ``loop_e6_sync``, ``top_e6_mcode_wrap``
