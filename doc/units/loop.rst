@@ -330,6 +330,8 @@ same update as a loss of lock.
      - multipath bias closed loop, in lockstep with the rates the RTL sends back, reflection at half amplitude at 0.25, 0.75 and 1.25 chip, in phase and anti-phase, on both discriminators, against the model's envelope within 0.012 chip (double-delta) and 0.008 chip (early-minus-late)
    * - ``loop_dd_envelope_sweep``
      - the same at every delay from 0 to 1.5 chip in 1/16-chip steps (``make figures``)
+   * - ``loop_e6_sync``
+     - two E6-structured channels (5,115-chip memory codes at 1 ms epochs, one pilot placed across the end of the 4,096-word code RAM) with 100-chip secondary codes and data bits of random values of the bench's own, dumps computed closed loop by the model's engine from the rates the RTL sends back, 800 cycles apart: pilot lock, sync on the first full history at the true offsets with both polarities, wipe-on and the long stage, then locked, with all 337 updates, 186 symbols and debug words 13 and 24 bit-exact. The channels start with 1.0 and -0.8 Hz of frequency error, so pull-in from an acquisition's error is not covered here
 
 The jitter bound is ``(σd/Gd)·sqrt(2·Beq·Tc)``. ``Gd`` is measured open loop
 on the bit-exact discriminator at the test C/N0, ``σd`` from the
