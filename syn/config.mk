@@ -58,8 +58,11 @@ export PLACE_DENSITY = 0.55
 # times the area of the small macros themselves. The acquisition engine is
 # mostly macros (104 of them, about 285,000 um2 of its 326,000). The host has
 # 4,238 pins with six inputs and little logic, so its die is sized for the pins.
+# At 35 % the acquisition engine missed setup at WC by 56 ps on input ports
+# that reach registers deep inside its parts, whose clock trees need long hold
+# buffer chains on those inputs. A die 4 % narrower at 38 % shortens both.
 ifeq ($(PNR_TOP),jnd_acq)
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION = 38
 endif
 ifeq ($(PNR_TOP),jnd_corr_engine)
 export CORE_UTILIZATION = 35
