@@ -392,6 +392,17 @@ module jnd_acq_chk #(
   assert property (snap_add |-> snap_started)
   else $error("acq %m: sample added to the point sums before any start");
 
+  // A snapshot starts only on an idle resampler, and no request is popped
+  // while one is busy. The resampler copies the rate only at the start and
+  // reads the other request fields throughout, so they must all hold.
+  a_snap_start_idle :
+  assert property (snap_start |-> !snap_busy && !snap_add && !snap_write)
+  else $error("acq %m: snapshot started while the resampler is busy");
+
+  a_snap_no_pop :
+  assert property (snap_busy |-> !ctl_fifo_pop)
+  else $error("acq %m: request popped while a snapshot is busy");
+
   // One-port RAMs: never a read and a write in one cycle
   a_snap_port :
   assert property (!(snap_write && feed_rd_valid))
