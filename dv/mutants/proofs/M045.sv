@@ -3,12 +3,12 @@
 // reset value that the row changes is never read.
 module M045 (
     input logic        clk,
-    input logic [23:0] cond_i,
-    input logic [23:0] cond_q,
-    input logic [ 3:0] cond_blank,
+    input logic [35:0] cond_i,
+    input logic [35:0] cond_q,
+    input logic [ 5:0] cond_blank,
     input logic        ctl_snap_start,
     input logic        ctl_snap_stop,
-    input logic [ 1:0] ctl_snap_input,
+    input logic [ 2:0] ctl_snap_input,
     input logic [ 2:0] ctl_snap_quant,
     input logic [31:0] ctl_snap_rate,
     input logic [17:0] ctl_snap_points,
