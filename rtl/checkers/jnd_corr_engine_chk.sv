@@ -394,6 +394,14 @@ module jnd_corr_engine_chk #(
       (eng_mbox_wr_valid && eng_mbox_wr_pilot_done && !eng_mbox_wr_first))
   else $error("engine: spacing event without a counted pilot dump");
 
+  // A dump record is posted only for an active stage 5, two cycles earlier, so
+  // the blank count of an inactive slot's sample never reaches the mailbox
+  a_post_active :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_mbox_wr_valid |-> $past(
+      eng_active_s5, 2
+  ))
+  else $error("engine: dump record posted without an active stage 5");
+
   // Inputs: the select is {CFG[21], CFG[1:0]}, and no active slot ever selects
   // an input that the build does not have
   wire [INPUT_SEL_W-1:0] slot_cfg_input = {
