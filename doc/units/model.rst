@@ -18,6 +18,15 @@ back to a sample-by-sample loop only when a stretch could reach the limits.
 Channels are independent apart from the loop, so each channel is run on its
 own over the conditioned samples.
 
+A case's ``params.txt`` gives the build's input count (``num_inputs``, 6 or
+4). The model runs a conditioning, blanker and notch chain for each present
+input, treats an input whose sample file is missing as one that never
+strobes, and applies every refusal of an absent input that the interface
+specification lists (channel commands, handoffs, acquisition pushes and
+``MON_AID`` writes). ``dv/model/tests/test_six_inputs.py`` checks the header
+layout, the windows and ``CAPS`` of both builds, the three-bit selects, the
+refusals and the 4,096-word memory-code RAM with its 12-bit wrap.
+
 Modules
 -------
 
