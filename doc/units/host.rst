@@ -319,14 +319,17 @@ returns 0, and a fallback in that first cycle is counted.
 The bound checker ``jnd_host_chk`` asserts that an access to the conditioning
 block of an absent input answers SLVERR (``a_cond_absent_error``) and that no
 control write ever goes to an absent input (``a_cond_absent_write``). The
-host bench in this tree still declares the four-input conditioning buses and
-the 10-bit code RAM address, so it does not build against this host until it
-is brought to the new widths. A copy brought to them (six stub inputs,
-``NUM_INPUTS`` as a bench parameter, the conditioning blocks of absent inputs
-among the unmapped addresses, ``CAPS`` [19:16], and a 4,096-word reference of
-the memory-code RAM with the address test at 4,094 and 4,095) passed seeds 1
-to 4 of the four released runs with six inputs and seed 1 with four inputs,
-with 2,649 to 2,681 checks a run.
+host bench takes ``NUM_INPUTS`` as a parameter (6 by default, 4 in
+``host_regs_i4_e8_s5``). Its stubs give absent inputs non-zero status, unlike
+the real front end, so that a leaky decode would show. It checks the
+conditioning blocks of present inputs as registers and every word of an
+absent block, and of 0x0380 to 0x03FF, as unmapped, ``CAPS`` [19:16], the
+control pulses of inputs 4 and 5, the strobe and blanker events of every
+present input, the 12-bit ``MCODE_ADDR`` across 2,047, 3,071 and its wrap
+from 4,095 to 0 against a 4,096-word reference answering three cycles after
+the grant, and the refusal of every command and handoff whose ``CFG`` names
+an absent input. Seeds 1 to 12 on both input counts and on six and eight
+engines passed, with 2,913 to 3,001 checks a run.
 
 The unit windows are checked against a responder model that answers after a
 latency set from 1 to 16 cycles and with an error on some offsets, with
