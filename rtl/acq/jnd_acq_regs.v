@@ -1,8 +1,8 @@
 // Register window of the acquisition engine. The staging registers are copied
 // into a request FIFO of four entries by a push, which we refuse when a field is
-// out of range, the input is absent from the build or the FIFO is full. The FIFO's read register holds the request
-// in progress, because the control reads an entry again only after that
-// request's record. A flush empties the FIFO at once and leaves the flushed
+// out of range, the input is absent from the build or the FIFO is full. The
+// FIFO's read register holds the request in progress, because the control reads
+// an entry again only after that request's record. A flush empties the FIFO at once and leaves the flushed
 // requests' record fields in a small RAM by sequence number, where the control
 // takes them one by one. The handoff templates sit in a small RAM that the host
 // reaches through an address and data pair, and a host write to a template that
