@@ -347,7 +347,7 @@ Tracking, codes and channel commands
    "``top_e5b_track``","Two E5b-like satellites with 255-chip codes tracked from a programmed start through conditioning, engines, loop, measurement and DMA, a third channel on noise, records against the model and phase lock on the tracked channels","phase lock reached"
    "``top_track_random_init``","``top_e5b_track`` from a random initial state, so the loop-state RAM, shadows and code RAMs start with junk (DR-2)","random start state under tracking"
    "``top_e5b_doppler_rate``","Two satellites from the model's signal generator at 62 and 58 dB-Hz, Doppler ramps of +600 and -600 kHz/s over 2.5 ms, tracked by a 2 kHz third-order PLL. After 20 updates every record shows phase lock with the PLL lock indicator set and no loss of lock is counted. Carrier rates against the ramp less the lag of a floating-point copy of the specification's carrier filter, then the rates' slope and the carrier phase against the signal, each bound five standard deviations of that filter's noise response. Records against the model","Doppler rate, signal level as a C/N0"
-   "``top_memory_code``","A 255-chip pilot memory code written through the code RAM window across the end of the RAM, read back word by word with the address increments, and tracked to phase lock, against the model","memory code wrapping the RAM end"
+   "``top_memory_code``","A 255-chip pilot memory code written through the code RAM window at words 1,022 to 1,025, read back word by word with the address increments, and tracked to phase lock, against the model. It crossed the end of the 1,024-word RAM of release 1.0, and ``top_e6_mcode_wrap`` now crosses the end of the 4,096-word RAM","memory code over a word boundary"
    "``top_boc_taps``","A BOC(1,1) satellite tracked by channels with pilot and data BOC on and off and with wide (plus or minus 127) and odd tap offsets, against the model","BOC on both codes, extreme offsets"
    "``top_lock_loss``","A tracked satellite disappears: pull-in, ``LOCK_LOSS_COUNT``, ``LOCK_LOSS_CHANNEL``, the event and ``irq[3]``, while the other channel keeps phase lock, against the model","loss of lock"
    "``top_trunc_two_chip``","Five truncated LFSR codes (with and without register-A short cycles, 5 to 25 stages) at 1.5 to 2.0 chips per sample, open loop on signals from the case's own LFSRs: every dump against the model, each prompt far above the noise, epoch ends and A reloads inside two-chip advances counted","truncation and A reload inside a two-chip advance"
@@ -388,6 +388,41 @@ convergence in a run of CI length.
    "``top_dd_lock_loss``","Two locked double-delta channels lose their signals: one falls back and loses lock on one update (both events), the other falls back on the code-lock test first. ``DD_FALLBACK_COUNT``, ``DD_FALLBACK_CHANNEL``, ``LOCK_LOSS_COUNT``, ``LOCK_LOSS_CHANNEL``, ``INT_STATUS`` and ``irq[3]`` against the model, and double-delta again once the signals return (DR-27)","fall back with and without loss of lock"
    "``top_dd_biased_switch``","A channel held 6/64 chip off the peak by asymmetric early-minus-late taps is switched to a double-delta profile by a profile rewrite and converges, while a control channel keeps its bias, against the model (DR-27)","switch from a biased profile"
    "``top_dd_profile_rewrite``","``DD_EN`` cleared while 63 coincident dumps wait for their issues (each channel matches the model with the write on one side of its issue, and the count on the old side is bounded by the issue rate), and on one channel between two issues: new gains, ``DD_EN`` cleared and set, ``DD_COUNT`` raised above ``DN``, and a commit to a profile without ``DD_EN`` and back, with the fall-back counts, bit 22 and ``irq[3]`` against the model","profile rewrite with a dump pending"
+
+Six inputs and the 4,096-word memory-code RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The default build has six inputs. Every released top-level case runs on it
+with inputs 4 and 5 fed noise from a generator of their own, so the stimulus
+of inputs 0 to 3 is that of release 1.0. The four-input build has its own
+top-level build, lint and elaboration and one short case.
+
+.. csv-table::
+   :header: "Test", "What it checks", "Cover point"
+   :widths: 24 52 24
+
+   "``top_six_inputs``","All six inputs at phases 0, 5, 2, 7, 3 and 6 with an E5b-like satellite tracked on each: strobe registers read back, the six phases in both headers, records and every dump against the model, phase lock on all six channels","every input at its own phase"
+   "``top_absent_inputs``","Every select of inputs 6 and 7 refused where it is given: ``START``, ``COMMIT`` and ``RESTART`` (SLVERR, ``CMD_REFUSED``, ``REFUSED_COUNT``, state, generation and pending flags kept, legal commands after), pushes (no sequence number, no record), a handoff whose template names input 6 (status refused, channel idle with the handed words, no refusal counted), ``MON_AID`` with ``OWN_INPUT`` (register kept, ``MON_REFUSED_COUNT``, no restart) and accepted with ``OWN_INPUT`` clear. A channel on input 5 with the signal on input 5 alone tracks against the model","select of an absent input"
+   "``top_four_input``","The four-input build: ``CAPS`` with four inputs, the windows of inputs 4 and 5 answer SLVERR and read 0 and fold no write onto another input, ``START``, ``COMMIT``, ``ACQ_PUSH`` and ``MON_AID`` on inputs 4 and 5 refused, header phases of inputs 4 and 5 at 0, two channels on inputs 0 and 3 tracked against the model","four-input build"
+   "``top_e6_mcode_wrap``","E6-structured memory codes of random chips (5,115 chips at 5.115 Mchip/s, data and a pilot with a 100-chip secondary code) at ``BASE`` 3,976 and 4,056, so that the pilot runs from word 4,095 to word 0, written through the address wrap, on channels on inputs 4 and 5 warm-started near the end of the secondary code: a pilot integration cut by the secondary wrap, a data-only dump and a full dump, every dump, record and symbol against the model (one engine)","memory code across the end of the 4,096-word RAM"
+   "``top_start_lead_126``","63 channels on memory codes at 2.0 chips per sample whose 126 streams enter new words on the same sample every 32 samples, and a 64th started through a ladder of attempts one sample apart: the start one sample inside ``START_LEAD`` refused, the start at exactly ``START_LEAD`` accepted, its first dump bit-exact against the model on codes whose first words straddle the end of the RAM (DR-33)","start preload under 126 fetching streams"
+   "``top_acq_ho_input5``","A search on input 5 at N = 4,096 with handoff to a channel on input 5 while input 1 carries noise alone: the record's input (bits 15:14 and 11), cell and lag, and the channel's first five dumps against the model, phase lock reached","acquisition and handoff on input 5"
+   "``top_codeless_input4``","The monitor on input 4, aided by a channel on input 0 with ``OWN_INPUT`` and by a channel on input 4 itself, with a refused ``MON_AID`` write (SLVERR, register kept, ``MON_REFUSED_COUNT`` of 1, no restart): 18 monitor records against the model, the monitored peak present only on input 4","monitor on input 4"
+
+The unit benches check the same points below the top level: the whole front
+end on inputs 4 and 5 and on the four-input build (``front_cond_chain_*``,
+``front_blanker_window_i4``, ``_i5``, ``front_notch_window_i4``, ``_i5``),
+the engine's multiplexer and refusals (``engine_inputs_4_5``,
+``engine_absent_input``, ``engine_absent_input_four``), the host's conditioning
+windows, ``CAPS`` and 12-bit code address on both builds (``host_regs_*``,
+``host_regs_i4_e8_s5``), refused pushes, a search on input 5 and a code across
+the RAM's end (``acq_unit_inputs``, ``acq_unit_inputs_four``,
+``acq_unit_regs_four``, ``acq_unit_mcode_wrap``), the monitor's own input
+(``codeless_own_input``, ``codeless_own_input_four``) and the generator's
+fetches (``codegen_e6_wrap``, ``codegen_start_preload``). Sync through the
+100-chip secondary code of an E6-structured pilot runs on the loop bench
+(``loop_e6_sync``), since at the top level it would take about 100 ms of
+signal (DR-34).
 
 64 channels and the stated latencies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -600,6 +635,9 @@ top level they are checked as follows.
    "DR-23","``top_blanker_enable_untrained``"
    "DR-24","``make formal``, not a test"
    "DR-25","``top_acq_priority_symbols``"
+   "DR-26 to DR-30","the double-delta cases above and their loop bench runs"
+   "DR-33","``top_start_lead_126``, and on the code generator bench ``codegen_start_preload`` and ``codegen_mc_streams``"
+   "DR-34","``top_four_input`` as the four-input build's one case, ``loop_e6_sync`` on the loop bench, and the CI times under Run times"
 
 Stated targets
 --------------
@@ -652,6 +690,10 @@ run in every test that builds the unit.
    "Shadow contexts apply only at dump boundaries","``engine_context``","unbounded (PDR)","``jnd_corr_engine_chk``: ``a_apply_at_dump``","``engine_commit_pending_dump``"
    "The queues lose nothing under AXI backpressure","``dma_queues``: 2-word measurement records in a 4-word FIFO, a 2-entry symbol FIFO, two bursts outstanding, rings of 48 and 40 bytes at 0x0FE8 and 0x2FE8. ``dma_queues_meas`` and ``dma_queues_sym``: the same harness with one queue. ``dma_queues_reach``: cover of the rewrite commits","both queues 21 cycles, each queue alone 24 cycles (bounded, abc bmc3). The rewrite commit is reached in cycle 23","``jnd_dma_chk``: ``a_write_position``, ``a_commit_position``, ``a_ready_space``, ``a_drop_full``, ``a_take_in_order``, ``a_read_in_order``, ``a_burst_place``, ``a_write_index``, ``a_commit_once``, ``a_commit_read``","``host_dma_s1``, ``top_queue_backpressure``"
    "The resampler adds to its point sums only after a start since reset (mutant M045)","``acq_snap_sums``","unbounded (PDR)","``jnd_acq_chk``: ``a_sums_after_start``","``acq_unit_search``"
+   "No active slot selects an input that the build does not have","``engine_context``, one engine at six inputs (so inputs 6 and 7 are absent), with the shadow RAM's simulation model","unbounded (PDR)","``jnd_corr_engine_chk``: the absent-input assertions","``engine_absent_input``, ``engine_absent_input_four``"
+   "The code RAM grants a held request within the requester count, one grant a cycle, and answers each read three cycles after its grant","``code_ram_grant``, one bank at 4 requesters, depth 4","unbounded (PDR)","``jnd_code_ram_chk``: ``a_wait_bound``, ``a_one_grant``, ``a_grant_requested``, ``a_grant_when_requested``, ``a_response``, ``a_response_tag``, ``a_write_event``","``codegen_mc_streams``"
+   "A running stream's next-word fetch waits for at most 15 grants of its generator's port","``code_fetch_next``, one generator's fetch logic (16 streams)","unbounded (PDR)","``jnd_code_gen_chk``: ``a_next_grants_ahead``","``codegen_start_preload``"
+   "A snapshot starts only on an idle resampler, and no request is popped while one is busy (mutant M065)","``dv/mutants/proofs/M065.sby``, register window, control and resampler, run by ``make mutants``","unbounded (k = 4)","``jnd_acq_chk``: ``a_snap_start_idle``, ``a_snap_no_pop``","``acq_unit_inputs``, ``acq_unit_flush``"
 
 The proofs and their twins do not watch quite the same signals. The shadow
 proof ties an apply to the pilot dump record that the channel posted to its
@@ -667,6 +709,17 @@ between them, are proved to 21 cycles only, and ``abc pdr`` did not decide the
 unbounded proof. The harness has no monitor records, so the reservation of a
 monitor record in the symbol FIFO is checked by the bound checkers and
 simulation alone.
+
+The absent-input property of ``engine_context`` failed on a 44-step trace
+while the shadow RAM was cut out with its output left free, because the
+command logic and the slot's staged copy then read different values from one
+shadow word, so the harness now uses the RAM's simulation model. The property
+has not been seen to fail on a fault: a run with the refusal removed needs
+about 520 cycles to reach a start and was stopped unfinished after 15
+minutes. Its concurrent twins in ``jnd_corr_engine_chk`` did fire on that
+fault in ``engine_absent_input``. Both code RAM proofs fail when their bound
+is lowered by one, and ``code_fetch_next`` also fails when running streams
+lose their priority over loads.
 
 ``a_slot_each_sample``, ``a_issue_once_sva`` and ``a_sums_after_start`` were
 added as twins of the proofs, and each was run once against a fault on a copy
@@ -685,12 +738,13 @@ Line and branch coverage
 ``--coverage-line --coverage-user``. Every test has a build step, which makes
 its bench's build and stops, and a run, which waits for that build alone and
 then runs against it, so a test's wall-clock limit covers its run and not its
-build. The top-level cases share four builds (the default build with eight
-engines and with one, and the builds without notches and without the
-monitor). The engine, code generator, acquisition and FFT benches take their
+build. The top-level cases share five builds (the default build with eight
+engines and with one, and the builds without notches, without the monitor
+and with four inputs). The engine, code generator, acquisition and FFT benches take their
 case's files and cycle limits as plusargs, so their cases share one build per
-set of build parameters (one engine, one code generator, four acquisition and
-eight FFT builds). The loop bench still names its files in defines and builds
+set of build parameters (for example one code generator build and eight FFT
+builds, and for the engine, acquisition and monitor benches a four-input build
+beside the six-input ones). The loop bench still names its files in defines and builds
 once per case. The unit
 benches' coverage builds split their C++ functions, as the top-level build
 does, which changes no coverage point but more than halves the build of the
@@ -753,34 +807,36 @@ is low. Those counts come from reset alone, not from a state in use.
    "``jnd_acq_handoff.v`` line 326","Default arm of a reset state register that only takes named states"
 
 The figures below come from the coverage pass of the run of ``.ci/run`` given
-under Run times, on the RTL of this tree with the double-delta discriminator.
+under Run times, on the RTL of this tree with six inputs and the 4,096-word
+memory-code RAM.
 
 ====================================  ====================  ====================
 Unit                                  Line                  Branch
 ====================================  ====================  ====================
-acquisition (``acq``)                 99.9% (2,422/2,424)   100.0% (566/566)
+acquisition (``acq``)                 99.9% (2,423/2,425)   100.0% (570/570)
 blanker                               100.0% (36/36)        100.0% (82/82)
-code generator (``code``)             100.0% (68/68)        99.4% (169/170)
-codeless monitor                      99.6% (223/224)       97.6% (285/292)
+code generator (``code``)             100.0% (73/73)        99.4% (173/174)
+codeless monitor                      99.6% (224/225)       97.6% (287/294)
 conditioning (``cond``)               100.0% (69/69)        100.0% (68/68)
-engine                                99.4% (164/165)       98.9% (271/274)
+engine                                99.4% (166/167)       98.9% (273/276)
 front-end chain (``jnd_front``)       100.0% (7/7)          100.0% (4/4)
-host and DMA (``host``)               98.6% (209/212)       99.2% (240/242)
+host and DMA (``host``)               98.6% (209/212)       98.8% (239/242)
 wrappers (``lib``)                    100.0% (7/7)          100.0% (16/16)
 loop                                  94.6% (193/204)       99.1% (549/554)
-measurement (``meas``)                100.0% (8/8)          100.0% (40/40)
+measurement (``meas``)                100.0% (9/9)          100.0% (40/40)
 notch                                 100.0% (45/45)        100.0% (60/60)
 timebase                              100.0% (11/11)        99.0% (97/98)
 top                                   100.0% (3/3)          100.0% (4/4)
-total                                 99.5% (3,465/3,483)   99.2% (2,451/2,470)
+total                                 99.5% (3,475/3,493)   99.2% (2,462/2,482)
 ====================================  ====================  ====================
 
 Both totals pass, and no unit is below 90%. The loop is lowest in lines,
 because 11 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` were
 never reached, with a few branches of the sync engine. Every cover point of
-the checkers was hit, the nine of the double-delta discriminator among them,
-and every exclusion was used. All 243 runs passed. The
-cover points of the feature tables are checked by each case's own checks, not
+the checkers was hit (45, the engine's ``c_absent_refused`` among them), and
+every exclusion was used. All 270 runs passed. The host lost one branch
+against the run before the six inputs (239 of 242 against 240). The cover
+points of the feature tables are checked by each case's own checks, not
 counted by this target.
 
 Mutants
@@ -796,7 +852,11 @@ codeless monitor, M035 to M040 over the blanker and notch sections and M041
 to M046 over the acquisition engine's modules. M047 to M054 were drawn on the
 seed ``double-delta`` with ``-c`` over only the loop and host lines that the
 double-delta discriminator added or changed, six in the loop and two in the
-host, and committed before their first run. ``make mutants`` applies each
+host, and committed before their first run. M055 to M067 were drawn the same
+way on the seed ``six-inputs`` over the lines that the six inputs and the
+4,096-word RAM added or changed (front-end chain, measurement, code RAM and
+generator, engine, host, acquisition registers and resampler, codeless
+monitor), and committed before their first run. ``make mutants`` applies each
 row of ``MUTANT_UNITS`` to a copy of ``rtl/`` in the build folder and runs its
 test, and a row passes only when the test fails on the mutant and passes on
 the unchanged RTL. A row whose line moved is found through
@@ -875,11 +935,42 @@ M051    loop            datapath  killed                                        
 M052    loop            datapath  killed                                        ``loop_dd_rand``
 M053    host            control   killed                                        ``host_regs_e8_s1``
 M054    host            datapath  killed                                        ``host_regs_e8_s1``
+M055    front           control   killed                                        ``front_cond_chain_i4``
+M056    front           datapath  killed                                        ``front_cond_chain_four_input``
+M057    meas            datapath  killed                                        ``front_meas_s1``
+M058    code            control   killed                                        ``codegen_mc_streams``
+M059    code            datapath  killed                                        ``codegen_e6_wrap``
+M060    engine          control   killed                                        ``engine_absent_input``
+M061    engine          datapath  equivalent (k = 2 miter, both builds)         ``engine_inputs_4_5``
+M062    host            control   killed                                        ``host_regs_e8_s1``
+M063    host            datapath  killed                                        ``host_regs_e8_s1``
+M064    acq_regs        control   killed                                        ``acq_unit_inputs``
+M065    acq_snap        control   equivalent (k = 4 miter with the control)     ``acq_unit_inputs``
+M066    codeless        control   killed                                        ``codeless_own_input``
+M067    codeless        datapath  equivalent (eqy, both builds)                 ``codeless_own_input``
 ======  ==============  ========  ============================================  ==============================
 
-Of the 54 rows, 44 are killed, 9 proved equivalent and one waived. A run of
-``make mutants`` for the loop and host units on this tree passed all 18 of
-their rows, the eight new ones among them. The reasons of the
+Of the 67 rows, 54 are killed, 12 proved equivalent and one waived. M056
+lies in the generate branch of absent inputs, which no six-input build has,
+so its drawn test could not see it, and it now names the four-input run of
+the conditioning bench, which kills it. M061, M065 and M067 change logic that
+no reachable state reads: the multiplexer default and the padding for a
+select of an absent input, which the refusals keep out of every active slot
+and monitor run, and the resampler's rate copy, whose input holds for the
+whole snapshot. Each proof states in its header what it takes from other
+proofs and checkers, and each failed on a planted fault that matters (the rate
+copy mixed with the tick, an absent select reading a nonzero sample, the
+refusal term cut to select 7). M065's job holds the register window and the
+control and proves that a snapshot starts only on an idle resampler and that
+no request is popped while one is busy, so it assumes only that both copies
+start from one state. M061 takes from the ``engine_context`` proof that no
+active slot selects an absent input in the six-input build, and from the
+engine checker's assertions (simulation only) the same fact in the four-input
+build and that stage 5 is active exactly five cycles after an active stage 0.
+M061 runs on the bitwuzla solver, because yices did not finish in several
+minutes. The new checker assertions are ``a_snap_start_idle`` and
+``a_snap_no_pop`` in ``jnd_acq_chk`` and ``a_post_active`` in
+``jnd_corr_engine_chk``. The reasons of the
 equivalent and waived rows are in ``dv/mutants/verdicts.tsv``. M014 sets the code generator's started flags to
 ones in reset. A flag is read only with the slot's ready bit, and the load
 that raises ready clears the flag, so we expect no test to see it. The
@@ -962,27 +1053,43 @@ Run times
 ---------
 
 The figures come from one run of ``.ci/run`` in a fresh clone of this tree
-with an empty ``HOME``, on 8 cores, which ended with 365 passed and 0 failed.
-The equivalence checks of the acquisition engine's parts ran beside it for
-most of its time (load average near 20), so the run took longer than it
-would alone. The release's run of the same steps on an idle machine took
-2,103 s.
+(before its last documentation commits and the rewrap of one RTL comment)
+with an empty ``HOME``, on 8 cores with nothing else running, which ended with
+410 passed and 0 failed.
 
 .. csv-table::
    :header: "Step", "Jobs", "Starts", "Done after"
    :widths: 40 20 20 20
 
-   "``make coverage``","2 build steps of half the cores each, runs on every core","at once","2,399 s, 243 runs passed"
-   "``make formal``","7 jobs, one core each","at once","565 s, 7 passed"
-   "``make lint``, ``make elab``","4 builds side by side, and one core","at once","301 s and 24 s"
-   "``make test`` with ``LEAVE_COVERED=1``","2","at once","274 s, 27 passed"
-   "``make mutants``","2","after lint and elab","1,041 s, 53 passed"
-   "Whole run","","","2,399 s (40 minutes)"
-   "Longest runs of the coverage pass","","","``top_acq_abort_on_pop`` 1,246 s (12 seeds, three at a time), ``top_notch_track`` 702 s, ``top_dme_snr_2ms`` 573 s, ``top_dd_multipath`` 525 s, ``top_acq_max_segments`` 524 s"
+   "``make coverage``","2 build steps of half the cores each, runs on every core","at once","1,530 s, 270 runs passed"
+   "``make formal``","9 jobs, one core each","at once","388 s, 9 passed"
+   "``make lint``, ``make elab``","5 builds side by side, and 2 builds one after the other","at once","236 s and 40 s"
+   "``make test`` with ``LEAVE_COVERED=1``","2","at once","142 s, 27 passed"
+   "``make mutants``","2","after lint and elab","843 s, 66 passed (M014 waived, not run)"
+   "Whole run","","","1,531 s (26 minutes)"
+   "Longest runs of the coverage pass","","","``top_acq_abort_on_pop`` 751 s (12 seeds, three at a time), ``top_notch_track`` 462 s, ``top_dme_snr_2ms`` 372 s, ``top_acq_max_segments`` 357 s, ``top_dd_multipath`` 311 s"
 
-The double-delta cases added nine runs to the coverage pass, which took
-1,995 s of processor time in that run (``top_dd_multipath`` 525 s,
-``top_dd_handoff`` 397 s, ``top_dd_lock_loss`` 389 s, ``top_dd_biased_switch``
-239 s, ``loop_dd_bandwidth`` 224 s, ``loop_dd_envelope`` 154 s and under a
-minute for the other three), about four minutes of the run's time on eight
-cores, and eight mutant rows of a few seconds each.
+The six inputs were to leave CI no longer than before (DR-34), and they did
+not meet that. The same script on the tree before them (the double-delta
+tree), in a fresh clone on the same machine with nothing else running, ended
+with 365 passed and 0 failed in 1,131 s (19 minutes): coverage 1,131 s,
+mutants 499 s, formal 234 s, lint 145 s, test 127 s, elab 10 s. So the whole
+run grew by 400 s (35%), both runs staying under the 30-minute aim. The
+coverage pass, which sets the time, took 11,022 s of processor time against
+8,950 s: 1,207 s more for the new cases (below), and 848 s more (14%) for the
+released top-level cases, which now simulate six front-end chains instead of
+four. Its longest run, ``top_acq_abort_on_pop``, went from 617 to 751 s. No
+change was made this session to win the time back.
+The earlier figures of this plan (2,399 s for the double-delta tree beside the
+acquisition engine's equivalence jobs, 2,103 s for release 1.0) were taken
+on other machines and under other loads, so they do not compare with these.
+
+The new cases took about 1,210 s of processor time in the coverage pass of
+the run above: the four-input top-level build (286 s) and its case (26 s),
+``top_e6_mcode_wrap`` (210 s, one engine), ``top_acq_ho_input5`` (66 s), the
+other four top-level cases (15 to 25 s each), the four-input builds of the
+host, acquisition and engine benches (64 to 104 s each) and the front-end,
+code generator, loop, engine, acquisition and monitor bench cases (under 15 s
+each, with their builds under 75 s). Every released top-level case also
+simulates two more front-end chains. The 13 new mutant rows take a few seconds
+each, and the two new proofs 8 and 153 s.
