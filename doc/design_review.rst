@@ -184,5 +184,5 @@ exist yet says so.
    * - DR-34
      - CI would grow past its aim. It takes 31 to 40 minutes against an aim of 30, and the feature adds a fifth build and cases as long as the DME case (sync through a 100-chip secondary code is millions of cycles at the top level).
      - lesser
-     - The four-input build gets lint, elaboration and one short case. Sync through the 100-chip secondary code runs on the loop bench, and the top-level E6 case tracks a few epochs.
+     - The four-input build gets lint, elaboration and one short case. Sync through the 100-chip secondary code runs on the loop bench, and the top-level E6 case tracks a few epochs. The run still grew from 1,131 s to 1,531 s on one machine, because every released top-level case now simulates six front-end chains, so the finding is open.
      - ``.ci/run`` time before and after the feature in the test plan, ``top_four_input``, ``loop_e6_sync``, ``top_e6_mcode_wrap``
