@@ -51,7 +51,7 @@ Ports
    * - ``time_mark``
      - in
      - 1
-     - Asynchronous time-mark input, rising edge active.
+     - Asynchronous time-mark input, rising edge active, high and low for at least two cycles each.
    * - ``pps``
      - out
      - 1
@@ -118,16 +118,20 @@ writes that arrive after it. A second write is accepted only after the response
 of the first, and a second read only after the first read's, so neither
 direction ever waits behind more than one access of the other.
 
-A register of the host itself answers 4 cycles after the request, counted from
-the cycle in which the read address, or the later half of the write, is
-accepted. Accesses that another unit answers (code RAM, loop debug, unit and
-channel windows, channel commands) take longer, and one that is still
-unanswered 256 cycles after the host took it up answers SLVERR, which in a
-working block never happens. An access that finds the slave idle is therefore
-answered within 260 cycles, and any read or write within 520 cycles, however
-the other direction is used. Cycles in which a response waits for ``bready`` or
-``rready``, or in which only one half of a write has been accepted, are not
-counted in these bounds.
+Accesses that another unit answers take longer: ``MCODE_DATA_LO``,
+``SCODE_DATA_LO``, ``LOOP_DBG_DATA``, the unit windows 0x0600 to 0x09FF, the
+channel windows and ``CH_CMD`` writes. Every other access, the conditioning
+registers and loop profiles included, answers 4 cycles after the request,
+counted from the cycle in which the read address, or the later half of the
+write, is accepted. So does an access that the host refuses without passing
+it on, such as a partial write to a window or a command to a channel that the
+build does not have. An access that another unit has not answered 256 cycles
+after the host took it up answers SLVERR, which in a working block never
+happens. An access that finds the slave idle is therefore answered within 260
+cycles, and any read or write within 520 cycles, however the other direction
+is used. Cycles in which a response waits for ``bready`` or ``rready``, or in
+which only one half of a write has been accepted, are not counted in these
+bounds.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -714,20 +718,20 @@ that sample. So the change of stage and the wipe-on or wipe-off always begin an
 integration, whatever the secondary position, and a channel that falls back to
 pull-in returns to one-epoch integration at its next pilot dump.
 
-Each channel holds one update and uses the loop's sync result at its next
-pilot dump, so its pilot dumps must not come too close together. A pilot dump
-breaks the spacing rule when it comes less than ``DUMP_SPACING_MIN`` (100)
-samples after the channel's previous pilot dump, a limit that covers
-``UPDATE_DELAY`` and the loop latency. It also breaks it when it comes less than
+Each channel holds one update and uses the loop's sync result at its next pilot
+dump, so its pilot dumps must not come too close together. A pilot dump breaks
+the spacing rule when it comes less than ``DUMP_SPACING_MIN`` (100) samples
+after the channel's previous pilot dump, a limit that covers ``UPDATE_DELAY``
+and the loop latency. It also breaks it when it comes less than
 ``SYNC_SPACING_MIN`` (2,560) samples after the previous one while the status
-word in force on the dump sample shows ladder state sync (2), because the loop's
-sync needs that long (``doc/loop.rst``). The spacing is the difference of the
-two dump samples, and the status word is the one in force with the rates of the
-dump record, before a restart on that sample applies. The first pilot dump
-after a start or a restart apply never counts. Each such dump sets
-``DUMP_SPACING`` in ``INT_STATUS`` and adds one to ``SPACING_COUNT``. The dump
-itself is posted as usual, but an update may then slip into the next
-integration or be replaced by the next one.
+word in force on the dump sample shows ladder state phase lock (1), in which
+the loop's sync jobs run (Loop processor arithmetic, Secondary-code and bit
+sync). The spacing is the difference of the two dump samples, and the status
+word is the one in force with the rates of the dump record, before a restart on
+that sample applies. The first pilot dump after a start or a restart apply
+never counts. Each such dump sets ``DUMP_SPACING`` in ``INT_STATUS`` and adds
+one to ``SPACING_COUNT``. The dump itself is posted as usual, but an update may
+then slip into the next integration or be replaced by the next one.
 
 Every primary code in use gives far more (1 ms is 56,250 samples, and a
 1,023-chip test code at 10.23 Mcps gives 5,625). A 64-chip memory code at 1.9
@@ -744,8 +748,9 @@ Measurement epochs
 
 On an epoch sample every channel captures, before that sample is processed:
 prompt chip and fraction, pilot effective secondary position, carrier phase,
-cycles, both rates, status word, generation and state. An idle channel
-captures zeros except its generation and state.
+cycles, both rates, status word, generation and state. An idle channel, or
+an armed one before its start sample, captures zeros except its generation and
+state, and its record carries its channel number.
 
 Loop processor
 --------------
@@ -1316,13 +1321,13 @@ The measurement epoch falls on sample ``EPOCH_START + j*EPOCH_PERIOD``. With
 epoch is ``EPOCH_START`` if that is at least ``m + 2``. A start already past is
 carried forward to the first grid point after ``m + 24``, because the block
 computes the remainder serially. Writing ``EPOCH_START`` or ``EPOCH_PERIOD``
-acts only through the next ``EPOCH_CTRL`` write. PPS
-rises on the cycle after the cycle count equals ``PPS_NEXT`` and stays high
-for ``PPS_WIDTH`` cycles. Software writes ``PPS_NEXT`` in the future. The time
-mark is synchronized by two flops and its rising edge is detected one cycle
-later. ``TMARK`` is the cycle count of that detection minus 3, which is the
-cycle in which the input rose. A new mark is visible in the registers from
-cycle ``TMARK + 4``, so the header of epoch ``n`` holds the last mark with
+acts only through the next ``EPOCH_CTRL`` write. PPS rises on the cycle after
+the cycle count equals ``PPS_NEXT`` and stays high for ``PPS_WIDTH`` cycles.
+Software writes ``PPS_NEXT`` in the future. The time mark is synchronized by
+two flops and its rising edge is detected one cycle later. ``TMARK`` is the
+cycle count of that detection minus 3, which is the cycle in which the input
+rose, or the next. A new mark is visible in the registers from cycle
+``TMARK + 4``, so the header of epoch ``n`` holds the last mark with
 ``TMARK <= 8n - 4``. A mark already high when reset ends is not counted.
 
 Conditioning (0x0200 + 0x40·k)
@@ -1388,6 +1393,12 @@ four-input build 0x0300 to 0x037F is unmapped.
      - RO
      - count of that bin in the last window
 
+``DC_I`` and ``DC_Q`` return the state itself, and are read as the state
+registers of the blankers and notches are (Notches). ``acc`` takes the sample
+of strobe period ``t`` during period ``t + 1``, so a read whose ``rvalid``
+rises in period ``u`` shows ``acc`` after the sample of strobe period
+``u - 2``, or of ``u - 1`` when the divider reads 7 in that cycle.
+
 Channel commands and states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1444,11 +1455,11 @@ Channel windows (0x2000 + 0x80·ch)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Word ``w`` of channel ``ch`` is at ``0x2000 + 0x80*ch + 4*w``. Words 0 to 23
-are the shadow and read back as written. Words 28 to 30 are read-only status.
-Other words are unmapped. A write to the shadow of a channel with a commit or
-restart pending, or that a handoff is loading, answers SLVERR and changes
-nothing. A write to the shadow of an active channel is otherwise accepted and
-takes effect only through a command.
+are the shadow and read back all 32 bits as written. Words 28 to 30 are
+read-only status. Other words are unmapped. A write to the shadow of a channel
+with a commit or restart pending, or that a handoff is loading, answers SLVERR
+and changes nothing. A write to the shadow of an active channel is otherwise
+accepted and takes effect only through a command.
 
 .. list-table::
    :header-rows: 1
@@ -1530,8 +1541,8 @@ takes effect only through a command.
 Word 15 belongs to the host part. ``A_SHORT`` is limited to 13 bits, which
 covers the short cycles in use (8,190 chips).
 
-Read-write registers keep only their named fields, and other bits read 0.
-Partial writes merge the enabled bytes, and ``INT_STATUS`` clears per byte
+Other read-write registers keep only their named fields, and other bits read
+0. Partial writes merge the enabled bytes, and ``INT_STATUS`` clears per byte
 lane. An event in the same cycle as the clear of its bit leaves the bit set.
 The ``irq`` lines follow the status bits by one cycle. An opcode outside 1 to 4
 is refused like any other refused command.
@@ -1558,7 +1569,7 @@ Code RAM windows (0x0400)
    * - 0x0408
      - ``MCODE_DATA_HI``
      - RW
-     - a write holds [63:32] for the next low write; a read returns the latched half and increments ``MCODE_ADDR``
+     - a write holds [63:32] for every later low write until the next high write; a read returns the half latched by the last low read and increments ``MCODE_ADDR``
    * - 0x0410
      - ``SCODE_ADDR``
      - RW
@@ -2106,7 +2117,7 @@ The margin counts from the stamp, so it must cover the snapshot
 start lead, or the start will be refused. For example, E5b (10,230 chips at
 10.23 Mcps, 56.25 MS/s input) at ``N = 32,768`` uses ``ACQ_RATE`` 625,499,948,
 ``ACQ_CODE_RATE`` 670,433,280, ``ACQ_HO_SPP`` 57,600,000, a period of 56,250
-samples (``0xDB_BA00_0000``), ``ACQ_HO_INV_PERIOD`` 78,187,494,
+samples (``0xDB_BA00_0000``), ``ACQ_HO_INV_PERIOD`` 78,187,493,
 ``ACQ_HO_CODE_K`` 582,368,447 (10.23 over 1,207.14) and ``ACQ_HO_PERIOD_K``
 -171,777,921 (the period's change per cycle per sample of carrier rate,
 times 2^16). A coarse bin is then 500 Hz.
@@ -2252,9 +2263,16 @@ Control registers read back the value last written, with the fields above and
 other bits 0, from the cycle of the write response, although the write acts
 two sample periods later. ``BLANK_FLOOR``, ``BLANK_COUNT``, ``BLANK_STATUS``
 and the ``FREQ`` registers return the state itself, which can change with every
-sample. A read of them returns a value that the state held while the read was
-in progress, and a written value shows there only once it has taken effect.
-``BLANK_DUTY`` and ``BLANK_DUTY_SEQ`` change only at the end of a window.
+sample. A read returns the value that the state holds two cycles before
+``rvalid`` rises. With ``u`` the sample count and ``p`` the divider in the
+first cycle of ``rvalid``, a blanker register returns the state at the start
+of period ``u`` when ``p`` is 2 or more and at the start of period ``u - 1``
+when ``p`` is 0. When ``p`` is 1 it returns the state after the steps of period
+``u - 1``, before a write that takes effect in period ``u``. A ``FREQ``
+register returns ``F[u]`` when ``p`` is 2 or less and ``F[u + 1]`` when ``p``
+is 3 or more, except that with ``p`` = 2 a write answered in period ``u - 1``
+already shows as ``F[u + 1]``. ``BLANK_DUTY`` and ``BLANK_DUTY_SEQ`` change
+only at the end of a window.
 
 Codeless monitor (0x0900)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2517,16 +2535,18 @@ pending commit or update, the loop's valid flags, queues disabled with indices
 registers to 0 except ``ID``, ``VERSION``, ``CAPS`` and ``FE_DELAY``, the
 blankers' estimates, counts and guards and the notches' states and frequency
 estimates to 0, and the samples in the front-end chain are dropped (the first
-``FE_DELAY`` samples after reset reach the correlators as blanked zeros). It leaves
-the contents of the code RAMs, the loop-state RAM and the channel shadows
-undefined (they are RAM or unreset storage). While ``rst_n`` is low, and until
-the synchronized reset is released two cycles after ``rst_n`` rises, the slave
-holds ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` low and
-the master holds ``awvalid`` and ``wvalid`` low. A transfer in progress is
-lost, and software must reprogram the block. The block accepts an access in the
-first cycle after reset ends. The codeless monitor leaves reset disabled, and a
-monitor record in progress is lost with the rest of the symbol queue and its
-reservation.
+``FE_DELAY`` samples after reset reach the correlators as blanked zeros). It
+leaves the contents of the code RAMs, the loop-state RAM and the channel
+shadows undefined (they are RAM or unreset storage). While ``rst_n`` is low,
+and until the synchronized reset is released two cycles after ``rst_n`` rises,
+the slave holds ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid``
+low and the master holds ``awvalid`` and ``wvalid`` low. A transfer in progress
+is lost, and software must reprogram the block. The block accepts an access in
+the first cycle after reset ends. ``rst_n`` is the ARESETn of both AXI ports,
+so the interconnect ports attached to them are reset with the block. A response
+to a burst accepted before the reset is not allowed. The codeless monitor
+leaves reset disabled, and a monitor record in progress is lost with the rest
+of the symbol queue and its reservation.
 
 Error cases
 -----------

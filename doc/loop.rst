@@ -373,7 +373,7 @@ update:
    * - pull-in
      - ``n`` counts consecutive updates with ``pll_ind`` set (0 on a clear one, at most 255). When ``n`` reaches ``LOCK_COUNT`` the state becomes phase lock, ``n`` = 0 and the histories are emptied.
    * - phase lock, sync, locked
-     - ``n`` counts consecutive updates with ``pll_ind`` clear (0 on a set one). When ``n`` reaches ``LOSS_COUNT`` the channel loses lock: the state becomes pull-in, ``n`` = 0, the histories are emptied, the previous prompt is dropped, a pending sync result is discarded, ``SYNC_POL`` = 0, and a loss-of-lock event is raised for the channel.
+     - ``n`` counts consecutive updates with ``pll_ind`` clear (0 on a set one). When ``n`` reaches ``LOSS_COUNT`` the channel loses lock: the state becomes pull-in, ``n`` = 0, the histories are emptied, the previous prompt's valid flag is cleared, a pending sync result is discarded, ``SYNC_POL`` = 0, and a loss-of-lock event is raised for the channel.
    * - phase lock (no loss)
      - The signs are pushed into the histories (next section). If a sync result for this channel is ready and found, the state becomes sync and ``SYNC_POFF``, ``SYNC_DOFF``, ``SYNC_POL`` take its values.
    * - sync (no loss)
@@ -382,7 +382,8 @@ update:
      - stays
 
 ``LOCK_COUNT`` and ``LOSS_COUNT`` of 0 act as 1. The previous prompt is
-replaced by ``(I16, Q16)`` on every pilot dump except one that loses lock.
+replaced by ``(I16, Q16)`` on every pilot dump, and a dump that loses lock
+clears its valid flag.
 
 Choice of code discriminator
 ----------------------------
@@ -491,7 +492,8 @@ and ``q0d`` the pilot and data positions of the dump and ``OFFp`` and
 ``OFFd`` its offsets. The job runs in the sync engine, off the update path,
 and its result is used at the channel's next pilot dump. If that result is not
 found, the same dump launches the next job. A channel in phase lock with a
-full history therefore tries once per dump until it syncs.
+full history therefore tries once per dump until it syncs, as long as its pilot
+dumps are far enough apart (see below).
 
 Pilot sync correlates the history ``h`` with the secondary code ``c`` of
 entry ``Ep`` (chip ``j`` is bit ``j`` of ``{word 2Ep+1, word 2Ep}``) at
@@ -535,7 +537,10 @@ cycles (2,400 samples). The result is therefore ready at the next pilot dump as
 long as pilot dumps of a channel are at least 2,560 samples apart, which every
 code in use gives (a 1,023-chip code at 10.23 Mcps is 5,625 samples). A
 result that is not ready then is not used, no new job is launched on that
-dump, and the late result is discarded when it arrives.
+dump, and the late result is discarded when it arrives. With closer pilot
+dumps the jobs of many channels can be late at every dump, so a channel can
+stay in phase lock. Such dumps break the spacing rule of the interface
+specification (Loop updates).
 
 Update, status and symbol
 -------------------------
