@@ -175,7 +175,12 @@ state of the status word in the same way as the record's rates, from an update
 due on the dump sample or else from the context. ``eng_spacing`` then pulses
 with the mailbox write of a posted pilot dump that is not the first after a
 start or restart and breaks the spacing rule of the interface specification.
-A start or restart apply clears the count as well.
+A dump breaks it when the count is below ``DUMP_SPACING_MIN``, or below
+``SYNC_SPACING_MIN`` while that ladder state is phase lock (1), because that
+is where the loop runs its sync jobs. For example, a 1,023-chip code at one
+chip per sample dumps every 1,023 samples in the short stage, which counts in
+phase lock but not in pull-in, sync or locked. A start or restart apply clears
+the count as well.
 
 Codeless tap
 ------------
@@ -300,9 +305,11 @@ epochs, and compares every dump, capture, command refusal, shadow read and
 late or stale count with the reference model. In every case it also applies
 the spacing rule to the pilot dumps of the model, with the model's status word
 at each dump, and compares the result with the dumps that ``eng_spacing``
-marked. Where a case sets a tap window, it compares every tap of the window
-with the model's state of that slot and sample, and checks that slot ``s``
-comes in phase ``s``. The bound checker
+marked. The two spacing cases also require a number of pilot dumps between
+the two limits in phase lock, where they count, and in sync, where they do
+not. Where a case sets a tap window, it compares every tap of the window with
+the model's state of that slot and sample, and checks that slot ``s`` comes in
+phase ``s``. The bound checker
 ``jnd_corr_engine_chk`` asserts the slot rotation, one accumulation per active
 slot and sample, the blanked-sample count, a continuous prompt chip through
 every advance, one sample for all captures of an epoch, applies only on pilot
@@ -366,11 +373,15 @@ front end does.
        and one above ``CODE_RATE_MAX``, an idle and an armed slot
    * - ``spacing_short``
      - a 64-chip memory code at 1.9 chips per sample, pilot dumps 99, 100,
-       200, 2,559 and 2,560 samples apart with and without sync, sync set by
-       late updates on dump samples, a restart and a new start
+       200, 2,559 and 2,560 samples apart in phase lock, the 200-sample dumps
+       again in sync and locked, where they no longer count, the ladder state
+       set by late updates on dump samples, a restart and a new start
    * - ``spacing_long``
-     - 1,023-chip codes near one chip per sample, in sync in the long stage,
-       through a restart and a stop and start, with no spacing event
+     - 1,023-chip codes near one chip per sample: short-stage dumps about
+       1,000 samples apart that count in phase lock, the update that brings
+       sync with wipe and the long stage, whose short dump in sync does not
+       count, long-stage dumps at sync and locked with no event, a restart and
+       a stop and start
    * - ``absent_input``
      - six inputs: ``START`` with input 6 and with 7 refused and the channel
        still idle, a start on input 5, ``COMMIT`` and ``RESTART`` with inputs
@@ -432,7 +443,8 @@ selects one by the sign of the rate. The start-lead check works on a copy of
 ``m`` taken in the cycle before phase 4, because synthesis merges the engines'
 equal sample count registers into one that drives all eight, and it compares
 the high half of ``START_SAMPLE`` minus one, formed in that same cycle, with
-the high half of ``m``. The engine has not been laid out.
+the high half of ``m``. The engine is laid out alone, and its layout figures
+are in the README (Layout).
 
 With six inputs, the three-bit select and the absent-input refusal, the
 engine synthesized alone (``make synth TOP=jnd_corr_engine``, slow corner,

@@ -445,7 +445,10 @@ Known limits
 
 * The sync result is ready at the next pilot dump only if pilot dumps of a
   channel are at least 2,560 samples apart, which every code in use gives. The
-  bench spaces its back-to-back dumps by the job time for that reason.
+  bench spaces its back-to-back dumps by the job time for that reason. With
+  closer dumps the jobs of many channels can be late at every dump, so those
+  channels stay in phase lock. The engine counts each such dump in phase lock
+  in ``SPACING_COUNT``.
 * About 44,000 of the cells are flops: the tag arrays of the issues in
   flight (some with sixteen entries since the latency grew past 64 cycles), the
   two history copies, the profile registers, the sync result table and the

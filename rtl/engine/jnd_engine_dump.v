@@ -271,11 +271,12 @@ module jnd_engine_dump (
 
   // A pilot dump other than the first after a start or restart is too close
   // to the previous one below the dump spacing limit, or below the sync
-  // spacing limit while the status word in force on the dump sample shows sync
+  // spacing limit while the status word in force on the dump sample shows
+  // phase lock, the state in which the loop's sync jobs run
   wire [LADDER_W-1:0] eng_ladder_s6 = eng_held_due_s6 ?
       eng_held_status_s6[ST_LADDER_LSB+:LADDER_W] : eng_ctx_status_s6[ST_LADDER_LSB+:LADDER_W];
   wire eng_too_close_s6 = eng_spacing_short_s6 ||
-      (eng_spacing_sync_s6 && (eng_ladder_s6 == LADDER_SYNC));
+      (eng_spacing_sync_s6 && (eng_ladder_s6 == LADDER_PHASE_LOCK));
   wire eng_spacing_s6 = eng_post_s6 && eng_pilot_done_s6 && !eng_first_s6 && eng_too_close_s6;
 
   // The record is registered once more before the mailbox RAM, whose write

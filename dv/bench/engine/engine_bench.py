@@ -44,6 +44,7 @@ class Case:
         self.memory = CodeMemory()
         self.tap_window = None
         self.spacing_checked_min = 0
+        self.spacing_between_min = {}
 
     # stimulus
     def noise(self, amplitude=20, blank_rate=0.02):
@@ -554,9 +555,10 @@ def case_tap():
 def case_spacing_short():
     """Pilot dumps closer than the spacing limits: a 64-chip memory code at 1.9 chips per
     sample (dumps 33 or 34 samples apart), 99 and 100 samples apart, and 200, 2,559 and
-    2,560 samples apart with the ladder state at sync, and the ladder state set by late
-    updates on dump samples. A restart and a new start show that the first pilot dump
-    after either never counts."""
+    2,560 samples apart in phase lock. The 200-sample dumps stop counting once the
+    ladder state moves on to sync and locked, and late updates set the ladder state on
+    dump samples. A restart and a new start show that the first pilot dump after
+    either never counts."""
     case = Case("spacing_short", 11200, 25)
     case.noise()
     case.memory.set_memory_code(500, case.rng.integers(0, 2, 64))
@@ -577,9 +579,10 @@ def case_spacing_short():
         case.write(4 + 12 * slot, slot, context(code, cfg=cfg_word(slot % 4), carr_rate=0x345 * slot,
                                                 code_rate=RATE_ONE, start_sample=200 + 10 * slot))
         case.command(14 + 12 * slot, slot, "START")
-        case.update(slot, 1, 60, 0x345 * slot, RATE_ONE, status=defs.LADDER_SYNC)
-    # slot 3 leaves sync after its sixth dump
-    case.update(3, 6, 60, 0x345 * 3, RATE_ONE, status=defs.LADDER_LOCKED)
+        case.update(slot, 1, 60, 0x345 * slot, RATE_ONE, status=defs.LADDER_PHASE_LOCK)
+    # slot 3 moves on to sync after its sixth dump and to locked after its twentieth
+    case.update(3, 6, 60, 0x345 * 3, RATE_ONE, status=defs.LADDER_SYNC)
+    case.update(3, 20, 60, 0x345 * 3, RATE_ONE, status=defs.LADDER_LOCKED)
     # slot 6: three epochs of the short code, close to the dump spacing limit
     case.secondary(10, 12)
     short_sec = CodeDef(code_len=64, a_taps=500, memory=True, sec_entry=10, sec_len=12)
@@ -587,23 +590,29 @@ def case_spacing_short():
                               start_sample=260, warm=warm_word(long=1)))
     case.command(86, 6, "START")
     # slot 7: late updates that take effect on a dump sample, where the status word
-    # in force on that sample decides (sync on the third dump, locked on the sixth)
+    # in force on that sample decides (phase lock on the third dump, sync on the sixth)
     code = lfsr_code(0x0ABC, 0x0CBA, 200)
     case.write(88, 7, context(code, cfg=cfg_word(3), carr_rate=0x777, code_rate=RATE_ONE, start_sample=270))
     case.command(98, 7, "START")
-    case.update(7, 2, 199, 0x777, RATE_ONE, status=defs.LADDER_SYNC)
-    case.update(7, 5, 199, 0x777, RATE_ONE, status=defs.LADDER_LOCKED)
+    case.update(7, 2, 199, 0x777, RATE_ONE, status=defs.LADDER_PHASE_LOCK)
+    case.update(7, 5, 199, 0x777, RATE_ONE, status=defs.LADDER_SYNC)
     case.epoch_every(500, 1000)
     case.spacing_checked_min = 300
+    case.spacing_between_min = {defs.LADDER_PHASE_LOCK: 10, defs.LADDER_SYNC: 10, defs.LADDER_LOCKED: 10}
     return case
 
 
 def case_spacing_long():
-    """1,023-chip codes near one chip per sample: no spacing event, also at sync in
-    the long stage, through a restart and a stop and start."""
+    """1,023-chip codes near one chip per sample. Slots 0 to 3 start in the short
+    stage, so their pilot dumps come about 1,000 samples apart and break the rule in
+    phase lock. Three of them then reach sync with an update that requests wipe and
+    the long stage, and the short dump on which that stage applies, in sync, does not
+    count. Slots 4 to 7 run in the long stage at sync and locked with no event.
+    Through a restart and a stop and start."""
     case = Case("spacing_long", 12400, 26)
     case.noise()
     case.secondary(11, 12)
+    synced_at = {0: 7, 1: 3, 2: 5}
     for slot in range(8):
         code = lfsr_code(0x1001 + 97 * slot, 0x0203 + 31 * slot, 1023, sec_entry=11, sec_len=12)
         long = slot >= 4
@@ -612,8 +621,14 @@ def case_spacing_long():
                                                 code_rate=rate, start_sample=200 + 7 * slot,
                                                 warm=warm_word(long=int(long))))
         case.command(14 + 12 * slot, slot, "START")
-        status = defs.LADDER_SYNC if long else defs.LADDER_PHASE_LOCK
+        if long:
+            status = defs.LADDER_LOCKED if slot == 7 else defs.LADDER_SYNC
+        else:
+            status = defs.LADDER_PHASE_LOCK
         case.update(slot, 1, 70, 0x10000 * slot, rate, status=status)
+        if slot in synced_at:
+            case.update(slot, synced_at[slot], 70, 0x10000 * slot, rate, status=defs.LADDER_SYNC,
+                        stage={"wipe": 1, "long": 1})
     case.command(5000, 1, "RESTART")
     case.command(5200, 5, "RESTART")
     case.command(7000, 2, "STOP")
@@ -621,6 +636,7 @@ def case_spacing_long():
     case.command(7100, 2, "START")
     case.epoch_every(400, 1500)
     case.spacing_checked_min = 40
+    case.spacing_between_min = {defs.LADDER_PHASE_LOCK: 10, defs.LADDER_SYNC: 3}
     return case
 
 
@@ -818,12 +834,14 @@ def check_deposited(expected, seen, rails):
 
 
 def spacing_events(channel, dumps, edge_status):
-    """Pilot dumps that break the spacing rule, as (channel, dump sample), and the
-    number of pilot dumps the rule was applied to. The first pilot dump after a
-    start or restart never counts; the others count below DUMP_SPACING_MIN samples
-    after the previous pilot dump, or below SYNC_SPACING_MIN while the status word
-    in force on the dump sample shows ladder state sync."""
+    """Pilot dumps that break the spacing rule, as (channel, dump sample), the number of
+    pilot dumps the rule was applied to, and the dumps between the two limits as
+    (ladder state, dump sample). The first pilot dump after a start or restart never
+    counts. The others count below DUMP_SPACING_MIN samples after the previous pilot
+    dump, or below SYNC_SPACING_MIN while the status word in force on the dump sample
+    shows ladder state phase lock, in which the loop's sync jobs run."""
     events = []
+    between = []
     checked = 0
     previous = None
     for record in dumps:
@@ -833,10 +851,14 @@ def spacing_events(channel, dumps, edge_status):
             checked += 1
             spacing = record.sample - previous
             ladder = (edge_status[record.sample] >> defs.ST_LADDER_LSB) & ((1 << defs.LADDER_W) - 1)
-            if spacing < defs.DUMP_SPACING_MIN or (spacing < defs.SYNC_SPACING_MIN and ladder == defs.LADDER_SYNC):
+            if spacing < defs.DUMP_SPACING_MIN:
                 events.append((channel, record.sample))
+            elif spacing < defs.SYNC_SPACING_MIN:
+                between.append((ladder, record.sample))
+                if ladder == defs.LADDER_PHASE_LOCK:
+                    events.append((channel, record.sample))
         previous = record.sample
-    return events, checked
+    return events, checked, between
 
 
 def tap_fields(vector):
@@ -948,7 +970,8 @@ def check(case, directory):
 
     # the model runs from reset to reset; dumps and captures near a reset are not compared
     samples = CondSamples(case.i.astype(np.int64), case.q.astype(np.int64), case.blank.copy())
-    total = {"dumps": 0, "captures": 0, "late": 0, "stale": 0, "sat": 0, "spacing": 0, "spacing_checked": 0}
+    total = {"dumps": 0, "captures": 0, "late": 0, "stale": 0, "sat": 0, "spacing": 0, "spacing_checked": 0,
+             "between": [0] * (1 << defs.LADDER_W)}
     end = log["end"] - 2
     bounds = [0] + [sample + 1 for sample in log["reset"]] + [end]
     for begin, stop in zip(bounds[:-1], bounds[1:]):
@@ -981,8 +1004,11 @@ def check(case, directory):
                                     % (channel, index, record.sample,
                                        field_diff(record, DumpRecord.unpack(vector), "dump")))
             total["dumps"] += len(seen_dumps)
-            events, checked = spacing_events(channel, result.dumps, sim.edge_status)
+            events, checked, between = spacing_events(channel, result.dumps, sim.edge_status)
             expected_events = sorted(event for event in events if event[1] < stop - margin)
+            for ladder, sample in between:
+                if sample < stop - margin:
+                    total["between"][ladder] += 1
             seen_events = sorted(event for event in log["spacing"]
                                  if event[0] == channel and begin < event[1] < stop - margin)
             if expected_events != seen_events:
@@ -1044,8 +1070,14 @@ def check(case, directory):
     if total["spacing_checked"] < case.spacing_checked_min:
         failures.append("the spacing rule met %d pilot dumps, the case needs %d"
                         % (total["spacing_checked"], case.spacing_checked_min))
+    for ladder, needed in case.spacing_between_min.items():
+        if total["between"][ladder] < needed:
+            failures.append("%d pilot dumps between the spacing limits in ladder state %d, the case needs %d"
+                            % (total["between"][ladder], ladder, needed))
     print("%s: spacing rule applied to %d pilot dumps, %d events"
           % (case.name, total["spacing_checked"], total["spacing"]))
+    print("%s: pilot dumps between the spacing limits by ladder state 0 to 3: %s"
+          % (case.name, " ".join(str(count) for count in total["between"])))
     print("%s: %d dumps, %d captures, %d commands, %d reads compared; late %d stale %d"
           % (case.name, total["dumps"], total["captures"], len(log["cmd"]), len(log["rd"]), late, stale))
     return failures
