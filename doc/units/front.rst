@@ -127,14 +127,25 @@ the width count. Clearing the enable drops ``pps`` two cycles later.
 Time mark
 ~~~~~~~~~
 
-``time_mark`` passes ``jnd_sync``. The edge detector starts only once the
-synchronizer holds real samples, and it needs the input low before a rising
-edge, so a mark that is high when reset ends is not counted. ``TMARK`` is the
-cycle count of the cycle that ends at the clock edge where the first
-synchronizer flop first samples the input high. That is the detection cycle
-minus ``TMARK_LATENCY`` (3), with the detection one cycle after the second
+``time_mark`` passes ``jnd_sync``, a two-flop synchronizer whose first flop
+has no reset and keeps sampling the pin while reset is held. Its second
+flop reads 1 in reset, and in cycle 1 it holds the level that the first flop
+took at edge 1, where reset ends. The first flop holds no state, and the two
+edges that the reset synchronizer needs before it releases fill it, so nothing
+depends on its value at power-up.
+
+The edge detector compares the synchronized level with its value one cycle
+earlier, and that earlier value is reset to 1. Until cycle 1 the detector sees
+only the reset value, so its first real reference is the level at edge 1. A
+mark that is already high there is not counted, and a mark that rises in
+cycle 0 is.
+
+``TMARK`` is the cycle count of the cycle that ends at the clock edge where the
+first synchronizer flop first samples the input high. That is the detection
+cycle minus ``TMARK_LATENCY`` (3), with the detection one cycle after the second
 flop rises. For example, a mark that rises during cycle 1,000 gives ``TMARK``
-= 1,000. The new ``TMARK`` and ``TMARK_COUNT`` show from cycle ``TMARK + 4``,
+= 1,000, and one that rises in cycle 0 gives ``TMARK`` = 0 with its event in
+cycle 4. The new ``TMARK`` and ``TMARK_COUNT`` show from cycle ``TMARK + 4``,
 together with the ``tb_tmark_event`` pulse. The measurement header of epoch
 sample ``n`` therefore holds the last mark with ``TMARK <= 8n - 4``.
 
@@ -396,7 +407,7 @@ Checkers
    * - Checker
      - Properties
    * - ``jnd_timebase_chk``
-     - cycle count 0 after reset and one step per cycle, phase, tick and sample count derived from it, epoch tick only on a tick, epoch level for exactly eight cycles, time-mark count follows its events, no PPS while disabled
+     - cycle count 0 after reset and one step per cycle, phase, tick and sample count derived from it, epoch tick only on a tick, epoch level for exactly eight cycles, time-mark count follows its events, a time-mark event exactly four cycles after each rise of the pin from a level sampled at or after the edge where reset ends (none for a mark high there), ``TMARK`` four cycles before its event, no PPS while disabled
    * - ``jnd_cond_chk``
      - sample changes only on the tick, blank samples are zero, phase register and events follow the strobes, missing and double counts follow their events and stay 0 before the first strobe
    * - ``jnd_blanker_chk``
@@ -426,7 +437,7 @@ record tables.
      - Cases
      - Result
    * - ``tb_timebase``
-     - future, past and boundary starts (``m``, ``m + 1``, ``m + 2``, grid points at ``m + 24`` and ``m + 25``), short period, disable and re-arm, counts moved past 2^32 cycles and samples and to 2^60 cycles, periods near 2^32, PPS with minimum period and width and a rewrite during an advance, time marks at random offsets and across a borrow, reset with the mark held high and an arm in the first cycle after reset
+     - future, past and boundary starts (``m``, ``m + 1``, ``m + 2``, grid points at ``m + 24`` and ``m + 25``), short period, disable and re-arm, counts moved past 2^32 cycles and samples and to 2^60 cycles, periods near 2^32, PPS with minimum period and width and a rewrite during an advance, time marks at random offsets and across a borrow, reset with the mark held high and an arm in the first cycle after reset, marks rising two cycles and one cycle before reset ends (not counted), in cycle 0 before and after the reset input rises (``TMARK`` 0) and in cycle 1
      - seeds 1 to 5 pass, in both simulators
    * - ``tb_cond``
      - strobe phases 0 to 7 from reset, phase changes, 20 % missing and double strobes, DC removal at several shifts with a saturating transient, mixing at several rates, settings written at random phases and at phase 7, histograms of three windows, a restart on the last sample of a window, reset in mid-traffic with a strobe in the first cycle after it

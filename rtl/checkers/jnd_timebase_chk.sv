@@ -8,6 +8,8 @@ module jnd_timebase_chk (
     input logic [63:0] tb_cycle_count,
     input logic        tb_epoch,
     input logic        tb_epoch_tick,
+    input logic        time_mark,
+    input logic [63:0] tb_tmark_cycle,
     input logic [31:0] tb_tmark_count,
     input logic        tb_tmark_event,
     input logic        pps,
@@ -62,6 +64,25 @@ module jnd_timebase_chk (
   a_tmark_event_single :
   assert property (tb_tmark_event |=> !tb_tmark_event)
   else $error("jnd_timebase %m: time-mark event longer than one cycle");
+
+  // A mark that rises in cycle c is sampled low at edge c + 1, high at edge
+  // c + 2, and shows its event in cycle c + 4. Reset releases at edge 1, so no
+  // mark starts from a sample taken earlier, and the reset history is compared
+  // with === since it can reach back before time 0. The pin is read as the
+  // clock samples it, so a bench must not move it on a rising edge.
+  a_tmark_rise :
+  assert property (tb_tmark_event == ($past(
+      rst_n, 4
+  ) === 1'b1 && $past(
+      time_mark, 4
+  ) && !$past(
+      time_mark, 5
+  )))
+  else $error("jnd_timebase %m: time-mark event %b off the pin's rises", $sampled(tb_tmark_event));
+
+  a_tmark_cycle :
+  assert property (tb_tmark_event |-> tb_tmark_cycle == tb_cycle_count - 64'd4)
+  else $error("jnd_timebase %m: TMARK is not four cycles before its event");
 
   // PPS
   a_pps_off_when_disabled :

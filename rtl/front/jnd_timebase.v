@@ -434,9 +434,7 @@ module jnd_timebase (
 
   // Time mark
   wire        tmark_sync;
-  wire        tmark_filled;
   wire        tmark_edge;
-  reg  [ 1:0] tmark_fill_q;
   reg         tmark_prev_q;
   reg         tmark_stage_q;
   reg  [31:0] tmark_stage_low_q;
@@ -446,8 +444,13 @@ module jnd_timebase (
   reg  [31:0] tmark_count_q;
   reg         tmark_event_q;
 
+  // The synchronizer reads high in reset and in cycle 0, and in cycle 1 gives
+  // the input as sampled at edge 1, where reset ends. That sample is the
+  // detector's first reference, so a mark already high when reset ends is not
+  // counted and one that rises in cycle 0 is.
   jnd_sync #(
-      .WIDTH(1)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
   ) u_tmark_sync (
       .clk   (clk),
       .rst_n (rst_n),
@@ -455,14 +458,10 @@ module jnd_timebase (
       .sync_q(tmark_sync)
   );
 
-  // The detector starts only once the synchronizer holds real samples, so a
-  // time mark that is already high when reset ends is not counted.
-  assign tmark_filled = (tmark_fill_q == 2'd2);
-  assign tmark_edge   = tmark_filled && tmark_sync && !tmark_prev_q;
+  assign tmark_edge = tmark_sync && !tmark_prev_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tmark_fill_q         <= 2'd0;
       tmark_prev_q         <= 1'b1;
       tmark_stage_q        <= 1'b0;
       tmark_stage_low_q    <= 32'd0;
@@ -472,10 +471,7 @@ module jnd_timebase (
       tmark_count_q        <= 32'd0;
       tmark_event_q        <= 1'b0;
     end else begin
-      if (!tmark_filled) begin
-        tmark_fill_q <= tmark_fill_q + 2'd1;
-      end
-      tmark_prev_q  <= tmark_filled ? tmark_sync : 1'b1;
+      tmark_prev_q  <= tmark_sync;
 
       // The edge shows in the first cycle with the second flop high, which is
       // TMARK_LATENCY - 1 cycles after the cycle TMARK names.

@@ -1,6 +1,7 @@
 // Two-flop synchronizer for signals from another clock or none
 module jnd_sync #(
-    parameter integer WIDTH = 1
+    parameter integer             WIDTH       = 1,
+    parameter         [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -13,13 +14,18 @@ module jnd_sync #(
   reg [WIDTH-1:0] sync_meta_q;
   reg [WIDTH-1:0] sync_out_q;
 
+  // The first flop has no reset and keeps sampling through reset, so the first
+  // edge after the release loads the output with the input of the last edge in
+  // reset. It holds no control state.
+  always @(posedge clk) begin
+    sync_meta_q <= sync_d;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_meta_q <= {WIDTH{1'b0}};
-      sync_out_q  <= {WIDTH{1'b0}};
+      sync_out_q <= RESET_VALUE;
     end else begin
-      sync_meta_q <= sync_d;
-      sync_out_q  <= sync_meta_q;
+      sync_out_q <= sync_meta_q;
     end
   end
 

@@ -7,6 +7,7 @@ module tb_timebase;
   localparam longint PPS_PERIOD_MIN = 8;
   localparam longint ARM_GUARD = 24;
   localparam int TMARK_VISIBLE = 4;
+  localparam int MARK_RESET_CYCLES = 4;
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -247,25 +248,19 @@ module tb_timebase;
 
 
   // Time marks: the expected value is our count in the cycle that ends at the
-  // first edge that samples the input high
+  // first edge that samples the input high. Reset ends at the last edge with
+  // rst_n low, and the sample taken there is the first one a mark may rise
+  // from, so a mark that rises in cycle 0 counts and one already high at that
+  // edge does not.
   longint tmark_expect           [$];
   longint tmark_due              [$];
   bit     time_mark_last = 1'b0;
   int     tmarks_checked = 0;
   int     tmark_count_expect = 0;
-
-  // A mark that is high when reset ends does not count
-  bit     tmark_armed = 1'b0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tmark_armed <= 1'b0;
-    end else if (!time_mark) begin
-      tmark_armed <= 1'b1;
-    end
-  end
+  int     tmark_events = 0;
 
   always @(posedge clk) begin
-    if (rst_n && time_mark && !time_mark_last && tmark_armed) begin
+    if (rst_n && time_mark && !time_mark_last) begin
       tmark_expect.push_back(ref_cycle);
       tmark_due.push_back(ref_cycle + TMARK_VISIBLE);
     end
@@ -280,6 +275,7 @@ module tb_timebase;
         fail($sformatf(
              "time-mark event %b at cycle %0d, expected %b", tb_tmark_event, ref_cycle, due));
       end
+      if (tb_tmark_event === 1'b1) tmark_events++;
       if (due) begin
         tmark_count_expect++;
         tmarks_checked++;
@@ -314,10 +310,50 @@ module tb_timebase;
     tmark_expect.delete();
     tmark_due.delete();
     tmark_count_expect = 0;
+    tmark_events       = 0;
     epoch_log.delete();
     repeat (low_cycles) @(posedge clk);
     #0.2;
     rst_n = 1'b1;
+  endtask
+
+  // Reset with one mark that rises in cycle rise_cycle, counted from cycle 0,
+  // the first after reset, at rise_delay after the edge that begins it
+  task automatic reset_with_mark(input int rise_cycle, input real rise_delay);
+    fork
+      apply_reset(MARK_RESET_CYCLES);
+      begin
+        #0.3;
+        repeat (MARK_RESET_CYCLES + rise_cycle) @(posedge clk);
+        #(rise_delay);
+        time_mark = 1'b1;
+        repeat (4) @(posedge clk);
+        #0.5;
+        time_mark = 1'b0;
+      end
+    join
+    repeat (20) @(posedge clk);
+    #0.2;
+    if (rise_cycle < 0) begin
+      if (tb_tmark_count !== 32'd0 || tmark_events != 0) begin
+        fail($sformatf(
+             "mark rising in cycle %0d: TMARK_COUNT %0d and %0d events, expected none",
+             rise_cycle,
+             tb_tmark_count,
+             tmark_events
+             ));
+      end
+    end else if (tb_tmark_count !== 32'd1 || tmark_events != 1 ||
+                 tb_tmark_cycle !== 64'(rise_cycle)) begin
+      fail($sformatf(
+           "mark rising in cycle %0d: TMARK_COUNT %0d, %0d events, TMARK %0d, expected 1, 1, %0d",
+           rise_cycle,
+           tb_tmark_count,
+           tmark_events,
+           tb_tmark_cycle,
+           rise_cycle
+           ));
+    end
   endtask
 
   // Move our count and the design's to a new value on a tick, with the
@@ -511,6 +547,13 @@ module tb_timebase;
     repeat (40) @(posedge clk);
     time_mark = 1'b0;
     repeat (20) @(posedge clk);
+    if (tb_tmark_count !== 32'd0 || tmark_events != 0) begin
+      fail($sformatf(
+           "mark held through reset: TMARK_COUNT %0d and %0d events, expected none",
+           tb_tmark_count,
+           tmark_events
+           ));
+    end
     time_mark_pulse(4);
     wait_samples(60);
     if (epoch_log.size() != 1)
@@ -520,7 +563,20 @@ module tb_timebase;
     pps_disable();
     repeat (20) @(posedge clk);
 
-    if (errors == 0 && epochs_seen >= 21 && tmarks_checked >= 24 && grid_checks > 200000) begin
+    // Marks around the end of reset: rising two cycles and one cycle before
+    // it, in cycle 0 before and after rst_n rises, and in cycle 1
+    marks_before = tmarks_checked;
+    reset_with_mark(-2, $urandom_range(10, 2200) * 0.001);
+    reset_with_mark(-1, $urandom_range(10, 2200) * 0.001);
+    reset_with_mark(0, 0.1);
+    reset_with_mark(0, $urandom_range(300, 2200) * 0.001);
+    reset_with_mark(1, $urandom_range(10, 2200) * 0.001);
+    if (tmarks_checked - marks_before != 3) begin
+      fail($sformatf(
+           "%0d time marks checked around reset, expected 3", tmarks_checked - marks_before));
+    end
+
+    if (errors == 0 && epochs_seen >= 21 && tmarks_checked >= 27 && grid_checks > 200000) begin
       $display("timebase: %0d epochs, %0d PPS edges, %0d time marks, %0d grid checks", epochs_seen,
                pps_edges, tmarks_checked, grid_checks);
       $display("TEST PASSED");

@@ -9,6 +9,8 @@ bind jnd_timebase jnd_timebase_chk u_timebase_chk (
     .tb_cycle_count (tb_cycle_count),
     .tb_epoch       (tb_epoch),
     .tb_epoch_tick  (tb_epoch_tick),
+    .time_mark      (time_mark),
+    .tb_tmark_cycle (tb_tmark_cycle),
     .tb_tmark_count (tb_tmark_count),
     .tb_tmark_event (tb_tmark_event),
     .pps            (pps),

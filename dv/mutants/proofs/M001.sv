@@ -153,7 +153,6 @@ module M001 (
       assert (u_ref.pps_count_q == u_mut.pps_count_q);
       assert (u_ref.u_tmark_sync.sync_meta_q == u_mut.u_tmark_sync.sync_meta_q);
       assert (u_ref.u_tmark_sync.sync_out_q == u_mut.u_tmark_sync.sync_out_q);
-      assert (u_ref.tmark_fill_q == u_mut.tmark_fill_q);
       assert (u_ref.tmark_prev_q == u_mut.tmark_prev_q);
       assert (u_ref.tmark_stage_q == u_mut.tmark_stage_q);
       assert (u_ref.tmark_stage_low_q == u_mut.tmark_stage_low_q);
