@@ -104,12 +104,16 @@ also checks every channel command's answer against the model's own decision,
 every shadow write answered SLVERR against a pending commit, and the reads of
 read-write registers, shadows, ``STATE`` and ``STATUS`` words,
 ``REFUSED_COUNT``, ``LATE_COUNT`` (always 0), ``STALE_COUNT``,
-``LOCK_LOSS_COUNT``, the strobe status and counters, ``SAMPLE_LO``,
-``CYCLE_LO``, ``TMARK_COUNT`` and the ``INT_STATUS`` bits of events on the
-sample grid (missing and double strobes, refused commands, late updates,
-saturation, loss of lock and time marks). A read that lands near a change is accepted
+``LOCK_LOSS_COUNT``, ``SPACING_COUNT``, the strobe status and counters,
+``SAMPLE_LO``, ``CYCLE_LO``, ``TMARK_COUNT`` and the ``INT_STATUS`` bits of
+events on the sample grid (missing and double strobes, refused commands, late
+updates, saturation, loss of lock, pilot dumps that break the spacing rule and
+time marks). A read that lands near a change is accepted
 with any value the timing allows, which for an update means up to 88 samples
-(700 cycles) after its dump.
+(700 cycles) after its dump. A read of a blanker or notch state register
+answered in sample ``s`` is accepted with any value the state held at the end
+of periods ``s - 5`` to ``s``, and for a notch frequency also the one of period
+``s + 1``, a wider window than the specification's.
 
 An epoch more than 1,133 samples (9,000 cycles) before the end of the run, and
 after the queue was enabled, must be in memory, unless the last
@@ -153,8 +157,6 @@ below until the specification says otherwise.
      - offsets, polarity, wipe and stage 0, as for a start
    * - Status word after a start or restart
      - 0 until the first update applies
-   * - Capture of an armed channel
-     - zeros except generation and state
    * - Code rate in a capture
      - the value written, before saturation to ``0x7FFFFFFF``
    * - Data-only dump and the stage fields of an update
@@ -179,8 +181,6 @@ below until the specification says otherwise.
      - saturates at ``2^21 - 1``
    * - Epochs before the measurement queue is enabled
      - need not be in memory
-   * - Read of a blanker or notch state register answered in sample ``s``
-     - any value the state held at the end of periods ``s - 5`` to ``s``, and for a notch frequency also the one of period ``s + 1``, which is already fixed
    * - Monitor header field "integration length (``INT_LEN`` as read)"
      - the length in force, with 0 read as 1 and values over 20 as 20
    * - Loop and alarm settings used by a monitor update

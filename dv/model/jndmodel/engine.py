@@ -80,6 +80,7 @@ class ChannelResult:
     timeline: list = field(default_factory=list)
     stale_samples: list = field(default_factory=list)
     cancelled_samples: list = field(default_factory=list)
+    spacing_samples: list = field(default_factory=list)
 
 
 class TapRecord:
@@ -165,6 +166,7 @@ class ChannelSim:
         self.result = ChannelResult(channel)
         self.tap = None
         self.epoch_first = False
+        self.last_pilot_dump = None
 
     # channel start and code set-up
     def _load_codes(self, memory):
@@ -297,6 +299,8 @@ class ChannelSim:
         if not (pilot_done or data_done):
             return
         first = int(pilot_done and self.first_pending)
+        if pilot_done:
+            self._check_spacing(n, first)
         record = DumpRecord(
             acc=[tuple(pair) for pair in self.acc], sample=n, gen=self.gen, pilot_done=int(pilot_done),
             data_done=int(data_done), data_full=int(data_done and self.data_count == data_len), first=first,
@@ -339,6 +343,17 @@ class ChannelSim:
                 self.held.append(UpdateEvent(n, update))
                 self.result.updates.append(UpdateEvent(n, update))
         self._pending_dump_pilot = pilot_done
+
+    def _check_spacing(self, n, first):
+        """Spacing rule of a pilot dump, with the status word in force on the dump sample (an update
+        applied on it included, a restart applied on it not yet)."""
+        previous, self.last_pilot_dump = self.last_pilot_dump, n
+        if first or previous is None:
+            return
+        gap = n - previous
+        ladder = (self.status >> defs.ST_LADDER_LSB) & ((1 << defs.LADDER_W) - 1)
+        if gap < defs.DUMP_SPACING_MIN or (gap < defs.SYNC_SPACING_MIN and ladder == defs.LADDER_PHASE_LOCK):
+            self.result.spacing_samples.append(n)
 
     def _note_state(self, n):
         view = (self.state, self.gen, int(self.commit_pending is not None and not self.restart_pending),

@@ -116,6 +116,22 @@ def read_host_log(path):
     return segments
 
 
+def mark_rises(params, segments):
+    """Rising edges of the time mark on the front-end timeline, in order.
+
+    time_mark gives them on that timeline, and time_mark_release as (period, cycle, width) on a
+    reset period's own cycle count. The marks of time_mark_reset are high when their reset ends,
+    so they rise in no period and are left out.
+    """
+    rises = [float(v) for v in params.get("time_mark", [])]
+    values = [float(v) for v in params.get("time_mark_release", [])]
+    for index in range(0, len(values) - 2, 3):
+        period = int(values[index])
+        if period < len(segments):
+            rises.append(segments[period].release + values[index + 1])
+    return sorted(rises)
+
+
 @dataclass
 class QueueConfig:
     base: int = 0
@@ -372,8 +388,8 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
     memory_drops = bool(param_int(params, "memory_drops", 0))
     # acquisition requests whose peak is flat over several lags, by sequence number
     flat_peaks = {int(value) for value in params.get("acq_flat_peak", [])}
-    marks = [float(v) for v in params.get("time_mark", [])]
     segments = read_host_log(host_log or os.path.join(case_dir, "host_log.txt"))
+    marks = mark_rises(params, segments)
     if loop_factory is None:
         from . import loop as loop_module
         loop_factory = getattr(loop_module, "factory", None)
@@ -684,10 +700,24 @@ def _count_window(flags, lo, hi):
 
 
 def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
-    """Strobe status and counters, sample and cycle counts, time-mark count."""
+    """Strobe status and counters, sample and cycle counts, time-mark count and TMARK."""
     seg_marks = sorted(math.floor(m) - segment.release for m in marks if math.floor(m) >= segment.release)
+    latched_high = {0}
     for access in segment.accesses:
         if access.cmd not in ("R", "RV") or access.resp != "OKAY":
+            continue
+        if access.addr == regs.REG_TMARK_LO:
+            values = [v for v in _tmark_values(seg_marks, access.cycle) if v & 0xFFFFFFFF == access.data]
+            if not values:
+                shown = ", ".join(str(v) for v in sorted(_tmark_values(seg_marks, access.cycle)))
+                result.problems.append(f"host_log line {access.line}: TMARK_LO read {access.data} in cycle "
+                                       f"{access.cycle}, model expects one of {shown}")
+            latched_high = {v >> 32 for v in values}
+            continue
+        if access.addr == regs.REG_TMARK_HI:
+            if len(latched_high) == 1 and access.data != next(iter(latched_high)) & 0xFFFFFFFF:
+                result.problems.append(f"host_log line {access.line}: TMARK_HI read {access.data:#x}, model "
+                                       f"expects {next(iter(latched_high)):#x} latched by the last TMARK_LO read")
             continue
         s = access.sample
         expected = None
@@ -722,6 +752,13 @@ def _check_input_reads(segment, seg_fes, seg_phases, marks, result):
         if not ok:
             result.problems.append(f"host_log line {access.line}: read {access.addr:04x} gave {value} at sample {s}, "
                                    f"model expects {lo}" + (f" to {hi}" if hi != lo else ""))
+
+
+def _tmark_values(seg_marks, cycle):
+    """TMARK values that a read answered in `cycle` may return: the last mark sure to be visible
+    (0 before any) and every mark that may or may not be visible yet."""
+    sure = [w for w in seg_marks if w + 3 < cycle - 24]
+    return {sure[-1] if sure else 0} | {w for w in seg_marks if cycle - 24 <= w + 3 <= cycle}
 
 
 def _check_absent_windows(segment, num_inputs, result):
@@ -792,6 +829,11 @@ def _loop_events(loops, kind):
                   for event in getattr(loop, "events", []) if event[0] == kind)
 
 
+def _spacing_events(sims):
+    """Dump samples of the pilot dumps that break the spacing rule, over every channel."""
+    return sorted(x for sim in sims.values() for x in sim.result.spacing_samples)
+
+
 def _last_event_channels(events, s):
     """Channels that the last event seen by a read at sample s may come from, or None before any
     event is sure to have been counted."""
@@ -802,12 +844,13 @@ def _last_event_channels(events, s):
 
 
 def _check_counter_reads(segment, sims, loops, result):
-    """LATE_COUNT is always 0; STALE_COUNT, LOCK_LOSS_COUNT and DD_FALLBACK_COUNT lie in the range the
-    timing allows, and DD_FALLBACK_CHANNEL names a channel that may have fallen back last."""
+    """LATE_COUNT is always 0; STALE_COUNT, LOCK_LOSS_COUNT, DD_FALLBACK_COUNT and SPACING_COUNT lie in
+    the range the timing allows, and DD_FALLBACK_CHANNEL names a channel that may have fallen back last."""
     stale = sorted(s for sim in sims.values() for s in sim.result.stale_samples)
     cancelled = sorted(s for sim in sims.values() for s in sim.result.cancelled_samples)
     losses = [x for x, _ in _loop_events(loops, "lock_loss")]
     fallbacks = _loop_events(loops, "dd_fallback")
+    spacing = _spacing_events(sims)
     for access in segment.accesses:
         if access.cmd not in ("R", "RV") or access.resp != "OKAY":
             continue
@@ -823,6 +866,9 @@ def _check_counter_reads(segment, sims, loops, result):
         elif access.addr == regs.REG_DD_FALLBACK_COUNT:
             lo = sum(1 for x, _ in fallbacks if x + ISSUE_SAMPLES < s)
             hi = sum(1 for x, _ in fallbacks if x <= s)
+        elif access.addr == regs.REG_SPACING_COUNT:
+            lo = sum(1 for x in spacing if x + ISSUE_SAMPLES < s)
+            hi = sum(1 for x in spacing if x <= s)
         elif access.addr == regs.REG_DD_FALLBACK_CHANNEL:
             channels = _last_event_channels(fallbacks, s)
             if channels is not None and access.data & 0x3F not in channels:
@@ -857,6 +903,7 @@ def _interrupt_events(segment, sims, loops, seg_fes, marks, traces):
                                    ISSUE_SAMPLES)
     events[regs.INT_LOCK_LOSS] = ([x for x, _ in _loop_events(loops, "lock_loss")], ISSUE_SAMPLES)
     events[regs.INT_DD_FALLBACK] = ([x for x, _ in _loop_events(loops, "dd_fallback")], ISSUE_SAMPLES)
+    events[regs.INT_DUMP_SPACING] = (_spacing_events(sims), ISSUE_SAMPLES)
     tmarks = [(math.floor(m) - segment.release + 3) // defs.CLK_PER_SAMPLE for m in marks
               if math.floor(m) >= segment.release]
     events[regs.INT_TIME_MARK] = (tmarks, 1)
