@@ -96,7 +96,7 @@ The model reads the same files. All are plain text with one item a line.
    :widths: 18 82
 
    "``fe0.txt`` .. ``fe3.txt``","``N i q``, ``M 0 0`` or ``D i q i2 q2`` per front-end period, from period 0"
-   "``params.txt``","``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges in fractional cycles of the front-end timeline), ``time_mark_width``, ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program), and for the model ``codeless`` (0 for a build without the monitor) and ``num_engines``"
+   "``params.txt``","``phase0`` .. ``phase3``, ``samples`` (run length on the front-end timeline), ``axi_latency``, ``axi_aw_stall``, ``axi_w_stall``, ``axi_b_stall`` (percent), ``axi_error_at`` (beat numbers from the start of the run), ``seed``, and optionally ``time_mark`` (rising edges in fractional cycles of the front-end timeline), ``time_mark_width``, ``time_mark_release`` (triples of reset period, rising edge in fractional cycles of that period's own count from -1 on, and width), ``time_mark_reset`` (triples of reset, counted from 0 for the first, cycles after ``rst_n`` falls, and the cycle of the following period in which the mark falls), ``reset_cycles``, ``host_skew``, ``watchdog``, ``drain``, ``stop_after_host`` (end the run with the host program), and for the model ``codeless`` (0 for a build without the monitor) and ``num_engines``"
    "``sim.json``","``build`` (the file list ``rtl/jnd_<build>.f``, default ``default``), ``engines`` (a smaller ``NUM_ENGINES`` for a long run), ``two_state`` (random initial state) and ``seed``"
    "``host.txt``","``W addr data [strb]``, ``WE addr data [strb]``, ``R addr expected mask``, ``RE addr``, ``RV addr``, ``WAIT sample``, ``RESET cycles [at_cycle]``, ``WV addr data`` (either answer, judged by the model), ``WR waddr wdata raddr expected mask`` (a write and a read offered together), ``WAITIRQ line sample`` (wait for ``irq[line]``, failing at the sample given), ``POLL addr expected mask sample`` (read until the value under the mask is the one given, failing at the sample given), ``END``, all numbers but samples and cycles in hex"
    "``host_log.txt``","``cmd addr data resp cycle sample [strb]`` per access, with the cycle in which ``bvalid`` or ``rvalid`` first rose and ``resp`` one of OKAY, SLVERR, DECERR, LOST (cut by a reset). A ``WV`` is logged as ``W`` or ``WE`` by its answer, a ``WR`` as a ``W`` and an ``R`` line, and every read of a ``POLL`` as an ``RP`` line, which the model does not judge. ``RESET 0000 cycles - cycle sample`` where ``rst_n`` fell, and ``RELEASE 0000 offset - 0 0`` giving the front-end cycle of the new cycle 0"
@@ -328,6 +328,8 @@ Front end, strobes, time base and measurements
    "``top_cond_stats``","AGC sums and both histograms of every input over 256-sample windows, with inputs that repeat every 16 samples so that any window gives the same counts, and the window count","every histogram bin, full-scale values"
    "``top_cond_track``","DC offset and a 250 kHz offset removed by the conditioning (DC removal and mixer on) ahead of two tracked channels, records against the model","conditioning in the data path"
    "``top_time_mark_pps``","``TMARK`` and ``TMARK_COUNT`` for five asynchronous marks, the time-mark event and ``irq[3]``, PPS edges and width, and the time mark in two epoch headers, one landing exactly on the last cycle that an epoch may show and one a cycle too late, against the model","mark between edges, both header boundary cases, PPS over many periods"
+   "``top_time_mark_first_cycle``","A mark rising in cycle 0 after the first reset and high for four cycles: ``TMARK_COUNT`` 1, ``TMARK`` 0, ``TIME_MARK`` and ``irq[3]``, and the header of the next epoch, whose record set a reset under host and master traffic then cuts. A mark held high through that reset is not counted and raises no event, and a later mark is counted in the registers and the next header. Expected values from the specification in the case and from the model","mark in cycle 0 after the first reset, mark held through a reset under traffic"
+   "``top_time_mark_held``","A mark held high through the first reset and one rising between edge 0 and edge 1 of a later reset are not counted, and a mark after each is. A mark rising in cycle 0 after a reset under host and master traffic is counted with ``TMARK`` 0. Registers, ``irq[3]`` and the header of each reset period, from the specification in the case and against the model","mark held through the first reset, mark in cycle -1, mark in cycle 0 after a reset under traffic"
    "``top_meas_idle``","Two epochs with every channel idle: headers, idle records, write index, ``irq[0]``, no drops, and the model","two sets in one ring"
    "``top_epoch_past``","An epoch start already past when enabled is skipped to the next period, and a period of 1,000 acts as 4,096: two idle sets at the expected samples, against the model","``EPOCH_START`` in the past"
    "``top_meas_epoch``","Four channels active on noise on four inputs: records against the model","every input used"
@@ -361,7 +363,8 @@ Tracking, codes and channel commands
    "``top_stop_start_mailbox``","64 open-loop channels dump on one sample, and one is stopped and started on a new code while its dump waits for the loop: one stale update, the new generation, every dump and both record sets against the model","stop and start with a dump in the mailbox"
    "``top_symbols_warm``","Two channels warm-started in the locked stage with four-epoch pilot and two-epoch data integration on signals with secondary codes and data bits: data-only dumps, symbols in order, ``irq[1]``, records and symbols against the model (DR-4)","symbol queue beside the measurement queue"
    "``top_symbols_e5b``, ``top_symbols_l5``","Warm starts in the locked stage with 20-epoch pilot and 4-epoch (E5b) or 10-epoch (L5) data integration at secondary positions off a boundary: symbol cadence, symbols and records against the model (DR-14)","shortened first integrations"
-   "``top_sec128_sync``","Four channels warm-started in phase lock on pilots with a 128-chip secondary code, sync launched at positions 127, 0, 126 and 99, two with bit sync: every dump against the model, locked on the signal's secondary position, symbols on bit edges with the bits sent, one spacing break per channel in ``SPACING_COUNT``","128-chip wrap during sync"
+   "``top_sec128_sync``","Four channels warm-started in phase lock on pilots with a 128-chip secondary code, sync launched at positions 127, 0, 126 and 99, two with bit sync: every dump against the model, locked on the signal's secondary position, symbols on bit edges with the bits sent, and 128 spacing breaks per channel in ``SPACING_COUNT`` (the pilot dumps in phase lock after the first, 170 samples apart)","128-chip wrap during sync"
+   "``top_spacing_phase_lock``","Eight channels on noise, codes at one chip per sample, every gain 0 and the ladder held by the profile. Pilot dumps in phase lock count in ``SPACING_COUNT`` and raise ``DUMP_SPACING`` at 105 and 2,559 samples apart, but not at 2,560, and after a restart apply only from the second dump on. Dumps in sync at 105 and 150 samples, and locked or pull-in at 105, do not count, and pull-in at 99 does. Counts and the interrupt against the rule applied to the stimulus and the model","spacing rule in each ladder state, at 2,559 and 2,560 samples"
    "``top_reset_restart``","Reset in mid-tracking, then both channels restarted on the other satellite: records of both reset periods against the model (DR-2)","restart after reset on a new satellite"
 
 The Doppler sign changes of ``top_doppler_wrap`` come from restarts. A sign

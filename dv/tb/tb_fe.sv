@@ -3,6 +3,8 @@ module tb_fe #(
     parameter int NUM_INPUTS = 6
 ) (
     input  logic                      clk,
+    input  logic                      rst_n,
+    input  longint                    cycle,
     input  longint                    abs_cycle,
     output logic   [  NUM_INPUTS-1:0] fe_strobe,
     output logic   [4*NUM_INPUTS-1:0] fe_i,
@@ -28,6 +30,10 @@ module tb_fe #(
   int unsigned junk_state_high;
   real         mark_times      [         $];
   longint      mark_width;
+  real         release_marks   [         $];
+  real         reset_marks     [         $];
+  int          resets_begun;
+  int          period;
 
   initial begin
     fe_strobe = '0;
@@ -49,6 +55,11 @@ module tb_fe #(
     junk_state_high = seed_state(param_int("seed", 1), 11);
     param_real_list("time_mark", mark_times);
     mark_width = param_int("time_mark_width", 40);
+    param_real_list("time_mark_release", release_marks);
+    param_real_list("time_mark_reset", reset_marks);
+    if (release_marks.size() % 3 != 0 || reset_marks.size() % 3 != 0) begin
+      $fatal(1, "params.txt: time_mark_release and time_mark_reset take groups of three numbers");
+    end
   end
 
   // One line of each input file per front-end period of eight cycles
@@ -146,6 +157,65 @@ module tb_fe #(
       #(fraction * CLK_PERIOD - 1ps);
       time_mark = 1'b1;
       repeat (mark_width) @(posedge clk);
+      #(CLK_HALF / 2);
+      time_mark = 1'b0;
+    end
+  end
+
+  // Reset periods: period r runs from the r-th release, and its cycle -1 follows edge 0
+  initial begin
+    resets_begun = 0;
+    period = -1;
+  end
+
+  always @(negedge rst_n) resets_begun++;
+
+  always @(cycle) begin
+    if (cycle == -1) period++;
+  end
+
+  // Marks on a period's own cycle count (PERIOD CYCLE WIDTH), in order: each rises at a fractional
+  // cycle from -1 on and falls a quarter cycle after its WIDTH-th rising edge. One process runs
+  // each list, because Verilator hands processes forked in a loop the arguments of the last pass.
+  initial begin
+    #2ps;
+    for (int index = 0; index < release_marks.size(); index += 3) begin
+      int     mark_period;
+      longint whole;
+      real    fraction;
+      mark_period = int'(release_marks[index]);
+      whole = longint'($floor(release_marks[index+1]));
+      fraction = release_marks[index+1] - real'(whole);
+      wait (period > mark_period || (period == mark_period && cycle >= whole));
+      #(fraction * CLK_PERIOD);
+      if (period != mark_period || cycle != whole) begin
+        errors++;
+        $error("time mark of period %0d meant for cycle %0d rose in cycle %0d of period %0d",
+               mark_period, whole, cycle, period);
+      end
+      time_mark = 1'b1;
+      repeat (longint'(release_marks[index+2])) @(posedge clk);
+      #(CLK_HALF / 2);
+      time_mark = 1'b0;
+    end
+  end
+
+  // Marks held through a reset (RESET DELAY FALL), in order: each rises DELAY cycles after rst_n
+  // falls for reset RESET (0 is the first) and falls in cycle FALL of the period that follows
+  initial begin
+    #2ps;
+    for (int index = 0; index < reset_marks.size(); index += 3) begin
+      int reset;
+      reset = int'(reset_marks[index]);
+      wait (resets_begun > reset);
+      repeat (longint'(reset_marks[index+1])) @(posedge clk);
+      #(CLK_HALF / 2);
+      if (rst_n !== 1'b0 || resets_begun != reset + 1) begin
+        errors++;
+        $error("time mark meant to rise in reset %0d rose outside it", reset);
+      end
+      time_mark = 1'b1;
+      wait (period > reset || (period == reset && cycle >= longint'(reset_marks[index+2])));
       #(CLK_HALF / 2);
       time_mark = 1'b0;
     end

@@ -140,6 +140,8 @@ module tb_top;
       .NUM_INPUTS(NUM_INPUTS)
   ) front_end (
       .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
       .abs_cycle(abs_cycle),
       .fe_strobe(fe_strobe),
       .fe_i(fe_i),

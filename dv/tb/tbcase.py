@@ -220,6 +220,20 @@ class Case:
         entry["i2"][period] = i2
         entry["q2"][period] = q2
 
+    # Time marks on a reset period's own cycle count
+    def mark_after_release(self, period, cycle, width=4):
+        """A mark rising at fractional `cycle` (from -1 on) of reset period `period`, high for `width` edges.
+
+        The testbench drives these marks one after the other in the order they are added, and so
+        the marks held through a reset.
+        """
+        self.params.setdefault("time_mark_release", []).extend([period, cycle, width])
+
+    def mark_through_reset(self, reset, delay, fall_cycle):
+        """A mark rising `delay` cycles after rst_n falls for reset `reset` (0 is the first) and falling
+        in cycle `fall_cycle` of the period that follows, so it is high when that reset ends."""
+        self.params.setdefault("time_mark_reset", []).extend([reset, delay, fall_cycle])
+
     # Host program
     def w(self, addr, data, strb=None):
         self.host.append(f"W {addr:04x} {u32(data):08x}" + (f" {strb:x}" if strb is not None else ""))

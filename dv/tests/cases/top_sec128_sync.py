@@ -6,8 +6,8 @@ pilot offsets that put the launching dump (the 128th sign pushed) on positions 1
 so the code wraps right at the launch, right before it, or at the dump that uses the result.
 Channels 0 and 2 also run bit sync. Every dump and record must match the model. From the stimulus,
 each channel must reach the locked state with the pilot position of the signal and the sync flag,
-the bit-sync channels' symbols must start on bit edges and follow the bits, and the one short
-dump in the sync state must count once per channel in SPACING_COUNT.
+the bit-sync channels' symbols must start on bit edges and follow the bits, and every pilot dump
+in phase lock after the first, one epoch after the one before, must count in SPACING_COUNT.
 """
 
 import sys
@@ -33,6 +33,8 @@ EPOCH_FIRST = 26000
 HISTORY = 128
 SYNC_THR = 100
 BIT_THR = 4
+DUMP_SPACING_MIN = 100
+SYNC_SPACING_MIN = 2560
 RATE = code_rate_word(E5B_CHIP_RATE)
 CHIPS_PER_SAMPLE = RATE / (1 << 30)
 
@@ -140,7 +142,7 @@ def build(case):
 
 def check_sync(directory, check, lib):
     """Locked with the signal's pilot position and the sync flag, symbols on bit edges that follow the bits,
-    and one spacing break per channel."""
+    and a spacing break at every pilot dump in phase lock but the first."""
     sats = satellites()
     burst_list = lib.bursts(directory)
     memory, _ = lib.memory_of(burst_list, 0)
@@ -188,9 +190,16 @@ def check_sync(directory, check, lib):
                 raise lib.Failure(f"channel {channel}: symbol on sample {sample} has I {value}, the bit sent was "
                                   f"{sat.bit(epoch - 1)}")
         lines.append(f"channel {channel}: {len(symbols)} symbols on bit edges with the bits sent")
+    # Pilot dumps 2 to HISTORY + 1 of a channel are one short-stage epoch apart with the status of
+    # phase lock in force. The last of them uses the found job, so from the next one on the status
+    # shows sync and then locked, which the rule leaves alone.
+    epoch = CODE_LEN / CHIPS_PER_SAMPLE
+    if not DUMP_SPACING_MIN <= epoch - 1 < epoch + 1 < SYNC_SPACING_MIN:
+        raise lib.Failure(f"epochs of {epoch:.1f} samples, the count below assumes one between the two limits")
+    expected = len(CHANNELS) * HISTORY
     reads = [e for e in lib.host_log(directory) if e["command"] == "RV" and e["addr"] == 0x0048]
-    if not reads or reads[-1]["data"] != len(CHANNELS):
-        raise lib.Failure(f"SPACING_COUNT {[e['data'] for e in reads]}, expected {len(CHANNELS)}, one short dump "
-                          "in the sync state per channel")
-    lines.append(f"SPACING_COUNT {len(CHANNELS)}")
+    if not reads or reads[-1]["data"] != expected:
+        raise lib.Failure(f"SPACING_COUNT {[e['data'] for e in reads]}, expected {expected}, {HISTORY} pilot "
+                          "dumps in phase lock per channel")
+    lines.append(f"SPACING_COUNT {expected}")
     return "; ".join(lines)
