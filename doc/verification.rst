@@ -595,6 +595,7 @@ Review findings from the RTL and new top-level points
    :widths: 26 50 24
 
    "Acquisition unit","An abort at every cycle from one before a pop to past the first snapshot sample, 112 requests each with one record by the abort table, and the template guard on every template around waits, runs, copies and flushes","``acq_unit_abort_sweep``, ``acq_unit_template_guard``"
+   "Acquisition unit","An abort at every cycle from three before to three after the start of the handoff stage, on a found request with ``HO_EN`` set, placed from the rerun time of a first request that hands off. By the abort table each gives status aborted with its stamp and no load request. The abort in the first cycle of the stage is lost and the channel is loaded, so the case is a known issue","``acq_unit_abort_handoff_go``"
    "Acquisition unit","A strong Gold-code signal at every size from 4,096 to 32,768 points, peak and second peak against NumPy within 0.5 dB (worst 0.042 dB in ``make test``), and a two-chip code","``acq_unit_strong_sizes``, ``acq_unit_two_chips``"
    "Acquisition at the top level","A second abort placed one cycle further along in each of 12 runs, from 3 cycles before a pop to 2 after its start, each run against the model and all 12 against the abort table","``top_acq_abort_on_pop``"
    "Acquisition at the top level","Template rewrites while a request waits and runs answer SLVERR and keep the word and the address, another template is written, the channel starts from the old words","``top_acq_template_rewrite``"

@@ -186,7 +186,7 @@ def run(scenario, work, seed, two_state=None):
 
 def parse(path):
     log = {"access": [], "rec": [], "ho": [], "release": [], "mcw": [], "reset": [], "flushpop": [],
-           "pop": [], "end": None}
+           "pop": [], "stage": [], "end": None}
     if not os.path.exists(path):
         check(False, "no log")
         return log
@@ -217,6 +217,8 @@ def parse(path):
                 log["pop"].append({"cycle": int(fields[1]), "sample": int(fields[2]), "phase": int(fields[3])})
             elif tag == "FLUSHPOP":
                 log["flushpop"].append(int(fields[1]))
+            elif tag == "STAGE":
+                log["stage"].append({"cycle": int(fields[1]), "stage": int(fields[2])})
             elif tag == "END":
                 log["end"] = [int(v) for v in fields[1:]]
             else:
@@ -1102,7 +1104,7 @@ def scenario_large(args):
                       PEAK=(2 << 12) | (3 << 16), HO_CTRL=33 | (1 << 8), HO_MARGIN=200000,
                       HO_SPP=round(2 ** 24 / points_per_sample), HO_OFFSET=-(1 << 23),
                       HO_PERIOD_LO=(56250 << 24) & 0xFFFFFFFF, HO_PERIOD_HI=(56250 << 24) >> 32,
-                      HO_PERIOD_K=-171777921, HO_INV_PERIOD=78187494, HO_CODE_BASE=195277846,
+                      HO_PERIOD_K=-171777921, HO_INV_PERIOD=2 ** 42 // 56250, HO_CODE_BASE=195277846,
                       HO_CODE_K=582368447)
     template = [0xE5B00000 + k for k in range(16)]
     s.template(0, template)
@@ -1516,6 +1518,112 @@ def scenario_abort_sweep(args):
           % (max(d for d in range(-1, reach + 40) if all(e in swept for e in range(-1, d + 1))), reach))
 
 
+STAGE_RERUN, STAGE_HANDOFF = 3, 4
+
+# Cycles from the return of WAITGO to the abort that the next ACQ_CTRL write makes
+WAITGO_TO_ABORT = 3
+
+
+def scenario_abort_handoff_go(args):
+    """An abort swept over the cycles around the start of the handoff stage, on
+    a found request with HO_EN set whose handoff the host answers started. A
+    first request without an abort gives the rerun-to-handoff time that places
+    the sweep. The ratio test runs in the handoff stage and the load request
+    comes after it, so by the abort table an abort seen from the start up to
+    the load request gives status aborted with the stamp, and no channel is
+    loaded."""
+    log2n = 12
+    offsets = list(range(-3, 4))
+    s = Scenario("abort_handoff_go", 12, args.seed, 9000 * (len(offsets) + 1))
+    s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    request = gold_request(log2n, 1, RATE=1 << 31, HO_CTRL=9 | (1 << 8) | (2 << 12), HO_MARGIN=30000)
+    request.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(request, 1023 / 2048 * 2).items()})
+    template = [0x5A000000 + 3 * k for k in range(16)]
+    s.template(2, template)
+    s.add("HO 0 3")
+    s.add("LOGSTAGES")
+    s.push(request)
+    s.add("WAITREC 1")
+    for index, offset in enumerate(offsets):
+        s.push(request)
+        s.add("WAITGO %d" % (WAITGO_TO_ABORT - offset))
+        s.add(ctrl(1))
+        s.add("WAITREC %d" % (index + 2))
+
+    log = run(s, args.work, args.seed, args.two_state)
+    pushes = push_answers(log)
+    records = log["rec"]
+    pops = log["pop"]
+    requests = len(offsets) + 1
+    check(all(p["err"] == 0 for p in pushes), "a push was refused")
+    if not check(len(records) == requests and len(pops) == requests and len(pushes) == requests,
+                 "%d records, %d pops and %d pushes for %d requests"
+                 % (len(records), len(pops), len(pushes), requests)):
+        return
+    aborts = [a["cycle"] for a in log["access"] if a["write"] and a["addr"] == CTRL]
+
+    def during(cycles, index):
+        return [c for c in cycles if pops[index]["cycle"] <= c <= records[index]["cycle"]]
+
+    def stage_entries(stage, index):
+        return during([e["cycle"] for e in log["stage"] if e["stage"] == stage], index)
+
+    ho_cycles = [h["cycle"] for h in log["ho"]]
+
+    # The request without an abort, found and handed off
+    fields, result = check_search_record(s, log, records[0], request, pushes[0], "request without an abort",
+                                         expect_cached=0, handoff_result=0)
+    check(fields["seq"] == 0, "request without an abort: sequence %d" % fields["seq"])
+    loads = [h for h in log["ho"] if h["cycle"] in during(ho_cycles, 0)]
+    if check(len(loads) == 1, "request without an abort: %d load requests" % len(loads)) and result:
+        check(loads[0]["ch"] == 9 and loads[0]["words"] == acq_ref.handoff_words(request, template, result),
+              "request without an abort: handoff to channel %d with words %s" % (loads[0]["ch"], loads[0]["words"]))
+
+    # Rerun-to-handoff time of every request that reached the handoff stage
+    times = set()
+    for index in range(requests):
+        rerun, go = stage_entries(STAGE_RERUN, index), stage_entries(STAGE_HANDOFF, index)
+        if rerun and go:
+            times.add(go[0] - rerun[0])
+    if not check(len(times) == 1, "rerun-to-handoff times %s, the sweep needs one" % sorted(times)):
+        return
+    rerun_to_go = times.pop()
+
+    # Each swept abort by the abort table, at its place from the handoff stage start
+    n_points = 1 << log2n
+    covered = {}
+    for index in range(1, requests):
+        record = records[index]
+        seen = during(aborts, index)
+        rerun = stage_entries(STAGE_RERUN, index)
+        go = stage_entries(STAGE_HANDOFF, index)
+        if not check(len(seen) == 1 and rerun, "request %d: %d aborts, rerun %s" % (index, len(seen), rerun)):
+            continue
+        abort = seen[0]
+        start = go[0] if go else rerun[0] + rerun_to_go
+        delay = abort - start
+        covered[delay] = index
+        label = "abort %+d cycles from the handoff stage start (sequence %d, abort at cycle %d, start %s)" % (
+            delay, index, abort, "seen" if go else "predicted")
+        load = during(ho_cycles, index)
+        if load and load[0] <= abort:
+            # Seen once the load request stands: ignored, the handoff's outcome stands
+            check_search_record(s, log, record, request, pushes[index], label, expect_cached=1, handoff_result=0)
+            continue
+        stamp = acq_ref.start_stamp(pops[index]["sample"], pops[index]["phase"])
+        status = expect_short_record(record, request, index, ABORTED, label, stamp)["status"]
+        if load:
+            check(False, "%s: status %d and a load request for channel %d at cycle %d"
+                  % (label, status, log["ho"][ho_cycles.index(load[0])]["ch"], load[0]))
+        check(record["cycle"] - abort <= 3 * n_points + 200,
+              "%s: record %d cycles after the abort" % (label, record["cycle"] - abort))
+    missing = [offset for offset in offsets if offset not in covered]
+    check(not missing, "no abort landed %s cycles from the handoff stage start (landed at %s)"
+          % (missing, sorted(covered)))
+    print("abort at handoff start: rerun-to-handoff %d cycles, aborts at %s cycles from the handoff stage start"
+          % (rerun_to_go, sorted(covered)))
+
+
 def check_template_window(log, label):
     """Every template access against the guard of the specification, replayed
     over the log's pushes, pops, flushes and records. Other accesses must
@@ -1787,7 +1895,8 @@ SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenari
              "templates": scenario_templates, "corners": scenario_corners, "strong": scenario_strong,
              "two_chips": scenario_two_chips, "abort_sweep": scenario_abort_sweep,
              "template_guard": scenario_template_guard, "strong_sizes": scenario_strong_sizes,
-             "inputs": scenario_inputs, "mcode_wrap": scenario_mcode_wrap}
+             "inputs": scenario_inputs, "mcode_wrap": scenario_mcode_wrap,
+             "abort_handoff_go": scenario_abort_handoff_go}
 
 
 def main():

@@ -221,6 +221,29 @@ module tb_acq;
     end
   end
 
+  // Stage changes as ACQ_STATUS shows them, logged once a script asks, and the
+  // rerun-to-handoff time of the last request that reached the handoff stage
+  bit          log_stages = 1'b0;
+  logic [ 2:0] stage_q = ACQ_STAGE_IDLE;
+  longint      rerun_cycle = 0;
+  longint      rerun_to_go = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_q <= ACQ_STAGE_IDLE;
+    end else if (u_dut.ctl_stage != stage_q) begin
+      stage_q <= u_dut.ctl_stage;
+      if (log_stages) begin
+        $fdisplay(log_fd, "STAGE %0d %0d", cycle, u_dut.ctl_stage);
+      end
+      if (u_dut.ctl_stage == ACQ_STAGE_RERUN) begin
+        rerun_cycle = cycle;
+      end else if (u_dut.ctl_stage == ACQ_STAGE_HANDOFF && stage_q == ACQ_STAGE_RERUN) begin
+        rerun_to_go = cycle - rerun_cycle;
+      end
+    end
+  end
+
   logic ho_seen = 1'b0;
 
   always @(posedge clk) begin
@@ -290,6 +313,8 @@ module tb_acq;
     logic [31:0] value_a;
     logic [31:0] value_b;
     logic [63:0] value_word;
+    longint go_predicted;
+    int go_lead;
 
     if (!$value$plusargs("ACQ_SCRIPT=%s", script_path)) $fatal(1, "give +ACQ_SCRIPT=FILE");
     if (!$value$plusargs("ACQ_SAMPLES=%s", sample_path)) $fatal(1, "give +ACQ_SAMPLES=FILE");
@@ -348,6 +373,28 @@ module tb_acq;
         @(posedge clk);
         #0.1;
         while (!u_dut.ctl_fifo_pop) begin
+          @(posedge clk);
+          #0.1;
+        end
+      end else if (command == "LOGSTAGES") begin
+        log_stages = 1'b1;
+      end else if (command == "WAITGO") begin
+        // Returns the given number of cycles before the handoff stage of the
+        // request in progress would start, read after the edge as WAITPOP. The
+        // rerun of one request size takes the same time on every run, so the
+        // start is predicted from the rerun entry and the last request that
+        // reached the handoff stage, and the log shows where it really came.
+        count = $fscanf(script_fd, "%d", go_lead);
+        if (rerun_to_go == 0) $fatal(1, "WAITGO before any request reached the handoff stage");
+        @(posedge clk);
+        #0.1;
+        if (u_dut.ctl_stage == ACQ_STAGE_RERUN) $fatal(1, "WAITGO called in the rerun stage");
+        while (u_dut.ctl_stage != ACQ_STAGE_RERUN) begin
+          @(posedge clk);
+          #0.1;
+        end
+        go_predicted = cycle + rerun_to_go;
+        while (cycle < go_predicted - go_lead) begin
           @(posedge clk);
           #0.1;
         end
