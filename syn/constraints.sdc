@@ -6,8 +6,11 @@ set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
 
 # Port budgets
-# The neighbours are taken to register every port, so each side of a port gets
-# 30 % of the period. Inputs change no sooner than 20 ps after the edge and
+# Each side of a port gets 30 % of the period. Not every port is registered:
+# the code RAMs' readies and the loop's prof_rdata follow their inputs in the
+# same cycle, and jnd_top ORs the engines' and units' answers to the host. So a
+# unit layout does not prove the paths between units, and only the full-size
+# synthesis times them. Inputs change no sooner than 20 ps after the edge and
 # outputs must hold for 20 ps, which keeps hold checked at the fast corner.
 set io_max [expr {$clk_period * 0.3}]
 set io_min 20
