@@ -88,7 +88,7 @@
 #define JND_EPOCH_CTRL_ENABLE   (1u << 0)
 #define JND_PPS_CTRL_ENABLE     (1u << 0)
 
-/* Conditioning, input k from 0 to 3 */
+/* Conditioning, input k from 0 to 5 */
 #define JND_COND(k)             (0x0200u + 0x40u * (k))
 #define JND_COND_CTRL(k)        (JND_COND(k) + 0x00u)
 #define JND_NCO_RATE(k)         (JND_COND(k) + 0x04u)
@@ -205,7 +205,7 @@
 #define JND_ACQ_ABORTED         4u
 #define JND_ACQ_INVALID         5u
 
-/* Blankers, input k from 0 to 3 */
+/* Blankers, input k from 0 to 5 */
 #define JND_BLANKER(k)          (0x0700u + 0x20u * (k))
 #define JND_BLANK_CTRL(k)       (JND_BLANKER(k) + 0x00u)
 #define JND_BLANK_THRESHOLD(k)  (JND_BLANKER(k) + 0x04u)
@@ -224,7 +224,7 @@
 #define JND_BLANK_FLOOR_MASK    0x07FFFFFFu
 #define JND_BLANK_STATUS_TRAINING (1u << 0)
 
-/* Notches, input k from 0 to 3, section s 0 or 1 */
+/* Notches, input k from 0 to 5, section s 0 or 1 */
 #define JND_NOTCH(k)            (0x0800u + 0x20u * (k))
 #define JND_NOTCH_CTRL(k, s)    (JND_NOTCH(k) + 0x08u * (s))
 #define JND_NOTCH_FREQ(k, s)    (JND_NOTCH(k) + 0x08u * (s) + 0x04u)
