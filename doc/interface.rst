@@ -1030,8 +1030,9 @@ The aiding channel can change under a running monitor:
      - the integration in progress is marked. At its end its record is written with ``AID_LOCK_LOST``, its update is computed but not applied, ``MON_BREAK_COUNT`` + 1, and a new run starts on ``n_end`` itself
 
 The loop reports a loss of lock between about 11 and 80 samples after the
-aiding channel's dump, and dumps fall on aiding epochs, so the integration
-marked is the one that contains the dump sample. A sample that breaks a run
+aiding channel's dump, and dumps fall on aiding epochs. With aiding epochs
+longer than 80 samples the integration marked is therefore the one that
+contains the dump sample. With shorter ones it can be a later one. A sample that breaks a run
 can start the next one. A record and an update already computed from an
 integration that ended before a break are still written, but the update is
 not applied.
