@@ -31,6 +31,11 @@ sample, which keeps all 64 channels on the same sample index.
 
 Reset enters through ``jnd_reset_sync``. Control state is reset
 asynchronously, RAM contents are not, and nothing relies on initial values.
+The one asynchronous input, ``time_mark``, passes ``jnd_sync``, whose first
+flop has no reset. It keeps sampling the pin while reset is held, so the time
+base knows the pin's level at the edge where reset ends and counts a mark that
+rises in the cycle after it. The two edges that ``jnd_reset_sync`` needs
+before it releases fill that flop.
 
 Unit interfaces
 ---------------
