@@ -1322,8 +1322,12 @@ The measurement epoch falls on sample ``EPOCH_START + j*EPOCH_PERIOD``. With
 epoch is ``EPOCH_START`` if that is at least ``m + 2``. A start already past is
 carried forward to the first grid point after ``m + 24``, because the block
 computes the remainder serially. Writing ``EPOCH_START`` or ``EPOCH_PERIOD``
-acts only through the next ``EPOCH_CTRL`` write. PPS rises on the cycle after
-the cycle count equals ``PPS_NEXT`` and stays high for ``PPS_WIDTH`` cycles.
+acts only through the next ``EPOCH_CTRL`` write. Every ``EPOCH_CTRL`` write
+ends the schedule in force after sample ``m``, so an epoch of that schedule due
+on ``m + 1`` is dropped, whatever the cycle of the write within ``m``. PPS
+rises on the cycle after the cycle count equals ``PPS_NEXT`` and stays high for
+``PPS_WIDTH`` cycles. A ``PPS_WIDTH`` written during a pulse acts on that
+pulse, which ends at once if it is already that long.
 Software writes ``PPS_NEXT`` in the future. The time mark is synchronized by
 two flops and its rising edge is detected one cycle later. ``TMARK`` is the
 cycle count of that detection minus 3, which is the cycle in which the input
@@ -1651,6 +1655,14 @@ record size is less than ``RING_SIZE``. Otherwise the queue waits, which is the
 stall of a full ring. Enabling a stopped queue loads its base and size and sets
 both indices to ``READ_IDX``. Disabling it finishes the record in progress and
 stops at the record boundary, while records keep collecting in its FIFO.
+The queue reaches that stop even if it is enabled again first. Such an enable
+takes effect at the stop, where the queue starts as any stopped queue does,
+with the base, size and ``READ_IDX`` in force then. A second disable before
+the stop cancels it. Software can therefore write a new ring as soon as
+``Q_CTRL`` reads 0, and the record being finished still goes to the old ring.
+A queue halted in that record stops once its outstanding bursts are answered.
+It keeps the failed record, and once it has started again and the halt is
+cleared it writes that record from its start at ``READ_IDX``.
 After a non-OKAY response later responses of the queue are ignored, and
 ``Q_STATUS`` keeps the first. Its ``bresp`` field holds that response until
 the next halt or a reset, so it still reads the response after a clear. Clearing a halt resumes the queue with the record
