@@ -245,10 +245,11 @@ module jnd_acq_handoff (
       end
       case (state)
         ST_IDLE: begin
+          // The go cycle's abort is taken here, as the control has passed it on
           if (ctl_ho_go) begin
-            state          <= ST_LOAD;
-            op             <= OP_TEST;
-            abort_seen     <= 1'b0;
+            state      <= ST_LOAD;
+            op         <= OP_TEST;
+            abort_seen <= ctl_ho_abort;
           end
         end
         ST_LOAD: begin

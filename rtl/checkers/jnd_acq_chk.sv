@@ -40,6 +40,13 @@ module jnd_acq_chk #(
     input logic [ 11:0] acq_mc_req_addr,
     input logic         acq_mc_req_ready,
     input logic         acq_mc_rsp_valid,
+    // Handoff unit
+    input logic         ctl_ho_go,
+    input logic         ctl_ho_abort,
+    input logic         ho_abort_seen,
+    input logic         ho_finish,
+    input logic         ho_done,
+    input logic [  2:0] ho_status,
     // Handoff load port
     input logic         acq_ho_valid,
     input logic [  5:0] acq_ho_ch,
@@ -196,6 +203,72 @@ module jnd_acq_chk #(
   a_abort_once :
   assert property (ctl_abort_now |-> !abort_due)
   else $error("acq %m: a second abort acted before the record of the first");
+
+  a_abort_no_handoff :
+  assert property (abort_due |-> !ctl_ho_go && !acq_ho_valid)
+  else $error("acq %m: request aborted by the control went on to the handoff");
+
+  // Handoff abort. The control passes an abort on to the handoff unit from
+  // the go cycle on, while the unit is still idle in that cycle. An abort
+  // seen up to the ratio test's result that ends the handoff, or before the
+  // load request, must end the request as aborted, and a later one must leave
+  // the outcome alone.
+  logic ho_open;
+  logic ho_abort_due;
+  logic ho_rec_due;
+  logic ho_rec_aborted;
+  logic ho_window;
+
+  assign ho_window = ctl_ho_go || (ho_open && !ho_finish && !acq_ho_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ho_open        <= 1'b0;
+      ho_abort_due   <= 1'b0;
+      ho_rec_due     <= 1'b0;
+      ho_rec_aborted <= 1'b0;
+    end else begin
+      if (ctl_ho_go) begin
+        ho_open <= 1'b1;
+      end else if (ho_finish) begin
+        ho_open <= 1'b0;
+      end
+      if (ctl_ho_abort && ho_window) begin
+        ho_abort_due <= 1'b1;
+      end else if (ho_done) begin
+        ho_abort_due <= 1'b0;
+      end
+      if (ho_done) begin
+        ho_rec_due     <= 1'b1;
+        ho_rec_aborted <= ho_abort_due;
+      end else if (acq_valid) begin
+        ho_rec_due <= 1'b0;
+      end
+    end
+  end
+
+  a_ho_abort_held :
+  assert property (ctl_ho_abort && ho_window |=> ho_abort_seen)
+  else $error("acq %m: abort passed to the handoff unit before its outcome was not held");
+
+  a_ho_abort_no_load :
+  assert property (acq_ho_valid |-> !ho_abort_due)
+  else $error("acq %m: load request raised for an aborted handoff");
+
+  a_ho_abort_status :
+  assert property (ho_done && ho_abort_due |-> ho_status == ACQ_ABORTED)
+  else $error("acq %m: aborted handoff finished with status %0d", ho_status);
+
+  a_ho_abort_only :
+  assert property (ho_done && !ho_abort_due |-> ho_status != ACQ_ABORTED)
+  else $error("acq %m: handoff finished aborted with no abort before its outcome");
+
+  a_ho_abort_record :
+  assert property (acq_valid && ho_rec_due |->
+                   (acq_data[AREC_STATUS_LSB+:ACQ_STATUS_W] == ACQ_ABORTED) == ho_rec_aborted)
+  else
+    $error("acq %m: handoff record with status %0d, abort before the outcome %0d",
+           acq_data[AREC_STATUS_LSB+:ACQ_STATUS_W], ho_rec_aborted);
 
   // Template guard, kept apart from the register block: the handoff template
   // of every waiting request and of the request in progress until its record
