@@ -179,6 +179,11 @@ module jnd_host_chk #(
   assert property (!(ctx_grant_host && ctx_grant_ho))
   else $error("jnd_host %m: context port granted twice in one cycle");
 
+  // A grant in the cycle of the answer would leave an operation that no access waits for
+  a_grant_not_answered :
+  assert property (!(ctx_grant_host && acc_done))
+  else $error("jnd_host %m: context port granted to an access answered in the same cycle");
+
   a_load_protected :
   assert property (ctx_grant_host && ctx_loading |-> seq_ctx_op == OP_READ || seq_ctx_ch != ctx_ho_ch_q)
   else $error("jnd_host %m: host write or command reached the loading channel %0d", ctx_ho_ch_q);

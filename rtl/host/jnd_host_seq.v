@@ -186,11 +186,14 @@ module jnd_host_seq (
   assign seq_local_write = seq_exec && acc_write && (seq_kind_q == HOST_KIND_REG);
   assign seq_local_read  = seq_exec && !acc_write && (seq_kind_q == HOST_KIND_REG);
 
-  // Context port request, from the execute cycle until the grant
+  // Context port request, from the execute cycle until the grant. It drops in
+  // the time-out cycle, since a grant there would pass the engine's answer to
+  // the next access.
   wire seq_ctx_kind = (seq_kind_q == HOST_KIND_CTX_WR) || (seq_kind_q == HOST_KIND_CTX_RD) ||
       (seq_kind_q == HOST_KIND_CMD);
 
-  assign seq_ctx_req = (seq_exec || seq_wait) && seq_ctx_kind && !seq_ctx_issued_q;
+  assign seq_ctx_req = (seq_exec || (seq_wait && !seq_timed_out)) && seq_ctx_kind &&
+      !seq_ctx_issued_q;
   assign seq_ctx_op = (seq_kind_q == HOST_KIND_CMD) ? CTX_OP_COMMAND :
       (seq_kind_q == HOST_KIND_CTX_WR) ? CTX_OP_WRITE : CTX_OP_READ;
   assign seq_ctx_ch = (seq_kind_q == HOST_KIND_CMD) ? acc_wdata[CMD_CH_LSB+:CHANNEL_W] : acc_addr[12:7];
