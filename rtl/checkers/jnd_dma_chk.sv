@@ -480,6 +480,32 @@ module jnd_dma_chk #(
   assert property (resync |-> flight_count == 0)
   else $error("jnd_dma_chk %m: halt ended with %0d bursts in flight", flight_count);
 
+  // A disable holds until the queue stops at a record boundary, even if the
+  // queue is enabled again first, and no record begins in between
+  logic disabled_seen;
+  logic stop_due;
+
+  assign stop_due = !host_enable || disabled_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled_seen <= 1'b0;
+    end else begin
+      disabled_seen <= running && stop_due;
+    end
+  end
+
+  a_stop_at_boundary :
+  assert property (running && stop_due && at_record_start && out_count == '0 |=> !running)
+  else $error("jnd_dma_chk %m: disabled queue still running at a record boundary");
+
+  a_no_record_after_disable :
+  assert property (burst_take && at_record_start |-> !stop_due)
+  else $error("jnd_dma_chk %m: record begun after a disable, before the queue stopped");
+
+  c_enable_before_stop :
+  cover property (running && disabled_seen && host_enable && at_record_start && out_count == '0);
+
   c_done :
   cover property (q_done);
   c_halted :

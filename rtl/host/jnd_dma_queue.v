@@ -105,6 +105,7 @@ module jnd_dma_queue #(
   // Ring state
   reg [RING_IDX_W-1:0] desc_to_end_s1;
   reg running;
+  reg stopping;
   reg halted;
   reg clear_pending;
   reg [1:0] bresp_q;
@@ -118,8 +119,9 @@ module jnd_dma_queue #(
   reg [31:0] drop_count;
   wire at_record_start = (rec_left == {REC_W{1'b0}});
   wire drained = (out_count == {OUT_W{1'b0}});
+  wire stop_wanted = !host_enable || stopping;
   wire start_ring = host_enable && !running;
-  wire stop_ring = running && !host_enable && at_record_start && drained;
+  wire stop_ring = running && stop_wanted && at_record_start && drained;
   wire rewind = halted && drained && running;
   wire release_halt = halted && drained && clear_pending;
   wire prep_restart = start_ring || rewind || burst_take;
@@ -432,7 +434,7 @@ module jnd_dma_queue #(
   // Offer
   wire [PTR_W-1:0] desc_len_ptr = {{(PTR_W - 5) {1'b0}}, desc_len_s3};
   wire desc_ready = (prep_count == PREP_CYCLES[1:0]);
-  wire may_begin = host_enable && fit_ok_s3;
+  wire may_begin = !stop_wanted && fit_ok_s3;
 
   assign burst_offer = running && !halted && desc_ready && data_ready && (desc_len_s3 != 5'd0) &&
       (!at_record_start || may_begin);
@@ -453,6 +455,7 @@ module jnd_dma_queue #(
       send_ptr <= {PTR_W{1'b0}};
       commit_ptr <= {PTR_W{1'b0}};
       running <= 1'b0;
+      stopping <= 1'b0;
       halted <= 1'b0;
       clear_pending <= 1'b0;
       bresp_q <= RESP_OKAY;
@@ -495,6 +498,10 @@ module jnd_dma_queue #(
       end else if (stop_ring) begin
         running <= 1'b0;
       end
+
+      // A disable holds until the stop even if the queue is enabled again
+      // first, so that the enable then loads the base and size written meanwhile
+      stopping <= running && stop_wanted && !stop_ring;
 
       case ({
         burst_take, b_valid
