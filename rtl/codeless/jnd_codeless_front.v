@@ -406,7 +406,9 @@ module jnd_codeless_front #(
       mon_break_event <= 1'b0;
       if (mon_step == 3'd2) begin
         run_q           <= mon_keep || mon_start;
-        mon_valid_s3    <= mon_keep || mon_start;
+        // An end that cannot restart yet still passes its sample on, so the
+        // sums dump and its record goes out
+        mon_valid_s3    <= mon_keep || mon_start || mon_end;
         mon_start_q     <= mon_start;
         mon_dump_s3     <= mon_end;
         mon_apply_s3    <= mon_apply;
@@ -490,11 +492,16 @@ module jnd_codeless_front #(
     end
   end
 
-  // Loss-of-lock mark of the integration in progress
+  // Loss-of-lock mark of the integration in progress. A loss reported in the
+  // decision cycle belongs to the run that goes on after that sample.
+  wire mark_run = (mon_step == 3'd2) ? (mon_keep || mon_start) : run_q;
+  wire [CHANNEL_W-1:0] mark_channel = ((mon_step == 3'd2) && !mon_keep) ?
+      snap_aid[MON_AID_CH_LSB+:CHANNEL_W] : inf_channel;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mon_marked <= 1'b0;
-    end else if (loop_lock_loss && run_q && (loop_lock_loss_ch == inf_channel)) begin
+    end else if (loop_lock_loss && mark_run && (loop_lock_loss_ch == mark_channel)) begin
       mon_marked <= 1'b1;
     end else if ((mon_step == 3'd2) && (mon_end || mon_start || !mon_continue)) begin
       mon_marked <= 1'b0;
