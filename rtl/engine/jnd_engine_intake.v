@@ -199,7 +199,7 @@ module jnd_engine_intake (
   end
 
   // Stage 3: last step (in the slot register), generation check and write.
-  // An update that meets a generation change of its slot in the same cycle is stale.
+  // An update that meets a start or a restart apply of its slot in the same cycle is stale.
   wire [SEC_LEN_W-1:0] eng_intake_pilot_len_s2 = sec_length(
       eng_staged_sec_flat[32*eng_intake_slot_s2+SEC_PILOT_LEN_LSB+:SEC_LEN_W]
   );
@@ -215,10 +215,14 @@ module jnd_engine_intake (
   wire eng_intake_gen_ok_s2 = (eng_intake_data_s2[UP_GEN_LSB+:GEN_W] == eng_gen_flat[GEN_W*eng_intake_slot_s2+:GEN_W]);
   wire eng_intake_active_s2 = (eng_state_flat[CH_STATE_W*eng_intake_slot_s2+:CH_STATE_W] == CH_ACTIVE);
   wire eng_intake_gen_move_s2 = (eng_valid_s0 && eng_restart_apply_s0 && (eng_slot_s0 == eng_intake_slot_s2)) ||
-      (eng_hold_apply && (eng_hold_slot == eng_intake_slot_s2) &&
-       ((eng_hold_op == CMD_START) || (eng_hold_op == CMD_STOP)));
+      (eng_hold_apply && (eng_hold_slot == eng_intake_slot_s2) && (eng_hold_op == CMD_START));
+
+  // An update of the stop's sample m is held when the stop takes effect on m + 1,
+  // so the stop discards it without a stale count
+  wire eng_intake_stop_s2 = eng_hold_apply && (eng_hold_slot == eng_intake_slot_s2) &&
+      (eng_hold_op == CMD_STOP);
   assign eng_intake_drop  = eng_intake_valid_s2 && !(eng_intake_gen_ok_s2 && eng_intake_active_s2 && !eng_intake_gen_move_s2);
-  assign eng_intake_write = eng_intake_valid_s2 && !eng_intake_drop;
+  assign eng_intake_write = eng_intake_valid_s2 && !eng_intake_drop && !eng_intake_stop_s2;
 
   // Stale events: dropped at the intake, or held and then overtaken by a restart.
   // Both can happen in one cycle, so they drain through a small backlog.
