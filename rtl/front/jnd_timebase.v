@@ -206,12 +206,17 @@ module jnd_timebase (
       arm_reach_carry_q <= 1'b0;
       arm_low_nonzero_q <= 1'b0;
     end else begin
-      epoch_period_q <= epoch_period_eff;
+      // The period of a schedule is taken at its arm
+      if (host_epoch_arm) begin
+        epoch_period_q <= epoch_period_eff;
+      end
 
-      // Epoch sample flags, set for the eight cycles from the epoch tick
+      // Epoch sample flags, set for the eight cycles from the epoch tick. An
+      // EPOCH_CTRL write in this cycle drops the epoch due next, as in the
+      // other phases.
       if (tb_phase == PH_LAST) begin
-        epoch_q      <= epoch_due_q;
-        epoch_tick_q <= epoch_due_q;
+        epoch_q      <= epoch_due_q && !host_epoch_arm;
+        epoch_tick_q <= epoch_due_q && !host_epoch_arm;
         epoch_due_q  <= 1'b0;
         if (epoch_due_q) begin
           epoch_add_q <= 1'b1;
@@ -402,7 +407,8 @@ module jnd_timebase (
         pps_q       <= 1'b1;
         pps_count_q <= 32'd1;
       end else if (pps_q) begin
-        if (pps_count_q == pps_width_q) begin
+        // At or past the width, so a width lowered in mid-pulse still ends it
+        if (pps_count_q >= pps_width_q) begin
           pps_q <= 1'b0;
         end
         pps_count_q <= pps_count_q + 32'd1;
