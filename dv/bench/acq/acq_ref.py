@@ -319,6 +319,15 @@ def abort_record(delay, invalid):
     return ABORTED, max(delay, ABORT_ACTS) >= REQUEST_START
 
 
+def abort_before_outcome(abort, decision, ho_en):
+    """Whether an abort seen in cycle `abort` aborts a valid request whose
+    outcome is decided in cycle `decision`. With HO_EN clear that is the cycle
+    of the ratio test's result, in which an abort still acts, and with HO_EN
+    set and the test passed the cycle in which the load request is raised,
+    in which it no longer does."""
+    return abort < decision if ho_en else abort <= decision
+
+
 def start_stamp(pop_sample, pop_phase):
     """Stamp of a request popped in a cycle with this sample count and grid
     phase (0 in the cycle of the tick): the count in the cycle in which the

@@ -121,14 +121,12 @@ class Scenario:
         os.makedirs(work, exist_ok=True)
         with open(os.path.join(work, "script.txt"), "w") as handle:
             handle.write("\n".join(self.lines + ["END"]) + "\n")
+        # Inputs 0 to 3 fill the low 52 bits of a line and inputs 4 and 5 the rest
+        fields = (self.samples_i & 63) | ((self.samples_q & 63) << 6) | (self.blank << 12)
+        low = fields[:, 0] | (fields[:, 1] << 13) | (fields[:, 2] << 26) | (fields[:, 3] << 39)
+        high = fields[:, 4] | (fields[:, 5] << 13)
         with open(os.path.join(work, "samples.txt"), "w") as handle:
-            for row in range(self.samples_i.shape[0]):
-                value = 0
-                for k in range(MAX_INPUTS):
-                    field = ((int(self.samples_i[row, k]) & 63) | ((int(self.samples_q[row, k]) & 63) << 6)
-                             | (int(self.blank[row, k]) << 12))
-                    value |= field << (13 * k)
-                handle.write("%020x\n" % value)
+            handle.write("".join("%07x%013x\n" % pair for pair in zip(high.tolist(), low.tolist())))
         with open(os.path.join(work, "mcode.txt"), "w") as handle:
             for word in self.mc_image:
                 handle.write("%016x\n" % word)
@@ -1518,28 +1516,69 @@ def scenario_abort_sweep(args):
           % (max(d for d in range(-1, reach + 40) if all(e in swept for e in range(-1, d + 1))), reach))
 
 
-STAGE_RERUN, STAGE_HANDOFF = 3, 4
+STAGE_SEARCH, STAGE_RERUN, STAGE_HANDOFF = 2, 3, 4
+ABORTED_OUTCOME, FOUND_OUTCOME = "aborted", "found"
 
 # Cycles from the return of WAITGO to the abort that the next ACQ_CTRL write makes
 WAITGO_TO_ABORT = 3
 
+HANDOFF_TEMPLATE = [0x5A000000 + 3 * k for k in range(16)]
 
-def scenario_abort_handoff_go(args):
-    """An abort swept over the cycles around the start of the handoff stage, on
-    a found request with HO_EN set whose handoff the host answers started. A
-    first request without an abort gives the rerun-to-handoff time that places
-    the sweep. The ratio test runs in the handoff stage and the load request
-    comes after it, so by the abort table an abort seen from the start up to
-    the load request gives status aborted with the stamp, and no channel is
-    loaded."""
-    log2n = 12
-    offsets = list(range(-3, 4))
-    s = Scenario("abort_handoff_go", 12, args.seed, 9000 * (len(offsets) + 1))
-    s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
-    request = gold_request(log2n, 1, RATE=1 << 31, HO_CTRL=9 | (1 << 8) | (2 << 12), HO_MARGIN=30000)
+
+def run_folder(args, run_name):
+    """Folder of one of several runs of a scenario, beside the others so that
+    they share the simulator's build."""
+    return "%s_%s" % (os.path.normpath(args.work), run_name)
+
+
+def handoff_request(ho_en):
+    """4,096 points, one segment and one cell on the Gold code of input 0,
+    handed to channel 9 with template 2 when ho_en is set."""
+    request = gold_request(12, 1, RATE=1 << 31, HO_CTRL=9 | (ho_en << 8) | (2 << 12), HO_MARGIN=30000)
     request.words.update({k: v & 0xFFFFFFFF for k, v in handoff_constants(request, 1023 / 2048 * 2).items()})
-    template = [0x5A000000 + 3 * k for k in range(16)]
-    s.template(2, template)
+    return request
+
+
+def outcome_runs(outcomes):
+    """Outcomes by delay as runs, for messages: "-3..+7 aborted, +8..+20 found"."""
+    runs = []
+    for delay in sorted(outcomes):
+        if runs and runs[-1][2] == outcomes[delay]:
+            runs[-1][1] = delay
+        else:
+            runs.append([delay, delay, outcomes[delay]])
+    return ", ".join(("%+d" % first if first == last else "%+d..%+d" % (first, last)) + " " + outcome
+                     for first, last, outcome in runs)
+
+
+def outcome_switch(outcomes, label):
+    """The outcomes must be aborted up to one delay and found from the next
+    swept delay on. Returns the last aborted and the first found delay, None
+    where there is none."""
+    delays = sorted(outcomes)
+    switches = [d for d, e in zip(delays[1:], delays) if outcomes[d] != outcomes[e]]
+    check(delays and (not switches or (len(switches) == 1 and outcomes[delays[0]] == ABORTED_OUTCOME)),
+          "%s: outcomes %s switch more than once" % (label, outcome_runs(outcomes)))
+    aborted = [d for d in delays if outcomes[d] == ABORTED_OUTCOME]
+    found = [d for d in delays if outcomes[d] == FOUND_OUTCOME]
+    return (max(aborted) if aborted else None), (min(found) if found else None)
+
+
+def sweep_handoff_stage(args, work, ho_en, offsets, label):
+    """A found request without an abort, then one request for each offset,
+    with an abort answered that many cycles from the start of its handoff
+    stage (a negative offset falls in the rerun). Each record is judged on its
+    own: with HO_EN set the abort must abort exactly when it comes before the
+    load request, and with HO_EN clear the record is either aborted with its
+    stamp or the search's, in full. Returns the outcome by delay, and the
+    cycles from the handoff stage start to the load request and to the record
+    of the request without an abort."""
+    log2n = 12
+    n_points = 1 << log2n
+    s = Scenario(label, 12, args.seed, 9000 * (len(offsets) + 1))
+    s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    request = handoff_request(ho_en)
+    s.template(2, HANDOFF_TEMPLATE)
     s.add("HO 0 3")
     s.add("LOGSTAGES")
     s.push(request)
@@ -1550,78 +1589,300 @@ def scenario_abort_handoff_go(args):
         s.add(ctrl(1))
         s.add("WAITREC %d" % (index + 2))
 
-    log = run(s, args.work, args.seed, args.two_state)
+    log = run(s, work, args.seed, args.two_state)
     pushes = push_answers(log)
     records = log["rec"]
     pops = log["pop"]
-    requests = len(offsets) + 1
-    check(all(p["err"] == 0 for p in pushes), "a push was refused")
-    if not check(len(records) == requests and len(pops) == requests and len(pushes) == requests,
-                 "%d records, %d pops and %d pushes for %d requests"
-                 % (len(records), len(pops), len(pushes), requests)):
-        return
     aborts = [a["cycle"] for a in log["access"] if a["write"] and a["addr"] == CTRL]
+    requests = len(offsets) + 1
+    check(all(p["err"] == 0 for p in pushes), "%s: a push was refused" % label)
+    if not check(len(records) == requests and len(pops) == requests and len(pushes) == requests
+                 and len(aborts) == len(offsets),
+                 "%s: %d records, %d pops, %d pushes and %d aborts for %d requests"
+                 % (label, len(records), len(pops), len(pushes), len(aborts), requests)):
+        return None
 
     def during(cycles, index):
         return [c for c in cycles if pops[index]["cycle"] <= c <= records[index]["cycle"]]
 
-    def stage_entries(stage, index):
+    def entries(stage, index):
         return during([e["cycle"] for e in log["stage"] if e["stage"] == stage], index)
 
     ho_cycles = [h["cycle"] for h in log["ho"]]
+    loads = [during(ho_cycles, index) for index in range(requests)]
+    check(sum(len(cycles) for cycles in loads) == len(ho_cycles),
+          "%s: a load request outside every request" % label)
 
-    # The request without an abort, found and handed off
-    fields, result = check_search_record(s, log, records[0], request, pushes[0], "request without an abort",
-                                         expect_cached=0, handoff_result=0)
-    check(fields["seq"] == 0, "request without an abort: sequence %d" % fields["seq"])
-    loads = [h for h in log["ho"] if h["cycle"] in during(ho_cycles, 0)]
-    if check(len(loads) == 1, "request without an abort: %d load requests" % len(loads)) and result:
-        check(loads[0]["ch"] == 9 and loads[0]["words"] == acq_ref.handoff_words(request, template, result),
-              "request without an abort: handoff to channel %d with words %s" % (loads[0]["ch"], loads[0]["words"]))
+    # The request without an abort
+    fields, result = check_search_record(s, log, records[0], request, pushes[0], "%s, no abort" % label,
+                                         expect_cached=0, handoff_result=0 if ho_en else None)
+    check(fields["seq"] == 0, "%s, no abort: sequence %d" % (label, fields["seq"]))
+    rerun, go = entries(STAGE_RERUN, 0), entries(STAGE_HANDOFF, 0)
+    if not check(rerun and go, "%s, no abort: rerun at %s, handoff stage at %s" % (label, rerun, go)):
+        return None
+    sweep = {"outcomes": {}, "record": records[0]["cycle"] - go[0], "load": None}
+    if ho_en:
+        if check(len(loads[0]) == 1, "%s, no abort: %d load requests" % (label, len(loads[0]))) and result:
+            ho = log["ho"][ho_cycles.index(loads[0][0])]
+            check(ho["ch"] == 9 and ho["words"] == acq_ref.handoff_words(request, HANDOFF_TEMPLATE, result),
+                  "%s, no abort: handoff to channel %d with words %s" % (label, ho["ch"], ho["words"]))
+            sweep["load"] = loads[0][0] - go[0]
+    else:
+        check(not log["ho"], "%s: %d load requests without HO_EN" % (label, len(log["ho"])))
 
     # Rerun-to-handoff time of every request that reached the handoff stage
     times = set()
     for index in range(requests):
-        rerun, go = stage_entries(STAGE_RERUN, index), stage_entries(STAGE_HANDOFF, index)
+        rerun, go = entries(STAGE_RERUN, index), entries(STAGE_HANDOFF, index)
         if rerun and go:
             times.add(go[0] - rerun[0])
-    if not check(len(times) == 1, "rerun-to-handoff times %s, the sweep needs one" % sorted(times)):
-        return
+    if not check(len(times) == 1, "%s: rerun-to-handoff times %s, the sweep needs one" % (label, sorted(times))):
+        return None
     rerun_to_go = times.pop()
 
-    # Each swept abort by the abort table, at its place from the handoff stage start
-    n_points = 1 << log2n
-    covered = {}
     for index in range(1, requests):
         record = records[index]
-        seen = during(aborts, index)
-        rerun = stage_entries(STAGE_RERUN, index)
-        go = stage_entries(STAGE_HANDOFF, index)
-        if not check(len(seen) == 1 and rerun, "request %d: %d aborts, rerun %s" % (index, len(seen), rerun)):
+        abort = aborts[index - 1]
+        rerun, go = entries(STAGE_RERUN, index), entries(STAGE_HANDOFF, index)
+        if not check(rerun, "%s: request %d has no rerun" % (label, index)):
             continue
-        abort = seen[0]
         start = go[0] if go else rerun[0] + rerun_to_go
         delay = abort - start
-        covered[delay] = index
-        label = "abort %+d cycles from the handoff stage start (sequence %d, abort at cycle %d, start %s)" % (
-            delay, index, abort, "seen" if go else "predicted")
-        load = during(ho_cycles, index)
-        if load and load[0] <= abort:
-            # Seen once the load request stands: ignored, the handoff's outcome stands
-            check_search_record(s, log, record, request, pushes[index], label, expect_cached=1, handoff_result=0)
+        text = "%s: abort %+d cycles from the handoff stage start (sequence %d, abort at cycle %d, start %s)" % (
+            label, delay, index, abort, "seen" if go else "predicted")
+        load = loads[index]
+        status = decode(record)["status"]
+        if ho_en:
+            # Decided by the load request, seen or, when none came, predicted
+            decision = load[0] if load else start + sweep["load"] if sweep["load"] is not None else None
+            if decision is None:
+                continue
+            aborted = acq_ref.abort_before_outcome(abort, decision, ho_en)
+            if load:
+                check(load[0] - start == sweep["load"], "%s: load request %d cycles from the stage start, %d "
+                      "without an abort" % (text, load[0] - start, sweep["load"]))
+        else:
+            # The test's result is not seen at the ports, so the record says which side the abort fell
+            aborted = status == ABORTED
+            check(not load, "%s: a load request without HO_EN" % text)
+        if aborted:
+            stamp = acq_ref.start_stamp(pops[index]["sample"], pops[index]["phase"])
+            expect_short_record(record, request, index, ABORTED, text, stamp)
+            if load:
+                check(False, "%s: status %d and a load request for channel %d at cycle %d"
+                      % (text, status, log["ho"][ho_cycles.index(load[0])]["ch"], load[0]))
+            check(abort <= record["cycle"] <= abort + 3 * n_points + 200,
+                  "%s: record %d cycles after the abort" % (text, record["cycle"] - abort))
+        else:
+            fields, result = check_search_record(s, log, record, request, pushes[index], text, expect_cached=1,
+                                                 handoff_result=0 if ho_en else None)
+            check(fields["seq"] == index, "%s: sequence %d" % (text, fields["seq"]))
+            if ho_en and result and check(load, "%s: found without a load request" % text):
+                ho = log["ho"][ho_cycles.index(load[0])]
+                check(ho["ch"] == 9 and ho["words"] == acq_ref.handoff_words(request, HANDOFF_TEMPLATE, result),
+                      "%s: handoff to channel %d with words %s" % (text, ho["ch"], ho["words"]))
+        sweep["outcomes"][delay] = {ABORTED: ABORTED_OUTCOME, FOUND: FOUND_OUTCOME}.get(status, "status %d" % status)
+    missing = [offset for offset in offsets if offset not in sweep["outcomes"]]
+    check(not missing, "%s: no abort landed %s cycles from the handoff stage start (landed at %s)"
+          % (label, missing, sorted(sweep["outcomes"])))
+    print("%s: rerun-to-handoff %d cycles, load request at %s and record at %+d cycles from the handoff stage "
+          "start%s" % (label, rerun_to_go, "none" if sweep["load"] is None else "%+d" % sweep["load"],
+                       sweep["record"], "; " + outcome_runs(sweep["outcomes"]) if offsets else ""))
+    return sweep
+
+
+def abort_handoff_go(args, ho_en):
+    """An abort on every cycle from three before to three after the start of
+    the handoff stage. With HO_EN set the load request comes long after, so
+    every one of them aborts. With HO_EN clear the test's result is not seen
+    at the ports: the aborts in the rerun must abort, and the others must give
+    aborted up to one delay and found after it."""
+    label = "abort_handoff_go" if ho_en else "abort_handoff_go_test"
+    sweep = sweep_handoff_stage(args, args.work, ho_en, list(range(-3, 4)), label)
+    if sweep is None:
+        return
+    outcome_switch(sweep["outcomes"], label)
+    in_rerun = [delay for delay, outcome in sweep["outcomes"].items() if delay < 0 and outcome != ABORTED_OUTCOME]
+    check(not in_rerun, "%s: aborts in the rerun at %s were ignored" % (label, in_rerun))
+
+
+def scenario_abort_handoff_go(args):
+    abort_handoff_go(args, 1)
+
+
+def scenario_abort_handoff_go_test(args):
+    abort_handoff_go(args, 0)
+
+
+def abort_outcome(args, ho_en):
+    """The cycle from which an abort no longer aborts a found request. A first
+    run gives the load request and the record of the request without an
+    abort, counted from its handoff stage start. A second sweeps three cycles
+    before that start and from the start to three after the record on a
+    coarse step, every cycle within two of the record and, with HO_EN set,
+    every cycle within three of the load request. Where the switch still
+    lies between two swept delays, a third run takes every delay between
+    them. The outcomes must switch once, from aborted to found, after the
+    rerun and no later than the cycle after the record, and with HO_EN set
+    exactly at the load request."""
+    label = "abort_outcome" if ho_en else "abort_outcome_test"
+    reference = sweep_handoff_stage(args, run_folder(args, "reference"), ho_en, [], label + " reference")
+    if reference is None:
+        return
+    record, load = reference["record"], reference["load"]
+    if ho_en and not check(load is not None, "%s: no load request without an abort" % label):
+        return
+
+    # Coarse pass, with the record and the load request swept densely
+    step = max(1, -(-(record + 3) // 12))
+    window = {-3} | set(range(0, record + 4, step)) | set(range(record - 2, record + 3))
+    if ho_en:
+        window |= set(range(load - 3, load + 3))
+    coarse = sweep_handoff_stage(args, run_folder(args, "coarse"), ho_en, sorted(window), label + " coarse")
+    if coarse is None:
+        return
+    check(coarse["record"] == record and coarse["load"] == load,
+          "%s: the request without an abort took %+d and %s cycles, %+d and %s in the first run"
+          % (label, coarse["record"], coarse["load"], record, load))
+    outcomes = dict(coarse["outcomes"])
+    last_aborted, first_found = outcome_switch(outcomes, label + " coarse")
+
+    # Every delay between the two sides of the switch
+    if last_aborted is not None and first_found is not None and first_found - last_aborted > 1:
+        dense = sweep_handoff_stage(args, run_folder(args, "dense"), ho_en,
+                                    list(range(last_aborted + 1, first_found)), label + " dense")
+        if dense is None:
+            return
+        for delay, outcome in dense["outcomes"].items():
+            check(outcomes.get(delay, outcome) == outcome, "%s: abort at %+d gave %s and %s"
+                  % (label, delay, outcomes.get(delay), outcome))
+            outcomes[delay] = outcome
+
+    last_aborted, first_found = outcome_switch(outcomes, label)
+    if not check(last_aborted is not None and first_found is not None and first_found == last_aborted + 1,
+                 "%s: no switch between two adjacent delays in %s" % (label, outcome_runs(outcomes))):
+        return
+    check(last_aborted >= -1, "%s: an abort in the rerun at %+d was ignored" % (label, last_aborted + 1))
+    check(first_found <= record + 1, "%s: an abort at %+d, after the record at %+d, aborted"
+          % (label, last_aborted, record))
+    if ho_en:
+        check(first_found == load, "%s: aborts are ignored from %+d on, the load request is raised at %+d"
+              % (label, first_found, load))
+    print("%s: aborted up to %+d cycles from the handoff stage start and ignored from %+d (load request %s, "
+          "record %+d), %d delays swept" % (label, last_aborted, first_found,
+                                            "none" if load is None else "%+d" % load, record, len(outcomes)))
+
+
+def scenario_abort_outcome(args):
+    abort_outcome(args, 1)
+
+
+def scenario_abort_outcome_test(args):
+    abort_outcome(args, 0)
+
+
+# First sample of every aligned push, the room a push leaves to the next, and
+# the wait before the ACQ_CTRL write of 0 that measures the access time
+ALIGN_FIRST = 64
+ALIGN_MARGIN = 16
+CALIBRATION_WAIT = 20
+
+
+def aligned_requests(args, work, request, waits, label):
+    """Pushes the request to an idle engine once for every entry of waits, each
+    on the same phase of the sample grid, and aborts it that many cycles after
+    the push answer. None writes ACQ_CTRL with 0 instead, CALIBRATION_WAIT
+    cycles after the push, which must do nothing. Returns the scenario, the
+    log and the sample that each push waited for."""
+    n_points = 1 << request.log2n
+    slots = [ALIGN_MARGIN + -(-(max(wait or 0, CALIBRATION_WAIT) + 3 * n_points + 200) // 8)
+             + (9000 if wait is None else 0) for wait in waits]
+    s = Scenario(label, 12, args.seed, ALIGN_FIRST + sum(slots) + 9000)
+    s.signal(0, gold_chips(), 1023 / 2048, 0.0, 3.0, 2.0, start_chip=17.25)
+    s.template(2, HANDOFF_TEMPLATE)
+    s.add("HO 0 3")
+    s.add("LOGSTAGES")
+    for name in Request.NAMES:
+        s.write(name, request[name])
+    samples = [ALIGN_FIRST + sum(slots[:index]) for index in range(len(waits))]
+    for index, (wait, sample) in enumerate(zip(waits, samples)):
+        s.add("WAITSAMPLE %d" % sample)
+        s.write(PUSH, 0)
+        s.add("WAIT %d" % (CALIBRATION_WAIT if wait is None else wait))
+        s.add(ctrl(0 if wait is None else 1))
+        s.add("WAITREC %d" % (index + 1))
+    return s, run(s, work, args.seed, args.two_state), samples
+
+
+def scenario_abort_stages(args):
+    """An abort on every cycle from two before to two after the snapshot-to-
+    search and the search-to-rerun stage changes, on a request that is found
+    and handed off without one. Every push meets an idle engine on one phase
+    of the sample grid, so the request reaches each stage the same number of
+    cycles after its push answer, which a first run without an abort gives.
+    By the abort table every record is aborted with its stamp, and no channel
+    is loaded."""
+    request = handoff_request(1)
+    n_points = 1 << request.log2n
+    s, log, _ = aligned_requests(args, run_folder(args, "reference"), request, [None],
+                                 "abort_stages reference")
+    pushes = push_answers(log)
+    controls = [a for a in log["access"] if a["write"] and a["addr"] == CTRL]
+    if not check(len(log["rec"]) == 1 and len(pushes) == 1 and len(log["pop"]) == 1 and len(controls) == 1,
+                 "abort_stages reference: %d records, %d pushes" % (len(log["rec"]), len(pushes))):
+        return
+    fields, result = check_search_record(s, log, log["rec"][0], request, pushes[0],
+                                         "abort_stages reference", expect_cached=0, handoff_result=0)
+    if check(len(log["ho"]) == 1 and result, "abort_stages reference: %d load requests" % len(log["ho"])):
+        check(log["ho"][0]["words"] == acq_ref.handoff_words(request, HANDOFF_TEMPLATE, result),
+              "abort_stages reference: handoff words %s" % log["ho"][0]["words"])
+    push = pushes[0]
+    access_gap = controls[0]["cycle"] - push["cycle"] - CALIBRATION_WAIT
+    entry = {e["stage"]: e["cycle"] - push["cycle"] for e in log["stage"]}
+    if not check(STAGE_SEARCH in entry and STAGE_RERUN in entry, "abort_stages reference: stages %s" % entry):
+        return
+    print("abort_stages reference: search at %d and rerun at %d cycles from the push answer, ACQ_CTRL answered "
+          "%d cycles after a wait" % (entry[STAGE_SEARCH], entry[STAGE_RERUN], access_gap))
+    phase = (log["pop"][0]["phase"], push["sample"] - ALIGN_FIRST)
+
+    plan = [(stage, delay) for stage in (STAGE_SEARCH, STAGE_RERUN) for delay in range(-2, 3)]
+    waits = [entry[stage] + delay - access_gap for stage, delay in plan]
+    s, log, samples = aligned_requests(args, run_folder(args, "sweep"), request, waits, "abort_stages")
+    pushes = push_answers(log)
+    aborts = [a["cycle"] for a in log["access"] if a["write"] and a["addr"] == CTRL]
+    records, pops = log["rec"], log["pop"]
+    if not check(len(records) == len(plan) and len(pushes) == len(plan) and len(pops) == len(plan)
+                 and len(aborts) == len(plan), "abort_stages: %d records, %d pushes, %d pops and %d aborts for "
+                 "%d requests" % (len(records), len(pushes), len(pops), len(aborts), len(plan))):
+        return
+    check(not log["ho"], "abort_stages: %d load requests" % len(log["ho"]))
+    landed = {STAGE_SEARCH: set(), STAGE_RERUN: set()}
+    for index, ((stage, _), sample) in enumerate(zip(plan, samples)):
+        push, pop, record, abort = pushes[index], pops[index], records[index], aborts[index]
+        if not check((pop["phase"], push["sample"] - sample) == phase,
+                     "abort_stages: push %d answered at sample %d phase %d, not aligned" % (index, push["sample"],
+                                                                                         pop["phase"])):
             continue
-        stamp = acq_ref.start_stamp(pops[index]["sample"], pops[index]["phase"])
-        status = expect_short_record(record, request, index, ABORTED, label, stamp)["status"]
-        if load:
-            check(False, "%s: status %d and a load request for channel %d at cycle %d"
-                  % (label, status, log["ho"][ho_cycles.index(load[0])]["ch"], load[0]))
-        check(record["cycle"] - abort <= 3 * n_points + 200,
-              "%s: record %d cycles after the abort" % (label, record["cycle"] - abort))
-    missing = [offset for offset in offsets if offset not in covered]
-    check(not missing, "no abort landed %s cycles from the handoff stage start (landed at %s)"
-          % (missing, sorted(covered)))
-    print("abort at handoff start: rerun-to-handoff %d cycles, aborts at %s cycles from the handoff stage start"
-          % (rerun_to_go, sorted(covered)))
+        change = push["cycle"] + entry[stage]
+        seen = [e["cycle"] for e in log["stage"]
+                if e["stage"] == stage and pop["cycle"] <= e["cycle"] <= record["cycle"]]
+        delay = abort - change
+        name = "snapshot to search" if stage == STAGE_SEARCH else "search to rerun"
+        text = "abort_stages: abort %+d cycles from the %s change (sequence %d, abort at cycle %d)" % (
+            delay, name, index, abort)
+        check(not seen or seen[0] == change, "%s: stage %d entered at cycle %d, expected %d"
+              % (text, stage, seen[0] if seen else 0, change))
+        stamp = acq_ref.start_stamp(pop["sample"], pop["phase"])
+        expect_short_record(record, request, index, ABORTED, text, stamp)
+        check(abort <= record["cycle"] <= abort + 3 * n_points + 200,
+              "%s: record %d cycles after the abort" % (text, record["cycle"] - abort))
+        landed[stage].add(delay)
+    for stage, delays in landed.items():
+        missing = [d for d in range(-2, 3) if d not in delays]
+        check(not missing, "abort_stages: no abort landed %s cycles from the change to stage %d (landed at %s)"
+              % (missing, stage, sorted(delays)))
+    print("abort_stages: aborts at %s cycles from the snapshot-to-search and %s from the search-to-rerun change"
+          % (sorted(landed[STAGE_SEARCH]), sorted(landed[STAGE_RERUN])))
 
 
 def check_template_window(log, label):
@@ -1896,7 +2157,9 @@ SCENARIOS = {"search": scenario_search, "cache": scenario_cache, "regs": scenari
              "two_chips": scenario_two_chips, "abort_sweep": scenario_abort_sweep,
              "template_guard": scenario_template_guard, "strong_sizes": scenario_strong_sizes,
              "inputs": scenario_inputs, "mcode_wrap": scenario_mcode_wrap,
-             "abort_handoff_go": scenario_abort_handoff_go}
+             "abort_handoff_go": scenario_abort_handoff_go,
+             "abort_handoff_go_test": scenario_abort_handoff_go_test, "abort_outcome": scenario_abort_outcome,
+             "abort_outcome_test": scenario_abort_outcome_test, "abort_stages": scenario_abort_stages}
 
 
 def main():
