@@ -1473,6 +1473,83 @@ module tb_host
     repeat (40) @(negedge clk);
   endtask
 
+  // Channel of a command that the engine stub accepts as the next command
+  function automatic int accepted_channel(int first, int op);
+    for (int channel = first; channel < first + 5; channel++)
+    if (!u_stubs.cmd_refusal(u_stubs.cmd_count, channel, op)) return channel;
+    return first;
+  endfunction
+
+  // A context access that waits for the port behind a timed-out command, with
+  // the port freed in each cycle around the access's own time-out. Whichever
+  // way the access ends, a later read of the shadow must get its own answer.
+  task automatic test_timeout_at_grant();
+    localparam int CTX_TIMEOUT = 255;
+    logic [1:0] resp;
+    logic [31:0] data;
+    for (int free_at = CTX_TIMEOUT - 3; free_at <= CTX_TIMEOUT + 2; free_at++) begin
+      logic [31:0] value = $urandom | 32'd1;
+      int read_channel = 9;
+      int held_channel;
+      int late_channel;
+      bit late_issued = 1'b0;
+      while (u_stubs.refuse_wr[read_channel]) read_channel++;
+      write(32'h2000 + 32'h80 * read_channel, value);
+
+      // A command held by the engine past its time-out keeps the port busy
+      held_channel = accepted_channel(1, 2);
+      fork
+        raw_write(32'h0080, {21'd0, 3'd2, 2'd0, 6'(held_channel)}, 4'hF, resp);
+        begin
+          do @(posedge clk); while (!cmd_valid);
+          @(negedge clk);
+          u_stubs.cmd_wait = 1_000_000;
+        end
+      join
+      checks++;
+      if (resp !== SLVERR) begin
+        errors++;
+        $error("held command: response %b, time-out expected", resp);
+      end
+
+      // The next command waits for the port, which the held command frees
+      // when it answers in the wait cycle free_at - 1
+      late_channel = accepted_channel(17, 2);
+      fork
+        raw_write(32'h0080, {21'd0, 3'd2, 2'd0, 6'(late_channel)}, 4'hF, resp);
+        begin
+          do @(negedge clk);
+          while (!(u_host.u_seq.seq_state_q == 2'd2 && u_host.u_seq.seq_wait_q == 8'(free_at - 2)));
+          u_stubs.cmd_wait = 0;
+          // A command that reaches the engine answers after 40 cycles
+          repeat (6) begin
+            @(posedge clk);
+            if (cmd_valid) begin
+              late_issued = 1'b1;
+              @(negedge clk);
+              u_stubs.cmd_wait = 40;
+              break;
+            end
+          end
+        end
+      join
+
+      $display("timeout at grant: port free in wait cycle %0d, command %s, response %b", free_at,
+               late_issued ? "issued" : "not issued", resp);
+
+      // The shadow reads back as written
+      raw_read(32'h2000 + 32'h80 * read_channel, resp, data);
+      checks++;
+      if (resp !== OKAY || data !== value) begin
+        errors++;
+        $error("port free in wait cycle %0d: shadow read %h (%b), written %h", free_at, data, resp,
+               value);
+      end
+      repeat (80) @(negedge clk);
+      ref_cmd_index = u_stubs.cmd_count;
+    end
+  endtask
+
   task automatic test_random(int count);
     for (int round = 0; round < count; round++) begin
       int addr;
@@ -2165,6 +2242,68 @@ module tb_host
     ref_cmd_index = u_stubs.cmd_count;
   endtask
 
+  // A START of the target channel written around the cycle in which the host
+  // takes a handoff load and around the load's end. Either the command reaches
+  // the engine first and the load finds the channel busy, or the command is
+  // refused (during the load, or by the engine after it) and the load starts
+  // the channel. Nothing else is allowed.
+  longint ho_take_cycle;
+  longint cmd_request_cycle;
+
+  always @(posedge clk) begin
+    if (u_host.u_ctx.ctx_ho_take) ho_take_cycle <= cycle;
+    if (u_host.u_seq.seq_ctx_req && u_host.u_seq.seq_state_q == 2'd1) cmd_request_cycle <= cycle;
+  end
+
+  task automatic test_handoff_edges();
+    localparam int TARGET = 12;
+    logic [1:0] result;
+    logic [1:0] resp;
+    int cycles;
+    u_stubs.state_model = 1'b1;
+    u_stubs.cmd_latency_max = 4;
+    for (int delay = 0; delay < 160; delay += (delay < 16 || delay > 80) ? 1 : 8) begin
+      u_stubs.ch_state[TARGET] = 0;
+      u_stubs.ch_commit[TARGET] = 1'b0;
+      u_stubs.ch_restart[TARGET] = 1'b0;
+      u_stubs.refuse_start[TARGET] = 1'b0;
+      fill_words(TARGET);
+      fork
+        begin
+          repeat (8) @(negedge clk);
+          handoff(TARGET, result, cycles);
+        end
+        begin
+          repeat (delay) @(negedge clk);
+          raw_write(32'h0080, {21'd0, 3'd1, 2'd0, 6'(TARGET)}, 4'hF, resp);
+        end
+      join
+      if (resp === SLVERR) begin
+        ref_refused++;
+        ref_int_status[11] = 1'b1;
+      end
+      checks++;
+      if (!((resp === OKAY && result === 2'd1) || (resp === SLVERR && result === 2'd0)) ||
+          u_stubs.ch_state[TARGET] != 1) begin
+        errors++;
+        $error("START %0d cycles from the load's take: answered %b, load result %0d, state %0d",
+               cmd_request_cycle - ho_take_cycle, resp, result, u_stubs.ch_state[TARGET]);
+      end
+      $display("handoff edge: START requested %0d cycles from the take, load done after %0d, answered %b, result %0d",
+               cmd_request_cycle - ho_take_cycle, cycles, resp, result);
+      repeat (10) @(negedge clk);
+    end
+    check_read(32'h0038);
+    check_read(32'h0020);
+    u_stubs.cmd_latency_max = 64;
+    u_stubs.state_model = 1'b0;
+    for (int ch = 0; ch < 64; ch++) begin
+      ref_shadow[ch] = u_stubs.shadow[ch];
+      u_stubs.ch_state[ch] = 0;
+    end
+    ref_cmd_index = u_stubs.cmd_count;
+  endtask
+
   task automatic test_reset_in_traffic();
     logic [1:0] resp;
     logic [31:0] data;
@@ -2336,9 +2475,11 @@ module tb_host
     test_unit_pulses();
     test_read_with_write();
     test_timeout();
+    test_timeout_at_grant();
     test_unit_bus();
     test_fairness();
     test_handoff();
+    test_handoff_edges();
     test_random(600);
     test_reset_in_traffic();
     check_cond_outputs();
