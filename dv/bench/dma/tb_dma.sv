@@ -147,14 +147,20 @@ module tb_dma;
     return ($urandom_range(99) < pct);
   endfunction
 
-  // Software registers of the rings
-  logic [31:0] read_idx[NUM_Q];
-  bit          enable  [NUM_Q];
+  // Software registers of the rings. While a queue moves to a new ring, the
+  // ring it may still finish its records on is kept as the old one.
+  logic [31:0] ring_base  [NUM_Q];
+  int          ring_size  [NUM_Q];
+  logic [31:0] read_idx   [NUM_Q];
+  bit          enable     [NUM_Q];
+  logic [31:0] old_base   [NUM_Q];
+  int          old_size   [NUM_Q];
+  bit          ring_switch[NUM_Q];
 
   always_comb begin
     for (int q = 0; q < NUM_Q; q++) begin
-      host_q_base[32*q+:32] = RING_BASE[q];
-      host_q_size[32*q+:32] = RING_SIZE[q];
+      host_q_base[32*q+:32] = ring_base[q];
+      host_q_size[32*q+:32] = ring_size[q];
       host_q_read_idx[32*q+:32] = read_idx[q];
       host_q_enable[q] = enable[q];
     end
@@ -227,6 +233,7 @@ module tb_dma;
   push_t sampled[NUM_Q];
   bit first_after_reset;
   bit restarting[NUM_Q];
+  int acq_due;
   logic [31:0] write_idx_seen[NUM_Q];
 
   // Monitor records: the producer's next entry and sequence number, and the
@@ -343,8 +350,12 @@ module tb_dma;
         logic [31:0] now_idx;
         now_idx = dma_q_write_idx[32*q+:32];
         if (dma_q_done[q]) begin
+          logic [31:0] step_new;
+          logic [31:0] step_old;
           committed_records[q]++;
-          if (now_idx != (write_idx_seen[q] + REC_WORDS[q] * 8) % RING_SIZE[q]) begin
+          step_new = (write_idx_seen[q] + REC_WORDS[q] * 8) % ring_size[q];
+          step_old = ring_switch[q] ? (write_idx_seen[q] + REC_WORDS[q] * 8) % old_size[q] : step_new;
+          if (now_idx != step_new && now_idx != step_old) begin
             errors++;
             $error("queue %0d: write index went from %0d to %0d on one record", q,
                    write_idx_seen[q], now_idx);
@@ -380,7 +391,12 @@ module tb_dma;
       end
       driven[1].pushed = (step != STEP_IDLE);
       driven[1].kind = KIND_PLAIN;
-      driven[2].pushed = first_after_reset || chance(acq_rate_pct);
+      if (acq_due > 0) begin
+        driven[2].pushed = 1'b1;
+        acq_due--;
+      end else begin
+        driven[2].pushed = first_after_reset || chance(acq_rate_pct);
+      end
       for (int q = 1; q < NUM_Q; q++) begin
         for (int word = 0; word < 4; word++) begin
           driven[q].words[word] = {(q == 1) ? 8'h53 : 8'h41, 24'($urandom), 32'($urandom)};
@@ -419,9 +435,23 @@ module tb_dma;
   b_t b_queue[$];
   int outstanding;
 
+  // B responses the memory may still give (all when negative), a burst of one
+  // queue to answer with SLVERR, and the words landed per queue
+  int b_credit = -1;
+  int fail_queue = -1;
+  int fail_countdown;
+  longint landed_words[NUM_Q];
+  longint landed_bursts[NUM_Q];
+  longint landed_current[NUM_Q];
+
+  function automatic bit in_old_ring(int q, logic [31:0] addr);
+    return ring_switch[q] && addr >= old_base[q] && addr < old_base[q] + old_size[q];
+  endfunction
+
   function automatic int ring_of(logic [31:0] addr);
     for (int q = 0; q < NUM_Q; q++) begin
-      if (addr >= RING_BASE[q] && addr < RING_BASE[q] + RING_SIZE[q]) return q;
+      if (addr >= ring_base[q] && addr < ring_base[q] + ring_size[q]) return q;
+      if (in_old_ring(q, addr)) return q;
     end
     return -1;
   endfunction
@@ -466,10 +496,26 @@ module tb_dma;
         aw_t burst;
         logic [1:0] resp;
         int q;
+        bit on_old;
         burst = aw_queue.pop_front();
         resp = chance(error_pct) ? 2'b10 : 2'b00;
         q = ring_of(burst.addr);
-        if (q < 0 || burst.addr + 8 * burst.beats > RING_BASE[q] + RING_SIZE[q]) begin
+        on_old = (q >= 0) && in_old_ring(q, burst.addr);
+        if (q >= 0) begin
+          landed_words[q] += burst.beats;
+          landed_bursts[q]++;
+          if (!on_old) landed_current[q] += burst.beats;
+          if (q == fail_queue) begin
+            if (fail_countdown == 0) begin
+              resp = 2'b10;
+              fail_queue = -1;
+            end else begin
+              fail_countdown--;
+            end
+          end
+        end
+        if (q < 0 || burst.addr + 8 * burst.beats >
+            (on_old ? old_base[q] + old_size[q] : ring_base[q] + ring_size[q])) begin
           errors++;
           $error("burst at %h of %0d beats is not inside one ring", burst.addr, burst.beats);
         end
@@ -481,10 +527,10 @@ module tb_dma;
           logic [63:0] data;
           logic [31:0] addr;
           addr = burst.addr + 8 * beat;
-          if (q >= 0 && unread(q, addr - RING_BASE[q])) begin
+          if (q >= 0 && !on_old && unread(q, addr - ring_base[q])) begin
             errors++;
             $error("queue %0d: write at ring offset %0d overwrites unread data", q,
-                   addr - RING_BASE[q]);
+                   addr - ring_base[q]);
           end
           // A failed burst leaves damaged data, so a record that is not written again shows up
           data = w_beats.pop_front();
@@ -502,11 +548,12 @@ module tb_dma;
         bursts_done++;
       end
       if ((!m_axi_bvalid || m_axi_bready) && b_queue.size() > 0 && b_queue[0].due <= cycle &&
-          !chance(
+          b_credit != 0 && !chance(
               b_stall_pct
           )) begin
         b_t answer;
         answer = b_queue.pop_front();
+        if (b_credit > 0) b_credit--;
         m_axi_bvalid <= 1'b1;
         m_axi_bresp  <= answer.resp;
       end
@@ -553,7 +600,7 @@ module tb_dma;
         logic [31:0] write_off;
         longint held;
         write_off = dma_q_write_idx[32*q+:32];
-        held = (longint'(write_off) - longint'(read_idx[q]) + RING_SIZE[q]) % RING_SIZE[q];
+        held = (longint'(write_off) - longint'(read_idx[q]) + ring_size[q]) % ring_size[q];
         if (held != 0 && held < REC_WORDS[q] * 8 && !restarting[q]) begin
           errors++;
           $error("queue %0d: %0d bytes committed, less than one record", q, held);
@@ -565,7 +612,7 @@ module tb_dma;
           for (int word = 0; word < REC_WORDS[q]; word++) begin
             logic [31:0] addr;
             logic [63:0] seen;
-            addr = RING_BASE[q] + (read_idx[q] + 8 * word) % RING_SIZE[q];
+            addr = ring_base[q] + (read_idx[q] + 8 * word) % ring_size[q];
             seen = memory.exists(addr >> 3) ? memory[addr>>3] : 64'hx;
             record[word] = seen;
             if (expected[q].size() == 0) begin
@@ -581,7 +628,7 @@ module tb_dma;
             end
           end
           if (q == 1) check_monitor_entry(record[0], record[1]);
-          read_idx[q] <= (read_idx[q] + REC_WORDS[q] * 8) % RING_SIZE[q];
+          read_idx[q] <= (read_idx[q] + REC_WORDS[q] * 8) % ring_size[q];
           consumed_records[q]++;
           consumer_wait[q] = $urandom_range(consumer_delay_max);
         end
@@ -593,6 +640,8 @@ module tb_dma;
   int clear_wait[NUM_Q];
   bit halted_seen[NUM_Q];
   bit error_pulse_seen;
+  bit clear_hold[NUM_Q];
+  int clears_written[NUM_Q];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -623,8 +672,9 @@ module tb_dma;
             halted_seen[q] = 1'b0;
           end else if (clear_wait[q] > 0) begin
             clear_wait[q]--;
-          end else begin
+          end else if (!clear_hold[q]) begin
             host_q_clear[q] <= 1'b1;
+            clears_written[q]++;
             clear_wait[q] = 50;
           end
         end
@@ -651,6 +701,9 @@ module tb_dma;
       dropped_records[q] = 0;
       read_idx[q] = 32'd0;
       enable[q] = 1'b0;
+      ring_base[q] = RING_BASE[q];
+      ring_size[q] = RING_SIZE[q];
+      ring_switch[q] = 1'b0;
     end
     memory.delete();
     script.delete();
@@ -774,6 +827,272 @@ module tb_dma;
              expected_drops, position == 0);
     end
     consumer_hold[1] = 1'b0;
+    wait_drained(20000);
+  endtask
+
+  // Queue disabled with records in flight, moved to another ring and enabled
+  // again around its stop. The first records go on to the old ring (none if
+  // the last B response halts the queue), and every later one goes to the new
+  // ring from READ_IDX, in order. The B response that ends the stopping record
+  // is held and given `offset` cycles after the enable (before it when
+  // negative), or for a second disable `offset` cycles after that disable.
+  typedef enum int {
+    MOVE_PLAIN,
+    MOVE_SECOND_DISABLE,
+    MOVE_HALT_CLEAR_BEFORE,
+    MOVE_HALT_CLEAR_AFTER
+  } move_t;
+
+  localparam int MOVE_OFFSET = 32'h0020_0000;
+  localparam int MOVE_SIZE[NUM_Q] = '{6248, 120, 200};
+  localparam int MOVE_PLAIN_OFFSETS[12] = '{-40, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 10};
+  localparam int MOVE_HALT_OFFSETS[3] = '{-3, 1, 3};
+
+  int move_cases;
+  longint stop_at[NUM_Q];
+  longint enable_at[NUM_Q];
+  bit enable_was[NUM_Q];
+  bit stop_in_cycle[NUM_Q][2];
+
+  function automatic bit queue_stops(int q);
+    case (q)
+      0: return u_dma.u_meas_queue.stop_ring;
+      1: return u_dma.u_sym_queue.stop_ring;
+      default: return u_dma.u_acq_queue.stop_ring;
+    endcase
+  endfunction
+
+  // Where the enable fell against the stop, for the report only
+  always @(posedge clk) begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (queue_stops(q)) stop_at[q] = cycle;
+      if (enable[q] && !enable_was[q]) enable_at[q] = cycle;
+      enable_was[q] = enable[q];
+    end
+  end
+
+  function automatic int records_started(int q);
+    if (q == 0) return meas_set + (meas_word != 0);
+    return int'(accepted_records[q] + dropped_records[q]);
+  endfunction
+
+  task automatic push_records(int q, int count);
+    int target;
+    int started;
+    int waited = 0;
+    target = records_started(q) + count;
+    case (q)
+      0: meas_on = 1'b1;
+      1: repeat (count) script.push_back(STEP_SYMBOL);
+      default: acq_due += count;
+    endcase
+    started = records_started(q);
+    while (started < target && waited < 5000) begin
+      idle(1);
+      waited++;
+      started = records_started(q);
+    end
+    meas_on = 1'b0;
+    if (records_started(q) != target) begin
+      errors++;
+      $error("queue %0d: %0d records pushed of %0d", q, records_started(q) - target + count, count);
+    end
+  endtask
+
+  // Give B responses one at a time until the one left is the last burst's
+  task automatic hold_last_b(int q, longint words_due, bit halt);
+    int waited = 0;
+    int settle = 0;
+    bit more;
+    while (waited < 5000) begin
+      idle(1);
+      waited++;
+      more = halt ? !dma_q_halted[q] : landed_words[q] < words_due;
+
+      // Bursts taken before the halt still land after it
+      if (halt && !more && settle < 30) begin
+        settle++;
+        continue;
+      end
+      if (b_credit != 0 || m_axi_bvalid) continue;
+      if (!more && outstanding == 1 && b_queue.size() == 1) return;
+
+      // The head of the B queue is the last burst's only when nothing more is due
+      if (b_queue.size() > 1 || (b_queue.size() == 1 && more)) b_credit = 1;
+    end
+    errors++;
+    $error("queue %0d: %0d bursts outstanding, %0d words landed of %0d, halted %0d", q,
+           outstanding, landed_words[q], words_due, dma_q_halted[q]);
+  endtask
+
+  task automatic move_ring(int q, move_t kind, int offset);
+    int in_flight;
+    int old_records;
+    int new_records;
+    int later;
+    logic [31:0] from_base;
+    int from_size;
+    logic [31:0] from_read;
+    logic [31:0] to_read;
+    logic [31:0] to_end;
+    longint done_before;
+    int clears_before;
+    int waited;
+    bit halt;
+
+    wait_drained(20000);
+    halt = (kind == MOVE_HALT_CLEAR_BEFORE || kind == MOVE_HALT_CLEAR_AFTER);
+    in_flight = (q == 0) ? 1 : 2;
+    old_records = halt ? 0 : in_flight;
+    later = (q == 0) ? 1 : 2;
+    from_base = ring_base[q];
+    from_size = ring_size[q];
+    from_read = read_idx[q];
+    done_before = committed_records[q];
+    consumer_hold[q] = 1'b1;
+    restarting[q] = 1'b1;
+    clear_hold[q] = (kind == MOVE_HALT_CLEAR_AFTER);
+    landed_words[q] = 0;
+    landed_bursts[q] = 0;
+    b_credit = 0;
+    if (halt) begin
+      fail_queue = q;
+      fail_countdown = (q == 0) ? 1 : 0;
+    end
+
+    // Records in flight, the measurement set only in part
+    push_records(q, in_flight);
+    waited = 0;
+    while ((q == 0 ? landed_bursts[q] < 2 : landed_words[q] < in_flight * REC_WORDS[q]) &&
+           waited < 5000) begin
+      idle(1);
+      waited++;
+    end
+    enable[q] = 1'b0;
+    idle(2);
+
+    // New ring, and one record while the queue stops
+    old_base[q] = from_base;
+    old_size[q] = from_size;
+    ring_switch[q] = 1'b1;
+    ring_base[q] = (from_base == RING_BASE[q]) ? RING_BASE[q] + MOVE_OFFSET : RING_BASE[q];
+    ring_size[q] = (from_base == RING_BASE[q]) ? MOVE_SIZE[q] : RING_SIZE[q];
+    to_read = 8 * ((move_cases * 7 + 3) % (ring_size[q] / 8));
+    read_idx[q] = to_read;
+    landed_current[q] = 0;
+    push_records(q, 1);
+
+    clears_before = clears_written[q];
+    hold_last_b(q, longint'(in_flight) * REC_WORDS[q], halt);
+    if (kind == MOVE_HALT_CLEAR_BEFORE) begin
+      waited = 0;
+      while (clears_written[q] == clears_before && waited < 1000) begin
+        idle(1);
+        waited++;
+      end
+    end
+    stop_at[q] = -1;
+
+    // Enable and the last B response, `offset` cycles apart
+    if (kind == MOVE_SECOND_DISABLE) begin
+      enable[q] = 1'b1;
+      idle(3);
+      enable[q] = 1'b0;
+      idle(offset);
+      b_credit = 1;
+    end else if (offset < 0) begin
+      enable[q] = 1'b1;
+      idle(-offset);
+      b_credit = 1;
+    end else begin
+      b_credit = 1;
+      idle(offset);
+      enable[q] = 1'b1;
+    end
+    while (b_credit != 0) idle(1);
+    b_credit = -1;
+
+    if (kind == MOVE_SECOND_DISABLE) begin
+      idle(200);
+      if (landed_current[q] != 0 || committed_records[q] - done_before != old_records ||
+          dma_q_write_idx[32*q+:32] != (from_read + old_records * REC_WORDS[q] * 8) % from_size) begin
+        errors++;
+        $error(
+            "queue %0d: disabled twice, %0d words on the new ring, %0d records committed, write index %0d",
+            q, landed_current[q], committed_records[q] - done_before, dma_q_write_idx[32*q+:32]);
+      end
+      to_read = 8 * ((move_cases * 11 + 5) % (ring_size[q] / 8));
+      read_idx[q] = to_read;
+      enable[q] = 1'b1;
+    end
+    if (kind == MOVE_HALT_CLEAR_AFTER) begin
+      idle(60);
+      clear_hold[q] = 1'b0;
+    end
+
+    // Later records, then wait for all of them on the new ring
+    push_records(q, later);
+    new_records = in_flight - old_records + 1 + later;
+    to_end = (to_read + new_records * REC_WORDS[q] * 8) % ring_size[q];
+    waited = 0;
+    while ((committed_records[q] - done_before != old_records + new_records ||
+            dma_q_write_idx[32*q+:32] != to_end) && waited < 4000) begin
+      idle(1);
+      waited++;
+    end
+    $display("move %0d: queue %0d %s offset %0d, enable %0d cycles after the stop%s", move_cases,
+             q, kind.name(), offset, enable_at[q] - stop_at[q],
+             (stop_at[q] < 0) ? " (no stop seen)" : "");
+    if (kind == MOVE_PLAIN && stop_at[q] >= 0 && enable_at[q] - stop_at[q] inside {[0 : 1]}) begin
+      stop_in_cycle[q][enable_at[q]-stop_at[q]] = 1'b1;
+    end
+    move_cases++;
+
+    // A queue left on a ring the bench no longer follows is reset, so that
+    // one failed case does not flood the later ones
+    if (waited == 4000) begin
+      errors++;
+      $error("queue %0d: %0d of %0d records committed, write index %0d where %0d is expected", q,
+             committed_records[q] - done_before, old_records + new_records,
+             dma_q_write_idx[32*q+:32], to_end);
+      b_credit = -1;
+      fail_queue = -1;
+      reset_request = 1'b1;
+      idle(1);
+      reset_models();
+      idle(4);
+      reset_request = 1'b0;
+      idle(1);
+      for (int queue = 0; queue < NUM_Q; queue++) begin
+        enable[queue] = 1'b1;
+        restarting[queue] = 1'b0;
+        consumer_hold[queue] = 1'b0;
+        clear_hold[queue] = 1'b0;
+      end
+      idle(3);
+      return;
+    end
+
+    // Old ring, read where its records were written
+    for (int word = 0; word < old_records * REC_WORDS[q]; word++) begin
+      logic [31:0] addr;
+      logic [63:0] seen;
+      addr = from_base + (from_read + 8 * word) % from_size;
+      seen = memory.exists(addr >> 3) ? memory[addr>>3] : 64'hx;
+      if (expected[q].size() == 0 || seen !== expected[q][0]) begin
+        errors++;
+        $error("queue %0d: old ring word %0d is %h, expected %h", q, word, seen,
+               (expected[q].size() != 0) ? expected[q][0] : 64'hx);
+      end
+      if (expected[q].size() != 0) void'(expected[q].pop_front());
+    end
+
+    // The new ring goes to the consumer
+    ring_switch[q] = 1'b0;
+    restarting[q] = 1'b0;
+    consumer_hold[q] = 1'b0;
+    clear_hold[q] = 1'b0;
+    fail_queue = -1;
     wait_drained(20000);
   endtask
 
@@ -943,6 +1262,48 @@ module tb_dma;
     meas_on = 1'b0;
     wait_drained(60000);
     check_counts("restart");
+
+    // Queues moved to a new ring while they stop, enabled again at each
+    // cycle around the stop, disabled twice, and halted in the stopping record
+    begin
+      automatic int sym_rate = sym_rate_pct;
+      automatic int mon_rate = mon_rate_permille;
+      automatic int acq_rate = acq_rate_pct;
+      automatic int gap = meas_gap_pct;
+      sym_rate_pct = 0;
+      mon_rate_permille = 0;
+      acq_rate_pct = 0;
+      meas_gap_pct = 0;
+      latency_min = 2;
+      latency_max = 2;
+      aw_stall_pct = 0;
+      w_stall_pct = 0;
+      b_stall_pct = 0;
+      for (int q = 0; q < NUM_Q; q++) begin
+        foreach (MOVE_PLAIN_OFFSETS[k]) move_ring(q, MOVE_PLAIN, MOVE_PLAIN_OFFSETS[k]);
+        move_ring(q, MOVE_SECOND_DISABLE, 0);
+        move_ring(q, MOVE_SECOND_DISABLE, 3);
+        foreach (MOVE_HALT_OFFSETS[k]) begin
+          move_ring(q, MOVE_HALT_CLEAR_BEFORE, MOVE_HALT_OFFSETS[k]);
+          move_ring(q, MOVE_HALT_CLEAR_AFTER, MOVE_HALT_OFFSETS[k]);
+        end
+        if (!stop_in_cycle[q][0] || !stop_in_cycle[q][1]) begin
+          errors++;
+          $error("queue %0d: no enable met the stop cycle (%0d) or the cycle after it (%0d)", q,
+                 stop_in_cycle[q][0], stop_in_cycle[q][1]);
+        end
+      end
+      sym_rate_pct = sym_rate;
+      mon_rate_permille = mon_rate;
+      acq_rate_pct = acq_rate;
+      meas_gap_pct = gap;
+      latency_min = 1;
+      latency_max = 60;
+      aw_stall_pct = 30;
+      w_stall_pct = 30;
+      b_stall_pct = 30;
+    end
+    check_counts("move");
 
     // Reset in mid-traffic, with pushes in the first cycle after it
     latency_min = 100;
