@@ -70,6 +70,15 @@ writes ends the run at the first write and starts again only after the last.
 Both points are taken in step 1, and a write answered in that same cycle sets
 the next abort point, so it is never lost.
 
+A loss of lock that the loop reports before step 2 marks the integration in
+progress before the sample, and one reported in step 2 itself marks the run
+that goes on after the sample, which may be a new run on another channel. Step
+2 decides whether the run continues or starts, so the mark is matched against
+that decision rather than the run of the previous sample. An integration that
+ends while a write's start point is still ahead cannot restart, but it still
+passes its last sample on to the bank, so its sums dump and its record is
+written.
+
 The run settings reach a sample through three copies, because the work on one
 sample spans three sample windows and overlaps its neighbours':
 
@@ -296,6 +305,10 @@ blanked zeros, as ``jnd_front`` does in that build. Every case reads
      - the bench refuses records 0, 3, 4 and 6 as a symbol FIFO without room would. Every entry is still offered, each refusal comes in the cycle after the entry 0 was taken, ``MON_DROP_COUNT`` reads the refusals so far and the sequence numbers and ``MON_RECORD_COUNT`` go on as if the records had been kept
    * - ``own_input``
      - the component only on input 4 (input 3 with ``--inputs 4``), named by ``OWN_INPUT``, while the aiding channel's own input carries noise: the loops pull in and no record is ``ABSENT``. Before the enable, a write with ``OWN_INPUT`` clear and ``AID_INPUT`` 7 is accepted and one with ``OWN_INPUT`` set and input 7 refused. During the run every absent input (6 and 7, or 4 to 7) is written with ``OWN_INPUT`` set: each write answers SLVERR, ``MON_AID`` reads back unchanged, ``MON_REFUSED_COUNT`` counts it and the run is neither abandoned nor broken
+   * - ``loss_on_start``
+     - a loss of lock reported in the step-2 cycle of a run's first sample, once on a run started after the enable and once on a run moved to another channel by a ``MON_AID`` write: the new run's first integration is marked
+   * - ``loss_end_write``
+     - a marked integration that ends one sample before or on the ``m + 1`` of a run setting write: its record is still written with ``AID_LOCK_LOST`` and the break counted, and the new run waits for ``m + 2``
    * - ``basic_random_init``
      - ``basic`` from a random initial state
    * - ``echo_verilator``

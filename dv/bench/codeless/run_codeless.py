@@ -70,7 +70,7 @@ class Case:
         self.ready_gap = 8
         self.writes = []        # (sample, phase, offset, value)
         self.resets = []        # (sample, cycles)
-        self.lock_losses = []   # sample
+        self.lock_losses = []   # sample, or (sample, cycle in the sample, channel)
         self.stops = []         # (first sample idle, first sample active again)
         self.restarts = []      # epoch-boundary samples where the generation changes
         self.code_rate = 0.0251237
@@ -175,6 +175,55 @@ def build_case(name, seed, inputs):
         case.program(epochs[epochs.index(9700) + 6] + 1500, ref.SPACING, int(0.011 * 2 ** 32))
         case.program(epochs[epochs.index(9700) + 8] + 1500, ref.PLL_K1, (8000 & 0xFFFF) | (16 << 16))
         case.min_records = 5
+    elif name == "loss_on_start":
+        # Losses of lock reported in the decision cycle of a run's first
+        # sample: once where the run starts from waiting, once where a
+        # MON_AID write moves the run to the second channel on an epoch that
+        # both channels share. Both belong to the new run's first integration.
+        case.code_rate = 0.25
+        # ends where the record of the epoch at 11852 is out
+        case.samples = 12100
+        case.second_channel = 42
+        regs = default_regs(case)
+        enable(case, 40, regs)
+        epochs = [n for n, tap in enumerate(make_stimulus(case, taps_only=True)) if tap.epoch]
+        begin = next(n for n in epochs if n >= 40 + len(regs) + 1)
+        case.lock_losses.append((begin, DECISION_LAG, case.aid_channel))
+        switch = epochs[epochs.index(begin) + 8]
+        case.program(switch - 2, ref.AID, case.second_channel)
+        case.lock_losses.append((switch, DECISION_LAG, case.second_channel))
+        case.loss_starts = (begin, switch)
+        # Either side of the decision cycle of a plain integration end: the
+        # cycle before marks the integration that ends, the cycle itself the
+        # one that begins
+        before, on = epochs[epochs.index(begin) + 4], epochs[epochs.index(switch) + 4]
+        case.lock_losses.append((before, DECISION_LAG - 1, case.aid_channel))
+        case.lock_losses.append((on, DECISION_LAG, case.second_channel))
+        case.loss_ends = ((before, True), (on, False), (epochs[epochs.index(on) + 1], True))
+        # status and counters read between a record and the next end
+        case.read_samples = [begin + 650, switch + 650, switch + 1850]
+        case.min_records = 6
+    elif name == "loss_end_write":
+        # Integrations marked by a loss of lock and a run setting written so
+        # that m + 2 is the end sample, one after it and two after it. The
+        # first is abandoned without a record. The others end before m + 2,
+        # so they still give their marked records, and the new run waits for
+        # m + 2.
+        case.code_rate = 0.25
+        # ends where the record of the epoch at 9452 is out
+        case.samples = 9700
+        regs = default_regs(case)
+        enable(case, 40, regs)
+        epochs = [n for n, tap in enumerate(make_stimulus(case, taps_only=True)) if tap.epoch]
+        begin = next(n for n in epochs if n >= 40 + len(regs) + 1)
+        case.marked_ends = []
+        for index, side in enumerate((-2, -1, 0)):
+            end = epochs[epochs.index(begin) + 4 + 6 * index]
+            case.lock_losses.append(end - 300)
+            case.program(end + side, ref.SPACING, int((0.011 + 0.001 * index) * 2 ** 32))
+            case.marked_ends.append((end, end + side + 2))
+        case.read_samples = [end + 250 for end, _ in case.marked_ends]
+        case.min_records = 8
     elif name == "reset":
         # Reset in mid-integration, then programming again
         case.samples = 26000
@@ -391,8 +440,9 @@ def event_list(case):
         events.append((8 * sample + phase, "W", offset, value))
     for sample, cycles in case.resets:
         events.append((8 * sample + 1, "X", cycles, 0))
-    for sample in case.lock_losses:
-        events.append((8 * sample + 4, "L", case.aid_channel, 0))
+    for loss in case.lock_losses:
+        sample, phase, channel = loss if isinstance(loss, tuple) else (loss, 4, case.aid_channel)
+        events.append((8 * sample + phase, "L", channel, 0))
     # A few reads of the status and counters, away from everything else
     reads = case.read_samples if case.read_samples else range(1000, case.samples, 3001)
     for sample in reads:
@@ -578,6 +628,26 @@ def case_checks(case, records):
               f"a refused write abandoned the run: {log}")
     if case.name == "aiding_events":
         check(any(flag & 16 for flag in flags), f"AID_LOCK_LOST never raised: {flags}")
+    if case.name == "loss_end_write":
+        log = case.monitor.log
+        ends = {record["n_end"]: record["flags"] for record in records}
+        for end, point in case.marked_ends:
+            if point == end:
+                check(end not in ends and ("abort", end) in log, f"the write taking effect on the end {end} abandons no run")
+                continue
+            check(end in ends and ends[end] & 16 != 0, f"the marked integration ending on {end} gives no marked record")
+            check(("start", end) not in log, f"a run starts on {end}, before the write's m + 2 {point}")
+    if case.name == "loss_on_start":
+        log = case.monitor.log
+        for start in case.loss_starts:
+            check(("start", start) in log, f"no run starts on {start}: {log}")
+            marked = [record for record in records if record["n_end"] > start][:1]
+            check(bool(marked) and marked[0]["flags"] & 16 != 0,
+                  f"the first integration of the run started on {start} is not marked {flags}")
+        ends = {record["n_end"]: record["flags"] for record in records}
+        for end, marked in case.loss_ends:
+            check(end in ends and bool(ends[end] & 16) == marked,
+                  f"the integration ending on {end} is {'not ' if marked else ''}marked")
     if case.name == "end_writes":
         log = case.monitor.log
         ends = {record["n_end"] for record in records}
