@@ -328,6 +328,8 @@ same update as a loss of lock.
      - closed-loop noise bandwidth of a second-order DLL on double-delta, designed for 1 Hz from the model's slope at 12/64 and 24/64 chip, measured from the step response against twin channels with the same noise; within 10% of the design value
    * - ``loop_dd_envelope``
      - multipath bias closed loop, in lockstep with the rates the RTL sends back, reflection at half amplitude at 0.25, 0.75 and 1.25 chip, in phase and anti-phase, on both discriminators, against the model's envelope within 0.012 chip (double-delta) and 0.008 chip (early-minus-late)
+   * - ``loop_prof_race``
+     - one profile word (tap selection, DLL gain, PLL gain) rewritten at each of the cycles 0 to 23 after a dump and written back once the update is out, one channel for each cycle: every update equals the model's with the old word or with the new one, writes up to some cycle give the new word's update and all later ones the old word's
    * - ``loop_dd_envelope_sweep``
      - the same at every delay from 0 to 1.5 chip in 1/16-chip steps (``make figures``)
    * - ``loop_e6_sync``

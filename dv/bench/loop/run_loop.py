@@ -163,6 +163,9 @@ class Bench:
         for index, value in enumerate(words):
             self.lines.append("P %d %08x" % (profile * 16 + index, value))
 
+    def profile_word(self, profile, index, value):
+        self.lines.append("P %d %08x" % (profile * 16 + index, value))
+
     def sec(self, address, value):
         self.lines.append("S %d %016x" % (address, value))
 
@@ -1802,10 +1805,63 @@ def test_e6_sync(seed):
     print("e6_sync: %d dumps, %d updates, %d symbols" % (len(steps), len(expected_updates), len(expected_symbols)))
 
 
+# ---------------------------------------------------------------------------
+# Profile write against an issue
+
+def test_prof_race(seed):
+    """One profile word rewritten in every cycle from the dump's post to well after its issue, one
+    channel per cycle: each update must equal the model's with the old word or with the new one,
+    and the old one is used up to some cycle and the new one from the next."""
+    rng = np.random.default_rng(seed)
+    bench = Bench("prof_race", seed)
+    old = default_profile()
+    bench.profile(PROFILE, old)
+    # Tap selection and gains of the DLL and PLL, each word read by several stages
+    rewrites = [(8, 0 | (4 << 4) | (8 << 8)), (0, word(12000, 13)), (5, word(300, 0))]
+    choices = []
+    channel = 0
+    for index, value in rewrites:
+        new = list(old)
+        new[index] = value
+        for delay in range(24):
+            acc = prompt_acc(rng, AMPLITUDE, rng.uniform(-0.3, 0.3), AMPLITUDE / 8, tau=rng.uniform(-0.4, 0.4))
+            record = make_dump(channel, sample=1000, acc=acc, gen=3, first=1, carr=int(rng.integers(-(1 << 40), 1 << 40)),
+                               code=int(rng.integers(0, 1 << 31)), sec=(4 << 8) | (4 << 24))
+            wants = []
+            for words in (old, new):
+                ref = LoopRef()
+                for position, value_word in enumerate(words):
+                    ref.write_profile(PROFILE, position, value_word)
+                wants.append(ref.dump(record)[0])
+            check(wants[0] != wants[1], "prof_race: word %d gives the same update either way" % index)
+            bench.dump(record)
+            bench.wait(delay)
+            bench.profile_word(PROFILE, index, value)
+            bench.quiesce()
+            bench.profile_word(PROFILE, index, old[index])
+            choices.append((index, delay, channel, wants))
+            channel = (channel + 1) % 64
+    events = bench.run()
+    updates = [Update.unpack(value) for kind, _, value in events if kind == "UPD"]
+    check(len(updates) == len(choices), "prof_race: %d updates, expected %d" % (len(updates), len(choices)))
+    seen = {}
+    for (index, delay, channel, wants), got in zip(choices, updates):
+        got = got.__dict__
+        which = [side for side, want in enumerate(wants) if all(got[key] == want[key] for key in want)]
+        check(len(which) == 1, "prof_race: word %d written %d cycles after the dump gives an update of "
+              "neither profile (channel %d)" % (index, delay, channel))
+        seen.setdefault(index, []).append(which[0] if which else -1)
+    for index, sides in seen.items():
+        switch = sides.index(0) if 0 in sides else len(sides)
+        check(sides == [1] * switch + [0] * (len(sides) - switch) and 0 < switch < len(sides),
+              "prof_race: word %d, old (0) or new (1) profile by write delay %s" % (index, sides))
+        print("prof_race: word %d, new profile used for writes up to %d cycles after the dump" % (index, switch - 1))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", choices=["sched", "jitter", "sync", "cases", "dd_rand", "dd_mixed", "dd_bandwidth",
-                                         "dd_envelope", "dd_envelope_sweep", "e6_sync"])
+                                         "dd_envelope", "dd_envelope_sweep", "e6_sync", "prof_race"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--two-state", type=int, default=None,
                         help="start jnd_loop from a random two-state value with this seed")
@@ -1819,7 +1875,7 @@ def main():
     {"sched": test_sched, "jitter": test_jitter, "sync": test_sync, "cases": test_cases, "dd_rand": test_dd_rand,
      "dd_mixed": test_dd_mixed, "dd_bandwidth": test_dd_bandwidth, "dd_envelope": test_dd_envelope,
      "dd_envelope_sweep": lambda seed: test_dd_envelope(seed, "sweep"),
-     "e6_sync": test_e6_sync}[args.test](args.seed)
+     "e6_sync": test_e6_sync, "prof_race": test_prof_race}[args.test](args.seed)
     if MODEL_ONLY:
         print("loop %s: model only, %d failures; nothing was checked against the RTL" % (args.test, len(FAILURES)))
         return 2
