@@ -17,7 +17,7 @@ FILTER ?=
 EXCLUDE ?=
 
 # Units whose mutants run in CI
-MUTANT_UNITS := timebase cond front meas code engine loop host codeless blanker notch_section acq_regs acq_cache acq_prod acq_snap acq_code lib
+MUTANT_UNITS := timebase cond front meas code engine loop host codeless blanker notch_section acq_regs acq_cache acq_prod acq_snap acq_code lib host_seq dma_queue codeless_front engine_intake
 
 include tools/tools.mk
 include dv/bench/front/bench.mk

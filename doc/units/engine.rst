@@ -396,6 +396,10 @@ front end does.
        them on a memory code at word 3,000, a commit from input 2 onto input
        5 and a restart from input 3 onto input 4, with every tap of all eight
        slots compared over 1,110 samples
+   * - ``stop_meets_update``
+     - a stop whose channel gets an update in the last phase of the sample
+       of the stop's write response, and another a sample earlier, both
+       discarded by the stop without a stale count
 
 Expected values come from the reference model, except in ``saturation``, where
 the deposited accumulators must read exactly the limits. In the refusal cases
