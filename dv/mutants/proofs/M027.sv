@@ -541,6 +541,7 @@ module M027 (
       assert (u_ref_meas.commit_ptr == u_mut_meas.commit_ptr);
       assert (u_ref_meas.running == u_mut_meas.running);
       assert (u_ref_meas.halted == u_mut_meas.halted);
+      assert (u_ref_meas.stopping == u_mut_meas.stopping);
       assert (u_ref_meas.clear_pending == u_mut_meas.clear_pending);
       assert (u_ref_meas.bresp_q == u_mut_meas.bresp_q);
       assert (u_ref_meas.base_q == u_mut_meas.base_q);
@@ -575,6 +576,7 @@ module M027 (
       assert (u_ref_sym.commit_ptr == u_mut_sym.commit_ptr);
       assert (u_ref_sym.running == u_mut_sym.running);
       assert (u_ref_sym.halted == u_mut_sym.halted);
+      assert (u_ref_sym.stopping == u_mut_sym.stopping);
       assert (u_ref_sym.clear_pending == u_mut_sym.clear_pending);
       assert (u_ref_sym.bresp_q == u_mut_sym.bresp_q);
       assert (u_ref_sym.base_q == u_mut_sym.base_q);
@@ -609,6 +611,7 @@ module M027 (
       assert (u_ref_acq.commit_ptr == u_mut_acq.commit_ptr);
       assert (u_ref_acq.running == u_mut_acq.running);
       assert (u_ref_acq.halted == u_mut_acq.halted);
+      assert (u_ref_acq.stopping == u_mut_acq.stopping);
       assert (u_ref_acq.clear_pending == u_mut_acq.clear_pending);
       assert (u_ref_acq.bresp_q == u_mut_acq.bresp_q);
       assert (u_ref_acq.base_q == u_mut_acq.base_q);
