@@ -1973,7 +1973,9 @@ invalid. For a valid request the ratio test decides the outcome when it fails
 or when ``HO_EN`` is clear, and the handoff load request decides it otherwise.
 An abort seen up to the cycle of the test's result, or before the load request
 is raised, aborts the request. One seen later is ignored, and the record gives
-the search's or the handoff's outcome. An aborted record carries the request's own fields
+the search's or the handoff's outcome. An abort seen in the handoff stage
+leaves ``ACQ_STATUS`` at stage 4 until the record, while one seen earlier
+shows stage 5 until the record. An aborted record carries the request's own fields
 of word 0 and, for an abort seen from cycle 6 on, its stamp. All later fields
 are 0 (Result record).
 

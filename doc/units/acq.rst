@@ -332,6 +332,13 @@ Only that action or reset clears it, so a flush in between leaves it alone.
 An abort in the check cycles leaves no stamp, because the snapshot has not
 been started, and from cycle 6 on the record carries the stamp.
 
+In the handoff stage the control no longer acts on an abort itself. From the
+cycle in which it raises the go it passes the abort to the handoff unit,
+which latches it. The unit is still idle in that first cycle, so it loads the
+latch from the abort as it takes the go rather than clearing it. Every step
+up to the ratio test's result, and with ``HO_EN`` every step up to the load
+request, checks the latch and ends the request as aborted.
+
 A flush empties the FIFO in one cycle. It moves the read pointer to the write
 pointer, sets the level to 0 and adds the requests it removed to a flushed
 count, so the host can push four new requests at once. The records of the
@@ -543,6 +550,24 @@ start sample and handoff words bit for bit. The checker
        request. Each of the 112 requests gives one record, whose status and
        stamp follow the abort table of the specification
      - 14 s
+   * - ``acq_unit_abort_handoff_go``, ``acq_unit_abort_handoff_go_test``
+     - An abort at every cycle from three before to three after the start of
+       the handoff stage, with ``HO_EN`` set and clear, placed from the
+       rerun-to-handoff time of a first request. Every one gives status
+       aborted with its stamp and no load request
+     - 6 s, 6 s
+   * - ``acq_unit_abort_outcome``, ``acq_unit_abort_outcome_test``
+     - An abort swept from the handoff stage start past the record, dense
+       where the outcome switches: aborted up to the cycle before the load
+       request and the handoff's outcome from it (``HO_EN`` set), aborted up
+       to the test's result and found after it (``HO_EN`` clear), with one
+       switch in each
+     - 13 s, 14 s
+   * - ``acq_unit_abort_stages``
+     - Aborts from two cycles before to two after the snapshot-to-search and
+       search-to-rerun changes, each with status aborted, its stamp and no
+       load request
+     - 8 s
    * - ``acq_unit_template_guard``
      - Writes to every template while a request runs with template 2, one
        waits with template 3 and ``HO_EN``, and one waits with template 0
@@ -582,7 +607,10 @@ copy, for example, waits for the handoff's state in the bench, because the
 host cannot see that step. Run times are from one run of ``make test
 FILTER='^(acq_unit_|fft_)' JOBS=2`` on a machine that also ran synthesis,
 and those of the cases added with the six inputs from single runs of
-``run_acq.py``, two at a time. The bench also checks that every output toward
+``run_acq.py``, two at a time, and those of the handoff abort cases from one
+run of ``make test`` with three jobs beside a layout. The abort cases read the
+stage and the pop from the control's outputs in the bench, not through
+``ACQ_STATUS``. The bench also checks that every output toward
 the block is low and known while the unit is in reset.
 
 A strong signal gives peaks and second peaks within 0.05 dB of the model at
@@ -601,7 +629,10 @@ reach in any build, each with its reason in ``dv/coverage/exclusions.txt``.
 ``dv/formal/acq_snap_sums.sby`` proves by PDR, with the snapshot macros cut
 out, that the resampler adds a sample to its point sums only after a start
 since reset, which clears them. The unit's mutant rows are M041 to M046 in
-``dv/mutants/mutants.tsv`` (``doc/verification.rst``, Mutants).
+``dv/mutants/mutants.tsv`` (``doc/verification.rst``, Mutants). The checker
+holds the handoff to its abort: an abort given to the handoff unit from the
+go to the outcome sets its latch, and no load request, found status or found
+record follows it.
 
 FFT pipelines
 -------------
