@@ -79,9 +79,12 @@ and 2). A match raises ``tb_epoch_tick`` in the tick cycle of the epoch sample
 and ``tb_epoch`` for its eight cycles. In phases 1 to 3 of the epoch sample the
 period is added to the register, 16 bits in each of the first two phases and
 the carry into the upper half in the third. ``EPOCH_PERIOD`` values under
-4,096 act as 4,096, and a new period is used from the next such add.
+4,096 act as 4,096. The period is taken from the register at the arm, so a
+later ``EPOCH_PERIOD`` write waits for the next ``EPOCH_CTRL`` write.
 
-A write of ``EPOCH_CTRL`` (``host_epoch_arm``) drops the schedule. With the
+A write of ``EPOCH_CTRL`` (``host_epoch_arm``) drops the schedule. An epoch
+already found due for the next sample is dropped too, also when the arm pulse
+falls in phase 7, the cycle in which the due flag moves on to the tick. With the
 enable set it then places the first epoch, relative to the sample count ``m`` in
 the cycle of the arm pulse:
 
@@ -122,7 +125,10 @@ advance is dropped. Software writes the halves with the enable clear.
 Values the specification leaves open are handled as follows. ``PPS_PERIOD``
 under 8 acts as 8, since the add needs three cycles. ``PPS_WIDTH`` 0 acts as 1.
 A width of at least the period keeps ``pps`` high, because every edge restarts
-the width count. Clearing the enable drops ``pps`` two cycles later.
+the width count. The pulse ends once its count reaches the width, so a width
+lowered during a pulse ends it one cycle after the write reaches the unit
+when the pulse is already that long. Clearing the enable drops ``pps`` two
+cycles later.
 
 Time mark
 ~~~~~~~~~
