@@ -78,4 +78,8 @@ export CORE_UTILIZATION = 15
 endif
 ifeq ($(PNR_TOP),jnd_host)
 export CORE_UTILIZATION = 13
+# The host's input paths were repaired to exactly 0 ps of hold at the
+# extracted fast corner, and one ended at -0.04 ps after routing, so its hold
+# repair keeps 5 ps in hand
+export HOLD_SLACK_MARGIN = 5
 endif
