@@ -1655,9 +1655,12 @@ record size is less than ``RING_SIZE``. Otherwise the queue waits, which is the
 stall of a full ring. Enabling a stopped queue loads its base and size and sets
 both indices to ``READ_IDX``. Disabling it finishes the record in progress and
 stops at the record boundary, while records keep collecting in its FIFO.
-The queue reaches that stop even if it is enabled again first. Such an enable
-takes effect at the stop, where the queue starts as any stopped queue does,
-with the base, size and ``READ_IDX`` in force then. A second disable before
+The stop comes once the last burst of that record has been answered. The
+queue reaches it even if it is enabled again first. Such an
+enable takes effect at the stop, where the queue starts as any stopped queue
+does, with the base and size written before the enable (``Q_CTRL`` reads the
+enable as written, so later writes of both are refused) and the ``READ_IDX``
+in force at the stop. A second disable before
 the stop cancels it. Software can therefore write a new ring as soon as
 ``Q_CTRL`` reads 0, and the record being finished still goes to the old ring.
 A queue halted in that record stops once its outstanding bursts are answered.
