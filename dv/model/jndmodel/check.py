@@ -14,7 +14,7 @@ import sys
 from . import defs, regs
 from .acqrun import RECORD_BYTES
 from .codeless import entry_diffs
-from .meas import RECORD_PUSH_SAMPLES, SET_BYTES, SYMBOL_BYTES, SYMBOL_PUSH_SAMPLES, RingStream, read_bursts
+from .meas import RECORD_PUSH_SAMPLES, SET_BYTES, SYMBOL_BYTES, SYMBOL_PUSH_SAMPLES, read_bursts
 from .top import replay
 
 # An epoch must be in memory within 9,000 cycles, so epochs this far before the end must be there.
@@ -205,8 +205,8 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
         streams = {}
         sizes = {0: SET_BYTES, 1: SYMBOL_BYTES, defs.Q_ACQ: RECORD_BYTES}
         for q, queue in enumerate(segment.queues):
-            if q in sizes and queue.start is not None and queue.size:
-                streams[q] = RingStream(queue.base, queue.size, queue.start, sizes[q])
+            if q in sizes and queue.starts:
+                streams[q] = queue.rings(sizes[q])
         for burst in bursts:
             if burst.segment != number:
                 continue
@@ -217,10 +217,14 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
             if not owner:
                 report(f"segment {number}: burst at {burst.addr:08x} (axi_writes line {burst.line}) lies in no enabled ring")
                 continue
-            streams[owner[0]].push(burst)
+            if streams[owner[0]].push(burst) is None:
+                report(f"segment {number}: burst at {burst.addr:08x} (axi_writes line {burst.line}) lies in no ring "
+                       f"of queue {owner[0]} in force when it was issued")
         for q, stream in streams.items():
             for problem in stream.problems:
                 report(f"segment {number} queue {q}: {problem}")
+            for text in stream.ambiguous:
+                report(f"segment {number} queue {q}: {text}; the case must keep such writes apart")
 
         # measurement record sets
         by_sample = {s.sample: s for s in segment.record_sets}
@@ -245,8 +249,8 @@ def check(case_dir, margin=END_MARGIN, out=print, max_report=200):
                        and s.sample > enabled_at + 2]
             last_found = max(found) if found else -1
             queue = segment.queues[0]
-            used = (streams[0].committed - queue.read_idx) % queue.size
-            full = used + SET_BYTES >= queue.size
+            used = (streams[0].committed - queue.read_idx) % streams[0].size if streams[0].size else 0
+            full = used + SET_BYTES >= streams[0].size
             if missing and full and all(s.sample > last_found for s in missing):
                 out(f"note: segment {number}: the ring holds {used} unread bytes at the last READ_IDX, so epochs "
                     f"{[s.sample for s in missing]} cannot be written")

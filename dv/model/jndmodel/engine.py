@@ -16,7 +16,10 @@ Engine-level use (benches)::
 A Command's `sample` is m, the sample count when its write response was given; it takes
 effect from m + 1. An UpdateEvent gives the update and the dump sample it was computed from;
 it applies at dump + UPDATE_DELAY. One that arrives in that sample or later (after its tick, so
-after the capture point) is late and applies from arrival + 1.
+after the capture point) is late and applies from arrival + 1. A STOP at m discards the updates
+that arrived in m or before without a count, and one that arrives later is stale. An update
+from `loop` has no arrival, so the stop discards it and notes it in `cancelled_samples`, since
+it may also arrive after m and count as stale.
 `loop` is an optional callable(dump) -> (Update or None, symbol or None) called at every dump.
 With `tap=TapRecord(end)` set on the ChannelSim before run(), the channel's codeless tap of
 every sample is kept (the state at the start of the sample, as the monitor sees it).
@@ -269,8 +272,12 @@ class ChannelSim:
             self._close_pending(m + 1)
             self.commit_pending = None
             self.restart_pending = False
-            self.result.cancelled_samples += [m + 1] * len(self.held)
-            self.held = []
+            # Updates that arrive after m are not held at the stop. They stay and are dropped
+            # as stale on their apply sample. An update of unknown arrival may be either.
+            later = [event for event in self.held if event.arrival is not None and event.arrival > m]
+            unknown = [event for event in self.held if event.arrival is None]
+            self.result.cancelled_samples += [m + 1] * len(unknown)
+            self.held = later
             self.stage_pending = None
             return True
         if op in (defs.CMD_COMMIT, defs.CMD_RESTART):

@@ -149,6 +149,147 @@ class RingStream:
             self.committed = (self.committed + self.record_bytes) % self.size
 
 
+# Cycles within which the model cannot order a queue setting against a burst
+QUEUE_SETTLE_CYCLES = 16
+
+
+@dataclass
+class QueueStart:
+    """An enable written to a stopped or stopping queue, with the ring registers at that write.
+    `disable` is the cycle of the next disable write, if any."""
+
+    cycle: int
+    sample: int
+    base: int
+    size: int
+    read_idx: int
+    disable: int = None
+
+
+@dataclass
+class QueueRings:
+    """The records of one queue over all its starts, each start with its own ring.
+
+    A disable finishes the record in progress in the old ring. An enable written before that stop
+    takes effect at it, with the READ_IDX in force then, and a second disable before the stop cancels
+    it. The model sees the stop only through the bursts, so it places it after the last burst of the
+    record in progress and no later than that burst's response. A start offset is then any READ_IDX
+    in force from that burst (or the enable, if later) to the new ring's first burst, and a disable
+    close to that response makes the start ambiguous.
+    """
+
+    starts: list
+    read_writes: list
+    record_bytes: int
+    problems: list = field(default_factory=list)
+    ambiguous: list = field(default_factory=list)
+    chosen: list = field(default_factory=list)
+
+    def __post_init__(self):
+        self.starts = [start for start in self.starts if start.size]
+        self.index = -1
+        self.stream = None
+        self.streams = []
+        self.last_aw = None
+        self.last_b = None
+
+    @property
+    def records(self):
+        return [record for stream in self.streams for record in stream.records]
+
+    @property
+    def committed(self):
+        return self.stream.committed if self.stream is not None else 0
+
+    @property
+    def size(self):
+        return self.stream.size if self.stream is not None else 0
+
+    def contains(self, addr):
+        if self.stream is not None and self.stream.contains(addr):
+            return True
+        return any(start.base <= addr < start.base + start.size for start in self.starts[self.index + 1:])
+
+    def _read_idx_over(self, lo, hi, first):
+        """READ_IDX values in force from cycle lo to hi, `first` being the one at the enable."""
+        before = [value for cycle, value in self.read_writes if cycle < lo]
+        return (before[-1:] or [first]) + [value for cycle, value in self.read_writes if lo <= cycle <= hi]
+
+    def _mid_record(self):
+        return self.stream is not None and len(self.stream.buffer) > 0 and not self.stream.errored
+
+    def _next_start(self, burst):
+        """Index of the start that a burst opens (the last one enabled before the burst is issued and
+        not stopped or cancelled by a disable before it), or None to stay on the current ring."""
+        chosen = None
+        for index in range(self.index + 1, len(self.starts)):
+            start = self.starts[index]
+            if burst.aw_cycle is None:
+                if start.base <= burst.addr < start.base + start.size:
+                    return index
+                continue
+            if start.cycle >= burst.aw_cycle:
+                break
+            if start.disable is not None and start.disable + QUEUE_SETTLE_CYCLES < burst.aw_cycle:
+                continue
+            chosen = index
+        if chosen is not None and self.last_b is not None:
+            start = self.starts[chosen]
+            if start.cycle <= self.last_b and start.disable is not None and \
+                    start.disable <= self.last_b + QUEUE_SETTLE_CYCLES:
+                self.ambiguous.append(f"enable at cycle {start.cycle} waits for the stop of the ring at "
+                                      f"{self.stream.base:#x}, and the disable at cycle {start.disable} may cancel it")
+        return chosen
+
+    def owner(self, burst):
+        """The RingStream that takes a burst, or None if it lies in no ring of the queue."""
+        if self._mid_record():
+            return self.stream
+        index = self._next_start(burst)
+        if index is not None and self.stream is not None and burst.aw_cycle is not None:
+            # a record the queue took up just before the disable may issue its first burst after it
+            previous = self.starts[self.index]
+            expected = self.stream.base + self.stream.committed
+            if previous.disable is not None and burst.addr == expected and \
+                    burst.aw_cycle <= previous.disable + QUEUE_SETTLE_CYCLES:
+                index = None
+        if index is not None:
+            start = self.starts[index]
+            if not start.base <= burst.addr < start.base + start.size:
+                index = None
+        if index is None:
+            return self.stream
+        start = self.starts[index]
+        if self.last_b is not None and self.last_b >= start.cycle:
+            lo = max(start.cycle, self.last_aw if self.last_aw is not None else start.cycle)
+            hi = burst.aw_cycle if burst.aw_cycle is not None else lo
+            offsets = self._read_idx_over(lo, hi, start.read_idx)
+        else:
+            offsets = [start.read_idx]
+        offset = burst.addr - start.base
+        offset = offset if offset in offsets else offsets[-1]
+        self.index = index
+        self.stream = RingStream(start.base, start.size, offset, self.record_bytes)
+        self.streams.append(self.stream)
+        self.chosen.append((index, offset % start.size))
+        self.last_aw = self.last_b = None
+        return self.stream
+
+    def push(self, burst):
+        """Routes a burst to its ring; returns the start index that took it, or None."""
+        stream = self.owner(burst)
+        if stream is None or not stream.contains(burst.addr):
+            return None
+        before = len(stream.problems)
+        stream.push(burst)
+        self.problems += stream.problems[before:]
+        if burst.aw_cycle is not None:
+            self.last_aw = burst.aw_cycle
+        if burst.b_cycle is not None:
+            self.last_b = burst.b_cycle
+        return self.index
+
+
 def ring_image(base, size, start, records):
     """Byte address -> value of consecutive records written from ring offset `start`, split at the ring end."""
     image = {}
@@ -192,11 +333,20 @@ class SymbolFifo:
     records_waiting: list = field(default_factory=list)
 
     @classmethod
-    def replay(cls, symbols, switches, size=0, read_writes=(), records=()):
-        """symbols: dicts with sample and channel; records: the n_end of every monitor record."""
+    def replay(cls, symbols, switches, size=0, read_writes=(), records=(), starts=None):
+        """symbols: dicts with sample and channel; records: the n_end of every monitor record.
+
+        starts, when the bursts give them, are the (sample, ring size, start offset or None) at which
+        each start takes effect, so an enable that waits for the queue's stop acts at the stop. Without
+        them every enable in `switches` acts at its write.
+        """
         fifo = cls()
-        host = sorted([(sample, 0, "enable", value) for sample, value in switches]
-                      + [(sample, 0, "read", value) for sample, value in read_writes])
+        if starts is None:
+            starts = [(sample, size, None) for sample, value in switches if value]
+        host = sorted([(sample, 0, "enable", False) for sample, value in switches if not value]
+                      + [(sample, 0, "enable", (ring, offset)) for sample, ring, offset in starts]
+                      + [(sample, 0, "read", value) for sample, value in read_writes],
+                      key=lambda e: (e[0], e[2], e[3] is not False))
         stops = [sample for sample, enable in switches if not enable]
         events = sorted(host + [(s["sample"], 1, "symbol", s) for s in symbols]
                         + [(n_end, 2, "record", n_end) for n_end in records],
@@ -225,7 +375,8 @@ class SymbolFifo:
         for sample, _, kind, value in events:
             if kind == "enable":
                 if value and not enabled:
-                    write_end = read_idx
+                    size, offset = value
+                    write_end = read_idx if offset is None else offset
                 enabled = bool(value)
                 drain()
                 continue

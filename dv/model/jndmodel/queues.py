@@ -1,6 +1,6 @@
 """Queue halts, Q_STATUS and WRITE_IDX, followed from the bursts in memory and the host's queue writes."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from . import defs, regs
 
@@ -24,46 +24,66 @@ class QueueTrack:
     halts: int = 0
 
     def at(self, cycle):
-        """State in force at `cycle`, or None if a step lies within SETTLE_CYCLES of it."""
+        """State in force at `cycle`, or None if a step lies within SETTLE_CYCLES of it or the model
+        does not know it there."""
         if any(abs(step[0] - cycle) <= SETTLE_CYCLES for step in self.steps[1:]):
             return None
         state = self.steps[0]
         for step in self.steps:
             if step[0] <= cycle:
                 state = step
-        return state
+        return None if state[1] is None else state
 
     @classmethod
     def replay(cls, q, config, bursts, accesses, record_bytes):
         track = cls(q, record_bytes)
         ctrl = regs.queue(q, regs.Q_CTRL)
-        read_idx_addr = regs.queue(q, regs.Q_READ_IDX)
-        events = [(b.b_cycle, 1, "burst", b) for b in bursts
-                  if b.b_cycle is not None and config.size and config.base <= b.addr < config.base + config.size]
+        if not config.starts:
+            config = _with_starts(q, config, accesses)
+        rings, owner, times = route(config, bursts, record_bytes)
+        events = [(b.b_cycle, 1, "burst", b) for b in bursts if id(b) in owner]
         events += [(a.cycle, 0, "host", a) for a in accesses
-                   if a.cmd in ("W", "WE") and a.resp == "OKAY" and a.addr in (ctrl, read_idx_addr)]
+                   if a.cmd in ("W", "WE") and a.resp == "OKAY" and a.addr == ctrl]
+        for cycle, offset, enabled, _ in times:
+            # WRITE_IDX is unknown from an enable that waits for the stop until the stop
+            if cycle != enabled:
+                events.append((enabled, 0, "unknown", cycle))
+            events.append((cycle, 2, "start", offset))
         events.sort(key=lambda e: (e[0], e[1]))
-        halted, bresp, enabled = False, 0, False
-        read_idx = committed = written = 0
+        halted, bresp = False, 0
+        committed = written = 0
         resume_after = None
+        unknown_until = None
         track.steps.append((-1, False, 0, 0))
+
+        def note(cycle):
+            if unknown_until is not None and (unknown_until is True or cycle < unknown_until):
+                track.steps.append((cycle, None, None, None))
+            else:
+                track.steps.append((cycle, halted, bresp, committed))
+
         for cycle, _, kind, item in events:
+            if kind == "unknown":
+                unknown_until = item
+                note(cycle)
+                continue
+            if kind == "start":
+                # a start whose offset no burst shows leaves WRITE_IDX unknown until the next one
+                unknown_until = None if item is not None else True
+                committed, written = (item if item is not None else 0), 0
+                note(cycle)
+                continue
             if kind == "host":
-                if item.addr == read_idx_addr:
-                    read_idx = item.data
-                    continue
-                if item.data & (1 << regs.QCTRL_ENABLE) and not enabled:
-                    committed, written = read_idx, 0
-                enabled = bool(item.data & (1 << regs.QCTRL_ENABLE))
                 if item.data & (1 << regs.QCTRL_CLEAR) and halted:
                     halted = False
                     resume_after = cycle
-                track.steps.append((cycle, halted, bresp, committed))
+                note(cycle)
                 continue
             burst = item
+            start = owner[id(burst)]
             if halted or (resume_after is not None and burst.aw_cycle <= resume_after):
                 continue
-            offset = burst.addr - config.base
+            offset = burst.addr - start.base
             if resume_after is not None and offset != committed:
                 track.problems.append(f"queue {q}: first burst after the clear at ring offset {offset:#x}, "
                                       f"expected the failed record at {committed:#x}")
@@ -71,14 +91,69 @@ class QueueTrack:
             if burst.resp != 0:
                 halted, bresp, written = True, burst.resp, 0
                 track.halts += 1
-                track.steps.append((cycle, halted, bresp, committed))
+                note(cycle)
                 continue
             written += 8 * len(burst.data)
             if written >= record_bytes:
-                committed = (committed + written // record_bytes * record_bytes) % config.size
+                committed = (committed + written // record_bytes * record_bytes) % start.size
                 written %= record_bytes
-                track.steps.append((cycle, halted, bresp, committed))
+                note(cycle)
         return track
+
+
+def _with_starts(q, config, accesses):
+    """A copy of a queue setting given only as one ring, with the starts of the host's Q_CTRL writes."""
+    from .meas import QueueStart
+    copy = replace(config, starts=[], read_cycles=[])
+    enabled = False
+    read_idx = 0
+    for access in accesses:
+        if access.cmd not in ("W", "WE") or access.resp != "OKAY":
+            continue
+        if access.addr == regs.queue(q, regs.Q_READ_IDX):
+            read_idx = access.data
+            copy.read_cycles.append((access.cycle, read_idx))
+        elif access.addr == regs.queue(q, regs.Q_CTRL):
+            enable = bool(access.data & (1 << regs.QCTRL_ENABLE))
+            if enable and not enabled:
+                copy.starts.append(QueueStart(access.cycle, access.sample, config.base, config.size, read_idx))
+            elif enabled and not enable:
+                copy.starts[-1].disable = access.cycle
+            enabled = enable
+    return copy
+
+
+def route(config, bursts, record_bytes):
+    """The queue's rings over its answered bursts, the start that owns each burst (by id), and the
+    starts that take effect as (cycle, start offset or None, enable cycle, QueueStart).
+
+    An enable written while the ring before it still has a response to come waits for the stop at
+    the record boundary, which the model places at that ring's last response, and a disable before
+    then cancels it. The offset of such a start is known only from the first burst of its ring.
+    """
+    rings = config.rings(record_bytes)
+    owner = {}
+    last_response = {}
+    for burst in bursts:
+        if burst.b_cycle is None or not rings.contains(burst.addr):
+            continue
+        index = rings.push(burst)
+        if index is not None:
+            owner[id(burst)] = rings.starts[index]
+            last_response[index] = max(last_response.get(index, -1), burst.b_cycle)
+    chosen = dict(rings.chosen)
+    times = []
+    running = None
+    for index, start in enumerate(rings.starts):
+        stop = last_response.get(running, -1) if running is not None else -1
+        if stop >= start.cycle:
+            if index not in chosen and start.disable is not None and start.disable <= stop:
+                continue
+            times.append((stop, chosen.get(index), start.cycle, start))
+        else:
+            times.append((start.cycle, chosen.get(index, start.read_idx), start.cycle, start))
+        running = index
+    return rings, owner, times
 
 
 def check_reads(accesses, queues, bursts, record_sizes):

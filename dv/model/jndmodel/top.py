@@ -19,7 +19,7 @@ from .blanker import BlankerWrite
 from .cond import CondSamples, CondSetting, FeInput, condition, front_chain, read_fe
 from .engine import ChannelSim, Command, TapRecord
 from .hostreads import ReadModel
-from .meas import RECORD_PUSH_SAMPLES, SYMBOL_PUSH_SAMPLES, RecordSet, RingStream, SymbolFifo
+from .meas import RECORD_PUSH_SAMPLES, SYMBOL_BYTES, SYMBOL_PUSH_SAMPLES, QueueRings, QueueStart, RecordSet, SymbolFifo
 from .notch import NotchWrite
 
 COND_APPLY_DELAY = 2
@@ -142,6 +142,11 @@ class QueueConfig:
     enabled_at: int = None
     switches: list = field(default_factory=list)
     read_writes: list = field(default_factory=list)
+    read_cycles: list = field(default_factory=list)
+    starts: list = field(default_factory=list)
+
+    def rings(self, record_bytes):
+        return QueueRings(self.starts, self.read_cycles, record_bytes)
 
 
 @dataclass
@@ -285,11 +290,15 @@ class HostState:
             elif addr == regs.queue(q, regs.Q_READ_IDX):
                 queue.read_idx = _merge(queue.read_idx, data, access.strb)
                 queue.read_writes.append((m, queue.read_idx))
+                queue.read_cycles.append((access.cycle, queue.read_idx))
             elif addr == regs.queue(q, regs.Q_CTRL):
                 enable = bool(data & 1)
                 if enable and not queue.enabled:
                     queue.start = queue.read_idx
                     queue.enabled_at = m
+                    queue.starts.append(QueueStart(access.cycle, m, queue.base, queue.size, queue.read_idx))
+                if not enable and queue.enabled and queue.starts:
+                    queue.starts[-1].disable = access.cycle
                 if enable != queue.enabled:
                     queue.switches.append((m, enable))
                 queue.enabled = enable
@@ -325,7 +334,8 @@ def epoch_schedule(arms, end, notes):
     for index, (m, enable, start, period) in enumerate(arms):
         if not enable:
             continue
-        limit = arms[index + 1][0] + EPOCH_ARM_DELAY if index + 1 < len(arms) else end
+        # the next EPOCH_CTRL write ends this schedule after its own sample m, whatever its phase
+        limit = arms[index + 1][0] + 1 if index + 1 < len(arms) else end
         period = max(period, EPOCH_PERIOD_MIN)
         sample = start
         if sample < m + EPOCH_ARM_DELAY:
@@ -408,9 +418,9 @@ def replay(case_dir, host_log=None, loop_factory=None, num_engines=None, exact_b
 
 def acq_records(queue, seg_bursts):
     """Acquisition records in the queue 2 ring, in write order, and the response cycle of each one's last burst."""
-    if queue.start is None or not queue.size:
+    if not queue.starts:
         return [], {}
-    stream = RingStream(queue.base, queue.size, queue.start, acqrun.RECORD_BYTES)
+    stream = queue.rings(acqrun.RECORD_BYTES)
     cycles = {}
     for burst in seg_bursts:
         if stream.contains(burst.addr):
@@ -561,7 +571,8 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
             result.problems.append(f"monitor: {text}; the case must keep such writes apart")
         result.problems.extend(check_reads(segment.accesses, result.monitor))
     ends = [r.n_end for r in result.monitor.records] if result.monitor is not None else []
-    _check_symbol_fifo(segment, host.queues[defs.Q_SYM], result, ends, judge_reads=not memory_drops)
+    _check_symbol_fifo(segment, host.queues[defs.Q_SYM], result, ends, judge_reads=not memory_drops,
+                       seg_bursts=seg_bursts)
 
     # time marks of this segment, in segment cycles
     seg_marks = []
@@ -593,10 +604,16 @@ def _replay_segment(segment, fes, phases, marks, end_sample, engines, loop_facto
     return result
 
 
-def _check_symbol_fifo(segment, queue, result, record_ends=(), judge_reads=True):
+def _check_symbol_fifo(segment, queue, result, record_ends=(), judge_reads=True, seg_bursts=()):
     """Symbols and monitor records dropped by a stopped or waiting symbol queue, and the DROP_COUNT
     and MON_DROP_COUNT reads."""
-    fifo = SymbolFifo.replay(result.symbols, queue.switches, queue.size, queue.read_writes, record_ends)
+    starts = None
+    if seg_bursts:
+        # the first burst of a ring fixes the offset of a start that waited for the stop
+        _, _, times = queues.route(queue, seg_bursts, SYMBOL_BYTES)
+        starts = [(start.sample if cycle == enabled else cycle // defs.CLK_PER_SAMPLE, start.size, offset)
+                  for cycle, offset, enabled, start in times]
+    fifo = SymbolFifo.replay(result.symbols, queue.switches, queue.size, queue.read_writes, record_ends, starts)
     result.symbol_fifo = fifo
     if queue.switches:
         first = queue.switches[0][0]

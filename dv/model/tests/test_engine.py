@@ -208,6 +208,31 @@ def test_start_inside_the_lead_is_refused_and_stop_frees_a_silent_channel():
     assert result.dumps == []
 
 
+def test_stop_discards_held_updates_and_a_later_one_is_stale():
+    samples = random_samples(1200, 7)
+    code = codes.e5b_like(1, 2, code_len=84)
+    words = context.make_words(code, code_rate=1 << 30, start_sample=100)
+    first_dump = 184
+
+    def run(arrivals, stop=220):
+        sim = engine.ChannelSim(0, samples, CodeMemory())
+        updates = [engine.UpdateEvent(first_dump, Update(0, 1, 0x1000, 1 << 30), arrival) for arrival in arrivals]
+        return sim.run(1200, [engine.Command(12, "START", words), engine.Command(stop, "STOP")], updates)
+
+    # held at the stop: arrived in m or before
+    for arrival in (200, 219, 220):
+        result = run([arrival])
+        assert (result.stale, result.late, result.cancelled_samples) == (0, 0, [])
+    # not yet arrived: dropped as stale, also after its due sample
+    for arrival in (221, 260, first_dump + defs.UPDATE_DELAY + 3):
+        result = run([arrival])
+        assert (result.stale, result.late) == (1, 0)
+    assert run([219, 221]).stale == 1
+    # an update of unknown arrival is discarded and noted
+    result = run([None])
+    assert result.stale == 0 and result.cancelled_samples == [221]
+
+
 def test_commit_applies_at_the_next_pilot_dump_and_restart_bumps_the_generation():
     samples = random_samples(60000, 6)
     code = codes.e5b_like(1, 2, code_len=1023, sec_len=20)

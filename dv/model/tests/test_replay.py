@@ -65,3 +65,16 @@ def test_a_miss_count_read_that_disagrees_is_reported(tmp_path):
     expected = top.replay(directory)
     address = f"{regs.cond(1, regs.COND_MISS_COUNT):04x}"
     assert any(address in problem for problem in expected.segments[1].problems)
+
+
+def test_an_epoch_ctrl_write_ends_the_old_schedule_after_its_sample():
+    # epochs of the first arm fall on 500 and 4596
+    arms = [(100, 1, 500, 4096)]
+    assert top.epoch_schedule(arms, 10000, []) == [500, 4596, 8692]
+    # a clear or a new arm answered in sample m keeps an epoch on m and drops one on m + 1
+    for enable in (0, 1):
+        later = (0x7FFFF000, 4096)
+        assert top.epoch_schedule(arms + [(4596, enable) + later], 10000, []) == [500, 4596]
+        assert top.epoch_schedule(arms + [(4595, enable) + later], 10000, []) == [500]
+    # a new arm starts no earlier than m + 2
+    assert top.epoch_schedule(arms + [(4595, 1, 4597, 4096)], 10000, []) == [500, 4597, 8693]
