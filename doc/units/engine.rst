@@ -400,6 +400,9 @@ front end does.
      - a stop whose channel gets an update in the last phase of the sample
        of the stop's write response, and another a sample earlier, both
        discarded by the stop without a stale count
+   * - ``stop_then_update``
+     - an update that arrives in the sample after the stop's write response,
+       dropped and counted stale
 
 Expected values come from the reference model, except in ``saturation``, where
 the deposited accumulators must read exactly the limits. In the refusal cases

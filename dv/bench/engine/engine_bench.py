@@ -45,6 +45,9 @@ class Case:
         self.tap_window = None
         self.spacing_checked_min = 0
         self.spacing_between_min = {}
+        # (channel, samples) pairs: the channel's one update arrives that many samples
+        # before the sample of its one stop's write response
+        self.stop_arrivals = []
 
     # stimulus
     def noise(self, amplitude=20, blank_rate=0.02):
@@ -731,6 +734,42 @@ def case_inputs_4_5():
     return case
 
 
+def case_stop_meets_update():
+    """A stop discards a held update without a stale count. Slot 0 gets its update in
+    the last phase of the sample of the stop's write response, slot 1 a sample
+    earlier, and both updates are held when the stop takes effect."""
+    case = Case("stop_meets_update", 1200, 23)
+    case.noise()
+    code = lfsr_code(0x0BAD, 0x0CAB, 84)
+    # 84 chips at one chip per sample: the first dump comes 84 samples after the start,
+    # and a stop issued at the start of a sample is answered in that sample
+    for slot, start, stop, lead in ((0, 100, 220, 0), (1, 150, 300, 1)):
+        case.write(4 + 30 * slot, slot, context(code, cfg=cfg_word(slot), carr_rate=0x98765 + slot,
+                                                code_rate=RATE_ONE, start_sample=start))
+        case.command(12 + 30 * slot, slot, "START", expect_refused=False)
+        case.command(stop, slot, "STOP", expect_refused=False)
+        case.update(slot, 1, stop - lead - (start + 84), 0x98765 + 0x40, RATE_ONE + 5)
+        case.stop_arrivals.append((slot, lead))
+    case.epoch_every(130, 100)
+    return case
+
+
+def case_stop_then_update():
+    """An update that arrives in the sample after the stop's write response is not held at the
+    stop, so it is dropped later and counted stale."""
+    case = Case("stop_then_update", 1200, 29)
+    case.noise()
+    code = lfsr_code(0x0BAD, 0x0CAB, 84)
+    start, stop = 100, 220
+    case.write(4, 0, context(code, cfg=cfg_word(0), carr_rate=0x98765, code_rate=RATE_ONE, start_sample=start))
+    case.command(12, 0, "START", expect_refused=False)
+    case.command(stop, 0, "STOP", expect_refused=False)
+    case.update(0, 1, stop + 1 - (start + 84), 0x98765 + 0x40, RATE_ONE + 5)
+    case.stop_arrivals.append((0, -1))
+    case.epoch_every(130, 100)
+    return case
+
+
 CASES = {
     "basic": case_basic,
     "doppler_wrap": case_doppler_wrap,
@@ -751,6 +790,8 @@ CASES = {
     "absent_input": case_absent_input,
     "absent_input_four": case_absent_input_four,
     "inputs_4_5": case_inputs_4_5,
+    "stop_meets_update": case_stop_meets_update,
+    "stop_then_update": case_stop_then_update,
 }
 
 
@@ -1057,6 +1098,14 @@ def check(case, directory):
         if len(log["tap"]) != 8 * (last - first):
             failures.append("%d taps logged in the window, %d expected" % (len(log["tap"]), 8 * (last - first)))
         print("%s: %d taps compared" % (case.name, compared))
+
+    # updates timed against a stop, which the case needs to have met as planned
+    for channel, lead in case.stop_arrivals:
+        stops = [m for ch, op, _, m in log["cmd"] if ch == channel and op == defs.CMD_STOP]
+        arrivals = [arrival for _, arrival, vector in log["upd"] if Update.unpack(vector).channel == channel]
+        if len(stops) != 1 or len(arrivals) != 1 or arrivals[0] != stops[0] - lead:
+            failures.append("case error: ch %d updates at %s and stops at %s, not %d samples apart"
+                            % (channel, arrivals, stops, lead))
 
     late, stale, sat, overrun = log["counts"]
     if (late, stale) != (total["late"], total["stale"]):
