@@ -1521,16 +1521,21 @@ module tb_host
           do @(negedge clk);
           while (!(u_host.u_seq.seq_state_q == 2'd2 && u_host.u_seq.seq_wait_q == 8'(free_at - 2)));
           u_stubs.cmd_wait = 0;
-          // A command that reaches the engine answers after 40 cycles
           repeat (6) begin
             @(posedge clk);
             if (cmd_valid) begin
               late_issued = 1'b1;
-              @(negedge clk);
-              u_stubs.cmd_wait = 40;
               break;
             end
           end
+
+          // Leave on a falling edge. The shadow read below raises its valid at
+          // once, and one raised at a rising edge races the block's sampling of
+          // it, so the handshake could be missed by the bench.
+          @(negedge clk);
+
+          // A command that reaches the engine answers after 40 cycles
+          if (late_issued) u_stubs.cmd_wait = 40;
         end
       join
 
