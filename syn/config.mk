@@ -69,6 +69,7 @@ export CORE_UTILIZATION = 35
 endif
 ifeq ($(PNR_TOP),jnd_dma)
 export CORE_UTILIZATION = 25
+export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/dma_macros.tcl
 endif
 ifeq ($(PNR_TOP),jnd_code_ram)
 export CORE_UTILIZATION = 20
