@@ -76,6 +76,9 @@ request in the execute cycle and wait for the unit's answer:
      - none, the write is posted
 
 An access that is still unanswered 255 cycles into its wait answers SLVERR.
+A context access drops its port request in that cycle, because a grant there
+would send its operation to the engines after the access was answered, and
+the engine's answer would then be taken by the next context access.
 With the two cycles before the wait and one for the response, every access
 that finds the slave idle answers within 260 cycles, and a read or write that
 waits behind one access of the other kind within 520. The host bench checks
@@ -268,7 +271,12 @@ Enabling a queue loads the ring base and size and sets both indices to
 ``READ_IDX``. Disabling it lets the record in progress finish and stops the
 queue before the next record. Records that arrive meanwhile wait in the FIFO,
 so nothing that was accepted is lost. Base and size are taken only when the
-queue starts, so they can be changed while it is disabled.
+queue starts, so they can be changed while it is disabled. A stopping flag
+holds a disable until the queue has stopped, even when the queue is enabled
+again first. Without it the running queue took the second enable as if
+nothing had happened and went on with the old ring, so the base and size
+written in between were lost. The held enable then starts the queue in the
+cycle after the stop.
 
 The fit check counts the records that have been started but not yet
 committed as used space, because their bursts may already be in memory.
