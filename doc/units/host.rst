@@ -273,10 +273,10 @@ queue before the next record. Records that arrive meanwhile wait in the FIFO,
 so nothing that was accepted is lost. Base and size are taken only when the
 queue starts, so they can be changed while it is disabled. A stopping flag
 holds a disable until the queue has stopped, even when the queue is enabled
-again first. Without it the running queue took the second enable as if
-nothing had happened and went on with the old ring, so the base and size
-written in between were lost. The held enable then starts the queue in the
-cycle after the stop.
+again first, because a running queue would otherwise take the second enable
+as a cancelled disable and go on with the old ring. The held enable then
+starts the queue in the cycle after the stop, with the base and size written
+in between.
 
 The fit check counts the records that have been started but not yet
 committed as used space, because their bursts may already be in memory.
