@@ -334,6 +334,9 @@ Front end, strobes, time base and measurements
    "``top_epoch_past``","An epoch start already past when enabled is skipped to the next period, and a period of 1,000 acts as 4,096: two idle sets at the expected samples, against the model","``EPOCH_START`` in the past"
    "``top_meas_epoch``","Four channels active on noise on four inputs: records against the model","every input used"
    "``top_epoch_64_dump``","The epoch falls on the sample where all 64 channels dump: captures against the model (DR-3)","epoch on a dump sample"
+   "``top_epoch_clear_phase``","``EPOCH_CTRL`` cleared in each of the eight phases of the sample before an epoch, in the epoch sample and two samples before it: no epoch after the clear's own sample, every set against the model","clear in phase 7 before an epoch"
+   "``top_epoch_period_write``","``EPOCH_PERIOD`` and ``EPOCH_START`` rewritten between epochs and in an epoch's own sample, with no ``EPOCH_CTRL`` write: epochs keep the period and start of their arm, against the model","period written during the add"
+   "``top_pps_width_write``","``PPS_WIDTH`` lowered to 100 cycles while a 400-cycle pulse has been high for 251: the pulse ends, every later edge rises on time with the new width (case checks), and the read-back and an epoch set against the model","width below the count of the pulse under way"
 
 Every case uses distinct strobe phases, and ``top_blank_invariant`` adds
 strobe faults under blanking. Epochs closer than 4,096 samples are not tested
@@ -595,8 +598,14 @@ Review findings from the RTL and new top-level points
    :widths: 26 50 24
 
    "Acquisition unit","An abort at every cycle from one before a pop to past the first snapshot sample, 112 requests each with one record by the abort table, and the template guard on every template around waits, runs, copies and flushes","``acq_unit_abort_sweep``, ``acq_unit_template_guard``"
-   "Acquisition unit","An abort at every cycle from three before to three after the start of the handoff stage, on a found request with ``HO_EN`` set, placed from the rerun time of a first request that hands off. By the abort table each gives status aborted with its stamp and no load request. The abort in the first cycle of the stage is lost and the channel is loaded, so the case is a known issue","``acq_unit_abort_handoff_go``"
-   "Acquisition unit","A strong Gold-code signal at every size from 4,096 to 32,768 points, peak and second peak against NumPy within 0.5 dB (worst 0.042 dB in ``make test``), and a two-chip code","``acq_unit_strong_sizes``, ``acq_unit_two_chips``"
+   "Acquisition unit","An abort at every cycle from three before to three after the start of the handoff stage, on a found request with ``HO_EN`` set and clear, placed from the rerun time of a first request. By the abort table each gives status aborted with its stamp and no load request.","``acq_unit_abort_handoff_go``, ``acq_unit_abort_handoff_go_test``"
+   "Acquisition unit","An abort swept from the handoff stage start past the record: aborted up to the cycle before the load request and the handoff's outcome from it with ``HO_EN`` set, aborted up to the ratio test's result and found after it with ``HO_EN`` clear, one switch each. Aborts two cycles either side of the snapshot-to-search and search-to-rerun changes","``acq_unit_abort_outcome``, ``acq_unit_abort_outcome_test``, ``acq_unit_abort_stages``"
+   "Host interface","A context access waiting for the port behind a command that timed out, with the port freed in each cycle from three before to two after its own time-out: a later shadow read gets its own answer. A ``START`` of the handoff target at every offset around the load's take and end reaches the engine first or is refused","``host_regs_*`` (unit bench)"
+   "Queues","Each queue disabled with records in flight, given a new ring and ``READ_IDX`` and enabled again from 40 cycles before to 10 after its stop, with a second disable before the stop and a halt in the stopping record: records in flight end on the old ring and every later one on the new ring from ``READ_IDX``","``host_dma_*`` (unit bench)"
+   "Engine","A stop whose channel gets its update in the last phase of the stop's sample, and another a sample earlier: both discarded without a stale count. An update in the sample after the stop is counted stale","``engine_stop_meets_update``, ``engine_stop_then_update``"
+   "Codeless monitor","A loss of lock in the decision cycle of a run's first sample marks that run, after the enable and after a ``MON_AID`` write. A marked integration that ends before a run setting's restart still gives its record","``codeless_loss_on_start``, ``codeless_loss_end_write``"
+   "Loop processor","A profile word rewritten at each cycle from 0 to 23 after a dump: every update is the model's with the old or the new word, with one switch","``loop_prof_race``"
+   "Acquisition unit","A strong Gold-code signal at every size from 4,096 to 32,768 points, peak and second peak against NumPy within 0.5 dB (worst 0.041 dB in ``make test``), and a two-chip code","``acq_unit_strong_sizes``, ``acq_unit_two_chips``"
    "Acquisition at the top level","A second abort placed one cycle further along in each of 12 runs, from 3 cycles before a pop to 2 after its start, each run against the model and all 12 against the abort table","``top_acq_abort_on_pop``"
    "Acquisition at the top level","Template rewrites while a request waits and runs answer SLVERR and keep the word and the address, another template is written, the channel starts from the old words","``top_acq_template_rewrite``"
    "Acquisition at the top level","A two-chip code with a strong signal at N = 4,096 over two segments, peak and second peak against the model","``top_acq_two_chips``"
@@ -712,7 +721,9 @@ queues together, and so their grant order and the routing of B responses
 between them, are proved to 21 cycles only, and ``abc pdr`` did not decide the
 unbounded proof. The harness has no monitor records, so the reservation of a
 monitor record in the symbol FIFO is checked by the bound checkers and
-simulation alone.
+simulation alone. The harness also holds every queue enabled, so the stop
+of a disabled queue and an enable before the stop are checked by
+``a_stop_at_boundary`` and ``a_no_record_after_disable`` in simulation alone.
 
 The absent-input property of ``engine_context`` failed on a 44-step trace
 while the shadow RAM was cut out with its output left free, because the
@@ -807,8 +818,8 @@ is low. Those counts come from reset alone, not from a state in use.
 
    "``rtl/lib/sim/*.v``","Simulation models of the PDK's RAM macros, which are not taped out"
    "``jnd_acq_record.v`` lines 36 and 37","Value shifts of 8 and 7 need a peak of 2^38 or more, but a surface value is the sum of at most 63 terms below 2^32"
-   "``jnd_acq_prod.v`` line 109","The code transform never holds -32,768"
-   "``jnd_acq_handoff.v`` line 326","Default arm of a reset state register that only takes named states"
+   "``jnd_acq_prod.v`` line 110","The code transform never holds -32,768"
+   "``jnd_acq_handoff.v`` line 327","Default arm of a reset state register that only takes named states"
 
 The figures below come from the coverage pass of the run of ``.ci/run`` given
 under Run times, on the RTL of this tree.
@@ -819,26 +830,26 @@ Unit                                  Line                  Branch
 acquisition (``acq``)                 99.9% (2,423/2,425)   100.0% (570/570)
 blanker                               100.0% (36/36)        100.0% (82/82)
 code generator (``code``)             100.0% (73/73)        99.4% (173/174)
-codeless monitor                      99.6% (224/225)       97.6% (287/294)
+codeless monitor                      99.6% (224/225)       97.7% (291/298)
 conditioning (``cond``)               100.0% (69/69)        100.0% (68/68)
 engine                                99.4% (166/167)       98.9% (273/276)
 front-end chain (``jnd_front``)       100.0% (7/7)          100.0% (4/4)
-host and DMA (``host``)               98.6% (209/212)       98.8% (239/242)
+host and DMA (``host``)               98.6% (209/212)       99.2% (240/242)
 wrappers (``lib``)                    100.0% (8/8)          100.0% (16/16)
 loop                                  94.6% (193/204)       99.1% (549/554)
 measurement (``meas``)                100.0% (9/9)          100.0% (40/40)
 notch                                 100.0% (45/45)        100.0% (60/60)
-timebase                              100.0% (11/11)        98.9% (93/94)
+timebase                              100.0% (11/11)        99.0% (95/96)
 top                                   100.0% (3/3)          100.0% (4/4)
-total                                 99.5% (3,476/3,494)   99.2% (2,458/2,478)
+total                                 99.5% (3,476/3,494)   99.2% (2,465/2,484)
 ====================================  ====================  ====================
 
 Both totals pass, and no unit is below 90%. The loop is lowest in lines,
 because 11 arms of the lock detector's ``case`` in ``jnd_loop_lock.v`` were
 never reached, with a few branches of the sync engine. Every cover point of
-the checkers was hit (45, the engine's ``c_absent_refused`` among them), and
-every exclusion was used. The 273 other runs passed, and
-``acq_unit_abort_handoff_go`` failed as its known issue says. The time base's one missed
+the checkers was hit (46, the engine's ``c_absent_refused`` and the DMA's
+``c_enable_before_stop`` among them), and every exclusion was used. All 286
+runs passed. The time base's one missed
 branch is the saturation of ``TMARK_COUNT``. The cover
 points of the feature tables are checked by each case's own checks, not
 counted by this target.
@@ -863,7 +874,11 @@ generator, engine, host, acquisition registers and resampler, codeless
 monitor), and committed before their first run. M068 to M070 were drawn on
 the seed ``time-mark-and-spacing`` over the control lines that the mends of
 the time-mark detector, the sync spacing check and the synchronizer changed,
-and committed before their first run. ``make mutants`` applies each
+and committed before their first run. M071 to M075 were drawn on the seed
+``handover-mends`` over the control lines that the mends of the time base,
+DMA queue, engine intake, host sequencer and codeless front end changed, one
+row each, and committed before their first run. No line of the acquisition
+handoff's mend is mutable by the operator list. ``make mutants`` applies each
 row of ``MUTANT_UNITS`` to a copy of ``rtl/`` in the build folder and runs its
 test, and a row passes only when the test fails on the mutant and passes on
 the unchanged RTL. A row whose line moved is found through
@@ -958,16 +973,25 @@ M067    codeless        datapath  equivalent (eqy, both builds)                 
 M068    timebase        control   killed                                        ``front_timebase_s1``
 M069    engine          control   killed                                        ``engine_spacing_short``
 M070    lib             control   killed                                        ``lib_sync_s1``
+M071    timebase        control   killed                                        ``front_timebase_s1``
+M072    dma_queue       control   equivalent (k = 2 miter of the three queues)  ``host_dma_s1``
+M073    engine_intake   control   killed                                        ``engine_stop_meets_update``
+M074    host_seq        control   killed                                        ``host_regs_e8_s1``
+M075    codeless_front  control   killed                                        ``codeless_loss_end_write``
 ======  ==============  ========  ============================================  ==============================
 
-Of the 70 rows, 57 are killed, 12 proved equivalent and one waived. M056
+Of the 75 rows, 61 are killed, 13 proved equivalent and one waived. M056
 lies in the generate branch of absent inputs, which no six-input build has,
 so its drawn test could not see it, and it now names the four-input run of
 the conditioning bench, which kills it. M061, M065 and M067 change logic that
 no reachable state reads: the multiplexer default and the padding for a
 select of an absent input, which the refusals keep out of every active slot
 and monitor run, and the resampler's rate copy, whose input holds for the
-whole snapshot. Each proof states in its header what it takes from other
+whole snapshot. M072 drops the reset of the queue's stopping flag, which
+every cycle out of reset loads from the running flag, and no read of it
+matters while the queue is stopped. Its job failed with the faults of M025
+and M028 in place of its own, and M027's job now pairs the new flag too.
+Each proof states in its header what it takes from other
 proofs and checkers, and each failed on a planted fault that matters (the rate
 copy mixed with the tick, an absent select reading a nonzero sample, the
 refusal term cut to select 7). M065's job holds the register window and the
@@ -1045,9 +1069,9 @@ guide. Memory is the peak resident size of the largest process of the run.
    :header: "Target", "Netlist", "Result", "Wall time", "Peak memory"
    :widths: 16 36 24 12 12
 
-   "``make synth``","this tree","1,557,904 cells, setup met with 15.6 ps to spare","106 s","5.1 GB"
-   "``make gate_test``","``make synth`` of this tree","passed, 4 of 4 checks","237 s","3.1 GB"
-   "``make gate_reset``","``make synth`` of this tree","passed, 146 output bits unknown before reset","33 s","3.0 GB"
+   "``make synth``","this tree","1,555,545 cells, setup met with 5.3 ps to spare (the codeless monitor's loop, not a changed line)","about 100 s (file times)","not measured"
+   "``make gate_test``","``make synth`` of this tree","passed, 4 of 4 checks","221 s","2.9 GB"
+   "``make gate_reset``","``make synth`` of this tree","passed, 146 output bits unknown before reset","16 s","3.0 GB"
    "``make synth``","earlier RTL","1,466,888 cells written, setup missed by 68.7 ps","575 s","4.4 GB"
    "``make gate_test``","earlier RTL","passed, 4 of 4 checks","1,057 s","2.8 GB"
    "``make gate_reset``","earlier RTL","passed, 146 output bits unknown before reset","119 s","2.5 GB"
@@ -1065,22 +1089,31 @@ Run times
 
 The figures come from one run of ``.ci/run`` in a fresh clone of this tree
 (before its last documentation commits) with an empty ``HOME``, on 8 cores
-with nothing else running, which ended with 416 passed and 0 failed.
+with nothing else running, which ended with 435 passed and 0 failed.
 
 .. csv-table::
    :header: "Step", "Jobs", "Starts", "Done after"
    :widths: 40 20 20 20
 
-   "``make coverage``","2 build steps of half the cores each, runs on every core","at once","1,308 s, 273 runs passed and one known issue"
-   "``make formal``","9 jobs, one core each","at once","259 s, 9 passed"
-   "``make lint``, ``make elab``","5 builds side by side, and 2 builds one after the other","at once","169 s and 27 s"
-   "``make test`` with ``LEAVE_COVERED=1``","2","at once","105 s, 27 passed"
-   "``make mutants``","2","after lint and elab","715 s, 69 passed (M014 waived, not run)"
-   "Whole run","","","1,312 s (22 minutes)"
-   "Longest runs of the coverage pass","","","``top_acq_abort_on_pop`` 731 s (12 seeds, three at a time), ``top_notch_track`` 442 s, ``top_dme_snr_2ms`` 361 s, ``top_acq_max_segments`` 335 s, ``top_dd_multipath`` 318 s"
+   "``make coverage``","2 build steps of half the cores each, runs on every core","at once","1,408 s, 286 runs passed"
+   "``make formal``","9 jobs, one core each","at once","302 s, 9 passed"
+   "``make lint``, ``make elab``","5 builds side by side, and 2 builds one after the other","at once","140 s and 32 s"
+   "``make test`` with ``LEAVE_COVERED=1``","2","at once","119 s, 27 passed"
+   "``make mutants``","2","after lint and elab","722 s, 74 passed (M014 waived, not run)"
+   "Whole run","","","1,410 s (24 minutes)"
+   "Longest runs of the coverage pass","","","``top_acq_abort_on_pop`` 745 s (12 seeds, three at a time), ``top_notch_track`` 470 s, ``top_dme_snr_2ms`` 389 s, ``top_acq_max_segments`` 347 s, ``top_dd_multipath`` 313 s"
+
+The cases added with the hand-over mends ran 0.2 to 36 s each in that
+coverage pass: the acquisition abort sweeps 11 to 36 s (106 s in all), the
+time-base cases 7 to 32 s (50 s), and the engine, monitor, loop, host and DMA
+bench cases under 2 s each, with the new phases of the host and DMA benches
+inside their runs. The five new mutant rows took a few seconds each and the
+M072 proof 14 s. The same script on the tree before the mends took 1,312 s
+(416 passed) on the same kind of machine with nothing else running, so the
+run grew by 98 s, of which the new cases explain about 30 s on eight cores.
 
 The cases added with the mends of the time-mark detector and the sync spacing
-check took 4 to 14 s each in that coverage pass (``top_time_mark_first_cycle``
+check took 4 to 14 s each in the coverage pass of the 1,312 s run (``top_time_mark_first_cycle``
 4 s, ``top_time_mark_held`` 5 s, ``top_spacing_phase_lock`` 14 s,
 ``acq_unit_abort_handoff_go`` 11 s), and the three new mutant rows a few
 seconds each. The same script on the tree before them took 1,531 s (410
